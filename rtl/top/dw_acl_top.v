@@ -1,0 +1,416 @@
+// ============================================================================
+// dw_acl_top.v: Dingwall-ACL classifier top level
+// ============================================================================
+
+module dw_acl_top (
+    clk,
+    rst_n,
+    s_lk_tvalid,
+    s_lk_tready,
+    s_lk_tdata,
+    s_lk_tuser,
+    m_rs_tvalid,
+    m_rs_tready,
+    m_rs_tdata,
+    s_cmd_tvalid,
+    s_cmd_tready,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tvalid,
+    m_cpl_tready,
+    m_cpl_tdata,
+    m_cpl_tlast,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq
+);
+
+  `include "dw_acl_defs.vh"
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_lk_tvalid;
+  output wire s_lk_tready;
+  input wire [LK_DATA_W-1:0] s_lk_tdata;
+  input wire [LK_USER_W-1:0] s_lk_tuser;
+
+  output wire m_rs_tvalid;
+  input wire m_rs_tready;
+  output wire [RS_DATA_W-1:0] m_rs_tdata;
+
+  input wire s_cmd_tvalid;
+  output wire s_cmd_tready;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+
+  output wire m_cpl_tvalid;
+  input wire m_cpl_tready;
+  output wire [CMD_DATA_W-1:0] m_cpl_tdata;
+  output wire m_cpl_tlast;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  input wire [2:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [AXIL_DATA_W-1:0] s_axil_wdata;
+  input wire [AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [AXIL_ADDR_W-1:0] s_axil_araddr;
+  input wire [2:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [AXIL_DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+
+  output wire irq;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  wire acl_rst_n;
+
+  dw_reset_sync u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(acl_rst_n)
+  );
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+
+  // configuration
+  wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  wire [PROFILES*ACT_W-1:0] rg_prof_miss;
+  wire [PROFILES*ACT_W-1:0] rg_prof_fail;
+  wire [RANGES*RANGE_W-1:0] rg_range;
+
+  // initialization
+  wire bv_init_done;
+  wire at_init_done;
+  wire ue_init_done;
+  wire acl_init_done;
+
+  // key builder to range encoder
+  wire ss_lk_ready;
+  wire kb_accept;
+  wire kb_valid;
+  wire [KEY_WIDE_W-1:0] kb_key;
+  wire kb_wide;
+  wire [PROF_W-1:0] kb_prof;
+  wire [LEN_W-1:0] kb_len;
+  wire [15:0] kb_sport;
+  wire [15:0] kb_dport;
+  wire kb_l4v;
+
+  // range encoder to slot scheduler
+  wire re_valid;
+  wire [KEY_WIDE_W-1:0] re_key;
+  wire re_wide;
+  wire [PROF_W-1:0] re_prof;
+  wire [LEN_W-1:0] re_len;
+
+  // token sources
+  wire ue_tok_valid;
+  wire ue_tok_ready;
+  wire [TOK_W-1:0] ue_tok_data;
+  wire sr_tok_pri_valid;
+  wire sr_tok_pri_ready;
+  wire [TOK_W-1:0] sr_tok_pri_data;
+  wire sr_tok_bub_valid;
+  wire sr_tok_bub_ready;
+  wire [TOK_W-1:0] sr_tok_bub_data;
+  wire [ARR_CW_W-1:0] sr_rep_data;
+
+  // slot stream at array entry
+  wire [ROWS*KEY_BITS-1:0] ss_slot_row_key;
+  wire [TOK_W-1:0] ss_slot_tok;
+  wire [SIDE_W-1:0] ss_slot_side;
+  wire ss_forced_bubble;
+
+  // array to resolver
+  wire [ROWS*SLOTS-1:0] bv_out_vec;
+  wire [ROWS-1:0] bv_out_ded;
+  wire [SIDE_W-1:0] bv_out_side;
+
+  // array error events
+  wire bv_err_valid;
+  wire bv_err_ded;
+  wire [ERR_TABLE_W-1:0] bv_err_table;
+  wire [ROW_W-1:0] bv_err_row;
+  wire [STAGE_W-1:0] bv_err_stage;
+  wire [WORD_W-1:0] bv_err_word;
+  wire [WB_BIT_W-1:0] bv_err_bit;
+  wire bv_err_value;
+  wire [ARR_CHK_W-1:0] bv_err_syndrome;
+
+  // resolver to action table
+  wire pr_out_hit;
+  wire [POS_W-1:0] pr_out_pos;
+  wire pr_out_ded;
+  wire [SIDE_W-1:0] pr_out_side;
+
+  // action table to result output
+  wire at_res_valid;
+  wire [RS_DATA_W-1:0] at_res_data;
+  wire ro_credit_ok;
+
+  // update engine status
+  wire [PAIRS*BIND_W-1:0] ue_bind_state;
+  wire [PROFILES-1:0] ue_prof_bound;
+  wire ue_cpl_event;
+  wire ue_cpl_refused;
+  wire [CPL_MOVES_W-1:0] ue_cpl_moves;
+  wire [15:0] ue_cpl_latency;
+  wire ue_busy;
+
+  assign acl_init_done = bv_init_done & at_init_done & ue_init_done;
+  assign s_lk_tready   = ss_lk_ready;
+
+  // ==========================================================================
+  // Lookup front end
+  // ==========================================================================
+
+  dw_kb u_kb (
+      .clk         (clk),
+      .rst_n       (acl_rst_n),
+      .s_lk_tvalid (s_lk_tvalid),
+      .s_lk_tdata  (s_lk_tdata),
+      .s_lk_tuser  (s_lk_tuser),
+      .ss_lk_ready (ss_lk_ready),
+      .rg_prof_ctrl(rg_prof_ctrl),
+      .kb_accept   (kb_accept),
+      .kb_valid    (kb_valid),
+      .kb_key      (kb_key),
+      .kb_wide     (kb_wide),
+      .kb_prof     (kb_prof),
+      .kb_len      (kb_len),
+      .kb_sport    (kb_sport),
+      .kb_dport    (kb_dport),
+      .kb_l4v      (kb_l4v)
+  );
+
+  dw_re u_re (
+      .clk     (clk),
+      .rst_n   (acl_rst_n),
+      .rg_range(rg_range),
+      .kb_valid(kb_valid),
+      .kb_key  (kb_key),
+      .kb_wide (kb_wide),
+      .kb_prof (kb_prof),
+      .kb_len  (kb_len),
+      .kb_sport(kb_sport),
+      .kb_dport(kb_dport),
+      .kb_l4v  (kb_l4v),
+      .re_valid(re_valid),
+      .re_key  (re_key),
+      .re_wide (re_wide),
+      .re_prof (re_prof),
+      .re_len  (re_len)
+  );
+
+  dw_ss u_ss (
+      .clk             (clk),
+      .rst_n           (acl_rst_n),
+      .acl_init_done   (acl_init_done),
+      .ro_credit_ok    (ro_credit_ok),
+      .ss_lk_ready     (ss_lk_ready),
+      .re_valid        (re_valid),
+      .re_key          (re_key),
+      .re_wide         (re_wide),
+      .re_prof         (re_prof),
+      .re_len          (re_len),
+      .ue_tok_valid    (ue_tok_valid),
+      .ue_tok_ready    (ue_tok_ready),
+      .ue_tok_data     (ue_tok_data),
+      .sr_tok_pri_valid(sr_tok_pri_valid),
+      .sr_tok_pri_ready(sr_tok_pri_ready),
+      .sr_tok_pri_data (sr_tok_pri_data),
+      .sr_tok_bub_valid(sr_tok_bub_valid),
+      .sr_tok_bub_ready(sr_tok_bub_ready),
+      .sr_tok_bub_data (sr_tok_bub_data),
+      .ss_slot_row_key (ss_slot_row_key),
+      .ss_slot_tok     (ss_slot_tok),
+      .ss_slot_side    (ss_slot_side),
+      .ss_forced_bubble(ss_forced_bubble)
+  );
+
+  // ==========================================================================
+  // Array, resolver, action table, result output
+  // ==========================================================================
+
+  dw_bv u_bv (
+      .clk            (clk),
+      .rst_n          (acl_rst_n),
+      .ss_slot_row_key(ss_slot_row_key),
+      .ss_slot_tok    (ss_slot_tok),
+      .ss_slot_side   (ss_slot_side),
+      .sr_rep_data    (sr_rep_data),
+      .bv_init_done   (bv_init_done),
+      .bv_out_vec     (bv_out_vec),
+      .bv_out_ded     (bv_out_ded),
+      .bv_out_side    (bv_out_side),
+      .bv_err_valid   (bv_err_valid),
+      .bv_err_ded     (bv_err_ded),
+      .bv_err_table   (bv_err_table),
+      .bv_err_row     (bv_err_row),
+      .bv_err_stage   (bv_err_stage),
+      .bv_err_word    (bv_err_word),
+      .bv_err_bit     (bv_err_bit),
+      .bv_err_value   (bv_err_value),
+      .bv_err_syndrome(bv_err_syndrome)
+  );
+
+  dw_pr u_pr (
+      .clk        (clk),
+      .rst_n      (acl_rst_n),
+      .bv_out_vec (bv_out_vec),
+      .bv_out_ded (bv_out_ded),
+      .bv_out_side(bv_out_side),
+      .pr_out_hit (pr_out_hit),
+      .pr_out_pos (pr_out_pos),
+      .pr_out_ded (pr_out_ded),
+      .pr_out_side(pr_out_side)
+  );
+
+  dw_at u_at (
+      .clk         (clk),
+      .rst_n       (acl_rst_n),
+      .rg_prof_miss(rg_prof_miss),
+      .rg_prof_fail(rg_prof_fail),
+      .pr_out_hit  (pr_out_hit),
+      .pr_out_pos  (pr_out_pos),
+      .pr_out_ded  (pr_out_ded),
+      .pr_out_side (pr_out_side),
+      .at_init_done(at_init_done),
+      .at_res_valid(at_res_valid),
+      .at_res_data (at_res_data)
+  );
+
+  dw_ro u_ro (
+      .clk         (clk),
+      .rst_n       (acl_rst_n),
+      .kb_accept   (kb_accept),
+      .at_res_valid(at_res_valid),
+      .at_res_data (at_res_data),
+      .ro_credit_ok(ro_credit_ok),
+      .m_rs_tvalid (m_rs_tvalid),
+      .m_rs_tready (m_rs_tready),
+      .m_rs_tdata  (m_rs_tdata)
+  );
+
+  // ==========================================================================
+  // Update engine and rule shadow
+  // ==========================================================================
+
+  dw_ue u_ue (
+      .clk           (clk),
+      .rst_n         (acl_rst_n),
+      .acl_init_done (acl_init_done),
+      .rg_prof_ctrl  (rg_prof_ctrl),
+      .s_cmd_tvalid  (s_cmd_tvalid),
+      .s_cmd_tready  (s_cmd_tready),
+      .s_cmd_tdata   (s_cmd_tdata),
+      .s_cmd_tlast   (s_cmd_tlast),
+      .m_cpl_tvalid  (m_cpl_tvalid),
+      .m_cpl_tready  (m_cpl_tready),
+      .m_cpl_tdata   (m_cpl_tdata),
+      .m_cpl_tlast   (m_cpl_tlast),
+      .ue_tok_valid  (ue_tok_valid),
+      .ue_tok_ready  (ue_tok_ready),
+      .ue_tok_data   (ue_tok_data),
+      .ue_init_done  (ue_init_done),
+      .ue_bind_state (ue_bind_state),
+      .ue_prof_bound (ue_prof_bound),
+      .ue_cpl_event  (ue_cpl_event),
+      .ue_cpl_refused(ue_cpl_refused),
+      .ue_cpl_moves  (ue_cpl_moves),
+      .ue_cpl_latency(ue_cpl_latency),
+      .ue_busy       (ue_busy)
+  );
+
+  // ==========================================================================
+  // Scrubber and repair engine
+  // ==========================================================================
+
+  // The scrubber and repair engine is not part of this build. Its token ports
+  // are idle and its error inputs are left unread.
+  assign sr_tok_pri_valid = 1'b0;
+  assign sr_tok_pri_data  = {TOK_W{1'b0}};
+  assign sr_tok_bub_valid = 1'b0;
+  assign sr_tok_bub_data  = {TOK_W{1'b0}};
+  assign sr_rep_data      = {ARR_CW_W{1'b0}};
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  dw_rg u_rg (
+      .clk             (clk),
+      .rst_n           (acl_rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .irq             (irq),
+      .acl_init_done   (acl_init_done),
+      .rg_prof_ctrl    (rg_prof_ctrl),
+      .rg_prof_miss    (rg_prof_miss),
+      .rg_prof_fail    (rg_prof_fail),
+      .rg_range        (rg_range),
+      .ue_bind_state   (ue_bind_state),
+      .ue_prof_bound   (ue_prof_bound),
+      .ue_cpl_event    (ue_cpl_event),
+      .ue_cpl_refused  (ue_cpl_refused),
+      .ue_cpl_moves    (ue_cpl_moves),
+      .ue_cpl_latency  (ue_cpl_latency),
+      .ue_busy         (ue_busy),
+      .kb_accept       (kb_accept),
+      .ss_forced_bubble(ss_forced_bubble)
+  );
+
+endmodule
