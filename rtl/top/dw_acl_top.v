@@ -113,6 +113,7 @@ module dw_acl_top (
   wire [PROFILES*ACT_W-1:0] rg_prof_miss;
   wire [PROFILES*ACT_W-1:0] rg_prof_fail;
   wire [RANGES*RANGE_W-1:0] rg_range;
+  wire [PROFILES-1:0] rg_cfg_bad;
 
   // initialization
   wire bv_init_done;
@@ -307,6 +308,7 @@ module dw_acl_top (
       .rst_n       (acl_rst_n),
       .rg_prof_miss(rg_prof_miss),
       .rg_prof_fail(rg_prof_fail),
+      .rg_cfg_bad  (rg_cfg_bad),
       .pr_out_hit  (pr_out_hit),
       .pr_out_pos  (pr_out_pos),
       .pr_out_ded  (pr_out_ded),
@@ -402,6 +404,7 @@ module dw_acl_top (
       .rg_prof_miss    (rg_prof_miss),
       .rg_prof_fail    (rg_prof_fail),
       .rg_range        (rg_range),
+      .rg_cfg_bad      (rg_cfg_bad),
       .ue_bind_state   (ue_bind_state),
       .ue_prof_bound   (ue_prof_bound),
       .ue_cpl_event    (ue_cpl_event),
