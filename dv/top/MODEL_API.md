@@ -1,0 +1,144 @@
+# Reference model API
+
+The reference model is the class `acl_model` in package `acl_model_pkg`
+(dv/top/acl_model.sv). It imports `acl_tb_pkg` and uses its types
+(`lk_beat_t`, `lk_user_t`, `rs_beat_t`, `cmd_beat_t`, `cmd_beats_t`) and
+format constants. It is written from doc/interface.rst only and is
+timing-free: the scoreboard tells it what happened and in which order, and
+gives it the version windows of each lookup.
+
+## 1. Versions
+
+The model keeps two version counters, both 0 after `reset()`.
+
+| Counter | Steps on | Meaning of version n |
+|---|---|---|
+| Command version (`cver`) | every `command()` call, refused or not | table after the first n commands |
+| Configuration version (`gver`) | every `reg_write()` call | registers after the first n writes |
+
+Every command and every register write is a step, even when it changes
+nothing, so the scoreboard can number them itself: the k-th command sent
+after reset is command version k. Both calls return the new version number.
+
+A lookup is checked against a range of each: `[cver_lo, cver_hi]` and
+`[gver_lo, gver_hi]`, computed by the scoreboard from the windows of
+section 11.1 of the datasheet. The table is taken at one command version in
+the range (commands take effect as a prefix). Each configuration register
+used by the lookup (profile control, miss action, fail-safe action, damage
+mark, each range checker) is taken independently at any version in the
+range, because the datasheet only promises old-or-new per register. The
+model enumerates the combinations that make a difference (at most 2^12; more
+than that is reported as a check failure with a reason, never as a pass).
+
+Commands and register writes must be given to the model in the order the
+block takes them: commands in command order (call `command()` when the whole
+packet has been sent, before any later command), register writes in the
+order of their data handshakes. A version must have been created before a
+lookup range refers to it.
+
+## 2. Calls
+
+```systemverilog
+import acl_tb_pkg::*;
+import acl_model_pkg::*;
+
+acl_model m = new();
+
+m.reset();                                   // block reset: all state, versions 0
+
+// commands: returns the new cver; cpl holds the expected completion beats
+// (tlast on the last one). Changes the table only when the status is OK.
+int unsigned v = m.command(beats, cpl);      // beats: cmd_beats_t, cpl: cmd_beats_t
+
+// register writes and reads; returns the new gver, resp is the expected BRESP
+int unsigned g = m.reg_write(addr, data, strb, resp);
+bit ok = m.reg_read_check(addr, data, resp, settled, reason);
+m.reg_read_expect(addr, settled, data, care, resp);   // care: bits that must match
+
+// lookups
+rs_beat_t r = m.expected(tdata, tuser, cver, gver);
+bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reason);
+
+m.retire(cver_min, gver_min);                // history below is no longer needed
+bit b = m.irq_expected(settled_ok);          // level of irq when settled
+```
+
+`check()` returns 1 when the result equals the answer for some allowed
+choice of versions, and 0 otherwise with `reason` holding the lookup, the
+result seen, and every allowed answer. `expected()` gives the one answer at
+exact versions.
+
+`reg_read_check()` with `settled = 1` assumes every command given to the
+model has completed and every register write has had its response. With
+`settled = 0` the fields that in-flight commands or injections can change
+(STATUS, IRQ, ERR, LOG, STAT, BIND, INJ_CTRL.GO) are not compared. Fields the
+datasheet leaves open are never compared (log syndrome, STAT_UPD_MAX,
+STAT_BUBBLES, STAT_LOOKUPS unless `note_lookups(n)` was called, reserved bits
+of RW registers).
+
+## 3. What the model covers
+
+- Key building for IPv4, IPv6 and L2 profiles with every optional field and
+  the header-valid rules, and the 32 range checkers (section 4 and 6).
+- Rule order by priority and insert order, with the linear scan of the
+  profile's rules (section 10.1). Positions are kept separately for
+  placement only.
+- Every command with every check of section 9.3 in order, placement at the
+  gap middle (section 10.2), TABLE_FULL and MOVE_NEEDED, completion fields
+  including READ beats (value with wildcard bits zero; in the proof build only
+  the low 12 bits of each half are stored).
+- Registers: reset values, RW storage with byte strobes, the shared `_LO`
+  staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile,
+  BIND registers, absent features reading zero, ERR/LOG/IRQ for
+  configuration injections.
+- Configuration injection (INJ_CTRL table 7): one bit changes nothing and is
+  counted and logged as SEC; two bits mark the profile (or, for a range
+  checker, every profile) damaged until the register is rewritten, so lookups
+  give the fail-safe action with the error flag.
+
+Array, valid and action errors are not injectable in this build
+(`FEATURES.INJECT` = 0). For later builds, `mark_rows_failsafe()` will take
+the rows under repair as a versioned step.
+
+## 4. Open points of the datasheet (the model's choice)
+
+- A full MODIFY whose gap middle falls on the rule's own old position: the
+  datasheet says the position is not used but not where the rule goes. The
+  model flags it (`command()` prints a note and `last_ambiguous` is set) and
+  predicts the next free position of the gap above the middle, else below.
+  The random tests never issue such a modify (they ask
+  `modify_is_ambiguous()` first).
+- The completion RID of BIND and FENCE: the model echoes the header RID
+  field. The random tests send 0 there.
+
+## 5. Hook for the random tests
+
+dv/top/tests_random.sv is included inside module `tb_acl_top` after the
+environment is built. It defines
+
+```systemverilog
+task automatic random_test(input string name, output bit known);
+```
+
+which runs the test `name` (`rand_small_*`, `rand_full_*`, `review_*`) and
+sets `known` to 1, or sets `known` to 0 for a name it does not own. The top
+testbench calls it from its test dispatcher for any name it does not know
+itself, and prints TEST PASSED or TEST FAILED from its own counters as for
+every other test.
+
+The random tests need these names in `tb_acl_top` scope (verifier A's
+environment; tell me if yours differ and I will adapt):
+
+| Name | Kind | Use |
+|---|---|---|
+| `model` | `acl_model` handle | the scoreboard's model, read for stimulus |
+| `env_cmd_send(cmd_beats_t beats)` | task, blocking until the packet is sent | command master with scoreboard tracking |
+| `env_lk_send(lk_beat_t d, lk_user_t u)` | task, returns when queued | lookup source queue |
+| `env_reg_write(addr, data, strb, output resp)` | task, blocking | AXI4-Lite write |
+| `env_reg_read(addr, output data, output resp)` | task, blocking | AXI4-Lite read, checked by the scoreboard |
+| `env_drain()` | task | wait until every command is completed and every lookup answered |
+| `env_set_lk_rate(int percent)` | function | share of cycles with a lookup offered |
+| `env_set_rs_ready(int percent)` / `env_set_cpl_ready(int percent)` | function | sink ready share, 100 for none |
+| `env_idle(int cycles)` | task | wait cycles |
+| `env_fail(string msg)` | function | count an error in the test |
+| `env_seed` | int | value of +seed= |
