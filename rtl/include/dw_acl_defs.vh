@@ -409,6 +409,13 @@ localparam integer LK_ENTRY_MAX     = 16;
 localparam integer INIT_CYCLES_MAX  = 16384;
 localparam integer LATENCY_MAX      = 128;
 
+// front-end depths: lookup accept to slot entry, token handshake to entry
+localparam integer KB_CYCLES        = 2;
+localparam integer RE_CYCLES        = 2;
+localparam integer SS_CYCLES        = 2;
+localparam integer LK_ENTRY_CYCLES  = KB_CYCLES + RE_CYCLES + SS_CYCLES;
+localparam integer TOK_ENTRY_CYCLES = SS_CYCLES;
+
 // ----------------------------------------------------------------------------
 // Register map (byte offsets)
 // ----------------------------------------------------------------------------
