@@ -389,6 +389,48 @@ localparam integer SD_LTOK          = SD_WIDE + PAIRS;
 localparam integer SIDE_W           = SD_LTOK + LTOK_W;
 
 // ----------------------------------------------------------------------------
+// Rule shadow, rule ID map and priority index
+// ----------------------------------------------------------------------------
+
+// Key word of a record: the value and mask strides of up to 8 consecutive
+// stages. Stage i of word k holds its value at [2*STRIDE*i +: STRIDE] and its
+// mask at [2*STRIDE*i+STRIDE +: STRIDE].
+localparam integer SH_KW_STAGES     = (STAGES < 8) ? STAGES : 8;
+localparam integer SH_KWORDS        = STAGES / SH_KW_STAGES;
+localparam integer SH_KW_DATA_W     = 2 * STRIDE * SH_KW_STAGES;
+localparam integer SH_KW_CHK_W      = dw_chk_w(SH_KW_DATA_W);
+localparam integer SH_KW_W          = SH_KW_DATA_W + SH_KW_CHK_W;
+localparam integer SH_KEY_W         = SH_KWORDS * SH_KW_W;
+
+// meta word of a record
+localparam integer SH_STATE_LSB     = 0;
+localparam integer SH_STATE_W       = 2;
+localparam integer SH_WIDE          = 2;
+localparam integer SH_PROF_LSB      = 3;
+localparam integer SH_PRIO_LSB      = SH_PROF_LSB + PROF_W;
+localparam integer SH_RID_LSB       = SH_PRIO_LSB + PRIO_W;
+localparam integer SH_ACT_LSB       = SH_RID_LSB + RID_W;
+localparam integer SH_META_W        = SH_ACT_LSB + ACT_W;
+localparam integer SH_META_CHK_W    = dw_chk_w(SH_META_W);
+
+localparam [1:0] SH_EMPTY           = 2'd0;
+localparam [1:0] SH_VALID           = 2'd1;
+localparam [1:0] SH_STALE           = 2'd2;
+
+// one bank per row parity, addressed by pair * SLOTS + slot
+localparam integer SH_BANK_DEPTH    = PAIRS * SLOTS;
+localparam integer SH_ADDR_W        = $clog2(SH_BANK_DEPTH);
+
+// rule ID map entry
+localparam integer RM_POS_LSB       = 0;
+localparam integer RM_INUSE         = POS_W;
+localparam integer RM_DATA_W        = POS_W + 1;
+localparam integer RM_CHK_W         = dw_chk_w(RM_DATA_W);
+
+// priority index entry
+localparam integer PI_CHK_W         = dw_chk_w(PRIO_W);
+
+// ----------------------------------------------------------------------------
 // Error tables
 // ----------------------------------------------------------------------------
 
