@@ -443,6 +443,11 @@ localparam [2:0] ET_PRIO            = 3'd5;
 localparam [2:0] ET_COUNTER         = 3'd6;
 localparam [2:0] ET_CONFIG          = 3'd7;
 
+// syndrome log entry: table, kind, syndrome, address
+localparam integer ERR_TABLES       = 8;
+localparam integer LOG_SYN_W        = 12;
+localparam integer LOG_ADDR_W       = 24;
+
 // ----------------------------------------------------------------------------
 // Timing limits
 // ----------------------------------------------------------------------------
