@@ -1,0 +1,16 @@
+// ============================================================================
+// acl_env_pkg.sv: bus-functional models and scoreboard
+// ============================================================================
+
+package acl_env_pkg;
+
+  import acl_tb_pkg::*;
+  import acl_model_pkg::*;
+
+  `include "acl_lk_src.svh"
+  `include "acl_sinks.svh"
+  `include "acl_cmd_master.svh"
+  `include "acl_axil_master.svh"
+  `include "acl_scoreboard.svh"
+
+endpackage

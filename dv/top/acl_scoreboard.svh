@@ -1,0 +1,314 @@
+// ============================================================================
+// acl_scoreboard.svh: in-order result and completion checks
+// ============================================================================
+
+class acl_scoreboard;
+  virtual acl_sys_if       sys;
+  acl_model                model;
+  acl_lk_src               lk;
+  acl_rs_sink              rs;
+  acl_cmd_master           cmd;
+  acl_cpl_sink             cpl;
+  acl_axil_master          axil;
+
+  // history since reset: command k is command version k + 1
+  acl_cmd_item             cmds                [$];
+  cmd_beats_t              cpl_expected        [$];
+  int                      cpl_next;
+
+  // register writes since reset: write k is configuration version k + 1
+  acl_axil_write           cfgs                [$];
+  bit                [1:0] cfg_resp_expected   [$];
+  int                      cfg_resp_next;
+
+  acl_lk_item              waiting             [$];
+
+  int                      errors;
+  int                      max_messages             = 20;
+  longint                  results_checked;
+  longint                  completions_checked;
+  longint                  results_since_reset;
+
+  // latency of every result, accept to first valid
+  int                      latency_min;
+  int                      latency_max;
+  bit                      latency_valid;
+
+  local int                retire_count;
+
+  function new(virtual acl_sys_if sys, acl_model model, acl_lk_src lk, acl_rs_sink rs,
+               acl_cmd_master cmd, acl_cpl_sink cpl, acl_axil_master axil);
+    this.sys   = sys;
+    this.model = model;
+    this.lk    = lk;
+    this.rs    = rs;
+    this.cmd   = cmd;
+    this.cpl   = cpl;
+    this.axil  = axil;
+    clear();
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    if (errors <= max_messages) $display("ERROR: [%0d] %s", sys.cycle, msg);
+    else if (errors == max_messages + 1) $display("[%0d] further errors not shown", sys.cycle);
+  endfunction
+
+  function void clear();
+    cmds.delete();
+    cpl_expected.delete();
+    cpl_next = 0;
+    cfgs.delete();
+    cfg_resp_expected.delete();
+    cfg_resp_next = 0;
+    waiting.delete();
+    lk.accepted.delete();
+    rs.received.delete();
+    cmd.started.delete();
+    cpl.received.delete();
+    axil.writes.delete();
+    results_since_reset = 0;
+    model.reset();
+  endfunction
+
+  function void clear_latency();
+    latency_valid = 0;
+    latency_min   = 0;
+    latency_max   = 0;
+  endfunction
+
+  task run();
+    bit in_reset = 0;
+    forever begin
+      @(posedge sys.clk);
+      if (!sys.rst_n) begin
+        if (!in_reset) clear();
+        in_reset = 1;
+        continue;
+      end
+      in_reset = 0;
+      step();
+    end
+  endtask
+
+  // ==========================================================================
+  // Per-cycle work, in causal order
+  // ==========================================================================
+
+  function void step();
+    take_commands();
+    take_writes();
+    while (lk.accepted.size() > 0) waiting.push_back(lk.accepted.pop_front());
+    take_completions();
+    take_results();
+  endfunction
+
+  local function void take_commands();
+    acl_cmd_item item;
+    cmd_beats_t  expected;
+    int unsigned version;
+    while (cmd.started.size() > 0) begin
+      item = cmd.started.pop_front();
+      version = model.command(item.beats, expected);
+      cmds.push_back(item);
+      item.version = version;
+      if (version != cmds.size())
+        fail($sformatf("model command version %0d, expected %0d", version, cmds.size()));
+      cpl_expected.push_back(expected);
+    end
+  endfunction
+
+  local function void take_writes();
+    acl_axil_write w;
+    bit [1:0] resp;
+    int unsigned version;
+    while (axil.writes.size() > 0) begin
+      w = axil.writes.pop_front();
+      version = model.reg_write(w.addr, w.data, w.strb, resp);
+      cfgs.push_back(w);
+      cfg_resp_expected.push_back(resp);
+      if (version != cfgs.size())
+        fail($sformatf("model register version %0d, expected %0d", version, cfgs.size()));
+    end
+
+    // responses arrive later than the data handshake
+    while (cfg_resp_next < cfgs.size() && (cfgs[cfg_resp_next].done || cfgs[cfg_resp_next].aborted))
+    begin
+      if (cfgs[cfg_resp_next].done && cfgs[cfg_resp_next].resp != cfg_resp_expected[cfg_resp_next])
+        fail($sformatf(
+             "write 0x%04h data %08h strb %h: bresp %0d, expected %0d",
+             cfgs[cfg_resp_next].addr,
+             cfgs[cfg_resp_next].data,
+             cfgs[cfg_resp_next].strb,
+             cfgs[cfg_resp_next].resp,
+             cfg_resp_expected[cfg_resp_next]
+             ));
+      cfg_resp_next++;
+    end
+  endfunction
+
+  local function void take_completions();
+    acl_cpl_item item;
+    cmd_beats_t expected;
+    string text;
+    bit same;
+    while (cpl.received.size() > 0) begin
+      item = cpl.received.pop_front();
+      if (cpl_next >= cmds.size()) begin
+        fail($sformatf("completion with no command outstanding: %s", cpl_str(item.beats[0])));
+        continue;
+      end
+      cmds[cpl_next].cpl_first_valid = item.first_valid;
+      cmds[cpl_next].cpl_seen = 1;
+      cmds[cpl_next].cpl_beats = item.beats;
+      expected = cpl_expected[cpl_next];
+      same = (expected.size() == item.beats.size());
+      foreach (item.beats[i]) if (same && item.beats[i] != expected[i]) same = 0;
+      if (!same) begin
+        text = $sformatf(
+            "completion %0d (%0d beats) differs from the model (%0d beats)\n",
+            cpl_next,
+            item.beats.size(),
+            expected.size()
+        );
+        text = {text, $sformatf("  command: %s\n", cpl_str(cmds[cpl_next].beats[0]))};
+        text = {text, $sformatf("  seen:     %s\n", cpl_str(item.beats[0]))};
+        if (expected.size() > 0) text = {text, $sformatf("  expected: %s", cpl_str(expected[0]))};
+        for (int i = 1; i < item.beats.size() || i < expected.size(); i++) begin
+          if (i < item.beats.size())
+            text = {text, $sformatf("\n  seen beat %0d:     %064h", i, item.beats[i])};
+          if (i < expected.size())
+            text = {text, $sformatf("\n  expected beat %0d: %064h", i, expected[i])};
+        end
+        fail(text);
+      end
+      completions_checked++;
+      cpl_next++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Version windows of one lookup
+  // ==========================================================================
+
+  // An injection is done when GO reads 0, which can be after the write
+  // response, so its new side starts where the test saw GO clear.
+  function longint new_from(acl_axil_write w);
+    if (w.addr[15:2] == REG_INJ_CTRL[15:2] && w.data[INJ_GO] && w.strb[3]) return w.effect_by;
+    return w.b_first;
+  endfunction
+
+  function void windows(longint accept, output int cver_lo, output int cver_hi, output int gver_lo,
+                        output int gver_hi);
+    cver_lo = 0;
+    while (cver_lo < cmds.size() && cmds[cver_lo].cpl_seen && cmds[cver_lo].cpl_first_valid < accept)
+    cver_lo++;
+    cver_hi = 0;
+    while (cver_hi < cmds.size() && cmds[cver_hi].first_beat < accept + CMD_OLD_WINDOW) cver_hi++;
+
+    gver_lo = 0;
+    while (gver_lo < cfgs.size() && new_from(
+        cfgs[gver_lo]
+    ) >= 0 && new_from(
+        cfgs[gver_lo]
+    ) < accept)
+    gver_lo++;
+    gver_hi = 0;
+    while (gver_hi < cfgs.size() && cfgs[gver_hi].w_handshake < accept + CFG_OLD_WINDOW) gver_hi++;
+  endfunction
+
+  local function void take_results();
+    acl_rs_item item;
+    acl_lk_item look;
+    int cver_lo, cver_hi, gver_lo, gver_hi;
+    int latency;
+    string reason;
+    while (rs.received.size() > 0) begin
+      item = rs.received.pop_front();
+      results_since_reset++;
+      if (waiting.size() == 0) begin
+        fail($sformatf("result with no lookup outstanding: %s", rs_str(item.beat)));
+        continue;
+      end
+      look = waiting.pop_front();
+      look.result = item.beat;
+      look.result_cycle = item.first_valid;
+      look.done = 1;
+
+      latency = int'(item.first_valid - look.accept);
+      if (!latency_valid) begin
+        latency_min   = latency;
+        latency_max   = latency;
+        latency_valid = 1;
+      end
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+
+      check_fields(look, item.beat);
+      windows(look.accept, cver_lo, cver_hi, gver_lo, gver_hi);
+      if (cver_lo > cver_hi || gver_lo > gver_hi)
+        fail($sformatf(
+             "lookup %0d: empty version window c[%0d,%0d] g[%0d,%0d]",
+             look.seq,
+             cver_lo,
+             cver_hi,
+             gver_lo,
+             gver_hi
+             ));
+      else if (!model.check(
+              look.beat, look.user, item.beat, cver_lo, cver_hi, gver_lo, gver_hi, reason
+          ))
+        fail($sformatf(
+             "lookup %0d accepted at %0d, result at %0d, c[%0d,%0d] g[%0d,%0d]: %s",
+             look.seq,
+             look.accept,
+             item.handshake,
+             cver_lo,
+             cver_hi,
+             gver_lo,
+             gver_hi,
+             reason
+             ));
+      results_checked++;
+
+      if (++retire_count == 64) begin
+        retire_count = 0;
+        if (waiting.size() > 0) windows(waiting[0].accept, cver_lo, cver_hi, gver_lo, gver_hi);
+        else windows(sys.cycle, cver_lo, cver_hi, gver_lo, gver_hi);
+        model.retire(cver_lo, gver_lo);
+      end
+    end
+  endfunction
+
+  // format rules that hold for every result
+  local function void check_fields(acl_lk_item look, rs_beat_t r);
+    int kinds = int'(r[RS_HIT]) + int'(r[RS_MISS]) + int'(r[RS_FAILSAFE]);
+    if (kinds != 1)
+      fail($sformatf("lookup %0d: %0d of HIT/MISS/FAIL set: %s", look.seq, kinds, rs_str(r)));
+    if (r[RS_ERROR] != r[RS_FAILSAFE])
+      fail($sformatf("lookup %0d: ERR differs from FAIL: %s", look.seq, rs_str(r)));
+    if (r[RS_PROF_LSB+:4] != look.user[LK_USER_PROF_LSB+:4] ||
+        r[RS_LEN_LSB+:14] != look.user[LK_USER_LEN_LSB+:14])
+      fail($sformatf("lookup %0d: profile or length not echoed: %s", look.seq, rs_str(r)));
+    if (r[RS_DATA_W-1:RS_USED_W] != '0)
+      fail($sformatf("lookup %0d: reserved result bits set: %s", look.seq, rs_str(r)));
+  endfunction
+
+  // ==========================================================================
+  // Queries for tests
+  // ==========================================================================
+
+  function bit commands_settled();
+    return cmd.idle() && cmd.started.size() == 0 && cpl_next == cmds.size() && !cpl.busy();
+  endfunction
+
+  function bit lookups_settled();
+    return lk.outstanding() == 0 && lk.accepted.size() == 0 && waiting.size() == 0 &&
+        rs.received.size() == 0;
+  endfunction
+
+  function int commands_outstanding();
+    return cmds.size() - cpl_next;
+  endfunction
+
+endclass

@@ -1,0 +1,13 @@
++incdir+rtl/include
++incdir+dv/top
+-f rtl/dw_acl.f
+dv/top/acl_tb_pkg.sv
+dv/top/acl_model.sv
+dv/top/acl_if.sv
+dv/top/acl_env_pkg.sv
+dv/checkers/top/acl_chk_pkg.sv
+dv/checkers/top/dw_acl_top_axis_chk.sv
+dv/checkers/top/dw_acl_top_axil_chk.sv
+dv/checkers/top/dw_acl_top_reset_chk.sv
+dv/checkers/top/dw_acl_top_bind.sv
+dv/top/tb_acl_top.sv
