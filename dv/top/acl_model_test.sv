@@ -1,0 +1,755 @@
+// ============================================================================
+// acl_model_test.sv: hand-worked checks of the reference model
+// ============================================================================
+
+module tb_acl_model;
+
+  import acl_tb_pkg::*;
+  import acl_model_pkg::*;
+
+  acl_model m;
+  int       errors = 0;
+  int       checks = 0;
+  int       g;  // latest register version
+  int       c;  // latest command version
+
+  // ==========================================================================
+  // Expected values written from the datasheet tables
+  // ==========================================================================
+
+  // result beat: 63:0 action, 75:64 RID, 79:76 profile, 80 HIT, 81 MISS,
+  // 82 FAIL, 83 ERR, 97:84 length
+  function automatic rs_beat_t res(bit [63:0] act, int rid, int prof, string kind, int len);
+    rs_beat_t r = '0;
+    r[63:0]  = act;
+    r[75:64] = 12'(rid);
+    r[79:76] = 4'(prof);
+    r[80]    = (kind == "hit");
+    r[81]    = (kind == "miss");
+    r[82]    = (kind == "fail");
+    r[83]    = (kind == "fail");
+    r[97:84] = 14'(len);
+    return r;
+  endfunction
+
+  // command header: 7:0 op, 31:16 tag, 43:32 RID, 47:44 profile, 48 WIDE,
+  // 49 ACTONLY, 50 UNBIND, 59:56 pair, 79:64 priority, 191:128 action
+  function automatic cmd_beat_t hdr(bit [7:0] op, int tag, int rid, int prof, bit wide, bit actonly,
+                                    bit unbind, int pair, int prio, bit [63:0] act);
+    cmd_beat_t b = '0;
+    b[7:0]     = op;
+    b[31:16]   = 16'(tag);
+    b[43:32]   = 12'(rid);
+    b[47:44]   = 4'(prof);
+    b[48]      = wide;
+    b[49]      = actonly;
+    b[50]      = unbind;
+    b[59:56]   = 4'(pair);
+    b[79:64]   = 16'(prio);
+    b[191:128] = act;
+    return b;
+  endfunction
+
+  // ==========================================================================
+  // Check helpers
+  // ==========================================================================
+
+  function automatic void expect_eq(string what, logic [255:0] seen, logic [255:0] exp);
+    checks++;
+    if (seen !== exp) begin
+      errors++;
+      $display("FAIL %s: seen %h expected %h", what, seen, exp);
+    end
+  endfunction
+
+  // send one command, compare status and (if given) position
+  function automatic cmd_beats_t send(string what, cmd_beats_t beats, bit [7:0] status,
+                                      int pos = -1);
+    cmd_beats_t cpl;
+    c = m.command(beats, cpl);
+    expect_eq({what, " status"}, 256'(cpl[0][15:8]), 256'(status));
+    expect_eq({what, " tag"}, 256'(cpl[0][31:16]), 256'(beats[0][31:16]));
+    if (pos >= 0) expect_eq({what, " position"}, 256'(cpl[0][79:64]), 256'(pos));
+    if (status != ST_OK) expect_eq({what, " refused fields"}, 256'(cpl[0][255:48]), 256'(0));
+    return cpl;
+  endfunction
+
+  function automatic cmd_beats_t narrow_cmd(bit [7:0] op, int rid, int prof, int prio,
+                                            bit [63:0] act, bit [191:0] value, bit [191:0] mask);
+    cmd_beats_t q;
+    q.push_back(hdr(op, rid + 16'h100, rid, prof, 1'b0, 1'b0, 1'b0, 0, prio, act));
+    q.push_back(cmd_beat_t'(value));
+    q.push_back(cmd_beat_t'(mask));
+    return q;
+  endfunction
+
+  function automatic cmd_beats_t wide_cmd(bit [7:0] op, int rid, int prof, int prio, bit [63:0] act,
+                                          bit [383:0] value, bit [383:0] mask);
+    cmd_beats_t q;
+    q.push_back(hdr(op, rid + 16'h200, rid, prof, 1'b1, 1'b0, 1'b0, 0, prio, act));
+    q.push_back(cmd_beat_t'(value[191:0]));
+    q.push_back(cmd_beat_t'(value[383:192]));
+    q.push_back(cmd_beat_t'(mask[191:0]));
+    q.push_back(cmd_beat_t'(mask[383:192]));
+    return q;
+  endfunction
+
+  function automatic cmd_beats_t one(bit [7:0] op, int rid, int prof = 0, int pair = 0,
+                                     bit unbind = 1'b0, bit actonly = 1'b0, bit [63:0] act = '0);
+    cmd_beats_t q;
+    q.push_back(hdr(op, 16'h7000 + rid, rid, prof, 1'b0, actonly, unbind, pair, 0, act));
+    return q;
+  endfunction
+
+  function automatic void wr(bit [15:0] addr, bit [31:0] data, bit [1:0] resp_exp = 2'b00,
+                             bit [3:0] strb = 4'hF);
+    bit [1:0] resp;
+    g = m.reg_write(addr, data, strb, resp);
+    expect_eq($sformatf("write %04h response", addr), 256'(resp), 256'(resp_exp));
+  endfunction
+
+  function automatic void rd(bit [15:0] addr, bit [31:0] exp, bit [31:0] care = '1);
+    bit [31:0] data;
+    bit [31:0] mcare;
+    bit [ 1:0] resp;
+    m.reg_read_expect(addr, 1'b1, data, mcare, resp);
+    expect_eq($sformatf("read %04h", addr), 256'(data & care), 256'(exp & care));
+    expect_eq($sformatf("read %04h response", addr), 256'(resp), 256'(0));
+  endfunction
+
+  // lookup at the latest versions
+  function automatic void look(string what, lk_beat_t d, int prof, int len, rs_beat_t exp);
+    lk_user_t u = '0;
+    string    reason;
+    u[3:0]  = 4'(prof);
+    u[17:4] = 14'(len);
+    expect_eq({what, " result"}, 256'(m.expected(d, u, c, g)), 256'(exp));
+    checks++;
+    if (!m.check(d, u, exp, c, c, g, g, reason)) begin
+      errors++;
+      $display("FAIL %s: check refused the expected result: %s", what, reason);
+    end
+  endfunction
+
+  // check() over version ranges, expecting accept or refuse
+  function automatic void window(string what, lk_beat_t d, int prof, rs_beat_t seen, int clo,
+                                 int chi, int glo, int ghi, bit accept);
+    lk_user_t u = '0;
+    string    reason;
+    bit       ok;
+    u[3:0] = 4'(prof);
+    ok = m.check(d, u, seen, clo, chi, glo, ghi, reason);
+    checks++;
+    if (ok != accept) begin
+      errors++;
+      $display("FAIL %s: check gave %0b, expected %0b (%s)", what, ok, accept, reason);
+    end
+  endfunction
+
+  // IPv4 beat: SIP in 287:256, DIP in 159:128, protocol 391:384, ports
+  // 415:400 and 431:416, header-valid flags 455:448
+  function automatic lk_beat_t v4(bit [31:0] sip, bit [31:0] dip, bit [7:0] proto, bit [15:0] sport,
+                                  bit [15:0] dport, bit [7:0] hv = 8'h0A);
+    lk_beat_t d = '0;
+    d[287:256] = sip;
+    d[159:128] = dip;
+    d[391:384] = proto;
+    d[415:400] = sport;
+    d[431:416] = dport;
+    d[455:448] = hv;
+    return d;
+  endfunction
+
+  // ==========================================================================
+  // Cases
+  // ==========================================================================
+
+  task automatic case_registers();
+    m.reset();
+    g = 0;
+    c = 0;
+    rd(16'h0000, 32'h4457_4143);
+    rd(16'h0004, 32'h0001_0000);
+    // small build: 4 rows, 32 slots, 4-bit stride, 192-bit row key
+    rd(16'h0008, 32'hC004_0504);
+    rd(16'h000C, 32'h0000_0010);
+    rd(16'h0100, 32'h0000_FFFF);
+    rd(16'h017C, 32'h0000_FFFF);
+    rd(16'h0200, 32'h0);
+    rd(16'h0400, 32'h0, 32'hF3);
+    rd(16'h0FF0, 32'h0);
+    rd(16'h0A08, 32'h0);
+
+    // byte strobes and ignored address bits
+    wr(16'h0104, 32'h1234_5678, 2'b00, 4'b0101);
+    rd(16'h0104, 32'h0034_FF78);
+    wr(16'h0107, 32'hAB00_0000, 2'b00, 4'b1000);
+    rd(16'h0104, 32'hAB34_FF78);
+
+    // shared staging register of the action halves
+    wr(16'h0428, 32'hAAAA_0001);  // PROF[1].MISS_LO
+    rd(16'h0428, 32'h0);
+    wr(16'h0454, 32'hBBBB_0002);  // PROF[2].FAIL_HI
+    rd(16'h0450, 32'hAAAA_0001);
+    rd(16'h0454, 32'hBBBB_0002);
+    rd(16'h0428, 32'h0);
+    wr(16'h042C, 32'hCCCC_0003);  // PROF[1].MISS_HI takes the same staged half
+    rd(16'h0428, 32'hAAAA_0001);
+    rd(16'h042C, 32'hCCCC_0003);
+
+    // key type 3 refused
+    wr(16'h0420, 32'h0000_0003, 2'b10);
+    rd(16'h0420, 32'h0, 32'hF3);
+    wr(16'h0420, 32'h0000_00B2);
+    rd(16'h0420, 32'h0000_00B2, 32'hF3);
+
+    // feature registers absent, unmapped writes ignored
+    wr(16'h0920, 32'h1234);
+    rd(16'h0920, 32'h0);
+    wr(16'h0A00, 32'h8000_0001);
+    rd(16'h0A00, 32'h0);
+    wr(16'h0030, 32'hFFFF_FFFF);
+    rd(16'h0030, 32'h0);
+    wr(16'h0024, 32'hFFFF_FFFF);
+    rd(16'h0024, 32'h0000_003F);
+  endtask
+
+  task automatic case_keys();
+    key_t            k;
+    lk_beat_t        d;
+    bit       [31:0] hits = 32'h8000_0001;
+
+    // IPv4 with every option off: DSCP, TCP flags, VLAN and port stay zero
+    d = v4(32'h0A00_0001, 32'hC0A8_0102, 8'd6, 16'd1234, 16'd80, 8'h1B);
+    d[397:392] = 6'h2E;
+    d[439:432] = 8'h12;
+    d[127:112] = 16'hA00F;
+    d[447:440] = 8'h33;
+    k = acl_model::build_key(d, 8'h00, hits);
+    expect_eq("ipv4 key, no options", 256'(k[191:0]), 256'({
+              32'h8000_0001,
+              19'd0,
+              8'd0,
+              3'd0,
+              12'd0,
+              8'd0,
+              6'd0,
+              16'd80,
+              16'd1234,
+              8'd6,
+              32'hC0A8_0102,
+              32'h0A00_0001
+              }));
+    // every option on; VLAN and TCP flags valid
+    k = acl_model::build_key(d, 8'hF0, hits);
+    expect_eq("ipv4 key, all options", 256'(k[191:0]), 256'({
+              32'h8000_0001,
+              19'd0,
+              8'h33,
+              3'd5,
+              12'h00F,
+              8'h12,
+              6'h2E,
+              16'd80,
+              16'd1234,
+              8'd6,
+              32'hC0A8_0102,
+              32'h0A00_0001
+              }));
+    // VLAN and TCP flags dropped when their header-valid flags are clear
+    d[455:448] = 8'h0A;
+    k = acl_model::build_key(d, 8'hF0, hits);
+    expect_eq("ipv4 key, no VLAN or TCP", 256'(k[191:0]), 256'({
+              32'h8000_0001,
+              19'd0,
+              8'h33,
+              3'd0,
+              12'h000,
+              8'h00,
+              6'h2E,
+              16'd80,
+              16'd1234,
+              8'd6,
+              32'hC0A8_0102,
+              32'h0A00_0001
+              }));
+
+    // L2: DMAC, SMAC, EtherType, VID, PCP, port, DSCP, TCP flags
+    d = '0;
+    d[47:0]    = 48'h0011_2233_4455;
+    d[95:48]   = 48'h6677_8899_AABB;
+    d[111:96]  = 16'h8100;
+    d[127:112] = 16'h6ABC;
+    d[397:392] = 6'h0A;
+    d[439:432] = 8'h02;
+    d[447:440] = 8'h07;
+    d[455:448] = 8'h11;
+    k = acl_model::build_key(d, 8'hF2, hits);
+    expect_eq("l2 key", 256'(k[191:0]), 256'({
+              32'h8000_0001,
+              11'd0,
+              8'h02,
+              6'h0A,
+              8'h07,
+              3'd3,
+              12'hABC,
+              16'h8100,
+              48'h6677_8899_AABB,
+              48'h0011_2233_4455
+              }));
+    k = acl_model::build_key(d, 8'h02, hits);
+    expect_eq("l2 key, no options", 256'(k[191:0]), 256'({
+              32'h8000_0001,
+              11'd0,
+              8'h00,
+              6'h00,
+              8'h00,
+              3'd0,
+              12'h000,
+              16'h8100,
+              48'h6677_8899_AABB,
+              48'h0011_2233_4455
+              }));
+
+    // IPv6: full addresses, next header, ports, options, range hits at 383:352
+    d = '0;
+    d[383:256] = 128'h2001_0DB8_0000_0000_0000_0000_0000_0001;
+    d[255:128] = 128'hFE80_0000_0000_0000_0000_0000_0000_0002;
+    d[391:384] = 8'd17;
+    d[415:400] = 16'd53;
+    d[431:416] = 16'd5353;
+    d[397:392] = 6'h01;
+    d[439:432] = 8'hFF;
+    d[127:112] = 16'h2005;
+    d[447:440] = 8'h09;
+    d[455:448] = 8'h1D;
+    k = acl_model::build_key(d, 8'hF1, hits);
+    expect_eq("ipv6 sip", 256'(k[127:0]), 256'(128'h2001_0DB8_0000_0000_0000_0000_0000_0001));
+    expect_eq("ipv6 dip", 256'(k[255:128]), 256'(128'hFE80_0000_0000_0000_0000_0000_0000_0002));
+    expect_eq("ipv6 tail", 256'(k[383:256]), 256'({
+              32'h8000_0001, 19'd0, 8'h09, 3'd1, 12'h005, 8'hFF, 6'h01, 16'd5353, 16'd53, 8'd17}));
+  endtask
+
+  task automatic case_ranges();
+    lk_beat_t d;
+    bit [31:0] r;
+    r = 32'h07D0_03E8;  // low 1000, high 2000
+    d = v4(0, 0, 0, 16'd1500, 16'd3000);
+    expect_eq("sport checker hit", 256'(acl_model::range_hit(d, 3, r)), 256'(1));
+    expect_eq("dport checker miss", 256'(acl_model::range_hit(d, 19, r)), 256'(0));
+    d = v4(0, 0, 0, 16'd1000, 16'd2000);
+    expect_eq("low bound inclusive", 256'(acl_model::range_hit(d, 0, r)), 256'(1));
+    expect_eq("high bound inclusive", 256'(acl_model::range_hit(d, 16, r)), 256'(1));
+    d = v4(0, 0, 0, 16'd999, 16'd2001);
+    expect_eq("below low", 256'(acl_model::range_hit(d, 0, r)), 256'(0));
+    expect_eq("above high", 256'(acl_model::range_hit(d, 16, r)), 256'(0));
+    d = v4(0, 0, 0, 16'd1500, 16'd1500, 8'h02);
+    expect_eq("no L4 flag", 256'(acl_model::range_hit(d, 0, r)), 256'(0));
+    d = v4(0, 0, 0, 16'hFFFF, 16'h0000);
+    expect_eq("reset value never hits", 256'(acl_model::range_hit(d, 0, 32'h0000_FFFF)), 256'(0));
+  endtask
+
+  task automatic case_placement_and_order();
+    cmd_beats_t cpl;
+    bit [191:0] any_mask = '0;
+    bit [191:0] sip_mask = 192'hFFFF_FFFF;
+    lk_beat_t d;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    // profile 1 IPv4; pair 0 narrow: 64 positions, rows 0 and 1
+    void'(send("bind 0 to 1", one(OP_BIND, 0, 1, 0), ST_OK));
+    rd(16'h0200, 32'h0000_0101);
+    look("empty profile misses", v4(1, 2, 6, 3, 4), 1, 64, res(0, 0, 1, "miss", 64));
+
+    // first rule: A = -1, B = 64, floor(63 / 2) = 31
+    void'(send(
+        "insert 10", narrow_cmd(OP_INSERT, 10, 1, 100, 64'hA10, 192'h0A00_0001, sip_mask), ST_OK, 31
+    ));
+    // tie: A = 31, B = 64 -> 47 (row 1 slot 15)
+    void'(send(
+        "insert 11",
+        narrow_cmd(
+            OP_INSERT, 11, 1, 100, 64'hA11, 192'h0A00_0000, 192'hFFFF_FF00
+        ),
+        ST_OK,
+        47
+    ));
+    // higher: A = -1, B = 31 -> 15
+    void'(send(
+        "insert 12",
+        narrow_cmd(
+            OP_INSERT, 12, 1, 200, 64'hA12, 192'h0B00_0000, 192'hFF00_0000
+        ),
+        ST_OK,
+        15
+    ));
+    // lower: A = 47, B = 64 -> 55
+    void'(send("insert 13", narrow_cmd(OP_INSERT, 13, 1, 50, 64'hA13, 0, any_mask), ST_OK, 55));
+
+    d = v4(32'h0A00_0001, 0, 0, 0, 0);
+    look("tie goes to the earlier insert", d, 1, 70, res(64'hA10, 10, 1, "hit", 70));
+    look("second of the tie", v4(32'h0A00_0007, 0, 0, 0, 0), 1, 71, res(64'hA11, 11, 1, "hit", 71));
+    look("higher priority", v4(32'h0B12_3456, 0, 0, 0, 0), 1, 72, res(64'hA12, 12, 1, "hit", 72));
+    look("all-wildcard rule", v4(32'h0C00_0000, 9, 9, 9, 9), 1, 73, res(64'hA13, 13, 1, "hit", 73));
+    look("other profile misses", d, 2, 74, res(0, 0, 2, "miss", 74));
+
+    // read: value with wildcard bits zero
+    cpl = send("read 11", one(OP_READ, 11), ST_OK, 47);
+    expect_eq("read beats", 256'(cpl.size()), 256'(3));
+    expect_eq("read prio", 256'(cpl[0][95:80]), 256'(100));
+    expect_eq("read prof", 256'(cpl[0][99:96]), 256'(1));
+    expect_eq("read wide", 256'(cpl[0][100]), 256'(0));
+    expect_eq("read action", 256'(cpl[0][191:128]), 256'(64'hA11));
+    expect_eq("read value", cpl[1], 256'(192'h0A00_0000));
+    expect_eq("read mask", cpl[2], 256'(192'hFFFF_FF00));
+
+    // delete: the tie's second rule takes over
+    void'(send("delete 10", one(OP_DELETE, 10), ST_OK));
+    look("after delete", d, 1, 75, res(64'hA11, 11, 1, "hit", 75));
+    void'(send("delete 10 again", one(OP_DELETE, 10), ST_RID_UNKNOWN));
+
+    // equal priority after an action-only modify keeps its place:
+    // 14 at prio 100 goes after 11 (A = 47, B = 55 -> 51)
+    void'(send(
+        "insert 14", narrow_cmd(OP_INSERT, 14, 1, 100, 64'hA14, 192'h0A00_0001, sip_mask), ST_OK, 51
+    ));
+    void'(send("modify 11 action", one(OP_MODIFY, 11, 1, 0, 0, 1, 64'hB11), ST_OK, 47));
+    look("action-only modify keeps place", d, 1, 76, res(64'hB11, 11, 1, "hit", 76));
+
+    // full modify at the same priority ranks as a new insert; old copy
+    // absent: A = 51 (14), B = 55 (13) -> 53
+    void'(send(
+        "modify 11 full",
+        narrow_cmd(
+            OP_MODIFY, 11, 1, 100, 64'hC11, 192'h0A00_0000, 192'hFFFF_FF00
+        ),
+        ST_OK,
+        53
+    ));
+    look("full modify re-ranks", d, 1, 77, res(64'hA14, 14, 1, "hit", 77));
+    look("full modify new action", v4(32'h0A00_0009, 0, 0, 0, 0), 1, 78, res(
+         64'hC11, 11, 1, "hit", 78));
+
+    // full modify to the top: A = -1, B = 15 (12 at 200 is below 300) -> 7
+    void'(send("modify 13 up", narrow_cmd(OP_MODIFY, 13, 1, 300, 64'hD13, 0, any_mask), ST_OK, 7));
+    look("catch-all now first", d, 1, 79, res(64'hD13, 13, 1, "hit", 79));
+
+    // proof the checker can refuse
+    window("wrong action refused", d, 1, res(64'hD14, 13, 1, "hit", 0), c, c, g, g, 1'b0);
+    window("wrong flag refused", d, 1, res(64'hD13, 13, 1, "miss", 0), c, c, g, g, 1'b0);
+    window("wrong length refused", d, 1, res(64'hD13, 13, 1, "hit", 5), c, c, g, g, 1'b0);
+    begin
+      rs_beat_t r = res(64'hD13, 13, 1, "hit", 0);
+      r[100] = 1'b1;
+      window("reserved bit refused", d, 1, r, c, c, g, g, 1'b0);
+    end
+  endtask
+
+  task automatic case_refusals();
+    cmd_beats_t q;
+    int         c0;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h0420, 32'h0000_0000);  // profile 1 IPv4
+    wr(16'h0440, 32'h0000_0001);  // profile 2 IPv6
+    wr(16'h0460, 32'h0000_0002);  // profile 3 L2 (never bound)
+    void'(send("bind 0 to 1", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("bind 1 to 2", one(OP_BIND, 0, 2, 1), ST_OK));
+    rd(16'h0204, 32'h0000_0302);
+
+    // MALFORMED: opcode, beat count, pair range, modify of another profile
+    void'(send("opcode 0", one(8'h00, 1), ST_MALFORMED));
+    void'(send("opcode 7", one(8'h07, 1), ST_MALFORMED));
+    q = narrow_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0);
+    void'(q.pop_back());
+    void'(send("insert short", q, ST_MALFORMED));
+    q = narrow_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0);
+    q.push_back('0);
+    void'(send("insert long", q, ST_MALFORMED));
+    q = narrow_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0);
+    q[0][48] = 1'b1;
+    void'(send("wide header, narrow beats", q, ST_MALFORMED));
+    q = one(OP_DELETE, 20);
+    q.push_back('0);
+    void'(send("delete two beats", q, ST_MALFORMED));
+    void'(send("bind pair 2", one(OP_BIND, 0, 1, 2), ST_MALFORMED));
+    void'(send("bind pair 15", one(OP_BIND, 0, 1, 15), ST_MALFORMED));
+
+    void'(send("insert 20", narrow_cmd(OP_INSERT, 20, 1, 10, 64'h20, 0, 0), ST_OK, 31));
+    void'(send(
+        "modify 20 as profile 3", narrow_cmd(OP_MODIFY, 20, 3, 10, 64'h20, 0, 0), ST_MALFORMED
+    ));
+    // MALFORMED before RID_IN_USE
+    q = narrow_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0);
+    void'(q.pop_back());
+    void'(send("in use and short", q, ST_MALFORMED));
+    // RID checks
+    void'(send("insert in use", narrow_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0), ST_RID_IN_USE));
+    void'(send(
+        "insert in use, wrong width", wide_cmd(OP_INSERT, 20, 1, 10, 64'h1, 0, 0), ST_RID_IN_USE
+    ));
+    void'(send("read unknown", one(OP_READ, 21), ST_RID_UNKNOWN));
+    void'(send("modify unknown", one(OP_MODIFY, 21, 1, 0, 0, 1), ST_RID_UNKNOWN));
+    void'(send(
+        "modify unknown, other profile", narrow_cmd(OP_MODIFY, 21, 3, 1, 1, 0, 0), ST_RID_UNKNOWN
+    ));
+    // WRONG_WIDTH before TABLE_FULL
+    void'(send("wide into IPv4", wide_cmd(OP_INSERT, 21, 1, 10, 64'h1, 0, 0), ST_WRONG_WIDTH));
+    void'(send("narrow into IPv6", narrow_cmd(OP_INSERT, 21, 2, 10, 64'h1, 0, 0), ST_WRONG_WIDTH));
+    void'(send(
+        "wide modify of narrow", wide_cmd(OP_MODIFY, 20, 1, 10, 64'h1, 0, 0), ST_WRONG_WIDTH
+    ));
+    void'(send("unbound L2 profile", narrow_cmd(OP_INSERT, 21, 3, 10, 64'h1, 0, 0), ST_TABLE_FULL));
+    void'(send(
+        "wide into unbound L2", wide_cmd(OP_INSERT, 21, 3, 10, 64'h1, 0, 0), ST_WRONG_WIDTH
+    ));
+    // PAIR_NOT_EMPTY
+    void'(send("rebind busy pair", one(OP_BIND, 0, 3, 0), ST_PAIR_NOT_EMPTY));
+    void'(send("unbind busy pair", one(OP_BIND, 0, 0, 0, 1), ST_PAIR_NOT_EMPTY));
+    // SLVERR: key type change of a bound profile; options alone are fine
+    wr(16'h0420, 32'h0000_0002, 2'b10);
+    rd(16'h0420, 32'h0, 32'hF3);
+    wr(16'h0420, 32'h0000_0090);
+    rd(16'h0420, 32'h0000_0090, 32'hF3);
+    wr(16'h0420, 32'h0000_0000);
+
+    // MOVE_NEEDED: halve the gap above 20 (31) until it closes:
+    // 15, 7, 3, 1, 0, then none left above position 0
+    void'(send("insert 21", narrow_cmd(OP_INSERT, 21, 1, 20, 64'h21, 0, 0), ST_OK, 15));
+    void'(send("insert 22", narrow_cmd(OP_INSERT, 22, 1, 30, 64'h22, 0, 0), ST_OK, 7));
+    void'(send("insert 23", narrow_cmd(OP_INSERT, 23, 1, 40, 64'h23, 0, 0), ST_OK, 3));
+    void'(send("insert 24", narrow_cmd(OP_INSERT, 24, 1, 50, 64'h24, 0, 0), ST_OK, 1));
+    void'(send("insert 25", narrow_cmd(OP_INSERT, 25, 1, 60, 64'h25, 0, 0), ST_OK, 0));
+    void'(send(
+        "insert 26 above all", narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0), ST_MOVE_NEEDED
+    ));
+    void'(send(
+        "full modify into closed gap",
+        narrow_cmd(
+            OP_MODIFY, 20, 1, 70, 64'h26, 0, 0
+        ),
+        ST_MOVE_NEEDED
+    ));
+    // equal priority to the top rule goes after it: A = 0, B = 1 -> closed
+    void'(send(
+        "insert 26 tie with top", narrow_cmd(OP_INSERT, 26, 1, 60, 64'h26, 0, 0), ST_MOVE_NEEDED
+    ));
+    // a lower one still fits: A = 31 (rule 20), B = 64 -> 47
+    void'(send("insert 26 below", narrow_cmd(OP_INSERT, 26, 1, 5, 64'h26, 0, 0), ST_OK, 47));
+    look("refusals changed nothing", v4(1, 2, 3, 4, 5), 1, 64, res(64'h25, 25, 1, "hit", 64));
+
+    // TABLE_FULL on the wide profile (pair 1, positions 64 to 95): index i
+    // gets priority 1000 - i, inserted in the order of successive gap
+    // middles so that every insert lands exactly on its index
+    begin
+      int lo[$];
+      int hi[$];
+      lo.push_back(-1);
+      hi.push_back(32);
+      while (lo.size() > 0) begin
+        int a = lo.pop_front();
+        int b = hi.pop_front();
+        int i = (a + b) / 2;
+        if (b - a < 2) continue;
+        void'(send(
+            $sformatf(
+                "fill wide %0d", i
+            ),
+            wide_cmd(
+                OP_INSERT, 100 + i, 2, 1000 - i, 64'(i), 0, 0
+            ),
+            ST_OK,
+            64 + i
+        ));
+        lo.push_back(a);
+        hi.push_back(i);
+        lo.push_back(i);
+        hi.push_back(b);
+      end
+    end
+    c0 = c;
+    void'(send("wide table full", wide_cmd(OP_INSERT, 200, 2, 1000, 64'h1, 0, 0), ST_TABLE_FULL));
+    void'(send(
+        "wide full modify of full table",
+        wide_cmd(
+            OP_MODIFY, 100, 2, 1000, 64'h1, 0, 0
+        ),
+        ST_TABLE_FULL
+    ));
+    void'(send(
+        "wide action-only modify of full table", one(OP_MODIFY, 100, 2, 0, 0, 1, 64'h99), ST_OK
+    ));
+    void'(send("fence", one(OP_FENCE, 0), ST_OK));
+    rd(16'h0944, 32'd27);  // refusals in this case
+  endtask
+
+  task automatic case_wide();
+    bit [383:0] value = '0;
+    bit [383:0] mask = '0;
+    lk_beat_t d = '0;
+    cmd_beats_t cpl;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h04A0, 32'h0000_0001);  // profile 5 IPv6
+    void'(send("bind 1 to 5", one(OP_BIND, 0, 5, 1), ST_OK));
+    // wide pair: 32 positions, first at floor(31 / 2) = 15 -> row 2 slot 15
+    value[263:256] = 8'd17;
+    mask[263:256]  = 8'hFF;
+    value[295:280] = 16'd53;
+    mask[295:280]  = 16'hFFFF;
+    value[7:0]     = 8'h55;
+    void'(send("wide insert", wide_cmd(OP_INSERT, 7, 5, 9, 64'h7, value, mask), ST_OK, 79));
+    d[391:384] = 8'd17;
+    d[431:416] = 16'd53;
+    look("wide hit on the odd half", d, 5, 100, res(64'h7, 7, 5, "hit", 100));
+    d[431:416] = 16'd54;
+    look("wide miss on the odd half", d, 5, 100, res(0, 0, 5, "miss", 100));
+    cpl = send("wide read", one(OP_READ, 7), ST_OK, 79);
+    expect_eq("wide read beats", 256'(cpl.size()), 256'(5));
+    expect_eq("wide read value low", cpl[1], 256'(0));
+    expect_eq("wide read value high", cpl[2], 256'({16'd53, 16'd0, 8'd17, 64'd0}));
+    expect_eq("wide read mask high", cpl[4], 256'({16'hFFFF, 16'd0, 8'hFF, 64'd0}));
+    // unbind refused while the rule is there; allowed after delete
+    void'(send("unbind full pair", one(OP_BIND, 0, 0, 1, 1), ST_PAIR_NOT_EMPTY));
+    void'(send("delete 7", one(OP_DELETE, 7), ST_OK));
+    void'(send("unbind empty pair", one(OP_BIND, 0, 0, 1, 1), ST_OK));
+    rd(16'h0204, 32'h0, 32'h100);
+    wr(16'h04A0, 32'h0000_0000);  // key type change allowed once unbound
+  endtask
+
+  task automatic case_windows();
+    lk_beat_t         d = v4(32'h0A00_0001, 0, 0, 16'd1500, 0);
+    bit       [191:0] mask = '0;
+    int               c1;
+    int               g1;
+    int               g2;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h0428, 32'h0000_00AA);
+    wr(16'h042C, 32'h0000_0000);  // PROF[1] miss action 0xAA
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    c1 = c;
+    // rule needs source-port checker 2 (key bit 162)
+    mask[162] = 1'b1;
+    void'(send("insert 30", narrow_cmd(OP_INSERT, 30, 1, 1, 64'h30, 192'(1) << 162, mask), ST_OK));
+    g1 = g;
+    wr(16'h0108, 32'h07D0_03E8);  // RANGE[2] = 1000..2000
+    g2 = g;
+
+    look("range rule hits", d, 1, 0, res(64'h30, 30, 1, "hit", 0));
+    window("old table allowed", d, 1, res(64'hAA, 0, 1, "miss", 0), c1, c, g2, g2, 1'b1);
+    window("old table not allowed", d, 1, res(64'hAA, 0, 1, "miss", 0), c, c, g2, g2, 1'b0);
+    window("old range allowed", d, 1, res(64'hAA, 0, 1, "miss", 0), c, c, g1, g2, 1'b1);
+    window("old range not allowed", d, 1, res(64'hAA, 0, 1, "miss", 0), c, c, g2, g2, 1'b0);
+    window("new answer in window", d, 1, res(64'h30, 30, 1, "hit", 0), c1, c, g1, g2, 1'b1);
+    window("other miss action refused", d, 1, res(64'hAB, 0, 1, "miss", 0), c1, c, g1, g2, 1'b0);
+    window("future version refused", d, 1, res(64'h30, 30, 1, "hit", 0), c, c + 1, g, g, 1'b0);
+    // miss action written in two steps: the staged half alone changes nothing
+    wr(16'h0428, 32'h0000_00BB);
+    window("staged half unseen", v4(0, 0, 0, 0, 0), 1, res(64'hAA, 0, 1, "miss", 0), c, c, g, g,
+           1'b1);
+    wr(16'h042C, 32'h0000_0001);
+    window("both halves at once", v4(0, 0, 0, 0, 0), 1, res(64'h1_0000_00BB, 0, 1, "miss", 0), c, c,
+           g, g, 1'b1);
+    window("never half new", v4(0, 0, 0, 0, 0), 1, res(64'h0_0000_00BB, 0, 1, "miss", 0), c, c,
+           g - 2, g, 1'b0);
+  endtask
+
+  task automatic case_injection();
+    lk_beat_t d = v4(32'h0A00_0001, 0, 0, 0, 0);
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h0024, 32'h0000_003F);
+    wr(16'h0430, 32'h0000_1111);
+    wr(16'h0434, 32'h0000_2222);  // PROF[1] fail-safe 0x2222_0000_1111
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("insert", narrow_cmd(OP_INSERT, 40, 1, 1, 64'h40, 0, 0), ST_OK));
+
+    // one bit in RANGE[5]: corrected, counted, logged
+    wr(16'h0904, 32'h0000_0114);
+    wr(16'h0908, 32'h0000_0003);
+    wr(16'h0900, 32'h8000_0007);
+    look("single bit changes nothing", d, 1, 9, res(64'h40, 40, 1, "hit", 9));
+    rd(16'h0838, 32'd1);
+    rd(16'h083C, 32'd0);
+    rd(16'h0880, 32'h0000_0001);
+    rd(16'h0884, 32'h0000_0007, 32'hF);
+    rd(16'h0888, 32'h0000_0114);
+    rd(16'h0020, 32'h0000_0001);
+    rd(16'h0014, 32'h0000_0009, 32'hD);
+    expect_eq("irq after SEC", 256'(m.irq_expected()), 256'(1));
+
+    // two bits in RANGE[5] (data bit 3 and check bit 33): every profile damaged
+    wr(16'h0908, 32'h0021_0003);
+    wr(16'h0900, 32'h8000_0017);
+    look("range DED gives fail-safe", d, 1, 9, res(64'h2222_0000_1111, 0, 1, "fail", 9));
+    look("range DED hits unbound profiles too", d, 4, 9, res(0, 0, 4, "fail", 9));
+    rd(16'h083C, 32'd1);
+    rd(16'h0880, 32'h0000_0002);
+    wr(16'h088C, 32'h0);
+    rd(16'h0884, 32'h0000_000F, 32'hF);
+    rd(16'h0020, 32'h0000_0003);
+    wr(16'h0020, 32'h0000_0001);
+    rd(16'h0020, 32'h0000_0002);
+    // rewrite clears the mark
+    wr(16'h0114, 32'h0000_FFFF);
+    look("rewrite clears damage", d, 1, 9, res(64'h40, 40, 1, "hit", 9));
+
+    // two bits in PROF[1].FAIL: only profile 1, fail-safe action unknown
+    wr(16'h0904, 32'h0000_0430);
+    wr(16'h0908, 32'h0040_0000);
+    wr(16'h0900, 32'h8000_0017);
+    look("other profile unaffected", d, 4, 9, res(0, 0, 4, "miss", 9));
+    window("damaged fail-safe action: flags only", d, 1, res(64'h1234, 0, 1, "fail", 0), c, c, g, g,
+           1'b1);
+    window("damaged profile must not hit", d, 1, res(64'h40, 40, 1, "hit", 0), c, c, g, g, 1'b0);
+    rd(16'h083C, 32'd2);
+
+    // ERR registers clear on any write; injection into an absent table is ignored
+    wr(16'h083C, 32'h0);
+    rd(16'h083C, 32'd0);
+    wr(16'h0900, 32'h8000_0000);
+    rd(16'h0800, 32'd0);
+    rd(16'h0900, 32'h0);
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+
+  initial begin
+    #1ms;
+    $display("TEST FAILED: watchdog");
+    $fatal(1);
+  end
+
+  initial begin
+    m = new();
+    case_registers();
+    case_keys();
+    case_ranges();
+    case_placement_and_order();
+    case_refusals();
+    case_wide();
+    case_windows();
+    case_injection();
+    $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
