@@ -28,17 +28,17 @@ package acl_model_pkg;
   // One version of one rule. A record is in the table for command versions
   // born <= v < died.
   class acl_rule;
-    int unsigned     rid;
-    bit        [3:0] prof;
-    bit              wide;
-    bit       [15:0] prio;
-    bit       [63:0] act;
-    key_t            value;
-    key_t            mask;
-    longint unsigned seq;
-    int unsigned     born;
-    int unsigned     died;
-    int              pos;
+    int unsigned            rid;
+    bit              [ 3:0] prof;
+    bit                     wide;
+    bit              [15:0] prio;
+    bit              [63:0] act;
+    key_t                   value;
+    key_t                   mask;
+    longint unsigned        seq;
+    int unsigned            born;
+    int unsigned            died;
+    int                     pos;
 
     function bit alive(int unsigned v);
       return born <= v && v < died;
@@ -70,14 +70,14 @@ package acl_model_pkg;
   // ==========================================================================
 
   class acl_cfg;
-    bit [ 7:0] ctrl      [PROFILES];
-    bit [63:0] miss      [PROFILES];
-    bit [63:0] fail      [PROFILES];
-    bit [31:0] range     [  RANGES];
-    bit        dmg_ctrl  [PROFILES];
-    bit        dmg_miss  [PROFILES];
-    bit        dmg_fail  [PROFILES];
-    bit        dmg_range [  RANGES];
+    bit [ 7:0] ctrl     [PROFILES];
+    bit [63:0] miss     [PROFILES];
+    bit [63:0] fail     [PROFILES];
+    bit [31:0] range    [  RANGES];
+    bit        dmg_ctrl [PROFILES];
+    bit        dmg_miss [PROFILES];
+    bit        dmg_fail [PROFILES];
+    bit        dmg_range[  RANGES];
 
     function new();
       foreach (ctrl[p]) begin
@@ -134,39 +134,39 @@ package acl_model_pkg;
   class acl_model;
 
     // table history and current placement
-    acl_rule         prof_rules       [PROFILES]                                   [$];
-    acl_rule         rid_rule         [int unsigned];
-    acl_rule         pos_rule         [POSITIONS];
-    bit              pair_bound       [PAIRS];
-    bit        [3:0] pair_prof        [PAIRS];
-    bit              pair_wide        [PAIRS];
-    int unsigned     cver_now;
-    int unsigned     cver_base;
-    longint unsigned seq_next;
+    acl_rule                        prof_rules             [  PROFILES] [$];
+    acl_rule                        rid_rule[int unsigned];
+    acl_rule                        pos_rule               [ POSITIONS];
+    bit                             pair_bound             [     PAIRS];
+    bit              [         3:0] pair_prof              [     PAIRS];
+    bit                             pair_wide              [     PAIRS];
+    int unsigned                    cver_now;
+    int unsigned                    cver_base;
+    longint unsigned                seq_next;
 
     // configuration history
-    acl_cfg          cfg_hist         [$];
-    int unsigned     gver_now;
-    int unsigned     gver_base;
+    acl_cfg                         cfg_hist               [         $];
+    int unsigned                    gver_now;
+    int unsigned                    gver_base;
 
     // registers outside the lookup path
-    bit        [31:0] staging;
-    bit               scrub_en;
-    bit [IRQ_BITS-1:0] irq_raw;
-    bit [IRQ_BITS-1:0] irq_enable;
-    bit        [31:0] err_sec         [ERR_TABLES];
-    bit        [31:0] err_ded         [ERR_TABLES];
-    log_entry_t       log_q           [$];
-    bit        [15:0] log_drops;
-    bit        [31:0] inj_ctrl;
-    bit        [31:0] inj_addr;
-    bit        [31:0] inj_bits;
-    bit        [31:0] stat_cmds;
-    bit        [31:0] stat_refused;
+    bit              [        31:0] staging;
+    bit                             scrub_en;
+    bit              [IRQ_BITS-1:0] irq_raw;
+    bit              [IRQ_BITS-1:0] irq_enable;
+    bit              [        31:0] err_sec                [ERR_TABLES];
+    bit              [        31:0] err_ded                [ERR_TABLES];
+    log_entry_t                     log_q                  [         $];
+    bit              [        15:0] log_drops;
+    bit              [        31:0] inj_ctrl;
+    bit              [        31:0] inj_addr;
+    bit              [        31:0] inj_bits;
+    bit              [        31:0] stat_cmds;
+    bit              [        31:0] stat_refused;
 
     // set when the last command hit an open point of the datasheet
-    bit               last_ambiguous;
-    int               verbose;
+    bit                             last_ambiguous;
+    int                             verbose;
 
     function new();
       verbose = 0;
@@ -229,7 +229,8 @@ package acl_model_pkg;
     endfunction
 
     function bit [1:0] ktype_of(int p);
-      return cfg_now().ctrl[p][1:0];
+      acl_cfg c = cfg_now();
+      return c.ctrl[p][1:0];
     endfunction
 
     // key bits a row stores: the low KEY_BITS of each half
@@ -258,23 +259,23 @@ package acl_model_pkg;
     // ========================================================================
 
     static function bit range_hit(lk_beat_t d, int i, bit [31:0] bounds);
-      hdr_t      h = hdr_unpack(d);
-      bit [15:0] port = (i < RG_DPORT_FIRST) ? h.sport : h.dport;
-      bit [15:0] low = bounds[RANGE_LOW_LSB+:16];
-      bit [15:0] high = bounds[RANGE_HIGH_LSB+:16];
+      hdr_t        h = hdr_unpack(d);
+      bit   [15:0] port = (i < RG_DPORT_FIRST) ? h.sport : h.dport;
+      bit   [15:0] low = bounds[RANGE_LOW_LSB+:16];
+      bit   [15:0] high = bounds[RANGE_HIGH_LSB+:16];
       return h.hvalid[HV_L4] && low <= port && port <= high;
     endfunction
 
     static function key_t build_key(lk_beat_t d, bit [7:0] ctrl, bit [31:0] hits);
-      hdr_t      h = hdr_unpack(d);
-      key_t      k = '0;
-      bit [11:0] vid = h.hvalid[HV_VLAN] ? h.vlan[VLAN_VID_LSB+:12] : 12'd0;
-      bit [ 2:0] pcp = h.hvalid[HV_VLAN] ? h.vlan[VLAN_PCP_LSB+:3] : 3'd0;
-      bit [ 7:0] tcpf = h.hvalid[HV_TCP] ? h.tcpf : 8'd0;
-      bit        en_vlan = ctrl[PC_OPT_VLAN];
-      bit        en_dscp = ctrl[PC_OPT_DSCP];
-      bit        en_tcpf = ctrl[PC_OPT_TCPF];
-      bit        en_inport = ctrl[PC_OPT_INPORT];
+      hdr_t        h = hdr_unpack(d);
+      key_t        k = '0;
+      bit   [11:0] vid = h.hvalid[HV_VLAN] ? h.vlan[VLAN_VID_LSB+:12] : 12'd0;
+      bit   [ 2:0] pcp = h.hvalid[HV_VLAN] ? h.vlan[VLAN_PCP_LSB+:3] : 3'd0;
+      bit   [ 7:0] tcpf = h.hvalid[HV_TCP] ? h.tcpf : 8'd0;
+      bit          en_vlan = ctrl[PC_OPT_VLAN];
+      bit          en_dscp = ctrl[PC_OPT_DSCP];
+      bit          en_tcpf = ctrl[PC_OPT_TCPF];
+      bit          en_inport = ctrl[PC_OPT_INPORT];
 
       case (ctrl[PC_KTYPE_LSB+:2])
         KTYPE_IPV4: begin
@@ -366,23 +367,25 @@ package acl_model_pkg;
     // [clo, chi] and, per register, any configuration version in [glo, ghi].
     function string candidates(lk_beat_t d, lk_user_t u, int unsigned clo, int unsigned chi,
                                int unsigned glo, int unsigned ghi, ref cand_t q[$]);
-      int           prof = u[LK_USER_PROF_LSB+:4];
-      int           len = u[LK_USER_LEN_LSB+:14];
-      bit   [  7:0] ctrls     [$];
-      bit   [ 63:0] misses    [$];
-      bit   [ 63:0] fails     [$];
-      bit           fail_dmg  [$];
-      bit           bad_can   [2];
-      bit           hit_can   [RANGES]                                   [2];
-      rs_beat_t     all_care;
+      int              prof = u[LK_USER_PROF_LSB+:4];
+      int              len = u[LK_USER_LEN_LSB+:14];
+      bit       [ 7:0] ctrls                         [     $];
+      bit       [63:0] misses                        [     $];
+      bit       [63:0] fails                         [     $];
+      bit              fail_dmg                      [     $];
+      bit              bad_can                       [     2];
+      bit              hit_can                       [RANGES] [2];
+      rs_beat_t        all_care;
 
       q.delete();
       if (clo > chi || chi > cver_now || clo < cver_base)
-        return $sformatf("command versions %0d..%0d outside %0d..%0d", clo, chi, cver_base,
-                         cver_now);
+        return $sformatf(
+            "command versions %0d..%0d outside %0d..%0d", clo, chi, cver_base, cver_now
+        );
       if (glo > ghi || ghi > gver_now || glo < gver_base)
-        return $sformatf("register versions %0d..%0d outside %0d..%0d", glo, ghi, gver_base,
-                         gver_now);
+        return $sformatf(
+            "register versions %0d..%0d outside %0d..%0d", glo, ghi, gver_base, gver_now
+        );
 
       all_care = '1;
       bad_can  = '{1'b0, 1'b0};
@@ -397,7 +400,8 @@ package acl_model_pkg;
         foreach (misses[i]) if (misses[i] == c.miss[prof]) seen = 1'b1;
         if (!seen) misses.push_back(c.miss[prof]);
         seen = 1'b0;
-        foreach (fails[i]) if (fails[i] == c.fail[prof] && fail_dmg[i] == c.dmg_fail[prof]) seen = 1'b1;
+        foreach (fails[i])
+        if (fails[i] == c.fail[prof] && fail_dmg[i] == c.dmg_fail[prof]) seen = 1'b1;
         if (!seen) begin
           fails.push_back(c.fail[prof]);
           fail_dmg.push_back(c.dmg_fail[prof]);
@@ -417,12 +421,12 @@ package acl_model_pkg;
       if (!bad_can[0]) return "";
 
       foreach (ctrls[ci]) begin
-        bit   [1:0] ktype = ctrls[ci][PC_KTYPE_LSB+:2];
-        int         roff = range_lsb(ktype);
-        bit  [31:0] used = '0;
-        bit  [31:0] base = '0;
-        int         open_bits[$];
-        acl_rule    hits_q[$];
+        bit      [ 1:0] ktype = ctrls[ci][PC_KTYPE_LSB+:2];
+        int             roff = range_lsb(ktype);
+        bit      [31:0] used = '0;
+        bit      [31:0] base = '0;
+        int             open_bits                          [$];
+        acl_rule        hits_q                             [$];
 
         foreach (prof_rules[prof][i]) used |= prof_rules[prof][i].mask[roff+:32];
         for (int i = 0; i < RANGES; i++) begin
@@ -430,12 +434,14 @@ package acl_model_pkg;
           else if (hit_can[i][1] && hit_can[i][0] && used[i]) open_bits.push_back(i);
         end
         if (open_bits.size() > ENUM_BITS_MAX)
-          return $sformatf("%0d range checkers changed under this lookup, too many to enumerate",
-                           open_bits.size());
+          return $sformatf(
+              "%0d range checkers changed under this lookup, too many to enumerate",
+              open_bits.size()
+          );
 
         for (int combo = 0; combo < (1 << open_bits.size()); combo++) begin
-          bit [31:0] hits = base;
-          key_t      key;
+          bit   [31:0] hits = base;
+          key_t        key;
           foreach (open_bits[b]) hits[open_bits[b]] = combo[b];
           key = build_key(d, ctrls[ci], hits);
 
@@ -451,7 +457,8 @@ package acl_model_pkg;
                 break;
               end
             end
-            if (winner != null) add_cand(q, result_beat(winner.act, winner.rid, prof, 0, len), all_care);
+            if (winner != null)
+              add_cand(q, result_beat(winner.act, winner.rid, prof, 0, len), all_care);
             else foreach (misses[i]) add_cand(q, result_beat(misses[i], 0, prof, 1, len), all_care);
           end
         end
@@ -466,8 +473,8 @@ package acl_model_pkg;
       return (q.size() > 0) ? q[0].r : '0;
     endfunction
 
-    function bit check(lk_beat_t d, lk_user_t u, rs_beat_t seen, int unsigned clo,
-                       int unsigned chi, int unsigned glo, int unsigned ghi, output string reason);
+    function bit check(lk_beat_t d, lk_user_t u, rs_beat_t seen, int unsigned clo, int unsigned chi,
+                       int unsigned glo, int unsigned ghi, output string reason);
       cand_t q[$];
       string err = candidates(d, u, clo, chi, glo, ghi, q);
       if (err != "") begin
@@ -475,9 +482,20 @@ package acl_model_pkg;
         return 1'b0;
       end
       foreach (q[i]) if (((seen ^ q[i].r) & q[i].care) == '0) return 1'b1;
-      reason = $sformatf("lookup prof=%0d len=%0d at table %s, registers %s\n  seen     %s",
-                         u[LK_USER_PROF_LSB+:4], u[LK_USER_LEN_LSB+:14],
-                         versions_str(clo, chi), versions_str(glo, ghi), rs_str(seen));
+      reason = $sformatf(
+          "lookup prof=%0d len=%0d at table %s, registers %s\n  seen     %s",
+          u[LK_USER_PROF_LSB+:4],
+          u[LK_USER_LEN_LSB+:14],
+          versions_str(
+              clo, chi
+          ),
+          versions_str(
+              glo, ghi
+          ),
+          rs_str(
+              seen
+          )
+      );
       foreach (q[i]) reason = {reason, "\n  allowed  ", rs_str(q[i].r)};
       return 1'b0;
     endfunction
@@ -489,7 +507,8 @@ package acl_model_pkg;
       if (cver_min > cver_base) begin
         foreach (prof_rules[p]) begin
           acl_rule keep[$];
-          foreach (prof_rules[p][i]) if (prof_rules[p][i].died > cver_min) keep.push_back(prof_rules[p][i]);
+          foreach (prof_rules[p][i])
+          if (prof_rules[p][i].died > cver_min) keep.push_back(prof_rules[p][i]);
           prof_rules[p] = keep;
         end
         cver_base = cver_min;
@@ -591,7 +610,7 @@ package acl_model_pkg;
     endfunction
 
     function bit pair_empty(int q);
-      for (int s = 0; s < 2 * SLOTS; s++) if (pos_rule[2 * q * SLOTS+s] != null) return 1'b0;
+      for (int s = 0; s < 2 * SLOTS; s++) if (pos_rule[2*q*SLOTS+s] != null) return 1'b0;
       return 1'b1;
     endfunction
 
@@ -600,24 +619,24 @@ package acl_model_pkg;
     // ========================================================================
 
     function int unsigned command(cmd_beats_t beats, output cmd_beats_t cpl);
-      cmd_beat_t        h = (beats.size() > 0) ? beats[0] : '0;
-      bit        [ 7:0] op = h[CMD_OP_LSB+:8];
-      bit        [15:0] tag = h[CMD_TAG_LSB+:16];
-      int unsigned      rid = h[CMD_RID_LSB+:CMD_RID_W];
-      int               prof = h[CMD_PROF_LSB+:4];
-      bit               wide = h[CMD_WIDE];
-      bit               actonly = h[CMD_ACTONLY];
-      bit               unbind = h[CMD_UNBIND];
-      int               pair = h[CMD_PAIR_LSB+:CMD_PAIR_W];
-      bit        [15:0] prio = h[CMD_PRIO_LSB+:16];
-      bit        [63:0] act = h[CMD_ACT_LSB+:64];
-      bit        [ 7:0] st = ST_OK;
-      bit               uses_rid;
-      bit               keyed;
-      int               need;
-      int               pos = -1;
-      acl_rule          cur = null;
-      cmd_beat_t        c = '0;
+      cmd_beat_t          h = (beats.size() > 0) ? beats[0] : '0;
+      bit          [ 7:0] op = h[CMD_OP_LSB+:8];
+      bit          [15:0] tag = h[CMD_TAG_LSB+:16];
+      int unsigned        rid = h[CMD_RID_LSB+:CMD_RID_W];
+      int                 prof = h[CMD_PROF_LSB+:4];
+      bit                 wide = h[CMD_WIDE];
+      bit                 actonly = h[CMD_ACTONLY];
+      bit                 unbind = h[CMD_UNBIND];
+      int                 pair = h[CMD_PAIR_LSB+:CMD_PAIR_W];
+      bit          [15:0] prio = h[CMD_PRIO_LSB+:16];
+      bit          [63:0] act = h[CMD_ACT_LSB+:64];
+      bit          [ 7:0] st = ST_OK;
+      bit                 uses_rid;
+      bit                 keyed;
+      int                 need;
+      int                 pos = -1;
+      acl_rule            cur = null;
+      cmd_beat_t          c = '0;
 
       cver_now++;
       last_ambiguous = 1'b0;
@@ -643,8 +662,11 @@ package acl_model_pkg;
         st = pst;
         last_ambiguous = amb;
         if (amb)
-          $display("acl_model: note: modify of rule %0d lands on its own position, placed at %0d",
-                   rid, pos);
+          $display(
+              "acl_model: note: modify of rule %0d lands on its own position, placed at %0d",
+              rid,
+              pos
+          );
       end else if (op == OP_BIND && !pair_empty(pair)) st = ST_PAIR_NOT_EMPTY;
 
       // header
@@ -688,7 +710,7 @@ package acl_model_pkg;
               list_insert(r);
             end else begin
               acl_rule r = cur.copy();
-              r.act  = act;
+              r.act = act;
               r.born = cver_now;
               r.died = VER_OPEN;
               cur.died = cver_now;
@@ -859,11 +881,12 @@ package acl_model_pkg;
               end
             end
           end
-          REG_IRQ_RAW:    irq_raw = irq_raw & ~(data[IRQ_BITS-1:0] & m[IRQ_BITS-1:0]);
-          REG_IRQ_ENABLE: irq_enable = (irq_enable & ~m[IRQ_BITS-1:0]) | (data[IRQ_BITS-1:0] & m[IRQ_BITS-1:0]);
-          REG_LOG_POP:    if (log_q.size() > 0) void'(log_q.pop_front());
-          REG_INJ_ADDR:   inj_addr = (inj_addr & ~m) | (data & m);
-          REG_INJ_BITS:   inj_bits = (inj_bits & ~m) | (data & m);
+          REG_IRQ_RAW: irq_raw = irq_raw & ~(data[IRQ_BITS-1:0] & m[IRQ_BITS-1:0]);
+          REG_IRQ_ENABLE:
+          irq_enable = (irq_enable & ~m[IRQ_BITS-1:0]) | (data[IRQ_BITS-1:0] & m[IRQ_BITS-1:0]);
+          REG_LOG_POP: if (log_q.size() > 0) void'(log_q.pop_front());
+          REG_INJ_ADDR: inj_addr = (inj_addr & ~m) | (data & m);
+          REG_INJ_BITS: inj_bits = (inj_bits & ~m) | (data & m);
           REG_INJ_CTRL: begin
             inj_ctrl = (inj_ctrl & ~m) | (data & m);
             if (inj_ctrl[31]) begin
@@ -924,9 +947,9 @@ package acl_model_pkg;
         if (!settled) care = '0;
       end else begin
         case (a)
-          REG_ID:       data = ID_VALUE;
-          REG_VERSION:  data = VERSION_VALUE;
-          REG_CONFIG:   data = {8'(KEY_BITS), 4'd0, 4'(STRIDE), 8'($clog2(SLOTS)), 8'(ROWS)};
+          REG_ID: data = ID_VALUE;
+          REG_VERSION: data = VERSION_VALUE;
+          REG_CONFIG: data = {8'(KEY_BITS), 4'd0, 4'(STRIDE), 8'($clog2(SLOTS)), 8'(ROWS)};
           REG_FEATURES: data = FEATURES_VALUE;
           REG_CTRL: begin
             data = {31'd0, scrub_en};
@@ -992,8 +1015,15 @@ package acl_model_pkg;
       bit [ 1:0] exp_resp;
       reg_read_expect(addr, settled, exp_data, care, exp_resp);
       if (resp == exp_resp && ((data ^ exp_data) & care) == '0) return 1'b1;
-      reason = $sformatf("read %04h: seen %08h resp %0d, expected %08h under %08h resp %0d", addr,
-                         data, resp, exp_data, care, exp_resp);
+      reason = $sformatf(
+          "read %04h: seen %08h resp %0d, expected %08h under %08h resp %0d",
+          addr,
+          data,
+          resp,
+          exp_data,
+          care,
+          exp_resp
+      );
       return 1'b0;
     endfunction
 
@@ -1031,11 +1061,13 @@ package acl_model_pkg;
     endfunction
 
     function bit [7:0] prof_ctrl(int prof);
-      return cfg_now().ctrl[prof];
+      acl_cfg c = cfg_now();
+      return c.ctrl[prof];
     endfunction
 
     function bit [31:0] range_value(int i);
-      return cfg_now().range[i];
+      acl_cfg c = cfg_now();
+      return c.range[i];
     endfunction
 
   endclass
