@@ -1,0 +1,2 @@
+rtl/pr/dw_pr_tree.v
+rtl/pr/dw_pr.v
