@@ -504,6 +504,10 @@ toward it. A move copies a rule into the free position and then switches the
 valid bits of both copies in one step, so the rule never disappears from the
 table. Moves keep the relative order of all rules.
 
+A rule whose shadow record was lost (section 11.3) is never moved. When every
+free position that moves could reach lies beyond such a rule, the insert
+answers LOST_RECORD and changes nothing.
+
 The current build does not move rules. It answers such an insert with
 MOVE_NEEDED (``FEATURES.MOVES`` is 0).
 
@@ -581,6 +585,12 @@ word is rebuilt from the rule shadow and the flag is cleared within 2 us (850
 cycles) of the first read that found the error. An update of a rule in a row
 under rebuild waits for the rebuild, so it can take longer than its usual
 bound by at most the rebuild time.
+
+A rebuild of a row waits until the update engine has finished the slot it is
+writing in that row, with its action, every column, its valid token and its
+shadow record, and only then reads the shadow. A row stays marked for repair
+while any rebuild of it is open or incomplete, and the mark is removed only
+when the last of them completes.
 
 A double-bit error in a shadow record loses that rule's source. The error is
 logged with its row and slot and raises ``IRQ_SHADOW_LOST``. Any command on
