@@ -1,0 +1,33 @@
+// ============================================================================
+// fakeram7_64x25.v: simulation model of the ASAP7 fakeram7_64x25 macro
+// ============================================================================
+
+module fakeram7_64x25 (
+    clk,
+    ce_in,
+    we_in,
+    addr_in,
+    wd_in,
+    rd_out
+);
+
+  input wire clk;
+  input wire ce_in;
+  input wire we_in;
+  input wire [5:0] addr_in;
+  input wire [24:0] wd_in;
+  output wire [24:0] rd_out;
+
+  dw_asap7_sram_model #(
+      .WORDS(64),
+      .BITS (25)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

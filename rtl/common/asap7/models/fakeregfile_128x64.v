@@ -1,0 +1,42 @@
+// ============================================================================
+// fakeregfile_128x64.v: simulation model of the ASAP7 fakeregfile_128x64 macro
+// ============================================================================
+
+module fakeregfile_128x64 (
+    rclk,
+    ren_in,
+    raddr_in,
+    rdata_out,
+    wclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in
+);
+
+  input wire rclk;
+  input wire ren_in;
+  input wire [6:0] raddr_in;
+  output wire [63:0] rdata_out;
+  input wire wclk;
+  input wire wen_in;
+  input wire [6:0] waddr_in;
+  input wire [63:0] wdata_in;
+  input wire [63:0] wmask_in;
+
+  dw_asap7_regfile_model #(
+      .WORDS(128),
+      .BITS (64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
+
+endmodule

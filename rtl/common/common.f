@@ -1,0 +1,8 @@
++incdir+rtl/common
+rtl/common/dw_reset_sync.v
+rtl/common/dw_secded_enc.v
+rtl/common/dw_secded_dec.v
+rtl/common/dw_secded_col.v
+rtl/common/dw_ram_1p.v
+rtl/common/dw_ram_1r1w.v
+rtl/common/dw_fifo_sync.v
