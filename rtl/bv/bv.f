@@ -1,0 +1,2 @@
++incdir+rtl/bv
+rtl/bv/dw_bv_stage.v
