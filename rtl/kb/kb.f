@@ -1,0 +1,1 @@
+rtl/kb/dw_kb.v

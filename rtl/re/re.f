@@ -1,0 +1,1 @@
+rtl/re/dw_re.v
