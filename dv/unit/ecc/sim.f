@@ -1,4 +1,3 @@
--f
-rtl/common/common.f
+-f rtl/common/common.f
 dv/unit/ecc/ecc_width.sv
 dv/unit/ecc/tb_ecc.sv

@@ -1,0 +1,32 @@
+# ============================================================================
+# Makefile: lint, test, elaboration and formatting targets
+# ============================================================================
+
+JOBS  ?= 4
+TESTS ?= *
+
+SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
+
+.PHONY: lint test elab format format-check clean
+
+lint:
+	scripts/lint.sh
+
+test:
+	python3 scripts/run_tests.py -j $(JOBS) --filter '$(TESTS)'
+
+elab:
+	scripts/elab.sh
+
+format:
+	verible-verilog-format --inplace $(SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf build

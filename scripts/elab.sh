@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# ============================================================================
+# elab.sh: Yosys elaboration checks at the small and proof sizes
+# ============================================================================
+#
+# The full size is left out because flattening 768 array stages takes far
+# longer than a CI run should; synthesis covers it. ELAB_FILES and ELAB_TOP
+# override the design.
+
+set -u
+cd "$(dirname "$0")/.."
+
+files=${ELAB_FILES:-rtl/dw_acl.f}
+top=${ELAB_TOP:-dw_acl_top}
+log_dir=build/elab
+mkdir -p "$log_dir"
+
+file_args=""
+for list in $files; do file_args="$file_args -f $list"; done
+
+failures=0
+report() {
+  if [ "$2" -eq 0 ]; then
+    echo "PASS  $1"
+  else
+    echo "FAIL  $1 (log: $3)"
+    grep -E "ERROR|Warning|MISSING|error:" "$3" | head -n 10 | sed 's/^/      /'
+    failures=$((failures + 1))
+  fi
+}
+
+if ! python3 scripts/check_filelist.py $files > "$log_dir/filelist.log"; then
+  report "file lists" 1 "$log_dir/filelist.log"
+  echo "elab: $failures failed"
+  exit 1
+fi
+
+for build in small proof; do
+  case $build in
+    small) define=DW_ACL_CFG_SMALL ;;
+    proof) define=DW_ACL_CFG_PROOF ;;
+  esac
+  log="$log_dir/yosys_$build.log"
+  sed "s/dw_acl_top/$top/" syn/yosys/elab.ys > "$log_dir/elab_$build.ys"
+  TMPDIR=/tmp yosys -q -l "$log" \
+    -p "read_slang -D $define $file_args --top $top; script $log_dir/elab_$build.ys" \
+    > /dev/null 2>&1
+  status=$?
+
+  # check -assert stops on the first report; any other warning fails too
+  if grep -q "^Warning:" "$log"; then status=1; fi
+  report "yosys $build" $status "$log"
+done
+
+if [ "$failures" -ne 0 ]; then
+  echo "elab: $failures failed"
+  exit 1
+fi
+echo "elab: no latch, loop, undriven or multiply driven net"

@@ -1,0 +1,302 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py: build and run unit and top-level tests in Verilator
+# ============================================================================
+"""Unit tests are the folders dv/unit/<name>/ with a sim.f and top module
+tb_<name>. An optional `defines` file adds +define+ lines to the build, and an
+optional `variants` file adds further builds, one per line as
+`<suffix> <arguments...>`, named <name>_<suffix>.
+
+Top-level tests are the lines `<name> <config> <plusargs...>` of
+dv/tests/top_tests.txt. dv/top/tb_acl_top.sv is built once per config from
+dv/top/sim.f.
+
+Tests named in dv/tests/known_issues.txt (`<name> <reason>`) still run. A
+failure there is reported as KNOWN-FAIL and a pass as UNEXPECTED-PASS, and
+neither fails the run.
+"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import subprocess
+import sys
+import threading
+import time
+import zlib
+
+UNIT_DIR = "dv/unit"
+TOP_DIR = "dv/top"
+TOP_BENCH = "tb_acl_top"
+TOP_TESTS = "dv/tests/top_tests.txt"
+KNOWN_ISSUES = "dv/tests/known_issues.txt"
+BUILD_ROOT = "build/sim"
+
+CONFIG_DEFINES = {
+    "full": [],
+    "small": ["+define+DW_ACL_CFG_SMALL"],
+    "proof": ["+define+DW_ACL_CFG_PROOF"],
+}
+
+VERILATOR = [
+    "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique", "-j", "1",
+]
+
+FAILURE_TEXT = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
+
+
+class Build:
+    def __init__(self, name, config, top, arguments):
+        self.name = name
+        self.config = config
+        self.top = top
+        self.arguments = arguments
+        self.directory = os.path.join(BUILD_ROOT, config, name)
+        self.binary = os.path.join(self.directory, "sim")
+        self.log = os.path.join(self.directory, "build.log")
+        self.lock = threading.Lock()
+        self.done = False
+        self.error = None
+
+    def run(self, timeout):
+        with self.lock:
+            if not self.done:
+                self.error = self._compile(timeout)
+                self.done = True
+        return self.error
+
+    def _compile(self, timeout):
+        os.makedirs(self.directory, exist_ok=True)
+        command = VERILATOR + ["--top-module", self.top, "-Mdir", self.directory,
+                               "-o", "sim"] + self.arguments
+        try:
+            with open(self.log, "w") as log:
+                log.write(" ".join(command) + "\n")
+                log.flush()
+                result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                        timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return f"build timed out after {timeout} s"
+        except OSError as error:
+            return f"build could not start: {error}"
+        if result.returncode != 0 or not os.path.isfile(self.binary):
+            return f"build failed (log: {self.log})"
+        return None
+
+
+class Test:
+    def __init__(self, name, build, plusargs, problem=None):
+        self.name = name
+        self.build = build
+        self.plusargs = plusargs
+        self.problem = problem
+        self.passed = False
+        self.reason = ""
+        self.seconds = 0.0
+        self.log = None
+
+
+def read_lines(path):
+    lines = []
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.split("#", 1)[0].strip()
+            if line:
+                lines.append(line)
+    return lines
+
+
+def config_of(defines):
+    for config, config_defines in CONFIG_DEFINES.items():
+        if config_defines and config_defines[0] in defines:
+            return config
+    return "full"
+
+
+def unit_tests():
+    tests = []
+    for name in sorted(os.listdir(UNIT_DIR)):
+        folder = os.path.join(UNIT_DIR, name)
+        if not os.path.isdir(folder):
+            continue
+        sim_file = os.path.join(folder, "sim.f")
+        bench = os.path.join(folder, f"tb_{name}.sv")
+        if not os.path.isfile(sim_file):
+            # A folder of shared testbench code has neither file
+            if os.path.isfile(bench):
+                tests.append(Test(name, None, [], problem=f"{folder} has tb_{name}.sv but no sim.f"))
+            continue
+
+        defines = []
+        defines_file = os.path.join(folder, "defines")
+        if os.path.isfile(defines_file):
+            defines = read_lines(defines_file)
+        config = config_of(defines)
+        base = ["-f", sim_file] + defines
+        top = f"tb_{name}"
+        tests.append(Test(name, Build(name, config, top, base), []))
+
+        variants_file = os.path.join(folder, "variants")
+        if os.path.isfile(variants_file):
+            for line in read_lines(variants_file):
+                suffix, *arguments = line.split()
+                variant = f"{name}_{suffix}"
+                tests.append(Test(variant, Build(variant, config, top, base + arguments), []))
+    return tests
+
+
+def top_tests():
+    problems = []
+    bench = os.path.join(TOP_DIR, f"{TOP_BENCH}.sv")
+    sim_file = os.path.join(TOP_DIR, "sim.f")
+    for path in (bench, sim_file, TOP_TESTS):
+        if not os.path.isfile(path):
+            problems.append(f"{path} is missing")
+    if problems:
+        return [Test("top_level", None, [], problem="; ".join(problems))]
+
+    lines = read_lines(TOP_TESTS)
+    if not lines:
+        return [Test("top_level", None, [], problem=f"{TOP_TESTS} lists no test")]
+
+    builds = {}
+    tests = []
+    for line in lines:
+        name, *rest = line.split()
+        if not rest or rest[0] not in CONFIG_DEFINES:
+            tests.append(Test(name, None, [], problem=f"bad line in {TOP_TESTS}: {line}"))
+            continue
+        config, plusargs = rest[0], rest[1:]
+        if config not in builds:
+            arguments = ["-f", sim_file] + CONFIG_DEFINES[config]
+            builds[config] = Build(TOP_BENCH, config, TOP_BENCH, arguments)
+        tests.append(Test(name, builds[config], plusargs))
+    return tests
+
+
+def known_issues():
+    issues = {}
+    if os.path.isfile(KNOWN_ISSUES):
+        for line in read_lines(KNOWN_ISSUES):
+            name, _, reason = line.partition(" ")
+            issues[name] = reason.strip() or "no reason given"
+    return issues
+
+
+def run_test(test, build_timeout, run_timeout):
+    start = time.time()
+    try:
+        if test.problem:
+            test.reason = test.problem
+            return test
+        error = test.build.run(build_timeout)
+        if error:
+            test.reason = error
+            return test
+
+        directory = os.path.join(BUILD_ROOT, test.build.config, test.name)
+        os.makedirs(directory, exist_ok=True)
+        test.log = os.path.join(directory, "run.log")
+        arguments = list(test.plusargs)
+        if not any(argument.startswith("+verilator+seed+") for argument in arguments):
+            seed = zlib.crc32(test.name.encode()) % 1000000 + 1
+            arguments.insert(0, f"+verilator+seed+{seed}")
+        arguments.insert(0, "+verilator+rand+reset+2")
+        command = [os.path.abspath(test.build.binary)] + arguments
+        try:
+            with open(test.log, "w") as log:
+                log.write(" ".join(command) + "\n")
+                log.flush()
+                result = subprocess.run(command, cwd=directory, stdout=log,
+                                        stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                        timeout=run_timeout)
+        except subprocess.TimeoutExpired:
+            test.reason = f"timed out after {run_timeout} s (log: {test.log})"
+            return test
+
+        with open(test.log, errors="replace") as log:
+            text = log.read()
+        if result.returncode != 0:
+            test.reason = f"exit code {result.returncode} (log: {test.log})"
+        elif FAILURE_TEXT.search(text):
+            test.reason = f"failure reported (log: {test.log})"
+        elif "TEST PASSED" not in text:
+            test.reason = f"no TEST PASSED line (log: {test.log})"
+        else:
+            test.passed = True
+        return test
+    finally:
+        test.seconds = time.time() - start
+
+
+def log_tail(path, lines=12):
+    if not path or not os.path.isfile(path):
+        return []
+    with open(path, errors="replace") as handle:
+        text = handle.read().splitlines()
+    flagged = [line for line in text if FAILURE_TEXT.search(line)]
+    return (flagged or text)[-lines:]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--filter", default="*", help="glob on test names")
+    parser.add_argument("--unit-only", action="store_true")
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--run-timeout", type=int, default=1200)
+    options = parser.parse_args()
+    os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+    tests = unit_tests()
+    if not options.unit_only:
+        tests += top_tests()
+    tests = [test for test in tests if fnmatch.fnmatch(test.name, options.filter)]
+    issues = known_issues()
+    if not tests:
+        print(f"no test matches {options.filter}")
+        print("tests: 0 passed, 1 failed")
+        return 1
+
+    print(f"running {len(tests)} tests, {options.jobs} at a time")
+    sys.stdout.flush()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_test, test, options.build_timeout, options.run_timeout)
+                   for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test = future.result()
+            known = issues.get(test.name)
+            if test.passed and known:
+                print(f"UNEXPECTED-PASS  {test.name}  ({test.seconds:.0f} s): "
+                      f"listed as known issue '{known}'; remove it from {KNOWN_ISSUES}")
+            elif test.passed:
+                print(f"PASS        {test.name}  ({test.seconds:.0f} s)")
+            elif known:
+                print(f"KNOWN-FAIL  {test.name}  ({test.seconds:.0f} s): {known}; {test.reason}")
+            else:
+                print(f"FAIL        {test.name}  ({test.seconds:.0f} s): {test.reason}")
+                for line in log_tail(test.log):
+                    print(f"            | {line}")
+            sys.stdout.flush()
+
+    names = {test.name for test in tests}
+    for name in sorted(issues):
+        if name not in names and options.filter == "*":
+            print(f"note: known issue {name} names no test")
+
+    passed = sum(test.passed for test in tests)
+    unexpected = sum(test.passed and test.name in issues for test in tests)
+    known_failed = sum(not test.passed and test.name in issues for test in tests)
+    failed = len(tests) - passed
+    if unexpected:
+        print(f"*** {unexpected} known issue(s) passed unexpectedly ***")
+    print(f"known issues: {known_failed} failed as listed, {unexpected} passed")
+    print(f"tests: {passed} passed, {failed} failed")
+    return 1 if failed - known_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
