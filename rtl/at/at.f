@@ -1,0 +1,1 @@
+rtl/at/dw_at.v
