@@ -4,41 +4,38 @@
 
 module tb_ecc;
 
-  localparam int EXHAUSTIVE_N = 11;
-  localparam int RANDOM_N = 10;
-  localparam int WIDTHS_N = EXHAUSTIVE_N + RANDOM_N;
-  localparam int EXHAUSTIVE_WIDTHS[EXHAUSTIVE_N] = '{1, 2, 3, 4, 5, 6, 7, 8, 11, 12, 16};
-  localparam int PAIR_STRIDES[EXHAUSTIVE_N] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 16};
-  localparam int RANDOM_WIDTHS[RANDOM_N] = '{26, 27, 57, 64, 76, 120, 247, 256, 502, 512};
+  // Narrow widths walk every data value and wide ones take random words. They
+  // are separate builds because each step evaluates every decoder of a build.
+`ifdef ECC_WIDE
+  localparam int WIDTHS_N = 10;
+  localparam int WIDTHS[WIDTHS_N] = '{26, 27, 57, 64, 76, 120, 247, 256, 502, 512};
+  localparam int PAIR_STRIDES[WIDTHS_N] = '{default: 1};
+  localparam int EXHAUSTIVE = 0;
+  localparam int RANDOM_PAIRS = 64;
+`else
+  localparam int WIDTHS_N = 11;
+  localparam int WIDTHS[WIDTHS_N] = '{1, 2, 3, 4, 5, 6, 7, 8, 11, 12, 16};
+  localparam int PAIR_STRIDES[WIDTHS_N] = '{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 16};
+  localparam int EXHAUSTIVE = 1;
+  localparam int RANDOM_PAIRS = 8;
+`endif
   localparam longint WATCHDOG_STEPS = 64'd100_000_000;
 
   logic [WIDTHS_N-1:0] done;
   int errors[WIDTHS_N];
   int checks[WIDTHS_N];
 
-  for (genvar i = 0; i < EXHAUSTIVE_N; i++) begin : g_exhaustive
+  for (genvar i = 0; i < WIDTHS_N; i++) begin : g_width
     ecc_width #(
-        .DATA_W      (EXHAUSTIVE_WIDTHS[i]),
-        .EXHAUSTIVE  (1),
+        .DATA_W      (WIDTHS[i]),
+        .EXHAUSTIVE  (EXHAUSTIVE),
         .PAIR_STRIDE (PAIR_STRIDES[i]),
-        .RANDOM_PAIRS(8),
-        .SEED        (32'h0ecc_0000 + 32'(i))
+        .RANDOM_PAIRS(RANDOM_PAIRS),
+        .SEED        (32'h0ecc_0000 + 32'(WIDTHS[i]))
     ) u_width (
         .done  (done[i]),
         .errors(errors[i]),
         .checks(checks[i])
-    );
-  end
-
-  for (genvar i = 0; i < RANDOM_N; i++) begin : g_random
-    ecc_width #(
-        .DATA_W    (RANDOM_WIDTHS[i]),
-        .EXHAUSTIVE(0),
-        .SEED      (32'h0ecc_1000 + 32'(i))
-    ) u_width (
-        .done  (done[EXHAUSTIVE_N+i]),
-        .errors(errors[EXHAUSTIVE_N+i]),
-        .checks(checks[EXHAUSTIVE_N+i])
     );
   end
 
