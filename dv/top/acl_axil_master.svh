@@ -27,6 +27,7 @@ class acl_axil_master;
 
   int                 errors;
   longint             last_ar_handshake;
+  longint             last_r_handshake;
 
   function new(virtual acl_axil_if vif, virtual acl_sys_if sys);
     this.vif = vif;
@@ -191,7 +192,8 @@ class acl_axil_master;
       if (vif.rvalid === 1'b1 && vif.rready === 1'b1) begin
         data = vif.rdata;
         resp = vif.rresp;
-        ok   = 1;
+        ok = 1;
+        last_r_handshake = sys.cycle;
         vif.rready <= 1'b0;
         return;
       end

@@ -12,5 +12,7 @@ package acl_env_pkg;
   `include "acl_cmd_master.svh"
   `include "acl_axil_master.svh"
   `include "acl_scoreboard.svh"
+  `include "acl_env.svh"
+  `include "acl_directed.svh"
 
 endpackage

@@ -10,6 +10,7 @@ interface acl_sys_if (
     input logic clk
 );
   logic   rst_n;
+  logic   irq;
   longint cycle;
 endinterface
 

@@ -437,6 +437,25 @@ package acl_tb_pkg;
     return u;
   endfunction
 
+  function automatic hdr_t hdr_random();
+    hdr_t h;
+    h.dmac   = {$urandom(), $urandom()};
+    h.smac   = {$urandom(), $urandom()};
+    h.etype  = 16'($urandom());
+    h.vlan   = 16'($urandom());
+    h.dip    = {$urandom(), $urandom(), $urandom(), $urandom()};
+    h.sip    = {$urandom(), $urandom(), $urandom(), $urandom()};
+    h.proto  = 8'($urandom());
+    h.dscp   = 6'($urandom());
+    h.ecn    = 2'($urandom());
+    h.sport  = 16'($urandom());
+    h.dport  = 16'($urandom());
+    h.tcpf   = 8'($urandom());
+    h.inport = 8'($urandom());
+    h.hvalid = 8'($urandom());
+    return h;
+  endfunction
+
   function automatic hdr_t hdr_zero();
     hdr_t h;
     h = '{default: '0};
