@@ -186,8 +186,8 @@ module tb_kb;
   // Traffic
   // ==========================================================================
 
-  // One lookup source: holds a beat until it is taken. Directed beats go
-  // first; then random beats at the given rate.
+  // The lookup source holds a beat until it is taken. Directed beats go
+  // first, then random beats at the given rate.
   task automatic run_traffic(int cycles, int rate, int ready_rate, int cfg_every);
     for (int n = 0; n < cycles || directed_beat.size() > 0; n++) begin
       @(negedge clk);
@@ -279,7 +279,7 @@ module tb_kb;
     end
   endtask
 
-  // Bounds: equal to the port, one either side, full span and reset value.
+  // Bounds equal to the port, one either side, full span and reset value
   task automatic directed_ranges();
     beat_t beat;
     int port;

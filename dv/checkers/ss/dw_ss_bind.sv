@@ -1,0 +1,26 @@
+// ============================================================================
+// dw_ss_bind.sv: binds the slot scheduler checker
+// ============================================================================
+
+bind dw_ss dw_ss_sched_chk u_ss_sched_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .acl_init_done   (acl_init_done),
+    .ro_credit_ok    (ro_credit_ok),
+    .ss_lk_ready     (ss_lk_ready),
+    .re_valid        (re_valid),
+    .re_prof         (re_prof),
+    .re_len          (re_len),
+    .ue_tok_valid    (ue_tok_valid),
+    .ue_tok_ready    (ue_tok_ready),
+    .ue_tok_data     (ue_tok_data),
+    .sr_tok_pri_valid(sr_tok_pri_valid),
+    .sr_tok_pri_ready(sr_tok_pri_ready),
+    .sr_tok_pri_data (sr_tok_pri_data),
+    .sr_tok_bub_valid(sr_tok_bub_valid),
+    .sr_tok_bub_ready(sr_tok_bub_ready),
+    .sr_tok_bub_data (sr_tok_bub_data),
+    .ss_slot_tok     (ss_slot_tok),
+    .ss_slot_side    (ss_slot_side),
+    .ss_forced_bubble(ss_forced_bubble)
+);

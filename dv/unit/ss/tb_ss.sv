@@ -1,0 +1,659 @@
+// ============================================================================
+// tb_ss.sv: lookup front end and slot scheduler against a rule model
+// ============================================================================
+
+module tb_ss;
+
+  import front_model_pkg::*;
+
+  `include "dw_acl_defs.vh"
+
+  localparam int SEED = 32'h5353_0001;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // latencies and limits
+  localparam int LK_ENTRY = 6;
+  localparam int TOK_ENTRY = 2;
+  localparam int ACCEPT_TO_MERGE = LK_ENTRY - TOK_ENTRY;
+  localparam int UE_WAIT_LIMIT = 4;
+  localparam int BUB_WAIT_LIMIT = 8;
+  localparam int FORCE_SPACING = 8;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic acl_init_done;
+  logic ro_credit_ok;
+  logic s_lk_tvalid;
+  logic [LK_DATA_W-1:0] s_lk_tdata;
+  logic [LK_USER_W-1:0] s_lk_tuser;
+  logic [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  logic [RANGES*RANGE_W-1:0] rg_range;
+
+  logic ss_lk_ready;
+  logic kb_accept;
+  logic kb_valid;
+  logic [KEY_WIDE_W-1:0] kb_key;
+  logic kb_wide;
+  logic [PROF_W-1:0] kb_prof;
+  logic [LEN_W-1:0] kb_len;
+  logic [15:0] kb_sport;
+  logic [15:0] kb_dport;
+  logic kb_l4v;
+  logic re_valid;
+  logic [KEY_WIDE_W-1:0] re_key;
+  logic re_wide;
+  logic [PROF_W-1:0] re_prof;
+  logic [LEN_W-1:0] re_len;
+
+  logic ue_tok_valid;
+  logic ue_tok_ready;
+  logic [TOK_W-1:0] ue_tok_data;
+  logic sr_tok_pri_valid;
+  logic sr_tok_pri_ready;
+  logic [TOK_W-1:0] sr_tok_pri_data;
+  logic sr_tok_bub_valid;
+  logic sr_tok_bub_ready;
+  logic [TOK_W-1:0] sr_tok_bub_data;
+
+  logic [ROWS*KEY_BITS-1:0] ss_slot_row_key;
+  logic [TOK_W-1:0] ss_slot_tok;
+  logic [SIDE_W-1:0] ss_slot_side;
+  logic ss_forced_bubble;
+
+  always #5 clk = ~clk;
+
+  dw_kb u_kb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_lk_tvalid (s_lk_tvalid),
+      .s_lk_tdata  (s_lk_tdata),
+      .s_lk_tuser  (s_lk_tuser),
+      .ss_lk_ready (ss_lk_ready),
+      .rg_prof_ctrl(rg_prof_ctrl),
+      .kb_accept   (kb_accept),
+      .kb_valid    (kb_valid),
+      .kb_key      (kb_key),
+      .kb_wide     (kb_wide),
+      .kb_prof     (kb_prof),
+      .kb_len      (kb_len),
+      .kb_sport    (kb_sport),
+      .kb_dport    (kb_dport),
+      .kb_l4v      (kb_l4v)
+  );
+
+  dw_re u_re (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rg_range(rg_range),
+      .kb_valid(kb_valid),
+      .kb_key  (kb_key),
+      .kb_wide (kb_wide),
+      .kb_prof (kb_prof),
+      .kb_len  (kb_len),
+      .kb_sport(kb_sport),
+      .kb_dport(kb_dport),
+      .kb_l4v  (kb_l4v),
+      .re_valid(re_valid),
+      .re_key  (re_key),
+      .re_wide (re_wide),
+      .re_prof (re_prof),
+      .re_len  (re_len)
+  );
+
+  dw_ss u_ss (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .acl_init_done   (acl_init_done),
+      .ro_credit_ok    (ro_credit_ok),
+      .ss_lk_ready     (ss_lk_ready),
+      .re_valid        (re_valid),
+      .re_key          (re_key),
+      .re_wide         (re_wide),
+      .re_prof         (re_prof),
+      .re_len          (re_len),
+      .ue_tok_valid    (ue_tok_valid),
+      .ue_tok_ready    (ue_tok_ready),
+      .ue_tok_data     (ue_tok_data),
+      .sr_tok_pri_valid(sr_tok_pri_valid),
+      .sr_tok_pri_ready(sr_tok_pri_ready),
+      .sr_tok_pri_data (sr_tok_pri_data),
+      .sr_tok_bub_valid(sr_tok_bub_valid),
+      .sr_tok_bub_ready(sr_tok_bub_ready),
+      .sr_tok_bub_data (sr_tok_bub_data),
+      .ss_slot_row_key (ss_slot_row_key),
+      .ss_slot_tok     (ss_slot_tok),
+      .ss_slot_side    (ss_slot_side),
+      .ss_forced_bubble(ss_forced_bubble)
+  );
+
+  dw_ss_entry_chk u_entry_chk (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .kb_accept   (kb_accept),
+      .s_lk_tuser  (s_lk_tuser),
+      .ss_slot_side(ss_slot_side)
+  );
+
+  // ==========================================================================
+  // Model state
+  // ==========================================================================
+
+  typedef enum int {
+    SRC_NONE,
+    SRC_PRI,
+    SRC_UE,
+    SRC_BUB
+  } source_t;
+
+  typedef struct {
+    beat_t beat;
+    logic [LK_USER_W-1:0] user;
+    key_t key;
+  } lookup_t;
+
+  typedef struct {
+    int lk_rate;
+    int credit_rate;
+    int pri_rate;
+    int ue_rate;
+    int bub_rate;
+  } phase_t;
+
+  prof_ctrl_t prof_ctrl[PROFILES];
+  range_reg_t ranges[32];
+
+  // lookups by accept cycle, tokens by entry cycle
+  lookup_t accepted[int];
+  logic [TOK_W-1:0] tok_at_entry[int];
+
+  // scheduler rule state
+  int m_ue_wait;
+  int m_bub_wait;
+  int m_force_age;
+  bit m_force;
+  bit m_run;
+
+  // pair binding copy
+  logic [PROF_W-1:0] m_bind_prof[PAIRS];
+  bit m_bind_bound[PAIRS];
+  bit m_bind_wide[PAIRS];
+
+  int cycle;
+  int errors;
+
+  // handshakes of the last cycle, dropped by the sources at the next drive
+  bit taken_pri;
+  bit taken_ue;
+  bit taken_bub;
+  bit taken_lk;
+  bit init_level;
+
+  // measurements, counted apart from the rule model
+  int lookups_checked;
+  int tokens_checked;
+  int forced_bubbles;
+  int ue_wait_run;
+  int ue_wait_worst;
+  int bub_wait_run;
+  int bub_wait_worst;
+  int last_force_cycle;
+  int force_spacing_min;
+  int phase_slots;
+  int phase_accepts;
+  int ue_overdue_seen;
+  int bub_overdue_seen;
+  int bind_beside_lookup;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  function automatic beat_t random_beat();
+    beat_t beat;
+    for (int w = 0; w < 16; w++) beat[w*32+:32] = $urandom;
+    return beat;
+  endfunction
+
+  function automatic logic [TOK_W-1:0] random_token(source_t source);
+    logic [511:0] bits;
+    logic [TOK_W-1:0] tok;
+    logic [TOK_KIND_W-1:0] kind;
+    for (int w = 0; w < 16; w++) bits[w*32+:32] = $urandom;
+    tok = bits[TOK_W-1:0];
+    case (source)
+      SRC_PRI: begin
+        case ($urandom_range(
+            0, 4
+        ))
+          0: kind = TK_REPAIR;
+          1: kind = TK_VREPAIR;
+          2: kind = TK_SECWB;
+          3: kind = TK_INJ;
+          default: kind = TK_FLAG;
+        endcase
+      end
+      SRC_UE: begin
+        case ($urandom_range(
+            0, 4
+        ))
+          0: kind = TK_COL;
+          1: kind = TK_VALID;
+          2: kind = TK_ACT;
+          default: kind = TK_BIND;
+        endcase
+      end
+      default: begin
+        case ($urandom_range(
+            0, 2
+        ))
+          0: kind = TK_SCRUB;
+          1: kind = TK_ASCRUB;
+          default: kind = TK_COLRV;
+        endcase
+      end
+    endcase
+    tok[0+:TOK_KIND_W] = kind;
+
+    // action-table write-backs and injections half the time
+    if ((kind == TK_SECWB || kind == TK_INJ) && $urandom_range(0, 1) == 1) begin
+      tok[TW_TABLE+:ERR_TABLE_W] = ET_ACTION;
+    end
+
+    // binds mostly to the first four profiles, so lookups find them
+    if (kind == TK_BIND) begin
+      tok[TB_PAIR+:PAIR_W] = PAIR_W'($urandom_range(0, PAIRS - 1));
+      tok[TB_PROF+:PROF_W] = PROF_W'($urandom_range(0, 4));
+      tok[TB_BOUND] = ($urandom_range(0, 3) != 0);
+    end
+    return tok;
+  endfunction
+
+  // ==========================================================================
+  // Expected slot
+  // ==========================================================================
+
+  function automatic bit late_kind(logic [TOK_W-1:0] tok);
+    logic [TOK_KIND_W-1:0] kind;
+    kind = tok[0+:TOK_KIND_W];
+    if (kind == TK_ACT || kind == TK_VALID || kind == TK_FLAG || kind == TK_ASCRUB) return 1'b1;
+    if ((kind == TK_SECWB || kind == TK_INJ) && tok[TOK_KIND_W+:ERR_TABLE_W] == ET_ACTION) begin
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_entry();
+    bit lk;
+    lookup_t item;
+    logic [TOK_W-1:0] tok;
+    logic [SIDE_W-1:0] side;
+    logic [ROWS*KEY_BITS-1:0] row_key;
+    int pair;
+
+    lk = accepted.exists(cycle - LK_ENTRY);
+    if (lk) item = accepted[cycle-LK_ENTRY];
+    tok = tok_at_entry.exists(cycle) ? tok_at_entry[cycle] : '0;
+
+    side = '0;
+    side[SD_LK] = lk;
+    for (int p = 0; p < PAIRS; p++) side[SD_WIDE+p] = m_bind_wide[p];
+    if (lk) begin
+      side[SD_PROF+:PROF_W] = item.user[3:0];
+      side[SD_LEN+:LEN_W]   = item.user[17:4];
+      for (int r = 0; r < ROWS; r++) begin
+        pair = r / 2;
+        side[SD_ROWMASK+r] = m_bind_bound[pair] && m_bind_prof[pair] == item.user[3:0];
+        if (r % 2 == 1 && m_bind_wide[pair])
+          row_key[r*KEY_BITS+:KEY_BITS] = item.key[192+:KEY_BITS];
+        else row_key[r*KEY_BITS+:KEY_BITS] = item.key[0+:KEY_BITS];
+      end
+    end
+    if (late_kind(tok)) side[SD_LTOK+:LTOK_W] = tok[LTOK_W-1:0];
+
+    if (ss_slot_tok !== tok) begin
+      fail($sformatf("slot token %0x, expected %0x", ss_slot_tok, tok));
+    end
+    if (ss_slot_side !== side) begin
+      fail($sformatf("slot sideband %0x, expected %0x", ss_slot_side, side));
+    end
+    if (lk && ss_slot_row_key !== row_key) fail("row key fan-out differs from the model");
+    if (lk) lookups_checked++;
+    if (tok[0+:TOK_KIND_W] != TK_NONE) tokens_checked++;
+    if (lk && tok[0+:TOK_KIND_W] == TK_BIND) bind_beside_lookup++;
+
+    // the slot's own bind applies after its lookup
+    if (tok[0+:TOK_KIND_W] == TK_BIND) begin
+      pair = int'(tok[TB_PAIR+:PAIR_W]);
+      if (pair < PAIRS) begin
+        m_bind_prof[pair]  = tok[TB_PROF+:PROF_W];
+        m_bind_bound[pair] = tok[TB_BOUND];
+        m_bind_wide[pair]  = tok[TB_WIDE];
+      end
+    end
+
+    accepted.delete(cycle - LK_ENTRY);
+    tok_at_entry.delete(cycle);
+  endtask
+
+  // ==========================================================================
+  // Scheduler rules
+  // ==========================================================================
+
+  // The merge gives the slot to an update token that has waited 4 slots,
+  // then to a bubble token that has waited 8 in an empty slot, then to
+  // repair, update and bubble tokens in that order.
+  function automatic source_t rule_winner(bit lk);
+    if (!m_run) return SRC_NONE;
+    if (ue_tok_valid && m_ue_wait >= UE_WAIT_LIMIT) return SRC_UE;
+    if (sr_tok_bub_valid && !lk && m_bub_wait >= BUB_WAIT_LIMIT) return SRC_BUB;
+    if (sr_tok_pri_valid) return SRC_PRI;
+    if (ue_tok_valid) return SRC_UE;
+    if (sr_tok_bub_valid && !lk) return SRC_BUB;
+    return SRC_NONE;
+  endfunction
+
+  task automatic check_cycle();
+    bit expected_ready;
+    bit accept;
+    bit lk_merge;
+    source_t winner;
+    bit pri_go;
+    bit ue_go;
+    bit bub_go;
+    bit force_next;
+    lookup_t item;
+
+    // lookup handshake
+    expected_ready = m_run && acl_init_done && ro_credit_ok && !m_force;
+    if (ss_lk_ready !== expected_ready) begin
+      fail($sformatf("ss_lk_ready %b, expected %b", ss_lk_ready, expected_ready));
+    end
+    if (ss_forced_bubble !== m_force) fail("forced bubble pulse differs from the model");
+
+    accept = s_lk_tvalid && ss_lk_ready;
+    if (accept) begin
+      item.beat = s_lk_tdata;
+      item.user = s_lk_tuser;
+      item.key = build_key(s_lk_tdata, prof_ctrl[s_lk_tuser[3:0]], ranges);
+      accepted[cycle] = item;
+      phase_accepts++;
+    end
+    phase_slots++;
+
+    // token merge
+    lk_merge = accepted.exists(cycle - ACCEPT_TO_MERGE);
+    winner = rule_winner(lk_merge);
+    pri_go = sr_tok_pri_valid && sr_tok_pri_ready;
+    ue_go = ue_tok_valid && ue_tok_ready;
+    bub_go = sr_tok_bub_valid && sr_tok_bub_ready;
+    if (pri_go !== (winner == SRC_PRI) || ue_go !== (winner == SRC_UE) ||
+        bub_go !== (winner == SRC_BUB)) begin
+      fail($sformatf(
+           "token grant pri %b ue %b bub %b, expected %s (lookup %b)",
+           pri_go,
+           ue_go,
+           bub_go,
+           winner.name(),
+           lk_merge
+           ));
+    end
+    if (ue_tok_valid && m_ue_wait >= UE_WAIT_LIMIT && sr_tok_pri_valid) ue_overdue_seen++;
+    if (sr_tok_bub_valid && !lk_merge && m_bub_wait >= BUB_WAIT_LIMIT && sr_tok_pri_valid) begin
+      bub_overdue_seen++;
+    end
+
+    case (winner)
+      SRC_PRI: tok_at_entry[cycle+TOK_ENTRY] = sr_tok_pri_data;
+      SRC_UE:  tok_at_entry[cycle+TOK_ENTRY] = ue_tok_data;
+      SRC_BUB: tok_at_entry[cycle+TOK_ENTRY] = sr_tok_bub_data;
+      default: ;
+    endcase
+
+    // forced bubble after 8 slots of waiting, at most one in 8 cycles
+    force_next = sr_tok_bub_valid && winner != SRC_BUB && m_bub_wait + 1 >= BUB_WAIT_LIMIT &&
+        m_force_age + 1 >= FORCE_SPACING;
+
+    // independent waits
+    ue_wait_run = (ue_tok_valid && !ue_go) ? ue_wait_run + 1 : 0;
+    bub_wait_run = (sr_tok_bub_valid && !bub_go) ? bub_wait_run + 1 : 0;
+    if (ue_wait_run > ue_wait_worst) ue_wait_worst = ue_wait_run;
+    if (bub_wait_run > bub_wait_worst) bub_wait_worst = bub_wait_run;
+    if (ss_forced_bubble) begin
+      forced_bubbles++;
+      if (cycle - last_force_cycle < force_spacing_min) begin
+        force_spacing_min = cycle - last_force_cycle;
+      end
+      last_force_cycle = cycle;
+    end
+
+    check_entry();
+
+    // next-cycle rule state
+    m_ue_wait = (ue_tok_valid && winner != SRC_UE) ? m_ue_wait + 1 : 0;
+    m_bub_wait = (sr_tok_bub_valid && winner != SRC_BUB) ? m_bub_wait + 1 : 0;
+    m_force_age = force_next ? 0 : m_force_age + 1;
+    m_force = force_next;
+    m_run = rst_n;
+
+    taken_pri = pri_go;
+    taken_ue = ue_go;
+    taken_bub = bub_go;
+    taken_lk = accept;
+  endtask
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  task automatic model_reset();
+    accepted.delete();
+    tok_at_entry.delete();
+    m_ue_wait = 0;
+    m_bub_wait = 0;
+    m_force_age = FORCE_SPACING;
+    m_force = 1'b0;
+    m_run = 1'b0;
+    ue_wait_run = 0;
+    bub_wait_run = 0;
+    last_force_cycle = -1000;
+    for (int p = 0; p < PAIRS; p++) begin
+      m_bind_prof[p]  = '0;
+      m_bind_bound[p] = 1'b0;
+      m_bind_wide[p]  = 1'b0;
+    end
+    s_lk_tvalid = 1'b0;
+    ue_tok_valid = 1'b0;
+    sr_tok_pri_valid = 1'b0;
+    sr_tok_bub_valid = 1'b0;
+    taken_pri = 1'b0;
+    taken_ue = 1'b0;
+    taken_bub = 1'b0;
+    taken_lk = 1'b0;
+  endtask
+
+  // Reset in mid-traffic, held for a few cycles with init left high so the
+  // scheduler alone must hold its readies low.
+  task automatic pulse_reset(int hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    for (int n = 0; n < hold; n++) begin
+      #1;
+      if (ss_lk_ready || ue_tok_ready || sr_tok_pri_ready || sr_tok_bub_ready) begin
+        fail("ready asserted in reset");
+      end
+      if (ss_slot_side != '0 || ss_slot_tok != '0 || ss_forced_bubble) fail("slot active in reset");
+      @(negedge clk);
+    end
+  endtask
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+
+  task automatic run_phase(string name, int cycles, phase_t ph, bit check_share);
+    phase_slots   = 0;
+    phase_accepts = 0;
+    for (int n = 0; n < cycles; n++) begin
+      if (n > 0 || rst_n) @(negedge clk);
+      rst_n = 1'b1;
+      cycle++;
+
+      if (taken_pri) sr_tok_pri_valid = 1'b0;
+      if (taken_ue) ue_tok_valid = 1'b0;
+      if (taken_bub) sr_tok_bub_valid = 1'b0;
+      if (taken_lk) s_lk_tvalid = 1'b0;
+      acl_init_done = init_level;
+
+      if (!s_lk_tvalid && $urandom_range(0, 99) < ph.lk_rate) begin
+        s_lk_tvalid = 1'b1;
+        s_lk_tdata  = random_beat();
+        s_lk_tuser  = {14'($urandom), 4'($urandom_range(0, 5))};
+      end
+      ro_credit_ok = ($urandom_range(0, 99) < ph.credit_rate);
+      if (!sr_tok_pri_valid && $urandom_range(0, 99) < ph.pri_rate) begin
+        sr_tok_pri_valid = 1'b1;
+        sr_tok_pri_data  = random_token(SRC_PRI);
+      end
+      if (!ue_tok_valid && $urandom_range(0, 99) < ph.ue_rate) begin
+        ue_tok_valid = 1'b1;
+        ue_tok_data  = random_token(SRC_UE);
+      end
+      if (!sr_tok_bub_valid && $urandom_range(0, 99) < ph.bub_rate) begin
+        sr_tok_bub_valid = 1'b1;
+        sr_tok_bub_data  = random_token(SRC_BUB);
+      end
+
+      #1;
+      check_cycle();
+      if (cycle > WATCHDOG_CYCLES) begin
+        fail("watchdog");
+        return;
+      end
+    end
+
+    if (name != "") begin
+      $display("%-10s lookups %0d of %0d slots, forced bubbles so far %0d", name, phase_accepts,
+               phase_slots, forced_bubbles);
+    end
+    if (check_share && phase_accepts * FORCE_SPACING < phase_slots * (FORCE_SPACING - 1)) begin
+      fail($sformatf(
+           "%s: lookups took %0d of %0d slots, under 7 in 8", name, phase_accepts, phase_slots));
+    end
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    phase_t ph;
+
+    void'($urandom(SEED));
+    errors = 0;
+    cycle = 0;
+    lookups_checked = 0;
+    tokens_checked = 0;
+    forced_bubbles = 0;
+    ue_wait_worst = 0;
+    bub_wait_worst = 0;
+    last_force_cycle = -1000;
+    force_spacing_min = 1000;
+    ue_overdue_seen = 0;
+    bub_overdue_seen = 0;
+    bind_beside_lookup = 0;
+
+    for (int p = 0; p < PROFILES; p++) begin
+      prof_ctrl[p] = 8'($urandom);
+      prof_ctrl[p][1:0] = 2'($urandom_range(0, 2));
+    end
+    for (int i = 0; i < 32; i++) begin
+      ranges[i][15:0] = 16'($urandom_range(0, 40000));
+      ranges[i][31:16] = 16'($urandom_range(int'(ranges[i][15:0]), 65535));
+      rg_range[i*RANGE_W+:RANGE_W] = ranges[i];
+    end
+    for (int p = 0; p < PROFILES; p++) rg_prof_ctrl[p*PROF_CTRL_W+:PROF_CTRL_W] = prof_ctrl[p];
+
+    rst_n = 1'b0;
+    acl_init_done = 1'b0;
+    ro_credit_ok = 1'b1;
+    s_lk_tdata = '0;
+    s_lk_tuser = '0;
+    ue_tok_data = '0;
+    sr_tok_pri_data = '0;
+    sr_tok_bub_data = '0;
+    model_reset();
+    repeat (3) @(negedge clk);
+
+    // lookups held off until init is done; tokens already flow
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 5, ue_rate: 20, bub_rate: 5};
+    init_level = 1'b0;
+    run_phase("init", 300, ph, 0);
+    init_level = 1'b1;
+
+    ph = '{lk_rate: 70, credit_rate: 100, pri_rate: 5, ue_rate: 25, bub_rate: 5};
+    run_phase("line70", 20000, ph, 0);
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 5, ue_rate: 25, bub_rate: 10};
+    run_phase("saturated", 20000, ph, 1);
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 60, ue_rate: 50, bub_rate: 20};
+    run_phase("pressure", 20000, ph, 1);
+    ph = '{lk_rate: 70, credit_rate: 60, pri_rate: 10, ue_rate: 20, bub_rate: 10};
+    run_phase("credit", 20000, ph, 0);
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 0, ue_rate: 0, bub_rate: 100};
+    run_phase("bub-only", 10000, ph, 1);
+    ph = '{lk_rate: 0, credit_rate: 100, pri_rate: 30, ue_rate: 30, bub_rate: 50};
+    run_phase("idle", 5000, ph, 0);
+
+    // resets in mid-traffic, traffic offered in the first cycle after each
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 40, ue_rate: 40, bub_rate: 40};
+    for (int k = 0; k < 20; k++) begin
+      run_phase("", 50 + $urandom_range(0, 200), ph, 0);
+      pulse_reset($urandom_range(1, 4));
+      s_lk_tvalid = 1'b1;
+      s_lk_tdata = random_beat();
+      sr_tok_pri_valid = 1'b1;
+      sr_tok_pri_data = random_token(SRC_PRI);
+      ue_tok_valid = 1'b1;
+      ue_tok_data = random_token(SRC_UE);
+      sr_tok_bub_valid = 1'b1;
+      sr_tok_bub_data = random_token(SRC_BUB);
+    end
+    ph = '{lk_rate: 0, credit_rate: 100, pri_rate: 0, ue_rate: 0, bub_rate: 0};
+    run_phase("drain", 20, ph, 0);
+
+    $display("lookups checked %0d, tokens checked %0d, forced bubbles %0d", lookups_checked,
+             tokens_checked, forced_bubbles);
+    $display("worst update wait %0d, worst bubble wait %0d, closest forced bubbles %0d",
+             ue_wait_worst, bub_wait_worst, force_spacing_min);
+    $display("update over repair %0d, bubble over repair %0d, bind beside lookup %0d",
+             ue_overdue_seen, bub_overdue_seen, bind_beside_lookup);
+
+    if (ue_wait_worst > UE_WAIT_LIMIT) fail("update token waited past 4 slots");
+    if (force_spacing_min < FORCE_SPACING) fail("two forced bubbles closer than 8 cycles");
+    if (forced_bubbles < 100) fail("too few forced bubbles exercised");
+    if (ue_overdue_seen < 10 || bub_overdue_seen < 10) fail("overdue cases not exercised");
+    if (bind_beside_lookup < 10) fail("bind beside a lookup not exercised");
+    if (lookups_checked < 50000) fail("too few lookups checked");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG_CYCLES * 2);
+    $display("ERROR watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

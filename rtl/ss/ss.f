@@ -1,0 +1,1 @@
+rtl/ss/dw_ss.v
