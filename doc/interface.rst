@@ -852,8 +852,8 @@ Snapshot during hits of the same rule          Each hit counted once, before
 Injection into a word being written            Slot order (11.4)
 Bind on a pair with an insert before it        The insert takes effect first,
                                                so the bind is refused
-Bind, then a lookup of the old profile         The lookup ignores the pair
-                                               from the bind's slot on
+Bind, then a lookup of the old profile         Lookups in slots after the
+                                               bind's slot ignore the pair
 Delete of a rule, then bind of its pair        No lookup of the new profile
                                                ever sees the deleted rule
 Command during a rebuild of its row            Waits for the rebuild (11.3)

@@ -21,3 +21,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/asap7/dw_ram_1p_asap7.v" -match "
 // The collision check needs each port's time stamp visible to the other port
 // within the same time step
 lint_off -rule BLKSEQ -file "*rtl/common/asap7/models/dw_asap7_regfile_model.v"
+
+// Shared definitions
+
+// Every module includes the whole set of shared localparams and uses a few
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*"

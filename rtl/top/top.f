@@ -1,0 +1,1 @@
+rtl/top/dw_acl_top.v
