@@ -1,0 +1,2 @@
+dv/checkers/ro/dw_ro_chk.sv
+dv/checkers/ro/dw_ro_bind.sv

@@ -1,0 +1,1 @@
+rtl/ro/dw_ro.v
