@@ -955,9 +955,10 @@ package acl_model_pkg;
             data = {31'd0, scrub_en};
             care = 32'hFFFF_FFFE;
           end
+          // INIT_DONE and ENGINE_BUSY depend on timing the model does not see
           REG_STATUS: begin
-            data = {28'd0, log_q.size() > 0, 1'b0, 1'b0, 1'b1};
-            if (!settled) care = 32'hFFFF_FFF4;
+            data = {28'd0, log_q.size() > 0, 1'b0, 1'b0, 1'b0};
+            care = settled ? 32'hFFFF_FFFC : 32'hFFFF_FFF4;
           end
           REG_IRQ_RAW: begin
             data = {26'd0, irq_raw};

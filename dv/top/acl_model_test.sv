@@ -686,7 +686,7 @@ module tb_acl_model;
     rd(16'h0884, 32'h0000_0007, 32'hF);
     rd(16'h0888, 32'h0000_0114);
     rd(16'h0020, 32'h0000_0001);
-    rd(16'h0014, 32'h0000_0009, 32'hD);
+    rd(16'h0014, 32'h0000_0008, 32'hC);
     expect_eq("irq after SEC", 256'(m.irq_expected()), 256'(1));
 
     // two bits in RANGE[5] (data bit 3 and check bit 33): every profile damaged

@@ -60,7 +60,7 @@ rs_beat_t r = m.expected(tdata, tuser, cver, gver);
 bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reason);
 
 m.retire(cver_min, gver_min);                // history below is no longer needed
-bit b = m.irq_expected(settled_ok);          // level of irq when settled
+bit b = m.irq_expected();                    // level of irq when settled
 ```
 
 `check()` returns 1 when the result equals the answer for some allowed
@@ -72,9 +72,9 @@ exact versions.
 model has completed and every register write has had its response. With
 `settled = 0` the fields that in-flight commands or injections can change
 (STATUS, IRQ, ERR, LOG, STAT, BIND, INJ_CTRL.GO) are not compared. Fields the
-datasheet leaves open are never compared (log syndrome, STAT_UPD_MAX,
-STAT_BUBBLES, STAT_LOOKUPS unless `note_lookups(n)` was called, reserved bits
-of RW registers).
+model cannot know are never compared: STATUS.INIT_DONE and ENGINE_BUSY, the
+log syndrome, STAT_UPD_MAX, STAT_BUBBLES, STAT_LOOKUPS, CTRL.SCRUB_EN and
+reserved bits of RW registers.
 
 ## 3. What the model covers
 
