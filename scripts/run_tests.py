@@ -144,7 +144,9 @@ def unit_tests():
             for line in read_lines(variants_file):
                 suffix, *arguments = line.split()
                 variant = f"{name}_{suffix}"
-                tests.append(Test(variant, Build(variant, config, top, base + arguments), []))
+                variant_config = config_of(defines + arguments)
+                tests.append(Test(variant, Build(variant, variant_config, top, base + arguments),
+                                  []))
     return tests
 
 
