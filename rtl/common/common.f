@@ -1,4 +1,3 @@
-+incdir+rtl/common
 rtl/common/dw_reset_sync.v
 rtl/common/dw_secded_enc.v
 rtl/common/dw_secded_dec.v

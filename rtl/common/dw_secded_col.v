@@ -9,9 +9,7 @@ module dw_secded_col (
 
   parameter DATA_W = 256;
 
-  `include "dw_secded_func.vh"
-
-  localparam CHECK_W = dw_secded_check_w(DATA_W);
+  localparam CHECK_W = $clog2(DATA_W + $clog2(DATA_W + 1) + 1) + 1;
   localparam INDEX_W = (DATA_W > 1) ? $clog2(DATA_W) : 1;
 
   input wire [INDEX_W-1:0] bit_index;

@@ -13,10 +13,8 @@ module dw_secded_dec (
 
   parameter DATA_W = 64;
 
-  `include "dw_secded_func.vh"
-
-  localparam CHECK_W = dw_secded_check_w(DATA_W);
-  localparam HAMMING_W = CHECK_W - 1;
+  localparam HAMMING_W = $clog2(DATA_W + $clog2(DATA_W + 1) + 1);
+  localparam CHECK_W = HAMMING_W + 1;
   localparam integer LAST_INDEX = DATA_W + HAMMING_W;
   localparam [HAMMING_W-1:0] LAST_POSITION = LAST_INDEX[HAMMING_W-1:0];
 
@@ -53,17 +51,20 @@ module dw_secded_dec (
       assign ecc_position_valid = (ecc_hamming_syn <= LAST_POSITION);
     end
   endgenerate
+
   assign single_error = ecc_parity_syn & ecc_position_valid;
   assign double_error = ecc_parity_syn ? !ecc_position_valid : (ecc_hamming_syn != {HAMMING_W{1'b0}});
 
   // Correction
-  genvar bit_index;
+  genvar position;
   generate
-    for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin : g_correct
-      localparam integer PLACE = dw_secded_position(bit_index);
-      localparam [HAMMING_W-1:0] POSITION = PLACE[HAMMING_W-1:0];
-      assign data_out[bit_index] = data_in[bit_index] ^
-          (ecc_parity_syn & (ecc_hamming_syn == POSITION));
+    for (position = 3; position <= LAST_INDEX; position = position + 1) begin : g_correct
+      if ((position & (position - 1)) != 0) begin : g_data
+        localparam integer DATA_INDEX = position - 1 - $clog2(position + 1);
+        localparam [HAMMING_W-1:0] POSITION = position;
+        assign data_out[DATA_INDEX] = data_in[DATA_INDEX] ^
+            (ecc_parity_syn & (ecc_hamming_syn == POSITION));
+      end
     end
   endgenerate
 

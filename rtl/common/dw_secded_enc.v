@@ -9,10 +9,10 @@ module dw_secded_enc (
 
   parameter DATA_W = 64;
 
-  `include "dw_secded_func.vh"
-
-  localparam CHECK_W = dw_secded_check_w(DATA_W);
-  localparam HAMMING_W = CHECK_W - 1;
+  // Smallest r with 2^r >= DATA_W + r + 1, in closed form
+  localparam HAMMING_W = $clog2(DATA_W + $clog2(DATA_W + 1) + 1);
+  localparam CHECK_W = HAMMING_W + 1;
+  localparam LAST_POSITION = DATA_W + HAMMING_W;
 
   input wire [DATA_W-1:0] data;
   output wire [CHECK_W-1:0] check;
@@ -20,14 +20,17 @@ module dw_secded_enc (
   wire [HAMMING_W*DATA_W-1:0] hamming_mask;
   wire [HAMMING_W-1:0] hamming;
 
-  // Parity masks, one row per Hamming bit
-  genvar bit_index;
+  // Parity masks. Data bits fill the codeword positions that are not powers
+  // of two, in order, so position p holds data bit p - 1 - clog2(p + 1).
+  genvar position;
   genvar row;
   generate
-    for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin : g_column
-      localparam integer POSITION = dw_secded_position(bit_index);
-      for (row = 0; row < HAMMING_W; row = row + 1) begin : g_row
-        assign hamming_mask[row*DATA_W+bit_index] = POSITION[row];
+    for (position = 3; position <= LAST_POSITION; position = position + 1) begin : g_position
+      if ((position & (position - 1)) != 0) begin : g_data
+        localparam integer DATA_INDEX = position - 1 - $clog2(position + 1);
+        for (row = 0; row < HAMMING_W; row = row + 1) begin : g_row
+          assign hamming_mask[row*DATA_W+DATA_INDEX] = ((position >> row) & 1) != 0;
+        end
       end
     end
 
