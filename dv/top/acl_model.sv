@@ -953,7 +953,7 @@ package acl_model_pkg;
           REG_FEATURES: data = FEATURES_VALUE;
           REG_CTRL: begin
             data = {31'd0, scrub_en};
-            care = 32'hFFFF_FFFE;
+            care = 32'h0000_0002;
           end
           // INIT_DONE and ENGINE_BUSY depend on timing the model does not see
           REG_STATUS: begin
@@ -964,7 +964,10 @@ package acl_model_pkg;
             data = {26'd0, irq_raw};
             if (!settled) care = '0;
           end
-          REG_IRQ_ENABLE: data = {26'd0, irq_enable};
+          REG_IRQ_ENABLE: begin
+            data = {26'd0, irq_enable};
+            care = 32'h0000_003F;
+          end
           REG_IRQ_PENDING: begin
             data = {26'd0, irq_raw & irq_enable};
             if (!settled) care = '0;

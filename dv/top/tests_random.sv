@@ -564,17 +564,14 @@ task automatic rnd_mix(int phases, int cmds_per_phase, int fill_target_pct);
 
   for (int phase = 0; phase < phases; phase++) begin
     int cmd_gap = $urandom_range(30, 0);
-    env_set_line_rate();
-    case ($urandom_range(
-        3, 0
-    ))
+    int rs_mode = $urandom_range(3, 0);
+    case (rs_mode)
       0: env_set_rs_ready(100);
       1: env_set_rs_ready($urandom_range(90, 30));
-      2: begin
-        rs.ready.mode = RDY_LONG;
-      end
+      2: rs.ready.mode = RDY_LONG;
       default: env_set_rs_ready(60);
     endcase
+    env_set_line_rate();
     env_set_cpl_ready(($urandom_range(1, 0)) ? 100 : $urandom_range(90, 20));
     cmd.gap_pct   = cmd_gap;
     rnd_cmd_limit = $urandom_range(8, 1);
@@ -597,18 +594,11 @@ task automatic rnd_mix(int phases, int cmds_per_phase, int fill_target_pct);
     env_set_rs_ready(100);
     env_set_cpl_ready(100);
     rnd_check_at_rest();
-    foreach (rnd_profiles[i])
-    $display(
-        "phase %0d: profile %0d holds %0d rules in %0d positions",
-        phase,
-        rnd_profiles[i],
-        model.rule_count(
-            rnd_profiles[i]
-        ),
-        model.position_count(
-            rnd_profiles[i]
-        )
-    );
+    foreach (rnd_profiles[i]) begin
+      int prof = rnd_profiles[i];
+      $display("phase %0d: profile %0d holds %0d rules in %0d positions", phase, prof,
+               model.rule_count(prof), model.position_count(prof));
+    end
   end
   rnd_report(test_name);
 endtask
@@ -839,6 +829,10 @@ task automatic review_equal_prio();
   for (int q = 0; q < PAIRS; q++) rnd_bind(q, prof);
   rnd_wait_commands();
   positions = model.position_count(prof);
+  if (positions == 0) begin
+    env_fail("the profile has no positions after its binds");
+    return;
+  end
   env_set_line_rate();
 
   // one run of equal priority from an empty table
@@ -898,6 +892,7 @@ task automatic review_equal_prio();
     if (item.cpl_seen && item.cpl_first_valid - item.first_beat > rnd_upd_max)
       rnd_upd_max = item.cpl_first_valid - item.first_beat;
   end
+  if (tried == 0) env_fail("no insert was tried at the run's priority");
   $display("MEASURE equal_prio_move_needed %0.2f %% limit 0.00 %s", 100.0 * refused / tried,
            (refused == 0) ? "PASS" : "FAIL");
   $display("equal_priority_fill: %0d of %0d inserts at the run's priority refused with MOVE_NEEDED",
