@@ -1,0 +1,441 @@
+// ============================================================================
+// dw_rg.v: register block with AXI4-Lite slave
+// ============================================================================
+
+module dw_rg (
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    irq,
+    acl_init_done,
+    rg_prof_ctrl,
+    rg_prof_miss,
+    rg_prof_fail,
+    rg_range,
+    rg_cfg_bad,
+    ue_bind_state,
+    ue_prof_bound,
+    ue_cpl_event,
+    ue_cpl_refused,
+    ue_cpl_moves,
+    ue_cpl_latency,
+    ue_busy,
+    kb_accept,
+    ss_forced_bubble
+);
+
+  // Each module uses a part of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
+  `include "dw_acl_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer STRB_W = AXIL_DATA_W / 8;
+  localparam integer INJ_BIT_W = 16;
+  localparam integer BIND_REGION_LSB = 2 + ((PAIRS > 1) ? $clog2(PAIRS) : 0);
+  localparam [AXIL_ADDR_W-1:0] BIND_REGION = REG_BIND_BASE >> BIND_REGION_LSB;
+
+  // Identity values
+  localparam integer CONFIG_VALUE_INT = (KEY_BITS << 24) | (STRIDE << 16) | (SLOT_W << 8) | ROWS;
+  localparam [AXIL_DATA_W-1:0] CONFIG_VALUE = CONFIG_VALUE_INT[AXIL_DATA_W-1:0];
+  localparam [AXIL_DATA_W-1:0] FEATURES_VALUE = 1 << FT_ERRLOG;
+
+  // Field positions
+  localparam integer CTRL_SCRUB_EN = 0;
+  localparam integer CTRL_STATS_CLEAR = 1;
+  localparam integer STATUS_INIT_DONE = 0;
+  localparam integer STATUS_BUSY = 1;
+  localparam integer STATUS_REPAIR = 2;
+  localparam integer STATUS_LOG = 3;
+  localparam integer INJ_TABLE_LSB = 0;
+  localparam integer INJ_TWO = 4;
+  localparam integer INJ_GO = 31;
+  localparam integer BIND_PROF_LSB = 0;
+  localparam integer BIND_BOUND = 8;
+  localparam integer BIND_WIDE = 9;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Protection attributes are accepted and not checked
+  input wire [2:0] s_axil_awprot;
+  input wire [2:0] s_axil_arprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [AXIL_DATA_W-1:0] s_axil_wdata;
+  input wire [STRB_W-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [AXIL_ADDR_W-1:0] s_axil_araddr;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [AXIL_DATA_W-1:0] s_axil_rdata;
+  output wire [1:0] s_axil_rresp;
+
+  output wire irq;
+
+  input wire acl_init_done;
+  output wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  output wire [PROFILES*ACT_W-1:0] rg_prof_miss;
+  output wire [PROFILES*ACT_W-1:0] rg_prof_fail;
+  output wire [RANGES*RANGE_W-1:0] rg_range;
+  output wire [PROFILES-1:0] rg_cfg_bad;
+
+  input wire [PAIRS*BIND_W-1:0] ue_bind_state;
+  input wire [PROFILES-1:0] ue_prof_bound;
+  input wire ue_cpl_event;
+  input wire ue_cpl_refused;
+  input wire [CPL_MOVES_W-1:0] ue_cpl_moves;
+  input wire [15:0] ue_cpl_latency;
+  input wire ue_busy;
+  input wire kb_accept;
+  input wire ss_forced_bubble;
+
+  function [AXIL_DATA_W-1:0] rg_merge;
+    input [AXIL_DATA_W-1:0] old_value;
+    input [AXIL_DATA_W-1:0] new_value;
+    input [STRB_W-1:0] strobe;
+    integer byte_index;
+    begin
+      for (byte_index = 0; byte_index < STRB_W; byte_index = byte_index + 1) begin
+        rg_merge[byte_index*8+:8] = strobe[byte_index] ? new_value[byte_index*8+:8] :
+            old_value[byte_index*8+:8];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // AXI4-Lite slave
+  // ==========================================================================
+
+  wire rg_wr_en;
+  wire [AXIL_ADDR_W-1:0] rg_wr_addr;
+  wire [AXIL_DATA_W-1:0] rg_wr_data;
+  wire [STRB_W-1:0] rg_wr_strb;
+  wire rg_wr_error;
+  wire rg_wr_hold;
+  wire [AXIL_ADDR_W-1:0] rg_rd_addr;
+  wire [AXIL_DATA_W-1:0] rg_rd_data;
+
+  dw_rg_axil u_axil (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .ax_wr_en      (rg_wr_en),
+      .ax_wr_addr    (rg_wr_addr),
+      .ax_wr_data    (rg_wr_data),
+      .ax_wr_strb    (rg_wr_strb),
+      .ax_wr_error   (rg_wr_error),
+      .ax_wr_hold    (rg_wr_hold),
+      .ax_rd_addr    (rg_rd_addr),
+      .ax_rd_data    (rg_rd_data)
+  );
+
+  // ==========================================================================
+  // Control, interrupts and injection registers
+  // ==========================================================================
+
+  wire [AXIL_ADDR_W-3:0] rg_wr_word;
+  wire rg_wr_ctrl;
+  wire rg_wr_irq_raw;
+  wire rg_wr_irq_enable;
+  wire rg_wr_inj_ctrl;
+  wire rg_wr_inj_addr;
+  wire rg_wr_inj_bits;
+  wire rg_stats_clear;
+  wire [AXIL_DATA_W-1:0] rg_wr_mask;
+  wire [AXIL_DATA_W-1:0] rg_inj_ctrl_merged;
+  wire rg_inj_start;
+
+  reg rg_scrub_en_q;
+  reg [IRQ_W-1:0] rg_irq_raw_q;
+  reg [IRQ_W-1:0] rg_irq_enable_q;
+  reg rg_irq_q;
+  reg [ERR_TABLE_W-1:0] rg_inj_table_q;
+  reg rg_inj_two_q;
+  reg rg_inj_go_q;
+  reg [LOG_ADDR_W-1:0] rg_inj_addr_q;
+  reg [2*INJ_BIT_W-1:0] rg_inj_bits_q;
+
+  wire [IRQ_W-1:0] rg_irq_events;
+  wire [IRQ_W-1:0] rg_irq_clear;
+  wire [IRQ_W-1:0] rg_irq_pending;
+  wire rg_err_irq_sec;
+  wire rg_err_irq_ded;
+  wire rg_err_irq_overflow;
+
+  assign rg_wr_word = rg_wr_addr[AXIL_ADDR_W-1:2];
+  assign rg_wr_ctrl = rg_wr_en & (rg_wr_word == REG_CTRL[AXIL_ADDR_W-1:2]);
+  assign rg_wr_irq_raw = rg_wr_en & (rg_wr_word == REG_IRQ_RAW[AXIL_ADDR_W-1:2]);
+  assign rg_wr_irq_enable = rg_wr_en & (rg_wr_word == REG_IRQ_ENABLE[AXIL_ADDR_W-1:2]);
+  assign rg_wr_inj_ctrl = rg_wr_en & (rg_wr_word == REG_INJ_CTRL[AXIL_ADDR_W-1:2]);
+  assign rg_wr_inj_addr = rg_wr_en & (rg_wr_word == REG_INJ_ADDR[AXIL_ADDR_W-1:2]);
+  assign rg_wr_inj_bits = rg_wr_en & (rg_wr_word == REG_INJ_BITS[AXIL_ADDR_W-1:2]);
+
+  assign rg_wr_mask = rg_merge({AXIL_DATA_W{1'b0}}, {AXIL_DATA_W{1'b1}}, rg_wr_strb);
+  assign rg_stats_clear = rg_wr_ctrl & rg_wr_strb[CTRL_STATS_CLEAR/8] &
+      rg_wr_data[CTRL_STATS_CLEAR];
+
+  // Only the configuration registers take injections in this build, so GO on
+  // any other table completes at once without effect.
+  assign rg_inj_ctrl_merged = rg_merge(
+      {
+        {(AXIL_DATA_W - INJ_TWO - 1) {1'b0}}, rg_inj_two_q, 1'b0, rg_inj_table_q
+      },
+      rg_wr_data,
+      rg_wr_strb
+  );
+  assign rg_inj_start = rg_wr_inj_ctrl & rg_wr_strb[INJ_GO/8] & rg_wr_data[INJ_GO] &
+      (rg_inj_ctrl_merged[INJ_TABLE_LSB+:ERR_TABLE_W] == ET_CONFIG);
+
+  // Interrupt events
+  assign rg_irq_events[IRQ_SEC] = rg_err_irq_sec;
+  assign rg_irq_events[IRQ_DED] = rg_err_irq_ded;
+  assign rg_irq_events[IRQ_SHADOW_LOST] = 1'b0;
+  assign rg_irq_events[IRQ_LOG_OVERFLOW] = rg_err_irq_overflow;
+  assign rg_irq_events[IRQ_CMD_REFUSED] = ue_cpl_event & ue_cpl_refused;
+  assign rg_irq_events[IRQ_COUNTER_ERR] = 1'b0;
+
+  assign rg_irq_clear = rg_wr_irq_raw ? (rg_wr_data[IRQ_W-1:0] & rg_wr_mask[IRQ_W-1:0]) :
+      {IRQ_W{1'b0}};
+  assign rg_irq_pending = rg_irq_raw_q & rg_irq_enable_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_scrub_en_q <= 1'b1;
+      rg_irq_raw_q <= {IRQ_W{1'b0}};
+      rg_irq_enable_q <= {IRQ_W{1'b0}};
+      rg_irq_q <= 1'b0;
+      rg_inj_table_q <= {ERR_TABLE_W{1'b0}};
+      rg_inj_two_q <= 1'b0;
+      rg_inj_go_q <= 1'b0;
+      rg_inj_addr_q <= {LOG_ADDR_W{1'b0}};
+      rg_inj_bits_q <= {(2 * INJ_BIT_W) {1'b0}};
+    end else begin
+      if (rg_wr_ctrl && rg_wr_strb[CTRL_SCRUB_EN/8]) rg_scrub_en_q <= rg_wr_data[CTRL_SCRUB_EN];
+
+      // A new event wins over a clear of the same bit
+      rg_irq_raw_q <= (rg_irq_raw_q & ~rg_irq_clear) | rg_irq_events;
+      if (rg_wr_irq_enable)
+        rg_irq_enable_q <= (rg_irq_enable_q & ~rg_wr_mask[IRQ_W-1:0]) |
+            (rg_wr_data[IRQ_W-1:0] & rg_wr_mask[IRQ_W-1:0]);
+      rg_irq_q <= |rg_irq_pending;
+
+      if (rg_wr_inj_ctrl) begin
+        rg_inj_table_q <= rg_inj_ctrl_merged[INJ_TABLE_LSB+:ERR_TABLE_W];
+        rg_inj_two_q   <= rg_inj_ctrl_merged[INJ_TWO];
+      end
+      rg_inj_go_q <= rg_inj_start;
+      if (rg_wr_inj_addr)
+        rg_inj_addr_q <= (rg_inj_addr_q & ~rg_wr_mask[LOG_ADDR_W-1:0]) |
+            (rg_wr_data[LOG_ADDR_W-1:0] & rg_wr_mask[LOG_ADDR_W-1:0]);
+      if (rg_wr_inj_bits)
+        rg_inj_bits_q <= (rg_inj_bits_q & ~rg_wr_mask) | (rg_wr_data & rg_wr_mask);
+    end
+  end
+
+  assign irq = rg_irq_q;
+
+  // ==========================================================================
+  // Configuration registers
+  // ==========================================================================
+
+  wire [AXIL_DATA_W-1:0] rg_cfg_rd_data;
+  wire rg_cfg_ev_valid;
+  wire rg_cfg_ev_ded;
+  wire [LOG_SYN_W-1:0] rg_cfg_ev_syndrome;
+  wire [LOG_ADDR_W-1:0] rg_cfg_ev_addr;
+
+  dw_rg_cfg u_cfg (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_wr_en      (rg_wr_en),
+      .cfg_wr_addr    (rg_wr_addr),
+      .cfg_wr_data    (rg_wr_data),
+      .cfg_wr_strb    (rg_wr_strb),
+      .cfg_wr_error   (rg_wr_error),
+      .cfg_wr_hold    (rg_wr_hold),
+      .cfg_rd_addr    (rg_rd_addr),
+      .cfg_rd_data    (rg_cfg_rd_data),
+      .cfg_inj_en     (rg_inj_go_q),
+      .cfg_inj_addr   (rg_inj_addr_q),
+      .cfg_inj_bit0   (rg_inj_bits_q[0+:INJ_BIT_W]),
+      .cfg_inj_bit1   (rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W]),
+      .cfg_inj_two    (rg_inj_two_q),
+      .ue_prof_bound  (ue_prof_bound),
+      .cfg_ev_valid   (rg_cfg_ev_valid),
+      .cfg_ev_ded     (rg_cfg_ev_ded),
+      .cfg_ev_syndrome(rg_cfg_ev_syndrome),
+      .cfg_ev_addr    (rg_cfg_ev_addr),
+      .rg_prof_ctrl   (rg_prof_ctrl),
+      .rg_prof_miss   (rg_prof_miss),
+      .rg_prof_fail   (rg_prof_fail),
+      .rg_range       (rg_range),
+      .rg_cfg_bad     (rg_cfg_bad)
+  );
+
+  // ==========================================================================
+  // Error counters and log
+  // ==========================================================================
+
+  // Only the configuration table reports errors in this build. The event
+  // ports of the other tables are tied off until their sources are connected.
+  wire [ERR_TABLES-1:0] rg_err_valid;
+  wire [ERR_TABLES-1:0] rg_err_ded;
+  wire [ERR_TABLES*LOG_SYN_W-1:0] rg_err_syndrome;
+  wire [ERR_TABLES*LOG_ADDR_W-1:0] rg_err_addr;
+  wire [AXIL_DATA_W-1:0] rg_err_rd_data;
+  wire rg_log_nonempty;
+
+  genvar table_index;
+  generate
+    for (table_index = 0; table_index < ERR_TABLES; table_index = table_index + 1) begin : g_err_src
+      if (table_index == ET_CONFIG) begin : g_config
+        assign rg_err_valid[table_index] = rg_cfg_ev_valid;
+        assign rg_err_ded[table_index] = rg_cfg_ev_ded;
+        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = rg_cfg_ev_syndrome;
+        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = rg_cfg_ev_addr;
+      end else begin : g_tied
+        assign rg_err_valid[table_index] = 1'b0;
+        assign rg_err_ded[table_index] = 1'b0;
+        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = {LOG_SYN_W{1'b0}};
+        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = {LOG_ADDR_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  dw_rg_err u_err (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .err_valid       (rg_err_valid),
+      .err_ded         (rg_err_ded),
+      .err_syndrome    (rg_err_syndrome),
+      .err_addr        (rg_err_addr),
+      .err_wr_en       (rg_wr_en),
+      .err_wr_addr     (rg_wr_addr),
+      .err_rd_addr     (rg_rd_addr),
+      .err_rd_data     (rg_err_rd_data),
+      .err_log_nonempty(rg_log_nonempty),
+      .err_irq_sec     (rg_err_irq_sec),
+      .err_irq_ded     (rg_err_irq_ded),
+      .err_irq_overflow(rg_err_irq_overflow)
+  );
+
+  // ==========================================================================
+  // Statistics
+  // ==========================================================================
+
+  wire [AXIL_DATA_W-1:0] rg_stat_rd_data;
+
+  dw_rg_stat u_stat (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stat_clear      (rg_stats_clear),
+      .ue_cpl_event    (ue_cpl_event),
+      .ue_cpl_refused  (ue_cpl_refused),
+      .ue_cpl_moves    (ue_cpl_moves),
+      .ue_cpl_latency  (ue_cpl_latency),
+      .kb_accept       (kb_accept),
+      .ss_forced_bubble(ss_forced_bubble),
+      .stat_rd_addr    (rg_rd_addr),
+      .stat_rd_data    (rg_stat_rd_data)
+  );
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+
+  wire [AXIL_ADDR_W-3:0] rg_rd_word;
+  wire rg_rd_is_bind;
+  wire [BIND_W-1:0] rg_rd_bind;
+  reg [AXIL_DATA_W-1:0] rg_local_rd_data;
+
+  assign rg_rd_word = rg_rd_addr[AXIL_ADDR_W-1:2];
+  assign rg_rd_is_bind = (rg_rd_addr >> BIND_REGION_LSB) == BIND_REGION;
+
+  generate
+    if (PAIRS > 1) begin : g_bind_many
+      assign rg_rd_bind = ue_bind_state[rg_rd_addr[BIND_REGION_LSB-1:2]*BIND_W+:BIND_W];
+    end else begin : g_bind_one
+      assign rg_rd_bind = ue_bind_state[BIND_W-1:0];
+    end
+  endgenerate
+
+  always @(*) begin
+    rg_local_rd_data = {AXIL_DATA_W{1'b0}};
+    case (rg_rd_word)
+      REG_ID[AXIL_ADDR_W-1:2]:          rg_local_rd_data = ACL_ID_VALUE;
+      REG_VERSION[AXIL_ADDR_W-1:2]:     rg_local_rd_data = ACL_VERSION_VALUE;
+      REG_CONFIG[AXIL_ADDR_W-1:2]:      rg_local_rd_data = CONFIG_VALUE;
+      REG_FEATURES[AXIL_ADDR_W-1:2]:    rg_local_rd_data = FEATURES_VALUE;
+      REG_CTRL[AXIL_ADDR_W-1:2]:        rg_local_rd_data[CTRL_SCRUB_EN] = rg_scrub_en_q;
+      REG_STATUS[AXIL_ADDR_W-1:2]: begin
+        rg_local_rd_data[STATUS_INIT_DONE] = acl_init_done;
+        rg_local_rd_data[STATUS_BUSY] = ue_busy;
+        rg_local_rd_data[STATUS_REPAIR] = 1'b0;
+        rg_local_rd_data[STATUS_LOG] = rg_log_nonempty;
+      end
+      REG_IRQ_RAW[AXIL_ADDR_W-1:2]:     rg_local_rd_data[IRQ_W-1:0] = rg_irq_raw_q;
+      REG_IRQ_ENABLE[AXIL_ADDR_W-1:2]:  rg_local_rd_data[IRQ_W-1:0] = rg_irq_enable_q;
+      REG_IRQ_PENDING[AXIL_ADDR_W-1:2]: rg_local_rd_data[IRQ_W-1:0] = rg_irq_pending;
+      REG_INJ_CTRL[AXIL_ADDR_W-1:2]: begin
+        rg_local_rd_data[INJ_TABLE_LSB+:ERR_TABLE_W] = rg_inj_table_q;
+        rg_local_rd_data[INJ_TWO] = rg_inj_two_q;
+        rg_local_rd_data[INJ_GO] = rg_inj_go_q;
+      end
+      REG_INJ_ADDR[AXIL_ADDR_W-1:2]:    rg_local_rd_data[LOG_ADDR_W-1:0] = rg_inj_addr_q;
+      REG_INJ_BITS[AXIL_ADDR_W-1:2]:    rg_local_rd_data = rg_inj_bits_q;
+      default:                          rg_local_rd_data = {AXIL_DATA_W{1'b0}};
+    endcase
+
+    if (rg_rd_is_bind) begin
+      rg_local_rd_data[BIND_PROF_LSB+:PROF_W] = rg_rd_bind[BD_PROF_LSB+:PROF_W];
+      rg_local_rd_data[BIND_BOUND] = rg_rd_bind[BD_BOUND];
+      rg_local_rd_data[BIND_WIDE] = rg_rd_bind[BD_WIDE];
+    end
+  end
+
+  assign rg_rd_data = rg_local_rd_data | rg_cfg_rd_data | rg_err_rd_data | rg_stat_rd_data;
+
+endmodule

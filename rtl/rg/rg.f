@@ -1,0 +1,7 @@
+rtl/rg/dw_rg_first.v
+rtl/rg/dw_rg_cfg_word.v
+rtl/rg/dw_rg_cfg.v
+rtl/rg/dw_rg_err.v
+rtl/rg/dw_rg_stat.v
+rtl/rg/dw_rg_axil.v
+rtl/rg/dw_rg.v
