@@ -308,12 +308,13 @@ module dw_at (
 
   // The single-bit flag, the syndrome and the position stay unread until the
   // error log takes action table events.
+  /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   wire at_dec_sec;
   wire [AT_CHK_W-1:0] at_dec_syndrome;
   wire at_err_valid;
   reg [POS_W-1:0] at_pos_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_restore */
 
   always @(posedge clk) begin
     at_pos_s2 <= at_rd_addr_s1;

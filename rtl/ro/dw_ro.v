@@ -42,10 +42,11 @@ module dw_ro (
 
   // The credit keeps a result from ever meeting a full FIFO, so the ready and
   // the count are read only by the bound checker.
+  /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   wire ro_fifo_ready;
   wire [RO_CREDIT_W-1:0] ro_fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_restore */
 
   dw_fifo_sync #(
       .DEPTH  (RES_DEPTH),
