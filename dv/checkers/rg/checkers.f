@@ -1,0 +1,4 @@
+dv/checkers/rg/dw_axil_slave_chk.sv
+dv/checkers/rg/dw_rg_chk.sv
+dv/checkers/rg/dw_rg_cfg_chk.sv
+dv/checkers/rg/dw_rg_bind.sv

@@ -1,0 +1,62 @@
+// ============================================================================
+// dw_rg_bind.sv: binds the register block checkers
+// ============================================================================
+
+bind dw_rg dw_axil_slave_chk #(
+    .ADDR_W         (AXIL_ADDR_W),
+    .DATA_W         (AXIL_DATA_W),
+    .MAX_OUTSTANDING(1)
+) u_axil_chk (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(s_axil_awvalid),
+    .awready(s_axil_awready),
+    .awaddr (s_axil_awaddr),
+    .wvalid (s_axil_wvalid),
+    .wready (s_axil_wready),
+    .wdata  (s_axil_wdata),
+    .wstrb  (s_axil_wstrb),
+    .bvalid (s_axil_bvalid),
+    .bready (s_axil_bready),
+    .bresp  (s_axil_bresp),
+    .arvalid(s_axil_arvalid),
+    .arready(s_axil_arready),
+    .araddr (s_axil_araddr),
+    .rvalid (s_axil_rvalid),
+    .rready (s_axil_rready),
+    .rdata  (s_axil_rdata),
+    .rresp  (s_axil_rresp)
+);
+
+bind dw_rg dw_rg_chk #(
+    .IRQ_W   (IRQ_W),
+    .PROFILES(PROFILES)
+) u_rg_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .irq       (irq),
+    .irq_raw   (rg_irq_raw_q),
+    .irq_enable(rg_irq_enable_q),
+    .wr_en     (rg_wr_en),
+    .inj_go    (rg_inj_go_q),
+    .cfg_bad   (rg_cfg_bad)
+);
+
+bind dw_rg_cfg dw_rg_cfg_chk #(
+    .SPAN    (SPAN),
+    .ADDR_W  (LOG_ADDR_W),
+    .PROFILES(PROFILES),
+    .RANGES  (RANGES)
+) u_cfg_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .word_wr (cfg_word_wr),
+    .word_inj(cfg_word_inj),
+    .word_wb (cfg_word_wb),
+    .word_bad(cfg_word_bad),
+    .wr_en   (cfg_wr_en),
+    .wr_hold (cfg_wr_hold),
+    .ev_valid(cfg_ev_valid),
+    .ev_addr (cfg_ev_addr),
+    .cfg_bad (rg_cfg_bad)
+);

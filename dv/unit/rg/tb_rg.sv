@@ -1,0 +1,1289 @@
+// ============================================================================
+// tb_rg.sv: register block against a datasheet register model
+// ============================================================================
+
+// Offsets are 16-bit constants mixed freely with integer arithmetic here
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
+module tb_rg;
+
+  import acl_tb_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int unsigned SEED = 32'h0c0f_fee5;
+  localparam int RANDOM_WRITES = 800;
+  localparam int STAT_CYCLES = 3000;
+  localparam int EVENT_SETTLE = 8;
+  localparam int IRQ_BITS = 6;
+
+  // Binding port fields per pair are profile [3:0], bound [4] and wide [5]
+  localparam int BIND_PORT_W = 6;
+  localparam int BIND_PORT_BOUND = 4;
+  localparam int BIND_PORT_WIDE = 5;
+
+  // ==========================================================================
+  // Clock, reset and ports
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int unsigned cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // A falling reset edge before the first clock edge resets every flop
+  initial #1 rst_n = 1'b0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [15:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [15:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  logic acl_init_done = 1'b0;
+  logic [PROFILES*8-1:0] rg_prof_ctrl;
+  logic [PROFILES*64-1:0] rg_prof_miss;
+  logic [PROFILES*64-1:0] rg_prof_fail;
+  logic [RANGES*32-1:0] rg_range;
+  logic [PROFILES-1:0] rg_cfg_bad;
+  logic [PAIRS*BIND_PORT_W-1:0] ue_bind_state = '0;
+  logic [PROFILES-1:0] ue_prof_bound = '0;
+  logic ue_cpl_event = 1'b0;
+  logic ue_cpl_refused = 1'b0;
+  logic [7:0] ue_cpl_moves = '0;
+  logic [15:0] ue_cpl_latency = '0;
+  logic ue_busy = 1'b0;
+  logic kb_accept = 1'b0;
+  logic ss_forced_bubble = 1'b0;
+
+  dw_rg u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .irq             (irq),
+      .acl_init_done   (acl_init_done),
+      .rg_prof_ctrl    (rg_prof_ctrl),
+      .rg_prof_miss    (rg_prof_miss),
+      .rg_prof_fail    (rg_prof_fail),
+      .rg_range        (rg_range),
+      .rg_cfg_bad      (rg_cfg_bad),
+      .ue_bind_state   (ue_bind_state),
+      .ue_prof_bound   (ue_prof_bound),
+      .ue_cpl_event    (ue_cpl_event),
+      .ue_cpl_refused  (ue_cpl_refused),
+      .ue_cpl_moves    (ue_cpl_moves),
+      .ue_cpl_latency  (ue_cpl_latency),
+      .ue_busy         (ue_busy),
+      .kb_accept       (kb_accept),
+      .ss_forced_bubble(ss_forced_bubble)
+  );
+
+  int errors = 0;
+  bit verbose = $test$plusargs("verbose");
+  int hdr_errors;
+
+  rg_hdr_check u_hdr_check (.errors(hdr_errors));
+
+  // ==========================================================================
+  // Random numbers
+  // ==========================================================================
+
+  int unsigned rng_state = SEED;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned rnd_below(int unsigned limit);
+    return rnd() % limit;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR (cycle %0d): %s", cycle, message);
+  endtask
+
+  // ==========================================================================
+  // Register model
+  // ==========================================================================
+
+  typedef struct {
+    bit [2:0]  table_id;
+    bit        ded;
+    bit [11:0] syndrome;
+    bit [23:0] addr;
+  } log_entry_t;
+
+  bit m_scrub_en;
+  bit [IRQ_BITS-1:0] m_irq_raw;
+  bit [IRQ_BITS-1:0] m_irq_enable;
+  bit [31:0] m_range[RANGES];
+  bit [7:0] m_ctrl[PROFILES];
+  bit [63:0] m_miss[PROFILES];
+  bit [63:0] m_fail[PROFILES];
+  bit [31:0] m_stage;
+  bit [2:0] m_inj_table;
+  bit m_inj_two;
+  bit [23:0] m_inj_addr;
+  bit [31:0] m_inj_bits;
+  int unsigned m_err_sec[8];
+  int unsigned m_err_ded[8];
+  log_entry_t m_log[$];
+  int unsigned m_dropped;
+  int unsigned m_stat_cmds;
+  int unsigned m_stat_refused;
+  int unsigned m_stat_moves;
+  int unsigned m_stat_upd_max;
+  int unsigned m_stat_bubbles;
+  int unsigned m_stat_lookups;
+  bit [PROFILES-1:0] m_damaged;
+
+  // Damage marks of the configuration registers
+  bit [RANGES-1:0] range_damaged;
+  bit [PROFILES-1:0] ctrl_damaged;
+  bit [PROFILES-1:0] miss_damaged;
+  bit [PROFILES-1:0] fail_damaged;
+
+  function automatic void update_damage();
+    m_damaged = ctrl_damaged | miss_damaged | fail_damaged | {PROFILES{|range_damaged}};
+  endfunction
+
+  function automatic void model_reset();
+    m_scrub_en = 1'b1;
+    m_irq_raw = '0;
+    m_irq_enable = '0;
+    foreach (m_range[i]) m_range[i] = RANGE_RESET;
+    foreach (m_ctrl[i]) m_ctrl[i] = '0;
+    foreach (m_miss[i]) m_miss[i] = '0;
+    foreach (m_fail[i]) m_fail[i] = '0;
+    m_stage = '0;
+    m_inj_table = '0;
+    m_inj_two = 1'b0;
+    m_inj_addr = '0;
+    m_inj_bits = '0;
+    foreach (m_err_sec[i]) m_err_sec[i] = 0;
+    foreach (m_err_ded[i]) m_err_ded[i] = 0;
+    m_log.delete();
+    m_dropped = 0;
+    model_stats_clear();
+    range_damaged = '0;
+    ctrl_damaged = '0;
+    miss_damaged = '0;
+    fail_damaged = '0;
+    m_damaged = '0;
+  endfunction
+
+  function automatic void model_stats_clear();
+    m_stat_cmds = 0;
+    m_stat_refused = 0;
+    m_stat_moves = 0;
+    m_stat_upd_max = 0;
+    m_stat_bubbles = 0;
+    m_stat_lookups = 0;
+  endfunction
+
+  function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] strb);
+    bit [31:0] result = old_value;
+    for (int b = 0; b < 4; b++) if (strb[b]) result[b*8+:8] = new_value[b*8+:8];
+    return result;
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
+    return merge(32'h0, 32'hFFFF_FFFF, strb);
+  endfunction
+
+  // Decoded access to a configuration register offset
+  function automatic bit is_range(bit [15:0] addr, output int index);
+    index = (addr - REG_RANGE_BASE) / 4;
+    return addr >= REG_RANGE_BASE && addr < REG_RANGE_BASE + 4 * RANGES;
+  endfunction
+
+  function automatic bit is_prof(bit [15:0] addr, output int index, output bit [15:0] field);
+    index = (addr - REG_PROF_BASE) / REG_PROF_STRIDE;
+    field = (addr - REG_PROF_BASE) % REG_PROF_STRIDE;
+    return addr >= REG_PROF_BASE && addr < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES;
+  endfunction
+
+  function automatic bit is_err(bit [15:0] addr, output int table_id, output bit ded);
+    table_id = (addr - REG_ERR_BASE) / ERR_STRIDE;
+    ded = ((addr - REG_ERR_BASE) % ERR_STRIDE) == ERR_DED_OFFSET;
+    return addr >= REG_ERR_BASE && addr < REG_ERR_BASE + ERR_STRIDE * 8;
+  endfunction
+
+  // Expected response of a write, with the model updated
+  function automatic bit [1:0] model_write(bit [15:0] byte_addr, bit [31:0] data, bit [3:0] strb);
+    bit [15:0] addr = byte_addr & 16'hFFFC;
+    bit [31:0] mask = strobe_mask(strb);
+    int index;
+    int table_id;
+    bit ded;
+    bit [15:0] field;
+
+    if (is_range(addr, index)) begin
+      m_range[index] = merge(m_range[index], data, strb);
+      range_damaged[index] = 1'b0;
+      update_damage();
+      return RESP_OKAY;
+    end
+
+    if (is_prof(addr, index, field)) begin
+      case (field)
+        REG_PROF_CTRL: begin
+          bit [31:0] merged = merge({24'h0, m_ctrl[index]}, data, strb);
+          bit [7:0] next = merged[7:0] & 8'hF3;
+          bit was_damaged = ctrl_damaged[index];
+          if (next[1:0] == 2'd3) return RESP_SLVERR;
+          if (ue_prof_bound[index] && !was_damaged && next[1:0] != m_ctrl[index][1:0])
+            return RESP_SLVERR;
+          m_ctrl[index] = next;
+          ctrl_damaged[index] = 1'b0;
+          update_damage();
+        end
+        REG_PROF_MISS_LO, REG_PROF_FAIL_LO: m_stage = merge(m_stage, data, strb);
+        REG_PROF_MISS_HI: begin
+          m_miss[index] = {merge(m_miss[index][63:32], data, strb), m_stage};
+          miss_damaged[index] = 1'b0;
+          update_damage();
+        end
+        REG_PROF_FAIL_HI: begin
+          m_fail[index] = {merge(m_fail[index][63:32], data, strb), m_stage};
+          fail_damaged[index] = 1'b0;
+          update_damage();
+        end
+        default: ;
+      endcase
+      return RESP_OKAY;
+    end
+
+    if (is_err(addr, table_id, ded)) begin
+      if (ded) m_err_ded[table_id] = 0;
+      else m_err_sec[table_id] = 0;
+      return RESP_OKAY;
+    end
+
+    case (addr)
+      REG_CTRL: begin
+        if (strb[0]) begin
+          m_scrub_en = data[CTRL_SCRUB_EN];
+          if (data[CTRL_STATS_CLEAR]) model_stats_clear();
+        end
+      end
+      REG_IRQ_RAW: m_irq_raw &= ~(data[IRQ_BITS-1:0] & mask[IRQ_BITS-1:0]);
+      REG_IRQ_ENABLE:
+      m_irq_enable = (m_irq_enable & ~mask[IRQ_BITS-1:0]) | (data[IRQ_BITS-1:0] & mask[IRQ_BITS-1:0]);
+      REG_LOG_POP: if (m_log.size() > 0) void'(m_log.pop_front());
+      REG_INJ_CTRL: begin
+        bit [31:0] next = merge({27'h0, m_inj_two, 1'b0, m_inj_table}, data, strb);
+        m_inj_table = next[2:0];
+        m_inj_two   = next[INJ_TWO];
+      end
+      REG_INJ_ADDR: begin
+        bit [31:0] next = merge({8'h0, m_inj_addr}, data, strb);
+        m_inj_addr = next[23:0];
+      end
+      REG_INJ_BITS: m_inj_bits = merge(m_inj_bits, data, strb);
+      default: ;
+    endcase
+    return RESP_OKAY;
+  endfunction
+
+  // Expected read data
+  function automatic bit [31:0] model_read(bit [15:0] byte_addr);
+    bit [15:0] addr = byte_addr & 16'hFFFC;
+    int index;
+    int table_id;
+    bit ded;
+    bit [15:0] field;
+
+    if (is_range(addr, index)) return m_range[index];
+    if (is_prof(addr, index, field)) begin
+      case (field)
+        REG_PROF_CTRL:    return {24'h0, m_ctrl[index]};
+        REG_PROF_MISS_LO: return m_miss[index][31:0];
+        REG_PROF_MISS_HI: return m_miss[index][63:32];
+        REG_PROF_FAIL_LO: return m_fail[index][31:0];
+        REG_PROF_FAIL_HI: return m_fail[index][63:32];
+        default:          return '0;
+      endcase
+    end
+    if (is_err(addr, table_id, ded)) return ded ? m_err_ded[table_id] : m_err_sec[table_id];
+    if (addr >= REG_BIND_BASE && addr < REG_BIND_BASE + 4 * 8) begin
+      bit [31:0] value = '0;
+      index = (addr - REG_BIND_BASE) / 4;
+      if (index < PAIRS) begin
+        value[3:0] = ue_bind_state[index*BIND_PORT_W+:4];
+        value[BD_BOUND] = ue_bind_state[index*BIND_PORT_W+BIND_PORT_BOUND];
+        value[BD_WIDE] = ue_bind_state[index*BIND_PORT_W+BIND_PORT_WIDE];
+      end
+      return value;
+    end
+
+    case (addr)
+      REG_ID: return ID_VALUE;
+      REG_VERSION: return VERSION_VALUE;
+      REG_CONFIG:
+      return (ROWS << CF_ROWS_LSB) | ($clog2(
+          SLOTS
+      ) << CF_SLOTS_LOG_LSB) | (STRIDE << CF_STRIDE_LSB) | (KEY_BITS << CF_KEY_BITS_LSB);
+      REG_FEATURES: return 32'h0000_0010;
+      REG_CTRL: return {31'h0, m_scrub_en};
+      REG_STATUS: begin
+        bit [31:0] value = '0;
+        value[STATUS_INIT_DONE] = acl_init_done;
+        value[STATUS_ENGINE_BUSY] = ue_busy;
+        value[STATUS_LOG_NONEMPTY] = m_log.size() > 0;
+        return value;
+      end
+      REG_IRQ_RAW: return {26'h0, m_irq_raw};
+      REG_IRQ_ENABLE: return {26'h0, m_irq_enable};
+      REG_IRQ_PENDING: return {26'h0, m_irq_raw & m_irq_enable};
+      REG_LOG_STATUS: return (m_dropped << LS_DROPPED_LSB) | (m_log.size() << LS_COUNT_LSB);
+      REG_LOG_HEAD0: begin
+        if (m_log.size() == 0) return '0;
+        return (m_log[0].syndrome << LH0_SYNDROME_LSB) | (m_log[0].ded << LH0_KIND) |
+            (m_log[0].table_id << LH0_TABLE_LSB);
+      end
+      REG_LOG_HEAD1: return (m_log.size() == 0) ? '0 : {8'h0, m_log[0].addr};
+      REG_INJ_CTRL: return {27'h0, m_inj_two, 1'b0, m_inj_table};
+      REG_INJ_ADDR: return {8'h0, m_inj_addr};
+      REG_INJ_BITS: return m_inj_bits;
+      REG_STAT_CMDS: return m_stat_cmds;
+      REG_STAT_REFUSED: return m_stat_refused;
+      REG_STAT_MOVES: return m_stat_moves;
+      REG_STAT_UPD_MAX: return m_stat_upd_max;
+      REG_STAT_BUBBLES: return m_stat_bubbles;
+      REG_STAT_LOOKUPS: return m_stat_lookups;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Error event seen by the register block
+  function automatic void model_error(bit ded, bit [11:0] syndrome, bit [23:0] addr);
+    log_entry_t entry;
+    entry.table_id = ET_CONFIG;
+    entry.ded = ded;
+    entry.syndrome = syndrome;
+    entry.addr = addr;
+    if (ded) begin
+      if (m_err_ded[ET_CONFIG] != 32'hFFFF_FFFF) m_err_ded[ET_CONFIG]++;
+      m_irq_raw[IRQ_DED] = 1'b1;
+    end else begin
+      if (m_err_sec[ET_CONFIG] != 32'hFFFF_FFFF) m_err_sec[ET_CONFIG]++;
+      m_irq_raw[IRQ_SEC] = 1'b1;
+    end
+    if (m_log.size() < LOG_DEPTH) begin
+      m_log.push_back(entry);
+    end else begin
+      if (m_dropped != 16'hFFFF) m_dropped++;
+      m_irq_raw[IRQ_LOG_OVERFLOW] = 1'b1;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Extended Hamming model
+  // ==========================================================================
+
+  // Code positions 1, 2, 4 and so on hold the Hamming bits, the data bits fill
+  // the other positions in order, and the overall parity bit has position 0.
+  function automatic int data_position(int data_index);
+    int position = 0;
+    int count = -1;
+    while (count < data_index) begin
+      position++;
+      if ((position & (position - 1)) != 0) count++;
+    end
+    return position;
+  endfunction
+
+  function automatic int bit_position(int code_bit, int data_w, int check_w);
+    if (code_bit < data_w) return data_position(code_bit);
+    if (code_bit < data_w + check_w - 1) return 1 << (code_bit - data_w);
+    return 0;
+  endfunction
+
+  function automatic bit [11:0] expected_syndrome(int data_w, int check_w, int bit0, int bit1,
+                                                  bit two);
+    int hamming = bit_position(bit0, data_w, check_w);
+    if (two) return 12'(hamming ^ bit_position(bit1, data_w, check_w));
+    return 12'((1 << (check_w - 1)) | hamming);
+  endfunction
+
+  // ==========================================================================
+  // AXI4-Lite master
+  // ==========================================================================
+
+  bit max_delay_mode = 1'b1;
+
+  function automatic int delay();
+    return max_delay_mode ? int'(rnd_below(4)) : 0;
+  endfunction
+
+  // The master drives on the falling edge and samples one time unit later, so
+  // each value it reads is the one the slave sees at the next rising edge.
+  task automatic send_aw(input bit [15:0] addr, input int wait_cycles);
+    repeat (wait_cycles + 1) @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_awprot  = 3'(rnd());
+    #1;
+    while (!s_axil_awready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr  = 16'(rnd());
+  endtask
+
+  task automatic send_w(input bit [31:0] data, input bit [3:0] strb, input int wait_cycles);
+    repeat (wait_cycles + 1) @(negedge clk);
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata  = data;
+    s_axil_wstrb  = strb;
+    #1;
+    while (!s_axil_wready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata  = rnd();
+    s_axil_wstrb  = 4'(rnd());
+  endtask
+
+  task automatic recv_b(output bit [1:0] resp, input int wait_cycles);
+    repeat (wait_cycles + 1) @(negedge clk);
+    s_axil_bready = 1'b1;
+    #1;
+    while (!s_axil_bvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic send_ar(input bit [15:0] addr, input int wait_cycles);
+    repeat (wait_cycles + 1) @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_arprot  = 3'(rnd());
+    #1;
+    while (!s_axil_arready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = 16'(rnd());
+  endtask
+
+  task automatic recv_r(output bit [31:0] data, output bit [1:0] resp, input int wait_cycles);
+    repeat (wait_cycles + 1) @(negedge clk);
+    s_axil_rready = 1'b1;
+    #1;
+    while (!s_axil_rvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic axi_write(input bit [15:0] addr, input bit [31:0] data, input bit [3:0] strb,
+                           output bit [1:0] resp);
+    int aw_wait = delay();
+    int w_wait = delay();
+    int b_wait = delay();
+    fork
+      send_aw(addr, aw_wait);
+      send_w(data, strb, w_wait);
+      recv_b(resp, b_wait);
+    join
+  endtask
+
+  task automatic axi_read(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int ar_wait = delay();
+    int r_wait = delay();
+    fork
+      send_ar(addr, ar_wait);
+      recv_r(data, resp, r_wait);
+    join
+  endtask
+
+  // Every register access runs in one process, so the timed bus tasks are
+  // expanded once rather than at each call site.
+  typedef struct {
+    bit        write;
+    bit [15:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    bit [1:0]  expected_resp;
+  } bus_req_t;
+
+  bus_req_t bus_queue[$];
+  event bus_kick;
+  int unsigned bus_posted = 0;
+  int unsigned bus_finished = 0;
+
+  initial begin : bus_master
+    bus_req_t req;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [31:0] expected;
+    forever begin
+      if (bus_queue.size() == 0) @(bus_kick);
+      req = bus_queue.pop_front();
+      if (req.write) begin
+        if (verbose)
+          $display("[%0d] write 0x%04h = 0x%08h strb %b", cycle, req.addr, req.data, req.strb);
+        axi_write(req.addr, req.data, req.strb, resp);
+        if (resp !== req.expected_resp)
+          fail($sformatf(
+               "write 0x%04h = 0x%08h strb %b: resp %0d, expected %0d",
+               req.addr,
+               req.data,
+               req.strb,
+               resp,
+               req.expected_resp
+               ));
+      end else begin
+        if (verbose) $display("[%0d] read 0x%04h", cycle, req.addr);
+        axi_read(req.addr, data, resp);
+        expected = model_read(req.addr);
+        if (resp !== RESP_OKAY) fail($sformatf("read 0x%04h: resp %0d", req.addr, resp));
+        if (data !== expected)
+          fail($sformatf("read 0x%04h = 0x%08h, expected 0x%08h", req.addr, data, expected));
+      end
+      bus_finished++;
+    end
+  end
+
+  task automatic bus_run(input bus_req_t req);
+    int unsigned ticket;
+    bus_queue.push_back(req);
+    bus_posted++;
+    ticket = bus_posted;
+    ->bus_kick;
+    wait (bus_finished == ticket);
+  endtask
+
+  // Write through the bus and the model, checking the response
+  task automatic reg_write(input bit [15:0] addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hF);
+    bus_req_t req;
+    req.write = 1'b1;
+    req.addr = addr;
+    req.data = data;
+    req.strb = strb;
+    req.expected_resp = model_write(addr, data, strb);
+    bus_run(req);
+  endtask
+
+  // Read through the bus, checking against the model
+  task automatic reg_check(input bit [15:0] addr);
+    bus_req_t req;
+    req.write = 1'b0;
+    req.addr = addr;
+    req.data = '0;
+    req.strb = '0;
+    req.expected_resp = RESP_OKAY;
+    bus_run(req);
+  endtask
+
+  // ==========================================================================
+  // Output checks
+  // ==========================================================================
+
+  task automatic check_outputs(input string where);
+    for (int i = 0; i < RANGES; i++) begin
+      if (rg_range[i*32+:32] !== m_range[i])
+        fail($sformatf(
+             "%s: rg_range[%0d] = 0x%08h, expected 0x%08h", where, i, rg_range[i*32+:32], m_range[i]
+             ));
+    end
+    for (int p = 0; p < PROFILES; p++) begin
+      if (rg_prof_ctrl[p*8+:8] !== m_ctrl[p])
+        fail($sformatf(
+             "%s: rg_prof_ctrl[%0d] = 0x%02h, expected 0x%02h",
+             where,
+             p,
+             rg_prof_ctrl[p*8+:8],
+             m_ctrl[p]
+             ));
+      if (rg_prof_miss[p*64+:64] !== m_miss[p])
+        fail($sformatf(
+             "%s: rg_prof_miss[%0d] = 0x%016h, expected 0x%016h",
+             where,
+             p,
+             rg_prof_miss[p*64+:64],
+             m_miss[p]
+             ));
+      if (rg_prof_fail[p*64+:64] !== m_fail[p])
+        fail($sformatf(
+             "%s: rg_prof_fail[%0d] = 0x%016h, expected 0x%016h",
+             where,
+             p,
+             rg_prof_fail[p*64+:64],
+             m_fail[p]
+             ));
+    end
+    if (rg_cfg_bad !== m_damaged)
+      fail($sformatf("%s: rg_cfg_bad = %b, expected %b", where, rg_cfg_bad, m_damaged));
+  endtask
+
+  // Configuration outputs must not move while only single-bit errors occur,
+  // and while a double-bit error shows, the affected profiles must be marked.
+  logic watch_stable = 1'b0;
+  logic [RANGES*32-1:0] watch_range;
+  logic [PROFILES*8-1:0] watch_ctrl;
+  logic [PROFILES*64-1:0] watch_miss;
+  logic [PROFILES*64-1:0] watch_fail;
+  logic watch_marked = 1'b0;
+  logic [PROFILES-1:0] watch_profiles;
+
+  task automatic watch_start(input bit damage = 1'b0, input bit [PROFILES-1:0] profiles = '0);
+    watch_range = rg_range;
+    watch_ctrl = rg_prof_ctrl;
+    watch_miss = rg_prof_miss;
+    watch_fail = rg_prof_fail;
+    watch_profiles = profiles;
+    watch_stable = !damage;
+    watch_marked = damage;
+  endtask
+
+  task automatic watch_stop();
+    watch_stable = 1'b0;
+    watch_marked = 1'b0;
+  endtask
+
+  // Each watch reports its first failure only
+  always @(posedge clk) begin
+    if (rst_n && watch_stable) begin
+      if (rg_range !== watch_range || rg_prof_ctrl !== watch_ctrl ||
+          rg_prof_miss !== watch_miss || rg_prof_fail !== watch_fail) begin
+        fail("configuration output changed under a single-bit error");
+        watch_stable <= 1'b0;
+      end
+    end
+    if (rst_n && watch_marked) begin
+      bit changed;
+      changed = rg_range !== watch_range || rg_prof_ctrl !== watch_ctrl ||
+          rg_prof_miss !== watch_miss || rg_prof_fail !== watch_fail;
+      if (changed && ((rg_cfg_bad & watch_profiles) !== watch_profiles)) begin
+        fail($sformatf("damaged value on the outputs with rg_cfg_bad = %b", rg_cfg_bad));
+        watch_marked <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Injection helpers
+  // ==========================================================================
+
+  task automatic inject(input bit [15:0] reg_addr, input int bit0, input int bit1, input bit two);
+    reg_write(REG_INJ_ADDR, {16'h0, reg_addr});
+    reg_write(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
+    reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (int'(two) << INJ_TWO) | ET_CONFIG);
+  endtask
+
+  // Geometry of the code word behind a configuration register offset
+  function automatic void code_of(bit [15:0] reg_addr, output int data_w, output int check_w);
+    int index;
+    bit [15:0] field;
+    if (is_prof(reg_addr, index, field)) begin
+      if (field == REG_PROF_CTRL) begin
+        data_w  = CFG_CTRL_DATA_W;
+        check_w = CFG_CTRL_CHK_W;
+      end else begin
+        data_w  = CFG_ACT_DATA_W;
+        check_w = CFG_ACT_CHK_W;
+      end
+    end else begin
+      data_w  = CFG_RANGE_DATA_W;
+      check_w = CFG_RANGE_CHK_W;
+    end
+  endfunction
+
+  task automatic inject_single(input bit [15:0] reg_addr, input int code_bit);
+    int data_w;
+    int check_w;
+    code_of(reg_addr, data_w, check_w);
+    inject(reg_addr, code_bit, 0, 1'b0);
+    model_error(1'b0, expected_syndrome(data_w, check_w, code_bit, 0, 1'b0), {8'h0, reg_addr});
+    repeat (EVENT_SETTLE) @(posedge clk);
+  endtask
+
+  task automatic inject_double(input bit [15:0] reg_addr, input int bit0, input int bit1);
+    int data_w;
+    int check_w;
+    code_of(reg_addr, data_w, check_w);
+    inject(reg_addr, bit0, bit1, 1'b1);
+    model_error(1'b1, expected_syndrome(data_w, check_w, bit0, bit1, 1'b1), {8'h0, reg_addr});
+    repeat (EVENT_SETTLE) @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // Reset is applied between edges. The first cycle after it starts at the
+  // first rising edge with rst_n high.
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
+          irq)
+        fail("AXI4-Lite ready, valid or irq high in reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    model_reset();
+    @(posedge clk);
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  bit [15:0] all_regs[$];
+
+  function automatic void list_registers();
+    all_regs = '{
+        REG_ID,
+        REG_VERSION,
+        REG_CONFIG,
+        REG_FEATURES,
+        REG_CTRL,
+        REG_STATUS,
+        REG_IRQ_RAW,
+        REG_IRQ_ENABLE,
+        REG_IRQ_PENDING,
+        REG_LOG_STATUS,
+        REG_LOG_HEAD0,
+        REG_LOG_HEAD1,
+        REG_LOG_POP,
+        REG_INJ_CTRL,
+        REG_INJ_ADDR,
+        REG_INJ_BITS,
+        REG_SCRUB_IVL,
+        REG_SCRUB_PASSES,
+        REG_STAT_CMDS,
+        REG_STAT_REFUSED,
+        REG_STAT_MOVES,
+        REG_STAT_UPD_MAX,
+        REG_STAT_REBUILDS,
+        REG_STAT_RBD_MAX,
+        REG_STAT_BUBBLES,
+        REG_STAT_LOOKUPS,
+        REG_SNAP_CTRL,
+        REG_SNAP_STATUS,
+        REG_SNAP_PKT_LO,
+        REG_SNAP_PKT_HI,
+        REG_SNAP_BYTE_LO,
+        REG_SNAP_BYTE_HI
+    };
+    for (int i = 0; i < RANGES; i++) all_regs.push_back(REG_RANGE_BASE + 16'(4 * i));
+    for (int i = 0; i < 8; i++) all_regs.push_back(REG_BIND_BASE + 16'(4 * i));
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int f = 0; f < REG_PROF_STRIDE; f += 4)
+      all_regs.push_back(REG_PROF_BASE + 16'(REG_PROF_STRIDE * p + f));
+    end
+    for (int t = 0; t < 8; t++) begin
+      all_regs.push_back(REG_ERR_BASE + 16'(ERR_STRIDE * t));
+      all_regs.push_back(REG_ERR_BASE + 16'(ERR_STRIDE * t + 4));
+    end
+  endfunction
+
+  task automatic check_all_registers();
+    foreach (all_regs[i]) reg_check(all_regs[i]);
+  endtask
+
+  // Random unit inputs that the register block only reports
+  task automatic shuffle_inputs();
+    @(negedge clk);
+    for (int p = 0; p < PAIRS; p++) begin
+      ue_bind_state[p*BIND_PORT_W+:BIND_PORT_W] = BIND_PORT_W'(rnd());
+    end
+    ue_prof_bound = PROFILES'(rnd());
+    ue_busy = rnd_below(2) == 1;
+    acl_init_done = rnd_below(4) != 0;
+  endtask
+
+  // A read and a write offered in the first cycle after reset
+  task automatic test_first_cycle(input string where);
+    bit [ 1:0] wresp;
+    bit [ 1:0] rresp;
+    bit [31:0] rdata;
+    bit [ 1:0] expected_resp;
+    expected_resp = model_write(REG_RANGE_BASE + 16'h14, 32'h1234_0042, 4'hF);
+    fork
+      send_aw(REG_RANGE_BASE + 16'h14, 0);
+      send_w(32'h1234_0042, 4'hF, 0);
+      recv_b(wresp, 0);
+      send_ar(REG_ID, 0);
+      recv_r(rdata, rresp, 0);
+    join
+    if (wresp !== expected_resp || rresp !== RESP_OKAY || rdata !== ID_VALUE)
+      fail($sformatf(
+           "%s: first-cycle access: bresp %0d rresp %0d rdata 0x%08h", where, wresp, rresp, rdata));
+    reg_check(REG_RANGE_BASE + 16'h14);
+    check_outputs({where, " first cycle"});
+  endtask
+
+  task automatic test_reset_values();
+    check_outputs("reset");
+    if (irq !== 1'b0) fail("irq high after reset");
+    shuffle_inputs();
+    check_all_registers();
+    for (int i = 0; i < 64; i++) reg_check(16'(rnd()));
+  endtask
+
+  task automatic test_random_access();
+    for (int n = 0; n < RANDOM_WRITES; n++) begin
+      bit [15:0] addr;
+      bit [31:0] data = rnd();
+      bit [3:0] strb = 4'(rnd());
+      int pick = rnd_below(10);
+
+      if (rnd_below(8) == 0) shuffle_inputs();
+      if (pick < 7) addr = all_regs[rnd_below(all_regs.size())];
+      else if (pick < 8) addr = REG_PROF_BASE + 16'(REG_PROF_STRIDE * rnd_below(PROFILES));
+      else addr = 16'(rnd());
+      addr = addr | 16'(rnd_below(4));
+
+      // Injections are driven by their own tests
+      if ((addr & 16'hFFFC) == REG_INJ_CTRL) begin
+        bit [31:0] merged = merge({29'h0, m_inj_table}, data, strb);
+        if (merged[2:0] == ET_CONFIG) data[INJ_GO] = 1'b0;
+      end
+
+      reg_write(addr, data, strb);
+      check_outputs($sformatf("random write %0d", n));
+      reg_check(all_regs[rnd_below(all_regs.size())]);
+      reg_check(addr);
+    end
+    check_all_registers();
+  endtask
+
+  task automatic test_staging();
+    bit [31:0] lo = 32'hA5A5_0001;
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 2 + REG_PROF_MISS_LO, lo);
+    check_outputs("staged low half only");
+    reg_check(REG_PROF_BASE + REG_PROF_STRIDE * 2 + REG_PROF_MISS_LO);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 5 + REG_PROF_FAIL_HI, 32'h0BAD_F00D);
+    check_outputs("high half commits the staged half");
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 5 + REG_PROF_MISS_LO, 32'h1111_2222, 4'b0011);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 5 + REG_PROF_MISS_HI, 32'h3333_4444, 4'b1100);
+    check_outputs("strobed halves");
+    for (int p = 0; p < PROFILES; p++) begin
+      for (int f = REG_PROF_MISS_LO; f <= REG_PROF_FAIL_HI; f += 4)
+      reg_check(REG_PROF_BASE + 16'(REG_PROF_STRIDE * p + f));
+    end
+  endtask
+
+  task automatic test_slverr();
+    bit [15:0] ctrl3 = REG_PROF_BASE + REG_PROF_STRIDE * 3 + REG_PROF_CTRL;
+    @(negedge clk);
+    ue_prof_bound = '0;
+    reg_write(ctrl3, 32'h0000_00F1);
+    reg_write(ctrl3, 32'h0000_0003);
+    reg_check(ctrl3);
+    @(negedge clk);
+    ue_prof_bound = 16'h0008;
+    reg_write(ctrl3, 32'h0000_0012);
+    reg_write(ctrl3, 32'h0000_0090);
+    reg_write(ctrl3, 32'h0000_0001, 4'b1110);
+    reg_write(ctrl3, 32'h0000_0051);
+    reg_write(ctrl3, 32'h0000_0033);
+    reg_check(ctrl3);
+    check_outputs("key type refusals");
+    @(negedge clk);
+    ue_prof_bound = '0;
+  endtask
+
+  task automatic test_stats();
+    int unsigned refused_before = m_stat_refused;
+    for (int n = 0; n < STAT_CYCLES; n++) begin
+      bit event_now = rnd_below(5) == 0;
+      bit refused_now = rnd_below(3) == 0;
+      bit [7:0] moves_now = 8'(rnd());
+      bit [15:0] latency_now = 16'(rnd());
+      bit lookup_now = rnd_below(4) != 0;
+      bit bubble_now = rnd_below(9) == 0;
+      @(negedge clk);
+      ue_cpl_event = event_now;
+      ue_cpl_refused = refused_now;
+      ue_cpl_moves = moves_now;
+      ue_cpl_latency = latency_now;
+      kb_accept = lookup_now;
+      ss_forced_bubble = bubble_now;
+      if (event_now) begin
+        m_stat_cmds++;
+        m_stat_moves += moves_now;
+        if (latency_now > m_stat_upd_max) m_stat_upd_max = latency_now;
+        if (refused_now) begin
+          m_stat_refused++;
+          m_irq_raw[IRQ_CMD_REFUSED] = 1'b1;
+        end
+      end
+      if (lookup_now) m_stat_lookups++;
+      if (bubble_now) m_stat_bubbles++;
+    end
+    @(negedge clk);
+    ue_cpl_event = 1'b0;
+    kb_accept = 1'b0;
+    ss_forced_bubble = 1'b0;
+    repeat (EVENT_SETTLE) @(posedge clk);
+    if (m_stat_refused == refused_before) fail("stat test drove no refused completion");
+    for (int a = REG_STAT_CMDS; a <= REG_STAT_LOOKUPS; a += 4) reg_check(16'(a));
+    reg_check(REG_IRQ_RAW);
+
+    reg_write(REG_CTRL, 32'h0000_0003);
+    for (int a = REG_STAT_CMDS; a <= REG_STAT_LOOKUPS; a += 4) reg_check(16'(a));
+    reg_check(REG_CTRL);
+
+    // Clear bit without its byte strobe does nothing
+    repeat (5) begin
+      @(negedge clk);
+      kb_accept = 1'b1;
+      m_stat_lookups++;
+    end
+    @(negedge clk);
+    kb_accept = 1'b0;
+    repeat (EVENT_SETTLE) @(posedge clk);
+    reg_write(REG_CTRL, 32'h0000_0002, 4'b1110);
+    reg_check(REG_STAT_LOOKUPS);
+    reg_write(REG_IRQ_RAW, 1 << IRQ_CMD_REFUSED);
+    reg_check(REG_IRQ_RAW);
+  endtask
+
+  task automatic test_irq();
+    reg_write(REG_IRQ_ENABLE, 1 << IRQ_SEC);
+    inject_single(REG_RANGE_BASE + 16'h40, 3);
+    reg_check(REG_IRQ_RAW);
+    reg_check(REG_IRQ_PENDING);
+    if (irq !== 1'b1) fail("irq low with SEC pending and enabled");
+    reg_write(REG_IRQ_RAW, 1 << IRQ_SEC, 4'b0010);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b1) fail("irq cleared by a W1C write without its byte strobe");
+    reg_write(REG_IRQ_RAW, 1 << IRQ_SEC);
+    repeat (3) @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after its raw bit was cleared");
+    reg_write(REG_IRQ_ENABLE, '0);
+    reg_check(REG_IRQ_PENDING);
+  endtask
+
+  // Single-bit errors are corrected, written back, counted and logged once
+  task automatic test_single_bit();
+    bit [15:0] targets[$];
+    targets = '{
+        REG_RANGE_BASE + 16'h1C,
+        REG_PROF_BASE + REG_PROF_STRIDE * 4 + REG_PROF_CTRL,
+        REG_PROF_BASE + REG_PROF_STRIDE * 9 + REG_PROF_MISS_LO,
+        REG_PROF_BASE + REG_PROF_STRIDE * 15 + REG_PROF_FAIL_LO
+    };
+    reg_write(REG_RANGE_BASE + 16'h1C, 32'h0400_0100);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 4 + REG_PROF_CTRL, 32'h0000_00B2);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 9 + REG_PROF_MISS_LO, 32'hCAFE_0001);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 9 + REG_PROF_MISS_HI, 32'h8000_0010);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 15 + REG_PROF_FAIL_LO, 32'h0000_0000);
+    reg_write(REG_PROF_BASE + REG_PROF_STRIDE * 15 + REG_PROF_FAIL_HI, 32'hFFFF_FFFF);
+    drain_log();
+    check_outputs("before single-bit injection");
+
+    watch_start();
+    foreach (targets[i]) begin
+      int data_w;
+      int check_w;
+      code_of(targets[i], data_w, check_w);
+      // Flip a data bit, a Hamming bit and the overall parity bit. Each is
+      // written back before the next, or the second flip would read as a double.
+      inject_single(targets[i], rnd_below(data_w));
+      inject_single(targets[i], data_w + 1);
+      inject_single(targets[i], data_w + check_w - 1);
+      reg_check(targets[i]);
+    end
+    repeat (100) @(posedge clk);
+    watch_stop();
+    check_outputs("after single-bit injection");
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    reg_check(REG_IRQ_RAW);
+    check_log();
+  endtask
+
+  // Double-bit errors are marked, counted and logged once, and a rewrite
+  // clears the mark no later than its write response
+  task automatic test_double_bit();
+    bit [15:0] range_reg = REG_RANGE_BASE + 16'h30;
+    bit [15:0] miss_reg = REG_PROF_BASE + REG_PROF_STRIDE * 6 + REG_PROF_MISS_LO;
+    bit [15:0] ctrl_reg = REG_PROF_BASE + REG_PROF_STRIDE * 11 + REG_PROF_CTRL;
+
+    reg_write(range_reg, 32'h0050_0010);
+    reg_write(miss_reg, 32'h0000_0F0F);
+    reg_write(miss_reg + 16'h4, 32'h1000_0000);
+    reg_write(ctrl_reg, 32'h0000_0061);
+    check_outputs("before double-bit injection");
+
+    // A damaged range checker marks every profile
+    watch_start(1'b1, '1);
+    inject_double(range_reg, 2, 17);
+    range_damaged[12] = 1'b1;
+    update_damage();
+    repeat (100) @(posedge clk);
+    check_damage("range checker double-bit error");
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    reg_check(REG_IRQ_RAW);
+    watch_stop();
+    rewrite_damaged(range_reg, 32'h0060_0020);
+    check_outputs("range checker rewritten");
+
+    // A damaged miss action marks its profile, and its low half alone repairs
+    // nothing
+    watch_start(1'b1, 16'h0040);
+    inject_double(miss_reg, 63, 64 + 3);
+    miss_damaged[6] = 1'b1;
+    update_damage();
+    repeat (50) @(posedge clk);
+    check_damage("miss action double-bit error");
+    watch_stop();
+    reg_write(miss_reg, 32'h0000_1234);
+    check_damage("miss action after its low half");
+    rewrite_damaged(miss_reg + 16'h4, 32'h2000_0000);
+    check_outputs("miss action rewritten");
+
+    // A damaged control register of a bound profile takes its key type back
+    watch_start(1'b1, 16'h0800);
+    @(negedge clk);
+    ue_prof_bound = 16'h0800;
+    inject_double(ctrl_reg, 0, 8 + 4);
+    ctrl_damaged[11] = 1'b1;
+    update_damage();
+    repeat (50) @(posedge clk);
+    check_damage("control double-bit error");
+    watch_stop();
+    rewrite_damaged(ctrl_reg, 32'h0000_0061);
+    check_outputs("control rewritten");
+    @(negedge clk);
+    ue_prof_bound = '0;
+
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    check_log();
+  endtask
+
+  task automatic check_damage(input string where);
+    if (rg_cfg_bad !== m_damaged)
+      fail($sformatf("%s: rg_cfg_bad = %b, expected %b", where, rg_cfg_bad, m_damaged));
+  endtask
+
+  // The damage mark must hold through the data handshake of a rewrite and be
+  // gone when its response arrives.
+  task automatic rewrite_damaged(input bit [15:0] addr, input bit [31:0] data);
+    bit [PROFILES-1:0] marked_before = rg_cfg_bad;
+    bit held = 1'b1;
+    bit watching = 1'b1;
+    fork
+      reg_write(addr, data);
+      begin
+        while (watching) begin
+          @(negedge clk);
+          if (!s_axil_bvalid && ((rg_cfg_bad & marked_before) !== marked_before)) held = 1'b0;
+          if (s_axil_bvalid) watching = 1'b0;
+        end
+        if (rg_cfg_bad !== m_damaged)
+          fail($sformatf(
+               "rewrite of 0x%04h: rg_cfg_bad = %b at the first BVALID, expected %b",
+               addr,
+               rg_cfg_bad,
+               m_damaged
+               ));
+      end
+    join
+    if (!held) fail($sformatf("rewrite of 0x%04h: damage mark dropped before BVALID", addr));
+  endtask
+
+  task automatic drain_log();
+    repeat (EVENT_SETTLE) @(posedge clk);
+    while (m_log.size() > 0) reg_write(REG_LOG_POP, rnd());
+    reg_check(REG_LOG_STATUS);
+  endtask
+
+  task automatic check_log();
+    reg_check(REG_LOG_STATUS);
+    reg_check(REG_STATUS);
+    while (m_log.size() > 0) begin
+      reg_check(REG_LOG_HEAD0);
+      reg_check(REG_LOG_HEAD1);
+      reg_write(REG_LOG_POP, rnd());
+    end
+    reg_check(REG_LOG_HEAD0);
+    reg_check(REG_LOG_HEAD1);
+    reg_check(REG_LOG_STATUS);
+    reg_check(REG_STATUS);
+  endtask
+
+  task automatic test_log_overflow();
+    drain_log();
+    reg_write(REG_IRQ_RAW, '1);
+    for (int n = 0; n < LOG_DEPTH + 5; n++) begin
+      bit [15:0] target;
+      int data_w;
+      int check_w;
+      if (n % 2 == 0) target = REG_RANGE_BASE + 16'(4 * rnd_below(RANGES));
+      else target = REG_PROF_BASE + 16'(REG_PROF_STRIDE * rnd_below(PROFILES)) + REG_PROF_FAIL_LO;
+      code_of(target, data_w, check_w);
+      inject_single(target, rnd_below(data_w + check_w));
+    end
+    reg_check(REG_LOG_STATUS);
+    reg_check(REG_IRQ_RAW);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    check_log();
+
+    // Error counters clear on any write
+    reg_write(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG, 32'h0, 4'h0);
+    reg_write(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4, 32'hFFFF_FFFF);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    check_outputs("after log overflow");
+  endtask
+
+  task automatic test_other_table_injection();
+    watch_start();
+    for (int t = 0; t < 7; t++) begin
+      reg_write(REG_INJ_ADDR, 32'h0000_0000);
+      reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (1 << INJ_TWO) | t);
+      reg_check(REG_INJ_CTRL);
+    end
+    // A configuration injection at an offset that holds no register
+    reg_write(REG_INJ_ADDR, 32'h0000_0404);
+    reg_write(REG_INJ_CTRL, (1 << INJ_GO) | ET_CONFIG);
+    repeat (EVENT_SETTLE) @(posedge clk);
+    watch_stop();
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_LOG_STATUS);
+    check_outputs("injection into absent tables");
+  endtask
+
+  // Reset while a write and a read are in flight
+  task automatic test_reset_midtraffic();
+    int hold = 1 + rnd_below(3);
+    reg_write(REG_IRQ_ENABLE, '1);
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = REG_RANGE_BASE + 16'h08;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = 32'h7777_0001;
+    s_axil_wstrb   = 4'hF;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = REG_VERSION;
+    repeat (hold) @(negedge clk);
+    apply_reset(3);
+    check_outputs("reset in mid-traffic");
+    test_first_cycle("mid-traffic reset");
+    check_all_registers();
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  initial begin
+    list_registers();
+    model_reset();
+
+    $display("[%0d] apply_reset", cycle);
+    apply_reset(5);
+    $display("[%0d] test_first_cycle", cycle);
+    test_first_cycle("power-on reset");
+    $display("[%0d] apply_reset", cycle);
+    apply_reset(2);
+    $display("[%0d] test_reset_values", cycle);
+    test_reset_values();
+    $display("[%0d] test_random_access", cycle);
+    test_random_access();
+    $display("[%0d] test_staging", cycle);
+    test_staging();
+    $display("[%0d] test_slverr", cycle);
+    test_slverr();
+    $display("[%0d] test_stats", cycle);
+    test_stats();
+    $display("[%0d] test_irq", cycle);
+    test_irq();
+    $display("[%0d] test_single_bit", cycle);
+    test_single_bit();
+    $display("[%0d] test_double_bit", cycle);
+    test_double_bit();
+    $display("[%0d] test_log_overflow", cycle);
+    test_log_overflow();
+    $display("[%0d] test_other_table_injection", cycle);
+    test_other_table_injection();
+    max_delay_mode = 1'b0;
+    $display("[%0d] test_random_access", cycle);
+    test_random_access();
+    max_delay_mode = 1'b1;
+    $display("[%0d] test_reset_midtraffic", cycle);
+    test_reset_midtraffic();
+
+    if (hdr_errors != 0) fail($sformatf("%0d register header mismatches", hdr_errors));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+endmodule
