@@ -25,4 +25,4 @@ lint_off -rule BLKSEQ -file "*rtl/common/asap7/models/dw_asap7_regfile_model.v"
 // Shared definitions
 
 // Every module includes the whole set of shared localparams and uses a few
-lint_off -rule UNUSEDPARAM -file "*rtl/include/*"
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*" -match "*"
