@@ -112,7 +112,7 @@ class acl_directed;
     start_cmd(beats, item);
     env.cmd_done(item);
     if (item.cpl_seen)
-      env.expect_eq($sformatf("status of %s", cpl_str(beats[0])),
+      env.expect_eq($sformatf("status of %s", cmd_str(beats[0])),
                     item.cpl_beats[0][CPL_STATUS_LSB+:8], expect_status);
   endtask
 

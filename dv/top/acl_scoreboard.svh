@@ -171,7 +171,7 @@ class acl_scoreboard;
             item.beats.size(),
             expected.size()
         );
-        text = {text, $sformatf("  command: %s\n", cpl_str(cmds[cpl_next].beats[0]))};
+        text = {text, $sformatf("  command: %s\n", cmd_str(cmds[cpl_next].beats[0]))};
         text = {text, $sformatf("  seen:     %s\n", cpl_str(item.beats[0]))};
         if (expected.size() > 0) text = {text, $sformatf("  expected: %s", cpl_str(expected[0]))};
         for (int i = 1; i < item.beats.size() || i < expected.size(); i++) begin

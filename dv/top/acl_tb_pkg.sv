@@ -439,8 +439,8 @@ package acl_tb_pkg;
 
   function automatic hdr_t hdr_random();
     hdr_t h;
-    h.dmac   = {$urandom(), $urandom()};
-    h.smac   = {$urandom(), $urandom()};
+    h.dmac   = {16'($urandom()), $urandom()};
+    h.smac   = {16'($urandom()), $urandom()};
     h.etype  = 16'($urandom());
     h.vlan   = 16'($urandom());
     h.dip    = {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -541,6 +541,22 @@ package acl_tb_pkg;
       ST_MOVE_NEEDED:    return "MOVE_NEEDED";
       default:           return $sformatf("status_%02h", s);
     endcase
+  endfunction
+
+  function automatic string cmd_str(cmd_beat_t b);
+    return $sformatf(
+        "op=%02h tag=%04h rid=%0d prof=%0d wide=%0b actonly=%0b unbind=%0b pair=%0d prio=%0d act=%016h",
+        b[CMD_OP_LSB+:8],
+        b[CMD_TAG_LSB+:16],
+        b[CMD_RID_LSB+:CMD_RID_W],
+        b[CMD_PROF_LSB+:4],
+        b[CMD_WIDE],
+        b[CMD_ACTONLY],
+        b[CMD_UNBIND],
+        b[CMD_PAIR_LSB+:CMD_PAIR_W],
+        b[CMD_PRIO_LSB+:16],
+        b[CMD_ACT_LSB+:64]
+    );
   endfunction
 
   function automatic string cpl_str(cmd_beat_t b);

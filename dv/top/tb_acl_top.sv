@@ -13,8 +13,13 @@ module tb_acl_top;
   // ==========================================================================
 
   // Checks count cycles, never time, so the time unit is left at its default.
+  // The first edge comes after rst_n has fallen once, so the asynchronous
+  // reset acts from power-up in a two-state simulator as well.
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+  initial begin
+    #3;
+    forever #1 clk = ~clk;
+  end
 
   acl_sys_if sys (.clk(clk));
   acl_lk_if lk_if (.clk(clk));
@@ -93,7 +98,8 @@ module tb_acl_top;
   int             checks;
 
   initial begin
-    sys.rst_n = 1'b0;
+    sys.rst_n = 1'b1;
+    #1 sys.rst_n = 1'b0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_only";
     void'($value$plusargs("seed=%d", env_seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));

@@ -10,7 +10,7 @@ package acl_chk_pkg;
   // at once, so the test can still report every failure and its verdict.
   function automatic void fail(string where, string msg);
     failures++;
-    if (failures <= 20) $display("ERROR: assertion %s: %s", where, msg);
+    if (failures <= 20) $display("ERROR: assertion %s at time %0t: %s", where, $time, msg);
   endfunction
 
 endpackage
