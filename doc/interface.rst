@@ -622,6 +622,12 @@ any profile may use range bits. Every lookup of a damaged profile returns the
 fail-safe action with the error flag until software rewrites the damaged
 register. Reads return the corrected value.
 
+The damage mark of a register stays set for 128 cycles after the rewrite, and
+the write response is held until it clears, so a lookup that read the damaged
+value is never answered without the flag. While the control register of a
+bound profile is damaged, a rewrite is refused only when it sets KTYPE to 3,
+so the register can always be repaired.
+
 12. Counters
 ============
 
@@ -735,7 +741,8 @@ STATUS     3      LOG_NONEMPTY  0       The error log holds an entry
 ---------------
 
 An event sets its bit in ``IRQ_RAW``, and writing 1 clears it. ``irq`` is high
-while any bit of ``IRQ_PENDING`` is set. All three registers reset to 0. The
+from the cycle after any bit of ``IRQ_PENDING`` is set until the cycle after
+none is. All three registers reset to 0. The
 events are listed below.
 
 ===  ===============  ===============================================
@@ -804,17 +811,24 @@ of entries in [7:0] and the number of dropped entries in [31:16], saturating.
 ``LOG_HEAD0`` holds the table in [2:0], the kind in [3] (0 single, 1 double)
 and the syndrome in [15:4]. ``LOG_HEAD1`` holds the address in [23:0]. Both
 read 0 while the log is empty. A write to ``LOG_POP`` removes the oldest
-entry. A new error is logged once, however often it is read. When the log is
+entry. The syndrome holds the Hamming syndrome in its low bits and the overall
+parity syndrome above it. When several tables report a new error in one
+cycle, the lowest-numbered table is logged and the others are counted as
+dropped. A new error is logged once, however often it is read. When the log is
 full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
 
 13.7 Error injection
 --------------------
 
 ``INJ_CTRL`` holds the table in [2:0], TWO in [4] and GO in [31].
-``INJ_ADDR`` holds the address in the log format. ``INJ_BITS`` holds the first
-bit position in [15:0] and the second in [31:16]. Bit positions count the
-data bits first, then the check bits. Writing GO as 1 flips the first bit, and
-also the second when TWO is set. GO reads 1 until the injection is done. An
+``INJ_ADDR`` holds the address in the log format. For the configuration
+table this is the byte offset of the register as the log reports it (the
+``_LO`` offset for a miss or fail-safe action), and any other address does
+nothing. ``INJ_BITS`` holds the first bit position in [15:0] and the second
+in [31:16]. Bit positions count the data bits first, then the Hamming check
+bits in order, then the overall parity bit. Writing GO as 1 flips the first bit, and
+also the second when TWO is set. GO reads 1 until the injection is done, which
+for the configuration table is the cycle after the write. An
 injection into a table whose feature is absent is ignored and GO reads 0 at
 once.
 
