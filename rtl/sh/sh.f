@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/sh/dw_sh_rec.v
+rtl/sh/dw_sh_map.v
+rtl/sh/dw_sh_prio.v
+rtl/sh/dw_sh_occ.v
+rtl/sh/dw_sh.v
