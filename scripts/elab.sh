@@ -5,14 +5,14 @@
 #
 # The full size is left out because flattening 768 array stages takes far
 # longer than a CI run should; synthesis covers it. ELAB_FILES and ELAB_TOP
-# override the design.
+# override the design, ELAB_LOG_DIR the log folder.
 
 set -u
 cd "$(dirname "$0")/.."
 
 files=${ELAB_FILES:-rtl/dw_acl.f}
 top=${ELAB_TOP:-dw_acl_top}
-log_dir=build/elab
+log_dir=${ELAB_LOG_DIR:-build/elab}
 mkdir -p "$log_dir"
 
 file_args=""

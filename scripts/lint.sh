@@ -4,7 +4,8 @@
 # ============================================================================
 #
 # LINT_FILES (file lists) and LINT_TOP override the design, for example to
-# lint the common library alone.
+# lint the common library alone. LINT_BUILDS picks builds and LINT_LOG_DIR
+# the log folder.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -13,7 +14,7 @@ files=${LINT_FILES:-rtl/dw_acl.f}
 top=${LINT_TOP:-dw_acl_top}
 waivers=rtl/lint_waivers.vlt
 macro_lists="rtl/common/asap7/asap7.f rtl/common/asap7/models/models.f"
-log_dir=build/lint
+log_dir=${LINT_LOG_DIR:-build/lint}
 mkdir -p "$log_dir"
 
 file_args=()
@@ -39,7 +40,7 @@ if ! python3 scripts/check_filelist.py $files $macro_lists > "$log_dir/filelist.
   exit 1
 fi
 
-for build in full small proof macro; do
+for build in ${LINT_BUILDS:-full small proof macro}; do
   defines=()
   extra=()
   case $build in
