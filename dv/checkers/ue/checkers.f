@@ -1,0 +1,2 @@
+dv/checkers/ue/dw_ue_stream_chk.sv
+dv/checkers/ue/dw_ue_bind.sv

@@ -1,0 +1,23 @@
+// ============================================================================
+// dw_ue_bind.sv: binds the update engine checkers
+// ============================================================================
+
+bind dw_ue dw_ue_stream_chk #(
+    .CmdW(CMD_DATA_W),
+    .TokW(TOK_W)
+) u_stream_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .acl_init_done(acl_init_done),
+    .s_cmd_tvalid (s_cmd_tvalid),
+    .s_cmd_tready (s_cmd_tready),
+    .s_cmd_tdata  (s_cmd_tdata),
+    .s_cmd_tlast  (s_cmd_tlast),
+    .m_cpl_tvalid (m_cpl_tvalid),
+    .m_cpl_tready (m_cpl_tready),
+    .m_cpl_tdata  (m_cpl_tdata),
+    .m_cpl_tlast  (m_cpl_tlast),
+    .ue_tok_valid (ue_tok_valid),
+    .ue_tok_ready (ue_tok_ready),
+    .ue_tok_data  (ue_tok_data)
+);

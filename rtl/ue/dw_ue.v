@@ -1,0 +1,412 @@
+// ============================================================================
+// dw_ue.v: update engine
+// ============================================================================
+
+module dw_ue (
+    clk,
+    rst_n,
+    acl_init_done,
+    rg_prof_ctrl,
+    s_cmd_tvalid,
+    s_cmd_tready,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tvalid,
+    m_cpl_tready,
+    m_cpl_tdata,
+    m_cpl_tlast,
+    ue_tok_valid,
+    ue_tok_ready,
+    ue_tok_data,
+    ue_init_done,
+    ue_bind_state,
+    ue_prof_bound,
+    ue_cpl_event,
+    ue_cpl_refused,
+    ue_cpl_moves,
+    ue_cpl_latency,
+    ue_busy,
+    sh_init_done,
+    ue_sh_rec_en,
+    ue_sh_rec_key_we,
+    ue_sh_rec_meta_we,
+    ue_sh_rec_addr,
+    ue_sh_rec_value,
+    ue_sh_rec_mask,
+    ue_sh_rec_meta,
+    sh_rec_rd_valid,
+    sh_rec_rd_value,
+    sh_rec_rd_mask,
+    sh_rec_rd_meta,
+    sh_rec_rd_ded,
+    ue_sh_map_en,
+    ue_sh_map_we,
+    ue_sh_map_rid,
+    ue_sh_map_data,
+    sh_map_rd_valid,
+    sh_map_rd_data,
+    sh_map_rd_ded,
+    ue_sh_pi_wr_en,
+    ue_sh_pi_wr_pos,
+    ue_sh_pi_wr_prio,
+    ue_sh_pi_ld_en,
+    ue_sh_pi_ld_row,
+    sh_pi_row_prio,
+    ue_sh_pb_wr_en,
+    ue_sh_pb_wr_row,
+    ue_sh_pb_wr_high,
+    ue_sh_pb_wr_low,
+    sh_pb_high,
+    sh_pb_low,
+    ue_sh_occ_wr_en,
+    ue_sh_occ_wr_pos,
+    ue_sh_occ_wr_value,
+    sh_occ_bits
+);
+
+  `include "dw_acl_defs.vh"
+
+  localparam integer BEAT_W = 192;
+  localparam integer DATA_BEATS = 4;
+  localparam integer NTOK_W = 5;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+  input wire acl_init_done;
+  input wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+
+  input wire s_cmd_tvalid;
+  output wire s_cmd_tready;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+
+  output wire m_cpl_tvalid;
+  input wire m_cpl_tready;
+  output wire [CMD_DATA_W-1:0] m_cpl_tdata;
+  output wire m_cpl_tlast;
+
+  output wire ue_tok_valid;
+  input wire ue_tok_ready;
+  output wire [TOK_W-1:0] ue_tok_data;
+
+  output wire ue_init_done;
+  output wire [PAIRS*BIND_W-1:0] ue_bind_state;
+  output wire [PROFILES-1:0] ue_prof_bound;
+  output wire ue_cpl_event;
+  output wire ue_cpl_refused;
+  output wire [CPL_MOVES_W-1:0] ue_cpl_moves;
+  output wire [15:0] ue_cpl_latency;
+  output wire ue_busy;
+
+  input wire sh_init_done;
+  output wire [1:0] ue_sh_rec_en;
+  output wire [1:0] ue_sh_rec_key_we;
+  output wire [1:0] ue_sh_rec_meta_we;
+  output wire [SH_ADDR_W-1:0] ue_sh_rec_addr;
+  output wire [2*KEY_BITS-1:0] ue_sh_rec_value;
+  output wire [2*KEY_BITS-1:0] ue_sh_rec_mask;
+  output wire [2*SH_META_W-1:0] ue_sh_rec_meta;
+  input wire sh_rec_rd_valid;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  input wire [2*SH_META_W-1:0] sh_rec_rd_meta;
+  input wire [1:0] sh_rec_rd_ded;
+
+  output wire ue_sh_map_en;
+  output wire ue_sh_map_we;
+  output wire [RID_W-1:0] ue_sh_map_rid;
+  output wire [RM_DATA_W-1:0] ue_sh_map_data;
+  input wire sh_map_rd_valid;
+  input wire [RM_DATA_W-1:0] sh_map_rd_data;
+  input wire sh_map_rd_ded;
+
+  output wire ue_sh_pi_wr_en;
+  output wire [POS_W-1:0] ue_sh_pi_wr_pos;
+  output wire [PRIO_W-1:0] ue_sh_pi_wr_prio;
+  output wire ue_sh_pi_ld_en;
+  output wire [ROW_W-1:0] ue_sh_pi_ld_row;
+  input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+
+  output wire ue_sh_pb_wr_en;
+  output wire [ROW_W-1:0] ue_sh_pb_wr_row;
+  output wire [PRIO_W-1:0] ue_sh_pb_wr_high;
+  output wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+
+  output wire ue_sh_occ_wr_en;
+  output wire [POS_W-1:0] ue_sh_occ_wr_pos;
+  output wire ue_sh_occ_wr_value;
+  input wire [POSITIONS-1:0] sh_occ_bits;
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+
+  // command buffer
+  wire cm_valid;
+  wire cm_take;
+  wire [CMD_DATA_W-1:0] cm_header;
+  wire [2:0] cm_beats;
+  wire [DATA_BEATS*BEAT_W-1:0] cm_data;
+  wire [15:0] cm_age;
+  wire cm_busy;
+
+  // placement
+  wire pl_start;
+  wire pl_bounds;
+  wire [PRIO_W-1:0] pl_prio;
+  wire [ROWS-1:0] pl_rows;
+  wire pl_excl_en;
+  wire [ROW_W-1:0] pl_excl_row;
+  wire [SLOT_W-1:0] pl_excl_slot;
+  wire [ROW_W-1:0] pl_bnd_row;
+  wire pl_done;
+  wire [1:0] pl_status;
+  wire [ROW_W-1:0] pl_row;
+  wire [SLOT_W-1:0] pl_slot;
+
+  // token program
+  wire tk_start;
+  wire [2:0] tk_prog;
+  wire [ROW_W-1:0] tk_row;
+  wire [SLOT_W-1:0] tk_slot;
+  wire tk_wide;
+  wire [ROW_W-1:0] tk_old_row;
+  wire [SLOT_W-1:0] tk_old_slot;
+  wire [ACT_W-1:0] tk_act;
+  wire [RID_W-1:0] tk_rid;
+  wire [1:0] tk_rowen;
+  wire [2*KEY_BITS-1:0] tk_new_value;
+  wire [2*KEY_BITS-1:0] tk_new_mask;
+  wire [3:0] tk_old_state;
+  wire [2*KEY_BITS-1:0] tk_old_value;
+  wire [2*KEY_BITS-1:0] tk_old_mask;
+  wire [PAIR_W-1:0] tk_bind_pair;
+  wire tk_bind_bound;
+  wire [PROF_W-1:0] tk_bind_prof;
+  wire tk_bind_wide;
+  wire tk_idle;
+
+  // completion
+  wire cp_load;
+  wire [NTOK_W-1:0] cp_ntok;
+  wire [CMD_OP_W-1:0] cp_op;
+  wire [7:0] cp_status;
+  wire [CMD_TAG_W-1:0] cp_tag;
+  wire [CMD_RID_W-1:0] cp_rid;
+  wire [CPL_POS_W-1:0] cp_pos;
+  wire [PRIO_W-1:0] cp_prio;
+  wire [PROF_W-1:0] cp_prof;
+  wire cp_wide;
+  wire [ACT_W-1:0] cp_act;
+  wire [2:0] cp_beats;
+  wire [DATA_BEATS*BEAT_W-1:0] cp_data;
+  wire [15:0] cp_age;
+  wire cp_free;
+  wire cp_busy;
+  wire ex_busy;
+
+  assign ue_init_done = sh_init_done;
+  assign ue_busy = cm_busy | ex_busy | ~tk_idle | cp_busy;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+
+  dw_ue_cmd u_cmd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .acl_init_done(acl_init_done),
+      .s_cmd_tvalid (s_cmd_tvalid),
+      .s_cmd_tready (s_cmd_tready),
+      .s_cmd_tdata  (s_cmd_tdata),
+      .s_cmd_tlast  (s_cmd_tlast),
+      .cm_valid     (cm_valid),
+      .cm_take      (cm_take),
+      .cm_header    (cm_header),
+      .cm_beats     (cm_beats),
+      .cm_data      (cm_data),
+      .cm_age       (cm_age),
+      .cm_busy      (cm_busy)
+  );
+
+  dw_ue_exec u_exec (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rg_prof_ctrl      (rg_prof_ctrl),
+      .cm_valid          (cm_valid),
+      .cm_take           (cm_take),
+      .cm_header         (cm_header),
+      .cm_beats          (cm_beats),
+      .cm_data           (cm_data),
+      .cm_age            (cm_age),
+      .ue_sh_rec_en      (ue_sh_rec_en),
+      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr    (ue_sh_rec_addr),
+      .ue_sh_rec_value   (ue_sh_rec_value),
+      .ue_sh_rec_mask    (ue_sh_rec_mask),
+      .ue_sh_rec_meta    (ue_sh_rec_meta),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .ue_sh_map_data    (ue_sh_map_data),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
+      .sh_occ_bits       (sh_occ_bits),
+      .pl_start          (pl_start),
+      .pl_bounds         (pl_bounds),
+      .pl_prio           (pl_prio),
+      .pl_rows           (pl_rows),
+      .pl_excl_en        (pl_excl_en),
+      .pl_excl_row       (pl_excl_row),
+      .pl_excl_slot      (pl_excl_slot),
+      .pl_bnd_row        (pl_bnd_row),
+      .pl_done           (pl_done),
+      .pl_status         (pl_status),
+      .pl_row            (pl_row),
+      .pl_slot           (pl_slot),
+      .tk_start          (tk_start),
+      .tk_prog           (tk_prog),
+      .tk_row            (tk_row),
+      .tk_slot           (tk_slot),
+      .tk_wide           (tk_wide),
+      .tk_old_row        (tk_old_row),
+      .tk_old_slot       (tk_old_slot),
+      .tk_act            (tk_act),
+      .tk_rid            (tk_rid),
+      .tk_rowen          (tk_rowen),
+      .tk_new_value      (tk_new_value),
+      .tk_new_mask       (tk_new_mask),
+      .tk_old_state      (tk_old_state),
+      .tk_old_value      (tk_old_value),
+      .tk_old_mask       (tk_old_mask),
+      .tk_bind_pair      (tk_bind_pair),
+      .tk_bind_bound     (tk_bind_bound),
+      .tk_bind_prof      (tk_bind_prof),
+      .tk_bind_wide      (tk_bind_wide),
+      .tk_idle           (tk_idle),
+      .cp_load           (cp_load),
+      .cp_ntok           (cp_ntok),
+      .cp_op             (cp_op),
+      .cp_status         (cp_status),
+      .cp_tag            (cp_tag),
+      .cp_rid            (cp_rid),
+      .cp_pos            (cp_pos),
+      .cp_prio           (cp_prio),
+      .cp_prof           (cp_prof),
+      .cp_wide           (cp_wide),
+      .cp_act            (cp_act),
+      .cp_beats          (cp_beats),
+      .cp_data           (cp_data),
+      .cp_age            (cp_age),
+      .cp_free           (cp_free),
+      .ue_bind_state     (ue_bind_state),
+      .ue_prof_bound     (ue_prof_bound),
+      .ex_busy           (ex_busy)
+  );
+
+  dw_ue_place u_place (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pl_start        (pl_start),
+      .pl_bounds       (pl_bounds),
+      .pl_prio         (pl_prio),
+      .pl_rows         (pl_rows),
+      .pl_excl_en      (pl_excl_en),
+      .pl_excl_row     (pl_excl_row),
+      .pl_excl_slot    (pl_excl_slot),
+      .pl_bnd_row      (pl_bnd_row),
+      .pl_done         (pl_done),
+      .pl_status       (pl_status),
+      .pl_row          (pl_row),
+      .pl_slot         (pl_slot),
+      .sh_occ_bits     (sh_occ_bits),
+      .sh_pb_high      (sh_pb_high),
+      .sh_pb_low       (sh_pb_low),
+      .sh_pi_row_prio  (sh_pi_row_prio),
+      .ue_sh_pi_ld_en  (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row (ue_sh_pi_ld_row),
+      .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high(ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low (ue_sh_pb_wr_low)
+  );
+
+  dw_ue_tok u_tok (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tk_start     (tk_start),
+      .tk_prog      (tk_prog),
+      .tk_row       (tk_row),
+      .tk_slot      (tk_slot),
+      .tk_wide      (tk_wide),
+      .tk_old_row   (tk_old_row),
+      .tk_old_slot  (tk_old_slot),
+      .tk_act       (tk_act),
+      .tk_rid       (tk_rid),
+      .tk_rowen     (tk_rowen),
+      .tk_new_value (tk_new_value),
+      .tk_new_mask  (tk_new_mask),
+      .tk_old_state (tk_old_state),
+      .tk_old_value (tk_old_value),
+      .tk_old_mask  (tk_old_mask),
+      .tk_bind_pair (tk_bind_pair),
+      .tk_bind_bound(tk_bind_bound),
+      .tk_bind_prof (tk_bind_prof),
+      .tk_bind_wide (tk_bind_wide),
+      .tk_idle      (tk_idle),
+      .ue_tok_valid (ue_tok_valid),
+      .ue_tok_ready (ue_tok_ready),
+      .ue_tok_data  (ue_tok_data)
+  );
+
+  dw_ue_cpl u_cpl (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cp_load       (cp_load),
+      .cp_ntok       (cp_ntok),
+      .cp_op         (cp_op),
+      .cp_status     (cp_status),
+      .cp_tag        (cp_tag),
+      .cp_rid        (cp_rid),
+      .cp_pos        (cp_pos),
+      .cp_prio       (cp_prio),
+      .cp_prof       (cp_prof),
+      .cp_wide       (cp_wide),
+      .cp_act        (cp_act),
+      .cp_beats      (cp_beats),
+      .cp_data       (cp_data),
+      .cp_age        (cp_age),
+      .cp_free       (cp_free),
+      .cp_busy       (cp_busy),
+      .ue_tok_valid  (ue_tok_valid),
+      .ue_tok_ready  (ue_tok_ready),
+      .m_cpl_tvalid  (m_cpl_tvalid),
+      .m_cpl_tready  (m_cpl_tready),
+      .m_cpl_tdata   (m_cpl_tdata),
+      .m_cpl_tlast   (m_cpl_tlast),
+      .ue_cpl_event  (ue_cpl_event),
+      .ue_cpl_refused(ue_cpl_refused),
+      .ue_cpl_moves  (ue_cpl_moves),
+      .ue_cpl_latency(ue_cpl_latency)
+  );
+
+endmodule

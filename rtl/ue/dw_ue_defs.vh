@@ -1,0 +1,20 @@
+// ============================================================================
+// dw_ue_defs.vh: update engine token programs and placement results
+// ============================================================================
+
+// Each including module uses its own subset
+/* verilator lint_save */
+/* verilator lint_off UNUSEDPARAM */
+
+localparam [2:0] PRG_NONE = 3'd0;
+localparam [2:0] PRG_INSERT = 3'd1;
+localparam [2:0] PRG_MODIFY = 3'd2;
+localparam [2:0] PRG_DELETE = 3'd3;
+localparam [2:0] PRG_ACTION = 3'd4;
+localparam [2:0] PRG_BIND = 3'd5;
+
+localparam [1:0] PL_OK = 2'd0;
+localparam [1:0] PL_FULL = 2'd1;
+localparam [1:0] PL_MOVE = 2'd2;
+
+/* verilator lint_restore */

@@ -1,0 +1,495 @@
+// ============================================================================
+// dw_ue_place.v: placement boundary search and row bound refresh
+// ============================================================================
+
+module dw_ue_place (
+    clk,
+    rst_n,
+    pl_start,
+    pl_bounds,
+    pl_prio,
+    pl_rows,
+    pl_excl_en,
+    pl_excl_row,
+    pl_excl_slot,
+    pl_bnd_row,
+    pl_done,
+    pl_status,
+    pl_row,
+    pl_slot,
+    sh_occ_bits,
+    sh_pb_high,
+    sh_pb_low,
+    sh_pi_row_prio,
+    ue_sh_pi_ld_en,
+    ue_sh_pi_ld_row,
+    ue_sh_pb_wr_en,
+    ue_sh_pb_wr_row,
+    ue_sh_pb_wr_high,
+    ue_sh_pb_wr_low
+);
+
+  `include "dw_acl_defs.vh"
+
+  // Profile index plus one, from 0 (A = -1) to POSITIONS + 1 (B = N)
+  localparam integer IDX_W = POS_W + 2;
+  localparam integer RANK_W = IDX_W - SLOT_W;
+
+  `include "dw_ue_defs.vh"
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_X_LOAD = 4'd1;
+  localparam [3:0] ST_X_CMP = 4'd2;
+  localparam [3:0] ST_X_ANY = 4'd3;
+  localparam [3:0] ST_ROWS = 4'd4;
+  localparam [3:0] ST_A_LOAD = 4'd5;
+  localparam [3:0] ST_A_CMP = 4'd6;
+  localparam [3:0] ST_A_ENC = 4'd7;
+  localparam [3:0] ST_INDEX = 4'd8;
+  localparam [3:0] ST_PICK = 4'd9;
+  localparam [3:0] ST_B_LOAD = 4'd10;
+  localparam [3:0] ST_B_CMP = 4'd11;
+  localparam [3:0] ST_B_ENC = 4'd12;
+  localparam [3:0] ST_B_WRITE = 4'd13;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire pl_start;
+  input wire pl_bounds;
+  input wire [PRIO_W-1:0] pl_prio;
+  input wire [ROWS-1:0] pl_rows;
+  input wire pl_excl_en;
+  input wire [ROW_W-1:0] pl_excl_row;
+  input wire [SLOT_W-1:0] pl_excl_slot;
+  input wire [ROW_W-1:0] pl_bnd_row;
+
+  output reg pl_done;
+  output reg [1:0] pl_status;
+  output reg [ROW_W-1:0] pl_row;
+  output reg [SLOT_W-1:0] pl_slot;
+
+  input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+
+  output wire ue_sh_pi_ld_en;
+  output reg [ROW_W-1:0] ue_sh_pi_ld_row;
+  output reg ue_sh_pb_wr_en;
+  output reg [ROW_W-1:0] ue_sh_pb_wr_row;
+  output reg [PRIO_W-1:0] ue_sh_pb_wr_high;
+  output reg [PRIO_W-1:0] ue_sh_pb_wr_low;
+
+  // ==========================================================================
+  // Request and row ranks
+  // ==========================================================================
+
+  reg [3:0] pl_state_q;
+  reg [PRIO_W-1:0] pl_prio_q;
+  reg [ROWS-1:0] pl_rows_q;
+  reg pl_excl_en_q;
+  reg [ROW_W-1:0] pl_excl_row_q;
+  reg [SLOT_W-1:0] pl_excl_slot_q;
+  reg [ROW_W-1:0] pl_bnd_row_q;
+
+  // Rank of each row among the profile rows, which is its place in the
+  // profile position order
+  reg [ROWS*RANK_W-1:0] pl_rank;
+  reg [RANK_W-1:0] pl_row_count;
+  integer rank_row;
+
+  always @(*) begin
+    pl_row_count = {RANK_W{1'b0}};
+    for (rank_row = 0; rank_row < ROWS; rank_row = rank_row + 1) begin
+      pl_rank[rank_row*RANK_W+:RANK_W] = pl_row_count;
+      pl_row_count = pl_row_count + {{(RANK_W - 1) {1'b0}}, pl_rows_q[rank_row]};
+    end
+  end
+
+  // Occupancy of a row with the old copy of a modified rule taken out
+  function [SLOTS-1:0] occ_row;
+    input [ROW_W-1:0] row;
+    input excl_en;
+    input [ROW_W-1:0] excl_row;
+    input [SLOT_W-1:0] excl_slot;
+    reg [SLOTS-1:0] bits;
+    begin
+      bits = sh_occ_bits[row*SLOTS+:SLOTS];
+      if (excl_en && (row == excl_row)) bits[excl_slot] = 1'b0;
+      occ_row = bits;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Row compare
+  // ==========================================================================
+
+  reg [SLOTS-1:0] pl_occ_q;
+  reg [SLOTS-1:0] pl_occ_b_q;
+  reg [SLOTS-1:0] pl_ge_q;
+  reg [SLOTS-1:0] pl_lt_q;
+  reg [SLOTS-1:0] pl_ge_s;
+  reg [SLOTS-1:0] pl_lt_s;
+  integer cmp_slot;
+
+  always @(*) begin
+    for (cmp_slot = 0; cmp_slot < SLOTS; cmp_slot = cmp_slot + 1) begin
+      pl_ge_s[cmp_slot] = pl_occ_q[cmp_slot] & (sh_pi_row_prio[cmp_slot*PRIO_W+:PRIO_W] >= pl_prio_q);
+      pl_lt_s[cmp_slot] = pl_occ_q[cmp_slot] & (sh_pi_row_prio[cmp_slot*PRIO_W+:PRIO_W] < pl_prio_q);
+    end
+  end
+
+  // Highest rule at or above the priority, lowest below it, first of row B
+  // Row A always holds a rule at or above the priority and row B one below it,
+  // so only the bounds refresh needs an any flag
+  wire [SLOTS-1:0] pl_ge_rev;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire pl_ge_any;
+  wire pl_b_any;
+  /* verilator lint_restore */
+  wire [SLOT_W-1:0] pl_ge_rev_index;
+  wire pl_lt_any;
+  wire [SLOT_W-1:0] pl_lt_index;
+  wire [SLOT_W-1:0] pl_b_index;
+
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < SLOTS; bit_index = bit_index + 1) begin : g_rev
+      assign pl_ge_rev[bit_index] = pl_ge_q[SLOTS-1-bit_index];
+    end
+  endgenerate
+
+  dw_ue_penc #(
+      .WIDTH(SLOTS)
+  ) u_enc_ge (
+      .bits (pl_ge_rev),
+      .any  (pl_ge_any),
+      .index(pl_ge_rev_index)
+  );
+
+  dw_ue_penc #(
+      .WIDTH(SLOTS)
+  ) u_enc_lt (
+      .bits (pl_lt_q),
+      .any  (pl_lt_any),
+      .index(pl_lt_index)
+  );
+
+  dw_ue_penc #(
+      .WIDTH(SLOTS)
+  ) u_enc_b (
+      .bits (pl_occ_b_q),
+      .any  (pl_b_any),
+      .index(pl_b_index)
+  );
+
+  // ==========================================================================
+  // Row selection from the per-row bounds
+  // ==========================================================================
+
+  reg pl_gx_q;
+  reg pl_lx_q;
+  reg [ROWS-1:0] pl_ge_row;
+  reg [ROWS-1:0] pl_lt_row;
+  reg [ROWS-1:0] pl_free_row;
+  wire [ROWS-1:0] pl_ge_row_rev;
+  integer sel_row;
+
+  always @(*) begin
+    for (sel_row = 0; sel_row < ROWS; sel_row = sel_row + 1) begin
+      if (pl_excl_en_q && (pl_excl_row_q == sel_row[ROW_W-1:0])) begin
+        pl_ge_row[sel_row] = pl_rows_q[sel_row] & pl_gx_q;
+        pl_lt_row[sel_row] = pl_rows_q[sel_row] & pl_lx_q;
+      end else begin
+        pl_ge_row[sel_row] = pl_rows_q[sel_row] & (|sh_occ_bits[sel_row*SLOTS+:SLOTS]) &
+            (sh_pb_high[sel_row*PRIO_W+:PRIO_W] >= pl_prio_q);
+        pl_lt_row[sel_row] = pl_rows_q[sel_row] & (|sh_occ_bits[sel_row*SLOTS+:SLOTS]) &
+            (sh_pb_low[sel_row*PRIO_W+:PRIO_W] < pl_prio_q);
+      end
+      pl_free_row[sel_row] = pl_rows_q[sel_row] & ~(&sh_occ_bits[sel_row*SLOTS+:SLOTS]);
+    end
+  end
+
+  generate
+    for (bit_index = 0; bit_index < ROWS; bit_index = bit_index + 1) begin : g_row_rev
+      assign pl_ge_row_rev[bit_index] = pl_ge_row[ROWS-1-bit_index];
+    end
+  endgenerate
+
+  wire pl_ka_any;
+  wire [ROW_W-1:0] pl_ka_rev;
+  wire pl_kb_any;
+  wire [ROW_W-1:0] pl_kb_index;
+
+  dw_ue_penc #(
+      .WIDTH(ROWS)
+  ) u_enc_ka (
+      .bits (pl_ge_row_rev),
+      .any  (pl_ka_any),
+      .index(pl_ka_rev)
+  );
+
+  dw_ue_penc #(
+      .WIDTH(ROWS)
+  ) u_enc_kb (
+      .bits (pl_lt_row),
+      .any  (pl_kb_any),
+      .index(pl_kb_index)
+  );
+
+  reg pl_has_a_q;
+  reg pl_has_b_q;
+  reg pl_free_q;
+  reg [ROW_W-1:0] pl_ka_q;
+  reg [ROW_W-1:0] pl_kb_q;
+
+  // ==========================================================================
+  // Boundary indices and the middle of the gap
+  // ==========================================================================
+
+  localparam integer LAST_ROW_INDEX = ROWS - 1;
+  localparam integer LAST_SLOT_INDEX = SLOTS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[SLOT_W-1:0];
+  localparam [IDX_W-1:0] IDX_ONE = 1;
+  localparam [IDX_W-1:0] IDX_TWO = 2;
+
+  reg [SLOT_W-1:0] pl_a_slot_q;
+  reg [SLOT_W-1:0] pl_b_slot_q;
+  reg [IDX_W-1:0] pl_a1_q;
+  reg [IDX_W-1:0] pl_b1_q;
+  reg [IDX_W-1:0] pl_mid_q;
+  reg [IDX_W-1:0] pl_o_idx_q;
+  reg pl_gap_q;
+
+  wire [IDX_W-1:0] pl_a1;
+  wire [IDX_W-1:0] pl_b1;
+  // The sum is halved, so its low bit is dropped
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W:0] pl_sum;
+  /* verilator lint_restore */
+  wire [IDX_W-1:0] pl_o_idx;
+
+  function [IDX_W-1:0] index_of;
+    input [RANK_W-1:0] rank;
+    input [SLOT_W-1:0] slot;
+    begin
+      index_of = {rank, slot};
+    end
+  endfunction
+
+  assign pl_a1 = pl_has_a_q ? index_of(
+      pl_rank[pl_ka_q*RANK_W+:RANK_W], pl_a_slot_q
+  ) + IDX_ONE : {IDX_W{1'b0}};
+  assign pl_b1 = pl_has_b_q ? index_of(
+      pl_rank[pl_kb_q*RANK_W+:RANK_W], pl_b_slot_q
+  ) + IDX_ONE : index_of(
+      pl_row_count, {SLOT_W{1'b0}}
+  ) + IDX_ONE;
+  assign pl_sum = {1'b0, pl_a1} + {1'b0, pl_b1};
+  assign pl_o_idx = index_of(pl_rank[pl_excl_row_q*RANK_W+:RANK_W], pl_excl_slot_q);
+
+  // Target pick. The old copy of a modified rule can sit in the gap; when
+  // the middle lands on it, the free neighbour above it is taken, else the one
+  // below.
+  reg [IDX_W-1:0] pl_target;
+  reg pl_target_ok;
+  reg [ROW_W-1:0] pl_target_row;
+  integer pick_row;
+
+  always @(*) begin
+    pl_target = pl_mid_q;
+    pl_target_ok = pl_gap_q;
+    if (pl_excl_en_q && pl_gap_q && (pl_mid_q == pl_o_idx_q)) begin
+      if (pl_o_idx_q + IDX_TWO < pl_b1_q) pl_target = pl_o_idx_q + IDX_ONE;
+      else if (pl_o_idx_q > pl_a1_q) pl_target = pl_o_idx_q - IDX_ONE;
+      else pl_target_ok = 1'b0;
+    end
+
+    pl_target_row = {ROW_W{1'b0}};
+    for (pick_row = 0; pick_row < ROWS; pick_row = pick_row + 1) begin
+      if (pl_rows_q[pick_row] && (pl_rank[pick_row*RANK_W+:RANK_W] == pl_target[IDX_W-1:SLOT_W]))
+        pl_target_row = pick_row[ROW_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  // Index row load, seen by the compare in the next cycle
+  assign ue_sh_pi_ld_en = (pl_state_q == ST_X_LOAD) | (pl_state_q == ST_A_LOAD) |
+      (pl_state_q == ST_B_LOAD);
+
+  always @(*) begin
+    case (pl_state_q)
+      ST_X_LOAD: ue_sh_pi_ld_row = pl_excl_row_q;
+      ST_A_LOAD: ue_sh_pi_ld_row = pl_ka_q;
+      default:   ue_sh_pi_ld_row = pl_bnd_row_q;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl_state_q <= ST_IDLE;
+      pl_prio_q <= {PRIO_W{1'b0}};
+      pl_rows_q <= {ROWS{1'b0}};
+      pl_excl_en_q <= 1'b0;
+      pl_excl_row_q <= {ROW_W{1'b0}};
+      pl_excl_slot_q <= {SLOT_W{1'b0}};
+      pl_bnd_row_q <= {ROW_W{1'b0}};
+      pl_occ_q <= {SLOTS{1'b0}};
+      pl_occ_b_q <= {SLOTS{1'b0}};
+      pl_ge_q <= {SLOTS{1'b0}};
+      pl_lt_q <= {SLOTS{1'b0}};
+      pl_gx_q <= 1'b0;
+      pl_lx_q <= 1'b0;
+      pl_has_a_q <= 1'b0;
+      pl_has_b_q <= 1'b0;
+      pl_free_q <= 1'b0;
+      pl_ka_q <= {ROW_W{1'b0}};
+      pl_kb_q <= {ROW_W{1'b0}};
+      pl_a_slot_q <= {SLOT_W{1'b0}};
+      pl_b_slot_q <= {SLOT_W{1'b0}};
+      pl_a1_q <= {IDX_W{1'b0}};
+      pl_b1_q <= {IDX_W{1'b0}};
+      pl_mid_q <= {IDX_W{1'b0}};
+      pl_o_idx_q <= {IDX_W{1'b0}};
+      pl_gap_q <= 1'b0;
+      pl_done <= 1'b0;
+      pl_status <= PL_OK;
+      pl_row <= {ROW_W{1'b0}};
+      pl_slot <= {SLOT_W{1'b0}};
+      ue_sh_pb_wr_en <= 1'b0;
+      ue_sh_pb_wr_row <= {ROW_W{1'b0}};
+      ue_sh_pb_wr_high <= {PRIO_W{1'b0}};
+      ue_sh_pb_wr_low <= {PRIO_W{1'b0}};
+    end else begin
+      pl_done <= 1'b0;
+      ue_sh_pb_wr_en <= 1'b0;
+
+      case (pl_state_q)
+        ST_IDLE: begin
+          if (pl_start) begin
+            pl_prio_q <= pl_prio;
+            pl_rows_q <= pl_rows;
+            pl_excl_en_q <= pl_excl_en & ~pl_bounds;
+            pl_excl_row_q <= pl_excl_row;
+            pl_excl_slot_q <= pl_excl_slot;
+            pl_bnd_row_q <= pl_bnd_row;
+            if (pl_bounds) pl_state_q <= ST_B_LOAD;
+            else if (pl_excl_en) pl_state_q <= ST_X_LOAD;
+            else pl_state_q <= ST_ROWS;
+          end
+        end
+
+        // Exact flags for the old copy's row, which its bounds still count
+        ST_X_LOAD: begin
+          pl_occ_q   <= occ_row(pl_excl_row_q, 1'b1, pl_excl_row_q, pl_excl_slot_q);
+          pl_state_q <= ST_X_CMP;
+        end
+
+        ST_X_CMP: begin
+          pl_ge_q <= pl_ge_s;
+          pl_lt_q <= pl_lt_s;
+          pl_state_q <= ST_X_ANY;
+        end
+
+        ST_X_ANY: begin
+          pl_gx_q <= |pl_ge_q;
+          pl_lx_q <= |pl_lt_q;
+          pl_state_q <= ST_ROWS;
+        end
+
+        ST_ROWS: begin
+          pl_has_a_q <= pl_ka_any;
+          pl_has_b_q <= pl_kb_any;
+          pl_ka_q <= LAST_ROW - pl_ka_rev;
+          pl_kb_q <= pl_kb_index;
+          pl_free_q <= |pl_free_row;
+          pl_state_q <= ST_A_LOAD;
+        end
+
+        ST_A_LOAD: begin
+          pl_occ_q   <= occ_row(pl_ka_q, pl_excl_en_q, pl_excl_row_q, pl_excl_slot_q);
+          pl_occ_b_q <= occ_row(pl_kb_q, pl_excl_en_q, pl_excl_row_q, pl_excl_slot_q);
+          pl_state_q <= ST_A_CMP;
+        end
+
+        ST_A_CMP: begin
+          pl_ge_q <= pl_ge_s;
+          pl_lt_q <= pl_lt_s;
+          pl_state_q <= ST_A_ENC;
+        end
+
+        // Row B is row A when row A holds lower priorities, else B is the
+        // first rule of row B
+        ST_A_ENC: begin
+          pl_a_slot_q <= LAST_SLOT - pl_ge_rev_index;
+          if (pl_has_a_q && (pl_kb_q == pl_ka_q)) pl_b_slot_q <= pl_lt_index;
+          else pl_b_slot_q <= pl_b_index;
+          pl_state_q <= ST_INDEX;
+        end
+
+        ST_INDEX: begin
+          pl_a1_q <= pl_a1;
+          pl_b1_q <= pl_b1;
+          pl_mid_q <= pl_sum[IDX_W:1] - IDX_ONE;
+          pl_gap_q <= (pl_b1 - pl_a1) >= IDX_TWO;
+          pl_o_idx_q <= pl_o_idx;
+          pl_state_q <= ST_PICK;
+        end
+
+        ST_PICK: begin
+          pl_done <= 1'b1;
+          pl_row  <= pl_target_row;
+          pl_slot <= pl_target[SLOT_W-1:0];
+          if (!pl_free_q) pl_status <= PL_FULL;
+          else if (!pl_target_ok) pl_status <= PL_MOVE;
+          else pl_status <= PL_OK;
+          pl_state_q <= ST_IDLE;
+        end
+
+        // Bounds refresh: first and last valid rule of one row
+        ST_B_LOAD: begin
+          pl_occ_q   <= occ_row(pl_bnd_row_q, 1'b0, pl_bnd_row_q, pl_excl_slot_q);
+          pl_state_q <= ST_B_CMP;
+        end
+
+        ST_B_CMP: begin
+          pl_ge_q <= pl_occ_q;
+          pl_lt_q <= pl_occ_q;
+          pl_state_q <= ST_B_ENC;
+        end
+
+        ST_B_ENC: begin
+          pl_a_slot_q <= LAST_SLOT - pl_ge_rev_index;
+          pl_b_slot_q <= pl_lt_index;
+          pl_has_a_q  <= pl_lt_any;
+          pl_state_q  <= ST_B_WRITE;
+        end
+
+        ST_B_WRITE: begin
+          ue_sh_pb_wr_en <= 1'b1;
+          ue_sh_pb_wr_row <= pl_bnd_row_q;
+          ue_sh_pb_wr_high <= pl_has_a_q ? sh_pi_row_prio[pl_b_slot_q*PRIO_W+:PRIO_W] :
+              {PRIO_W{1'b0}};
+          ue_sh_pb_wr_low <= pl_has_a_q ? sh_pi_row_prio[pl_a_slot_q*PRIO_W+:PRIO_W] :
+              {PRIO_W{1'b0}};
+          pl_done <= 1'b1;
+          pl_state_q <= ST_IDLE;
+        end
+
+        default: pl_state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+endmodule
