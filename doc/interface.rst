@@ -565,6 +565,15 @@ Counters             64                 8             Rule ID, packets/bytes
 Configuration        32, 8 or 64        7, 5 or 8     Register
 ===================  =================  ============  ======================
 
+The code is fixed as follows. Data bit *k* sits at the *k*-th code word
+position *p*, counting from *p* = 3 upward and skipping powers of two. Check
+bit *i*, for *i* below the Hamming width *r*, is the parity of the data bits
+whose position has bit *i* set. Check bit *r* is the parity of every data and
+check bit. The syndrome is the overall parity of the received word above the
+*r* recomputed Hamming bits, so one flipped data bit at position *p* gives the
+syndrome {1, *p*}, and a flipped overall parity bit gives {1, 0}. Data that is
+all zero has check bits that are all zero.
+
 Every read of a word corrects a single-bit error, and the corrected value is
 written back in place. A double-bit error in an array word, a valid word or
 an action word read by a lookup makes that lookup return the fail-safe
