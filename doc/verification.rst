@@ -117,7 +117,7 @@ Test               Build  Phases and fill target
 rand_small_mix     small  4 phases of 400 commands, fill target 90%
 rand_small_fill    small  3 phases of 600 commands, fill target 100%
 rand_small_light   small  3 phases of 200 commands, fill target 40%
-rand_full_mix      full   2 phases of 1,500 commands, fill target 90%
+rand_full_mix      full   1 phase of 800 commands, fill target 90%
 =================  =====  ==========================================================
 
 A full MODIFY whose gap middle is the rule's own old position is never sent,

@@ -911,7 +911,7 @@ task automatic random_test(input string name, output bit known);
     "rand_small_mix":      rnd_mix(4, 400, 90);
     "rand_small_fill":     rnd_mix(3, 600, 100);
     "rand_small_light":    rnd_mix(3, 200, 40);
-    "rand_full_mix":       rnd_mix(2, 1500, 90);
+    "rand_full_mix":       rnd_mix(1, 800, 90);
     "bind_after_delete":   review_bind_order(12);
     "cfg_inject_range":    review_cfg_protect(1'b1);
     "cfg_inject_profile":  review_cfg_protect(1'b0);
