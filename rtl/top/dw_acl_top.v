@@ -334,30 +334,166 @@ module dw_acl_top (
   // Update engine and rule shadow
   // ==========================================================================
 
+  // shadow port of the engine
+  wire sh_init_done;
+  wire [1:0] ue_sh_rec_en;
+  wire [1:0] ue_sh_rec_key_we;
+  wire [1:0] ue_sh_rec_meta_we;
+  wire [SH_ADDR_W-1:0] ue_sh_rec_addr;
+  wire [2*KEY_BITS-1:0] ue_sh_rec_value;
+  wire [2*KEY_BITS-1:0] ue_sh_rec_mask;
+  wire [2*SH_META_W-1:0] ue_sh_rec_meta;
+  wire sh_rec_rd_valid;
+  wire [2*KEY_BITS-1:0] sh_rec_rd_value;
+  wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  wire [2*SH_META_W-1:0] sh_rec_rd_meta;
+  wire [1:0] sh_rec_rd_ded;
+  wire ue_sh_map_en;
+  wire ue_sh_map_we;
+  wire [RID_W-1:0] ue_sh_map_rid;
+  wire [RM_DATA_W-1:0] ue_sh_map_data;
+  wire sh_map_rd_valid;
+  wire [RM_DATA_W-1:0] sh_map_rd_data;
+  wire sh_map_rd_ded;
+  wire ue_sh_pi_wr_en;
+  wire [POS_W-1:0] ue_sh_pi_wr_pos;
+  wire [PRIO_W-1:0] ue_sh_pi_wr_prio;
+  wire ue_sh_pi_ld_en;
+  wire [ROW_W-1:0] ue_sh_pi_ld_row;
+  wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  wire ue_sh_pb_wr_en;
+  wire [ROW_W-1:0] ue_sh_pb_wr_row;
+  wire [PRIO_W-1:0] ue_sh_pb_wr_high;
+  wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  wire ue_sh_occ_wr_en;
+  wire [POS_W-1:0] ue_sh_occ_wr_pos;
+  wire ue_sh_occ_wr_value;
+  wire [POSITIONS-1:0] sh_occ_bits;
+
+  // The shadow error flags have no logger here yet
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] sh_rec_rd_sec;
+  wire sh_map_rd_sec;
+  wire [SLOTS-1:0] sh_pi_row_sec;
+  wire [SLOTS-1:0] sh_pi_row_ded;
+  wire [ROWS-1:0] sh_pb_sec;
+  wire [ROWS-1:0] sh_pb_ded;
+  wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_sec;
+  wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
+  /* verilator lint_restore */
+
   dw_ue u_ue (
-      .clk           (clk),
-      .rst_n         (acl_rst_n),
-      .acl_init_done (acl_init_done),
-      .rg_prof_ctrl  (rg_prof_ctrl),
-      .s_cmd_tvalid  (s_cmd_tvalid),
-      .s_cmd_tready  (s_cmd_tready),
-      .s_cmd_tdata   (s_cmd_tdata),
-      .s_cmd_tlast   (s_cmd_tlast),
-      .m_cpl_tvalid  (m_cpl_tvalid),
-      .m_cpl_tready  (m_cpl_tready),
-      .m_cpl_tdata   (m_cpl_tdata),
-      .m_cpl_tlast   (m_cpl_tlast),
-      .ue_tok_valid  (ue_tok_valid),
-      .ue_tok_ready  (ue_tok_ready),
-      .ue_tok_data   (ue_tok_data),
-      .ue_init_done  (ue_init_done),
-      .ue_bind_state (ue_bind_state),
-      .ue_prof_bound (ue_prof_bound),
-      .ue_cpl_event  (ue_cpl_event),
-      .ue_cpl_refused(ue_cpl_refused),
-      .ue_cpl_moves  (ue_cpl_moves),
-      .ue_cpl_latency(ue_cpl_latency),
-      .ue_busy       (ue_busy)
+      .clk               (clk),
+      .rst_n             (acl_rst_n),
+      .acl_init_done     (acl_init_done),
+      .rg_prof_ctrl      (rg_prof_ctrl),
+      .s_cmd_tvalid      (s_cmd_tvalid),
+      .s_cmd_tready      (s_cmd_tready),
+      .s_cmd_tdata       (s_cmd_tdata),
+      .s_cmd_tlast       (s_cmd_tlast),
+      .m_cpl_tvalid      (m_cpl_tvalid),
+      .m_cpl_tready      (m_cpl_tready),
+      .m_cpl_tdata       (m_cpl_tdata),
+      .m_cpl_tlast       (m_cpl_tlast),
+      .ue_tok_valid      (ue_tok_valid),
+      .ue_tok_ready      (ue_tok_ready),
+      .ue_tok_data       (ue_tok_data),
+      .ue_init_done      (ue_init_done),
+      .ue_bind_state     (ue_bind_state),
+      .ue_prof_bound     (ue_prof_bound),
+      .ue_cpl_event      (ue_cpl_event),
+      .ue_cpl_refused    (ue_cpl_refused),
+      .ue_cpl_moves      (ue_cpl_moves),
+      .ue_cpl_latency    (ue_cpl_latency),
+      .ue_busy           (ue_busy),
+      .sh_init_done      (sh_init_done),
+      .ue_sh_rec_en      (ue_sh_rec_en),
+      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr    (ue_sh_rec_addr),
+      .ue_sh_rec_value   (ue_sh_rec_value),
+      .ue_sh_rec_mask    (ue_sh_rec_mask),
+      .ue_sh_rec_meta    (ue_sh_rec_meta),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .ue_sh_map_data    (ue_sh_map_data),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en    (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row   (ue_sh_pi_ld_row),
+      .sh_pi_row_prio    (sh_pi_row_prio),
+      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
+      .sh_pb_high        (sh_pb_high),
+      .sh_pb_low         (sh_pb_low),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
+      .sh_occ_bits       (sh_occ_bits)
+  );
+
+  dw_sh u_sh (
+      .clk               (clk),
+      .rst_n             (acl_rst_n),
+      .sh_init_done      (sh_init_done),
+      .ue_sh_rec_en      (ue_sh_rec_en),
+      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr    (ue_sh_rec_addr),
+      .ue_sh_rec_value   (ue_sh_rec_value),
+      .ue_sh_rec_mask    (ue_sh_rec_mask),
+      .ue_sh_rec_meta    (ue_sh_rec_meta),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_sec     (sh_rec_rd_sec),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .ue_sh_map_data    (ue_sh_map_data),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_sec     (sh_map_rd_sec),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en    (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row   (ue_sh_pi_ld_row),
+      .sh_pi_row_prio    (sh_pi_row_prio),
+      .sh_pi_row_sec     (sh_pi_row_sec),
+      .sh_pi_row_ded     (sh_pi_row_ded),
+      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
+      .sh_pb_high        (sh_pb_high),
+      .sh_pb_low         (sh_pb_low),
+      .sh_pb_sec         (sh_pb_sec),
+      .sh_pb_ded         (sh_pb_ded),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
+      .sh_occ_bits       (sh_occ_bits),
+      .sh_occ_sec        (sh_occ_sec),
+      .sh_occ_ded        (sh_occ_ded)
   );
 
   // ==========================================================================
