@@ -7,7 +7,7 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: lint test elab format format-check clean
+.PHONY: lint test elab format format-check clean mutants
 
 lint:
 	scripts/lint.sh
@@ -30,3 +30,6 @@ format-check:
 
 clean:
 	rm -rf build
+
+mutants:
+	python3 scripts/mutants.py run -j $(JOBS)
