@@ -651,10 +651,6 @@ module tb_ue;
                  want_pos);
         errors++;
       end
-`ifdef UE_TB_TRACE
-      $display("%0d model cmd %0d op %0d rid %0d prof %0d prio %0d -> status %0d pos %0d", cycle,
-               cmd, c.op, c.rid, c.prof, c.prio, status, pos);
-`endif
       if (c.op >= 1 && c.op <= 6 && status >= 0 && status <= 8) outcome[c.op][status]++;
       last_status = status;
       last_pos = pos;
@@ -821,6 +817,9 @@ module tb_ue;
   longint exp_latency[$];
   bit exp_refused[$];
   int cpl_count = 0;
+  longint lat_sum[7];
+  longint lat_max[7];
+  int lat_count[7];
   int event_count = 0;
 
   always @(posedge clk) m_cpl_tready <= ($urandom_range(0, 99) < cpl_ready_pct);
@@ -843,6 +842,7 @@ module tb_ue;
         end else begin
           logic [CMD_DATA_W-1:0] want[$];
           int cmd;
+          int op;
           want = exp_cpl.pop_front();
           cmd  = exp_cpl_cmd.pop_front();
           if (cpl_beats.size() != want.size()) begin
@@ -872,6 +872,13 @@ module tb_ue;
             errors++;
           end
           exp_latency.push_back(first_valid - cmd_first_hs[cmd]);
+          op = int'(want[0][CPL_OP_LSB+:8]);
+          if (op >= 1 && op <= 6) begin
+            lat_sum[op] += first_valid - cmd_first_hs[cmd];
+            lat_count[op]++;
+            if (first_valid - cmd_first_hs[cmd] > lat_max[op])
+              lat_max[op] = first_valid - cmd_first_hs[cmd];
+          end
           exp_refused.push_back(want[0][CPL_STATUS_LSB+:8] != ST_OK);
           cpl_count++;
         end
@@ -904,46 +911,6 @@ module tb_ue;
 
   bit test_done = 1'b0;
 
-`ifdef UE_TB_TRACE
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (s_cmd_tvalid && s_cmd_tready)
-        $display("%0d cmd beat last=%0d %h", cycle, s_cmd_tlast, s_cmd_tdata[63:0]);
-      if (m_cpl_tvalid && m_cpl_tready)
-        $display("%0d cpl beat last=%0d %h", cycle, m_cpl_tlast, m_cpl_tdata[63:0]);
-      if (ue_tok_valid && ue_tok_ready) $display("%0d tok %h", cycle, ue_tok_data);
-      if (u_ue.pl_start)
-        $display(
-            "%0d place start bounds %0d rid %0d prio %0d rows %b",
-            cycle,
-            u_ue.pl_bounds,
-            u_ue.u_exec.ex_rid_q,
-            u_ue.pl_prio,
-            u_ue.pl_rows
-        );
-      if (u_ue.pl_done)
-        $display(
-            "%0d place done status %0d row %0d slot %0d a1 %0d b1 %0d",
-            cycle,
-            u_ue.pl_status,
-            u_ue.pl_row,
-            u_ue.pl_slot,
-            u_ue.u_place.pl_a1_q,
-            u_ue.u_place.pl_b1_q
-        );
-      if (u_ue.u_place.pl_state_q == 4)
-        $display(
-            "%0d rows ge %b lt %b high %h low %h occ %h",
-            cycle,
-            u_ue.u_place.pl_ge_row,
-            u_ue.u_place.pl_lt_row,
-            sh_pb_high,
-            sh_pb_low,
-            sh_occ_bits
-        );
-    end
-  end
-`endif
 
   // A failed concurrent assertion stops the simulation before the summary
   final if (!test_done) $display("TEST FAILED");
@@ -1269,15 +1236,19 @@ module tb_ue;
 
     directed_refusals();
     directed_modify();
+    tok_ready_pct = 100;
+    tok_gap_check = 1'b1;
     directed_wide();
+    tok_gap_check = 1'b0;
+    tok_ready_pct = 70;
     directed_lost();
     directed_gap(1, 300);
 
     reset_dut();
     bind_pair(0, 0);
     bind_pair(1, 1);
-    directed_full(0, 400);
-    directed_full(1, 600);
+    directed_full(0, 1000);
+    directed_full(1, 2000);
 
     // Reset in the middle of traffic, then random commands
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
@@ -1298,7 +1269,8 @@ module tb_ue;
 
     // Every opcode completed at least once, and every status was seen
     for (int op = 1; op <= 6; op++) begin
-      $display("op %0d statuses: %p", op, outcome[op]);
+      $display("op %0d statuses: %p, latency mean %0d max %0d cycles", op, outcome[op],
+               lat_count[op] ? lat_sum[op] / lat_count[op] : 0, lat_max[op]);
       if (outcome[op][ST_OK] == 0) begin
         $display("ERROR: ", "opcode %0d never completed", op);
         errors++;
