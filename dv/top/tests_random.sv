@@ -213,6 +213,14 @@ function automatic bit [1:0] rnd_ktype_of(int prof);
   return ctrl[1:0];
 endfunction
 
+// mostly a bound profile, so that commands reach the table
+function automatic int rnd_cmd_profile();
+  int bound[$];
+  foreach (rnd_profiles[i]) if (model.prof_bound(rnd_profiles[i])) bound.push_back(rnd_profiles[i]);
+  if (bound.size() > 0 && $urandom_range(99, 0) < 90) return bound[rnd_pick(bound.size())];
+  return rnd_profiles[rnd_pick(rnd_profiles.size())];
+endfunction
+
 function automatic int rnd_pair_of(acl_rule r);
   return (r.pos / SLOTS) / 2;
 endfunction
@@ -355,12 +363,15 @@ task automatic rnd_command(int prof, int fill_target_pct);
   r -= 8;
 
   if (r < 8) begin
-    cmd_beats_t b;
-    old = rnd_some_rule(prof);
-    b = rnd_simple_cmd(OP_MODIFY, (old != null) ? int'(old.rid) : rnd_free_rid(), prof);
-    b[0][CMD_ACTONLY] = 1'b1;
-    b[0][CMD_ACT_LSB+:64] = rnd_action();
-    rnd_issue(b);
+    cmd_t c = cmd_zero();
+    old       = rnd_some_rule(prof);
+    c.op      = OP_MODIFY;
+    c.tag     = 16'($urandom());
+    c.rid     = 12'((old != null) ? int'(old.rid) : rnd_free_rid());
+    c.prof    = 4'(prof);
+    c.actonly = 1'b1;
+    c.act     = rnd_action();
+    rnd_issue(cmd_pack(c));
     return;
   end
   r -= 8;
@@ -581,10 +592,7 @@ task automatic rnd_mix(int phases, int cmds_per_phase, int fill_target_pct);
     rnd_stop = 0;
     fork
       begin
-        for (int n = 0; n < cmds_per_phase; n++) begin
-          int prof = rnd_profiles[rnd_pick(rnd_profiles.size())];
-          rnd_command(prof, fill_target_pct);
-        end
+        for (int n = 0; n < cmds_per_phase; n++) rnd_command(rnd_cmd_profile(), fill_target_pct);
         rnd_wait_commands();
         rnd_stop = 1;
       end
