@@ -1726,6 +1726,37 @@ class acl_directed;
   endtask
 
   // ============================================================================
+  // rid_range: rule IDs at and past the build's count
+  // ============================================================================
+
+  task test_rid_range();
+    rule_t r;
+    start_block();
+    set_profile(1, KTYPE_IPV4, 4'h0, 64'hD1, 64'hF1);
+    bind_pair(0, 1);
+    r = v4_rule(RULE_IDS - 1, 1, 10, 32'h0000_0ABC, 0);
+    insert_rule(r);
+    void'(look(v4_hdr(32'h0000_0ABC, 0), 1, RULE_IDS - 1, "highest rule ID"));
+    settle();
+    if (RULE_IDS < 4096) begin
+      refuse(cmd_pack(cmd_rule(OP_INSERT, RULE_IDS, 1, 1'b0, 20, act_of(3), r.value, r.mask)),
+             ST_MALFORMED);
+      refuse(cmd_pack(cmd_rule(OP_INSERT, 4095, 1, 1'b0, 20, act_of(3), r.value, r.mask)),
+             ST_MALFORMED);
+      refuse(cmd_pack(cmd_rule(OP_DELETE, RULE_IDS, 0, 1'b0, 0, '0, '0, '0)), ST_MALFORMED);
+      refuse(cmd_pack(cmd_rule(OP_READ, RULE_IDS + 3, 0, 1'b0, 0, '0, '0, '0)), ST_MALFORMED);
+      refuse(cmd_pack(cmd_rule(OP_MODIFY, RULE_IDS, 1, 1'b0, 20, act_of(3), r.value, r.mask)),
+             ST_MALFORMED);
+    end
+    void'(look(v4_hdr(32'h0000_0ABC, 0), 1, RULE_IDS - 1, "highest rule ID after refusals"));
+    settle();
+    read_expect(r.rid, 1, 1'b0, 10, r.act, r.value, r.mask);
+    delete_rule(RULE_IDS - 1);
+    void'(look(v4_hdr(32'h0000_0ABC, 0), 1, WANT_MISS, "deleted"));
+    settle();
+  endtask
+
+  // ============================================================================
   // Dispatcher
   // ============================================================================
 
@@ -1744,6 +1775,7 @@ class acl_directed;
       "cfg_protect":     test_cfg_protect();
       "rate_line":       test_rate_line();
       "latency":         test_latency();
+      "rid_range":       test_rid_range();
       default:           known = 0;
     endcase
   endtask

@@ -71,6 +71,15 @@ class acl_env;
     if (!value) fail(what);
   endfunction
 
+  // ends the test at once when the block stops answering
+  function void abort(string msg);
+    fail(msg);
+    $display("errors: test %0d, scoreboard %0d, register port %0d, assertions %0d", errors,
+             sb.errors, axil.errors, acl_chk_pkg::failures);
+    $display("TEST FAILED");
+    $fatal(1, "%s", msg);
+  endfunction
+
   function int total_errors();
     return errors + sb.errors + axil.errors + acl_chk_pkg::failures;
   endfunction
@@ -105,7 +114,7 @@ class acl_env;
     while (lk_vif.tready !== 1'b1) begin
       @(posedge sys.clk);
       if (sys.cycle - start > limit) begin
-        fail($sformatf("s_lk_tready still low %0d cycles after reset", limit));
+        abort($sformatf("s_lk_tready still low %0d cycles after reset", limit));
         return;
       end
     end
@@ -159,7 +168,7 @@ class acl_env;
       @(posedge sys.clk);
       if (!sys.rst_n) return;
       if (sys.cycle - start > limit) begin
-        fail($sformatf("command %0d not accepted in %0d cycles", item.seq, limit));
+        abort($sformatf("command %0d not accepted in %0d cycles", item.seq, limit));
         return;
       end
     end
@@ -171,7 +180,7 @@ class acl_env;
       @(posedge sys.clk);
       if (!sys.rst_n) return;
       if (sys.cycle - start > limit) begin
-        fail($sformatf("command %0d got no completion in %0d cycles", item.seq, limit));
+        abort($sformatf("command %0d got no completion in %0d cycles", item.seq, limit));
         return;
       end
     end
@@ -202,17 +211,17 @@ class acl_env;
   // Drain
   // ==========================================================================
 
-  task drain(int limit = 400000);
+  task drain(int limit = 200000);
     longint start = sys.cycle;
     while (!(sb.commands_settled() && sb.lookups_settled())) begin
       @(posedge sys.clk);
       if (sys.cycle - start > limit) begin
-        fail($sformatf(
-             "drain: %0d lookups queued, %0d awaiting results, %0d completions outstanding",
-             lk.outstanding(),
-             sb.waiting.size(),
-             sb.commands_outstanding()
-             ));
+        abort($sformatf(
+              "drain: %0d lookups queued, %0d awaiting results, %0d completions outstanding",
+              lk.outstanding(),
+              sb.waiting.size(),
+              sb.commands_outstanding()
+              ));
         return;
       end
     end
