@@ -145,10 +145,14 @@ module dw_acl_top (
   wire ue_tok_ready;
   wire [TOK_W-1:0] ue_tok_data;
   wire sr_tok_pri_valid;
-  wire sr_tok_pri_ready;
   wire [TOK_W-1:0] sr_tok_pri_data;
   wire sr_tok_bub_valid;
+  // No scrubber or repair engine in this build reads the token readies
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sr_tok_pri_ready;
   wire sr_tok_bub_ready;
+  /* verilator lint_restore */
   wire [TOK_W-1:0] sr_tok_bub_data;
   wire [ARR_CW_W-1:0] sr_rep_data;
 
@@ -163,7 +167,9 @@ module dw_acl_top (
   wire [ROWS-1:0] bv_out_ded;
   wire [SIDE_W-1:0] bv_out_side;
 
-  // array error events
+  // Array error events go to the repair engine, absent from this build
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire bv_err_valid;
   wire bv_err_ded;
   wire [ERR_TABLE_W-1:0] bv_err_table;
@@ -173,6 +179,7 @@ module dw_acl_top (
   wire [WB_BIT_W-1:0] bv_err_bit;
   wire bv_err_value;
   wire [ARR_CHK_W-1:0] bv_err_syndrome;
+  /* verilator lint_restore */
 
   // resolver to action table
   wire pr_out_hit;
