@@ -2,7 +2,9 @@
 // dw_bv_ops.vh: array stage operations and pipeline depth
 // ============================================================================
 
-// Included after dw_acl_defs.vh inside a module body.
+// Included after dw_acl_defs.vh inside a module body. Each including module
+// uses only some of these constants.
+/* verilator lint_off UNUSEDPARAM */
 
 // verilog_format: off
 
@@ -43,3 +45,5 @@ localparam integer BV_PAY_W      = STRIDE + 2;
 localparam integer BV_LATENCY    = STAGES + 2;
 
 // verilog_format: on
+
+/* verilator lint_on UNUSEDPARAM */

@@ -40,6 +40,10 @@ module dw_bv_stage (
   `include "dw_acl_defs.vh"
   `include "dw_bv_ops.vh"
 
+  // Kept apart in Verilator: inlined into the row, the shared-definition
+  // functions of both modules are reported as hiding each other.
+  /* verilator no_inline_module */
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -161,9 +165,12 @@ module dw_bv_stage (
       bv_init_op_s0 ? {SLOTS{1'b0}} :
       bv_wr_bit_s0 ? {SLOTS{bv_bit_value_s0}} : ~bv_raw_s1;
 
+  // Stage words go to register-file macros in the macro build even though
+  // one stage holds only 4,096 bits, under the wrapper's default threshold.
   dw_ram_1r1w #(
-      .DEPTH(WORDS),
-      .WIDTH(SLOTS)
+      .DEPTH         (WORDS),
+      .WIDTH         (SLOTS),
+      .MACRO_MIN_BITS(1)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
