@@ -61,10 +61,17 @@ module dw_sh_map (
   wire map_sec_s1;
   wire map_ded_s1;
 
-  assign map_rd_s0 = ~init_en & map_en & ~map_we;
-  assign map_wr_en = init_en | (map_en & map_we);
-  assign map_addr = init_en ? init_rid : map_rid;
-  assign map_wr_entry = init_en ? {RM_DATA_W{1'b0}} : map_wr_data;
+  reg [RID_W-1:0] map_rid_s1;
+  reg [RID_W-1:0] map_rd_rid_q;
+  wire map_wb;
+
+  // A corrected single-bit error is written back in the cycle the entry is
+  // returned, which the engine leaves free
+  assign map_wb = map_rd_valid & map_rd_sec & ~map_rd_ded;
+  assign map_rd_s0 = ~init_en & ~map_wb & map_en & ~map_we;
+  assign map_wr_en = init_en | map_wb | (map_en & map_we);
+  assign map_addr = init_en ? init_rid : (map_wb ? map_rd_rid_q : map_rid);
+  assign map_wr_entry = init_en ? {RM_DATA_W{1'b0}} : (map_wb ? map_rd_data : map_wr_data);
 
   dw_secded_enc #(
       .DATA_W(RM_DATA_W)
@@ -100,6 +107,11 @@ module dw_sh_map (
   // ==========================================================================
   // Corrected read data
   // ==========================================================================
+
+  always @(posedge clk) begin
+    map_rid_s1 <= map_rid;
+    if (map_rd_s1) map_rd_rid_q <= map_rid_s1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

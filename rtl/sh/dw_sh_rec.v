@@ -57,6 +57,13 @@ module dw_sh_rec (
 
   wire [BANKS-1:0] rec_rd_s0;
   reg [BANKS-1:0] rec_rd_s1;
+  reg [SH_ADDR_W-1:0] rec_rd_addr_s1;
+  reg [SH_ADDR_W-1:0] rec_rd_addr_q;
+  wire [BANKS-1:0] rec_wb;
+
+  // A read that corrected a single-bit error writes the corrected record back
+  // in the cycle its data is returned, which the engine leaves free
+  assign rec_wb = rec_rd_sec & ~rec_rd_ded & {BANKS{rec_rd_valid}};
   wire [BANKS*KEY_BITS-1:0] rec_value_s1;
   wire [BANKS*KEY_BITS-1:0] rec_mask_s1;
   wire [BANKS*SH_META_W-1:0] rec_meta_s1;
@@ -89,13 +96,23 @@ module dw_sh_rec (
       /* verilator lint_restore */
 
       // Port control, init writes zeros everywhere
-      assign ram_addr = init_en ? init_addr : rec_addr;
-      assign key_wr_en = init_en | (rec_en[bank] & rec_key_we[bank]);
-      assign meta_wr_en = init_en | (rec_en[bank] & rec_meta_we[bank]);
-      assign key_rd_en = ~init_en & rec_en[bank] & ~rec_key_we[bank] & ~rec_meta_we[bank];
+      wire [KEY_BITS-1:0] wr_value;
+      wire [KEY_BITS-1:0] wr_mask;
+
+      assign ram_addr = init_en ? init_addr : (rec_wb[bank] ? rec_rd_addr_q : rec_addr);
+      assign key_wr_en = init_en | rec_wb[bank] | (rec_en[bank] & rec_key_we[bank]);
+      assign meta_wr_en = init_en | rec_wb[bank] | (rec_en[bank] & rec_meta_we[bank]);
+      assign key_rd_en = ~init_en & ~rec_wb[bank] & rec_en[bank] & ~rec_key_we[bank] &
+          ~rec_meta_we[bank];
       assign meta_rd_en = key_rd_en;
       assign rec_rd_s0[bank] = key_rd_en;
-      assign meta_wr_data = init_en ? {SH_META_W{1'b0}} : rec_wr_meta[bank*SH_META_W+:SH_META_W];
+      assign wr_value = rec_wb[bank] ? rec_rd_value[bank*KEY_BITS+:KEY_BITS] :
+          rec_wr_value[bank*KEY_BITS+:KEY_BITS];
+      assign wr_mask = rec_wb[bank] ? rec_rd_mask[bank*KEY_BITS+:KEY_BITS] :
+          rec_wr_mask[bank*KEY_BITS+:KEY_BITS];
+      assign meta_wr_data = init_en ? {SH_META_W{1'b0}} :
+          (rec_wb[bank] ? rec_rd_meta[bank*SH_META_W+:SH_META_W] :
+                          rec_wr_meta[bank*SH_META_W+:SH_META_W]);
 
       // Key words
       for (kword = 0; kword < SH_KWORDS; kword = kword + 1) begin : g_kword
@@ -112,10 +129,8 @@ module dw_sh_rec (
           localparam integer KEY_LSB = (kword * SH_KW_STAGES + stage) * STRIDE;
           localparam integer WORD_LSB = 2 * STRIDE * stage;
 
-          assign wr_data[WORD_LSB+:STRIDE] =
-              rec_wr_value[bank*KEY_BITS+KEY_LSB+:STRIDE] & {STRIDE{~init_en}};
-          assign wr_data[WORD_LSB+STRIDE+:STRIDE] =
-              rec_wr_mask[bank*KEY_BITS+KEY_LSB+:STRIDE] & {STRIDE{~init_en}};
+          assign wr_data[WORD_LSB+:STRIDE] = wr_value[KEY_LSB+:STRIDE] & {STRIDE{~init_en}};
+          assign wr_data[WORD_LSB+STRIDE+:STRIDE] = wr_mask[KEY_LSB+:STRIDE] & {STRIDE{~init_en}};
           assign rec_value_s1[bank*KEY_BITS+KEY_LSB+:STRIDE] = rd_data[WORD_LSB+:STRIDE];
           assign rec_mask_s1[bank*KEY_BITS+KEY_LSB+:STRIDE] = rd_data[WORD_LSB+STRIDE+:STRIDE];
         end
@@ -210,10 +225,12 @@ module dw_sh_rec (
   end
 
   always @(posedge clk) begin
+    rec_rd_addr_s1 <= rec_addr;
     if (|rec_rd_s1) begin
-      rec_rd_value <= rec_value_s1;
-      rec_rd_mask  <= rec_mask_s1;
-      rec_rd_meta  <= rec_meta_s1;
+      rec_rd_addr_q <= rec_rd_addr_s1;
+      rec_rd_value  <= rec_value_s1;
+      rec_rd_mask   <= rec_mask_s1;
+      rec_rd_meta   <= rec_meta_s1;
     end
   end
 

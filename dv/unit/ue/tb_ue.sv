@@ -994,7 +994,7 @@ module tb_ue;
     // Malformed packets
     c = new_cmd(8'h2A);
     expect_status(c, ST_MALFORMED);
-    c = rule_cmd(OP_INSERT, 20, 0, 7);
+    c = rule_cmd(OP_INSERT, 14, 0, 7);
     c.beats = 2;
     expect_status(c, ST_MALFORMED);
     c = new_cmd(OP_READ);
@@ -1015,30 +1015,57 @@ module tb_ue;
     // Rule ID checks
     expect_status(rule_cmd(OP_INSERT, 10, 0, 1), ST_RID_IN_USE);
     c = new_cmd(OP_DELETE);
-    c.rid = 99;
+    c.rid = 9;
     expect_status(c, ST_RID_UNKNOWN);
     c = new_cmd(OP_READ);
-    c.rid = 99;
+    c.rid = 9;
     expect_status(c, ST_RID_UNKNOWN);
-    c = rule_cmd(OP_MODIFY, 99, 0, 1);
+    c = rule_cmd(OP_MODIFY, 9, 0, 1);
     expect_status(c, ST_RID_UNKNOWN);
 
     // Width and capacity
-    c = rule_cmd(OP_INSERT, 21, 0, 1);
+    c = rule_cmd(OP_INSERT, 14, 0, 1);
     c.wide = 1'b1;
     c.beats = 5;
     expect_status(c, ST_WRONG_WIDTH);
-    c = rule_cmd(OP_INSERT, 22, 1, 1);
+    c = rule_cmd(OP_INSERT, 15, 1, 1);
     c.wide = 1'b0;
     c.beats = 3;
     expect_status(c, ST_WRONG_WIDTH);
-    expect_status(rule_cmd(OP_INSERT, 23, 7, 1), ST_TABLE_FULL);
+    expect_status(rule_cmd(OP_INSERT, 15, 7, 1), ST_TABLE_FULL);
     bind_pair(0, 3, ST_PAIR_NOT_EMPTY);
 
     // Every rule still reads back as before
     for (int rid = 10; rid <= 13; rid++) begin
       c = new_cmd(OP_READ);
       c.rid = rid;
+      expect_status(c, ST_OK);
+    end
+    wait_idle();
+  endtask
+
+  // Single-bit errors in a record and a map entry are corrected on read and
+  // written back, so a second flip in the same words is corrected again
+  task automatic directed_sec();
+    cmd_t c;
+    int   pos = rid_pos[10];
+    int   row = pos / SLOTS;
+    int   addr = (row / 2) * SLOTS + pos % SLOTS;
+    for (int round = 0; round < 2; round++) begin
+      wait_idle();
+      if (row % 2 == 0) begin
+        u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[0].u_key_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+      end else begin
+        u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[1].u_key_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+      end
+      u_sh.u_map.u_ram.g_model.ram_mem[11][1+round] ^= 1'b1;
+      c = new_cmd(OP_READ);
+      c.rid = 10;
+      expect_status(c, ST_OK);
+      c = new_cmd(OP_READ);
+      c.rid = 11;
       expect_status(c, ST_OK);
     end
     wait_idle();
@@ -1169,12 +1196,27 @@ module tb_ue;
   endtask
 
   // Random mix on a narrow and a wide profile
+  // Rule IDs of the random mix, fewer than the positions so tables fill
+  int rid_span = (RULE_IDS < 128) ? RULE_IDS : 128;
+
+  // Deletes every rule, so that a pair can be bound again
+  task automatic delete_all();
+    for (int rid = 0; rid < rid_span; rid++) begin
+      if (rid_used[rid]) begin
+        cmd_t c = new_cmd(OP_DELETE);
+        c.rid = rid;
+        issue(c, ST_OK);
+      end
+    end
+    wait_idle();
+  endtask
+
   task automatic random_mix(int count);
     int prios[6] = '{0, 5, 100, 100, 2000, 65535};
     for (int i = 0; i < count; i++) begin
       int   pick = $urandom_range(0, 99);
       int   prof = ($urandom_range(0, 2) == 0) ? 1 : 0;
-      int   rid = $urandom_range(0, 127);
+      int   rid = $urandom_range(0, rid_span - 1);
       int   prio = prios[$urandom_range(0, 5)] + $urandom_range(0, 3);
       cmd_t c;
       if (pick < 45) c = rule_cmd(OP_INSERT, rid, prof, prio);
@@ -1207,17 +1249,9 @@ module tb_ue;
     wait_idle();
   endtask
 
-  initial begin
-    model_reset();
-    array_reset();
-    void'($urandom(32'h5eed_0ace));
-
-    // Reset starts with a falling edge so that the asynchronous reset acts
-    // before the first clock
-    #1 rst_n = 1'b0;
-    reset_dut();
-
-    // Bindings: pair 0 narrow (profile 0), pair 1 wide (profile 1)
+  // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
+  // (profile 1)
+  task automatic full_sequence();
     bind_pair(0, 0);
     bind_pair(1, 1);
     wait_idle();
@@ -1241,6 +1275,7 @@ module tb_ue;
     directed_wide();
     tok_gap_check = 1'b0;
     tok_ready_pct = 70;
+    directed_sec();
     directed_lost();
     directed_gap(1, 300);
 
@@ -1257,6 +1292,42 @@ module tb_ue;
     bind_pair(0, 0);
     bind_pair(1, 1);
     random_mix(RandomCmds);
+  endtask
+
+  // One pair and few rule IDs: the pair is narrow, then wide
+  task automatic single_pair_sequence();
+    bind_pair(0, 0);
+    tok_ready_pct = 100;
+    tok_gap_check = 1'b1;
+    directed_placement();
+    tok_gap_check = 1'b0;
+    tok_ready_pct = 70;
+    directed_refusals();
+    directed_modify();
+    directed_sec();
+    directed_lost();
+
+    reset_dut();
+    bind_pair(0, 1);
+    directed_full(1, 0);
+    random_mix(RandomCmds / 2);
+    delete_all();
+    bind_pair(0, 0);
+    random_mix(RandomCmds / 2);
+  endtask
+
+  initial begin
+    model_reset();
+    array_reset();
+    void'($urandom(32'h5eed_0ace));
+
+    // Reset starts with a falling edge so that the asynchronous reset acts
+    // before the first clock
+    #1 rst_n = 1'b0;
+    reset_dut();
+
+    if (PAIRS > 1) full_sequence();
+    else single_pair_sequence();
     check_bindings();
     if (ue_busy) begin
       $display("ERROR: ", "engine busy when idle");

@@ -1,0 +1,2 @@
+dv/checkers/sh/dw_sh_port_chk.sv
+dv/checkers/sh/dw_sh_bind.sv
