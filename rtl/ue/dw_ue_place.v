@@ -47,6 +47,7 @@ module dw_ue_place (
   localparam [3:0] ST_A_ENC = 4'd7;
   localparam [3:0] ST_INDEX = 4'd8;
   localparam [3:0] ST_PICK = 4'd9;
+  localparam [3:0] ST_MID = 4'd14;
   localparam [3:0] ST_B_LOAD = 4'd10;
   localparam [3:0] ST_B_CMP = 4'd11;
   localparam [3:0] ST_B_ENC = 4'd12;
@@ -273,7 +274,7 @@ module dw_ue_place (
   // The sum is halved, so its low bit is dropped
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [IDX_W:0] pl_sum;
+  reg [IDX_W:0] pl_sum;
   /* verilator lint_restore */
   wire [IDX_W-1:0] pl_o_idx;
 
@@ -293,7 +294,7 @@ module dw_ue_place (
   ) + IDX_ONE : index_of(
       pl_row_count, {SLOT_W{1'b0}}
   ) + IDX_ONE;
-  assign pl_sum = {1'b0, pl_a1} + {1'b0, pl_b1};
+  always @(*) pl_sum = {1'b0, pl_a1_q} + {1'b0, pl_b1_q};
   assign pl_o_idx = index_of(pl_rank[pl_excl_row_q*RANK_W+:RANK_W], pl_excl_slot_q);
 
   // Target pick. The old copy of a modified rule can sit in the gap; when
@@ -441,9 +442,13 @@ module dw_ue_place (
         ST_INDEX: begin
           pl_a1_q <= pl_a1;
           pl_b1_q <= pl_b1;
-          pl_mid_q <= pl_sum[IDX_W:1] - IDX_ONE;
-          pl_gap_q <= (pl_b1 - pl_a1) >= IDX_TWO;
           pl_o_idx_q <= pl_o_idx;
+          pl_state_q <= ST_MID;
+        end
+
+        ST_MID: begin
+          pl_mid_q   <= pl_sum[IDX_W:1] - IDX_ONE;
+          pl_gap_q   <= (pl_b1_q - pl_a1_q) >= IDX_TWO;
           pl_state_q <= ST_PICK;
         end
 
