@@ -148,7 +148,8 @@ R2     cfg_inject_range       small  Under line-rate traffic, injects one bit an
                                      rewritten, with the DED counted, logged and raised.
 R2     cfg_inject_profile     small  The same for a profile's control register, miss
                                      action and fail-safe action, where only that
-                                     profile turns fail-safe.
+                                     profile turns fail-safe. The action words are
+                                     addressed by their ``_LO`` offset.
 R3     equal_priority_fill    small  Fills a profile with rules of one priority and
                                      reports the share placed before the first
                                      MOVE_NEEDED, then runs delete and insert pairs at
@@ -213,4 +214,8 @@ listed so that the datasheet can settle it.
 * A BIND register of an unbound pair: only BOUND is compared.
 * An injection into a word that is already damaged, or with a bit position
   past the word, is not modelled. The tests do not make one.
+* An injection whose address is the ``_HI`` offset of a 64-bit action: the
+  datasheet gives the byte offset of the register as the address, but the
+  action is one code word over two registers. The model and the tests use
+  the ``_LO`` offset only.
 * ``CTRL.SCRUB_EN`` is not compared while ``FEATURES.SCRUB`` is 0.

@@ -797,11 +797,14 @@ package acl_model_pkg;
         idx = (off - REG_PROF_BASE) / REG_PROF_STRIDE;
         case ((off - REG_PROF_BASE) % REG_PROF_STRIDE)
           REG_PROF_CTRL: width = CW_CTRL;
-          REG_PROF_MISS_LO, REG_PROF_MISS_HI, REG_PROF_FAIL_LO, REG_PROF_FAIL_HI: begin
+          REG_PROF_MISS_LO, REG_PROF_FAIL_LO: begin
             width = CW_ACTION;
             acare = 24'h00FFFB;
           end
-          default: return;
+          default: begin
+            $display("acl_model: note: injection at %04h is not modelled", off);
+            return;
+          end
         endcase
       end else return;
       if (b0 >= width || (two && b1 >= width)) begin
@@ -819,7 +822,7 @@ package acl_model_pkg;
             if (c.dmg_ctrl[idx]) return;
             c.dmg_ctrl[idx] = kind_dmg;
           end
-          REG_PROF_MISS_LO, REG_PROF_MISS_HI: begin
+          REG_PROF_MISS_LO: begin
             if (c.dmg_miss[idx]) return;
             c.dmg_miss[idx] = kind_dmg;
           end

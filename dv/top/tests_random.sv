@@ -799,7 +799,7 @@ task automatic review_cfg_protect(bit ranges);
       end else begin
         rcfg_case(reg_prof(prof_a, REG_PROF_CTRL), 8 + 5, {24'd0, ctrl_a}, 0, 1'b0);
         rcfg_case(reg_prof(prof_a, REG_PROF_MISS_LO), 64 + 8, 32'h1234_5678, 16'h9ABC, 1'b1);
-        rcfg_case(reg_prof(prof_b, REG_PROF_FAIL_HI), 64 + 8, 32'h0BAD_F00D, 16'h5AFE, 1'b1);
+        rcfg_case(reg_prof(prof_b, REG_PROF_FAIL_LO), 64 + 8, 32'h0BAD_F00D, 16'h5AFE, 1'b1);
       end
       rnd_stop = 1;
     end
