@@ -16,6 +16,7 @@ import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -424,6 +425,19 @@ def apply(row, root):
     return number
 
 
+def call(command, cwd, log, timeout):
+    """Run a command into an open log; return its exit code, or None on time-out."""
+    # A session of its own lets a time-out end make and the compilers too
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
 def build_and_run(test, root, directory, options):
     """Return (outcome, seconds, log) for one test built from root."""
     start = time.time()
@@ -432,14 +446,13 @@ def build_and_run(test, root, directory, options):
     command = run_tests.VERILATOR + ["--top-module", test.build.top, "-Mdir",
                                      os.path.abspath(directory), "-o", "sim"]
     command += test.build.arguments
+    binary = os.path.join(directory, "sim")
     with open(log, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=options.build_timeout)
-        except subprocess.TimeoutExpired:
-            return "build-error", time.time() - start, log
-        binary = os.path.join(directory, "sim")
-        if result.returncode != 0 or not os.path.isfile(binary):
+        status = call(command, root, handle, options.build_timeout)
+        if status is None:
+            handle.write(f"\nbuild timed out after {options.build_timeout} s\n")
+            return "timeout", time.time() - start, log
+        if status != 0 or not os.path.isfile(binary):
             return "build-error", time.time() - start, log
 
         seed = zlib.crc32(test.name.encode()) % 1000000 + 1
@@ -448,17 +461,14 @@ def build_and_run(test, root, directory, options):
         handle.write(" ".join(command) + "\n")
         handle.flush()
         begin = handle.tell()
-        try:
-            result = subprocess.run(command, cwd=directory, stdout=handle,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=options.run_timeout)
-        except subprocess.TimeoutExpired:
+        status = call(command, directory, handle, options.run_timeout)
+        if status is None:
+            handle.write(f"\nrun timed out after {options.run_timeout} s\n")
             return "timeout", time.time() - start, log
     with open(log, errors="replace") as handle:
         handle.seek(begin)
         text = handle.read()
-    passed = result.returncode == 0 and not run_tests.FAILURE_TEXT.search(text) and \
-        "TEST PASSED" in text
+    passed = status == 0 and not run_tests.FAILURE_TEXT.search(text) and "TEST PASSED" in text
     return "passed" if passed else "failed", time.time() - start, log
 
 
@@ -501,34 +511,38 @@ def run(options):
         failures += 1
     chosen = [row for row in chosen if row["test"] in tests]
 
-    # An unmutated build of every test must pass before its mutants mean anything
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        baseline = dict(zip(
-            sorted({row["test"] for row in chosen}),
-            pool.map(lambda name: build_and_run(tests[name], ".", os.path.join(
-                BUILD_ROOT, "baseline", name), options),
-                sorted({row["test"] for row in chosen}))))
-    for name, (outcome, seconds, log) in sorted(baseline.items()):
-        print(f"baseline    {name:<10} {outcome} ({seconds:.0f} s)"
-              + ("" if outcome == "passed" else f" (log: {log})"))
-        failures += outcome != "passed"
-    chosen = [row for row in chosen if baseline[row["test"]][0] == "passed"]
-
+    # A kill counts only where the unmutated build of the same test passes
+    names = sorted({row["test"] for row in chosen})
+    baseline = {}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_row, row, tests, options) for row in chosen]
-        for future in concurrent.futures.as_completed(futures):
+        jobs = {pool.submit(build_and_run, tests[name], ".",
+                            os.path.join(BUILD_ROOT, "baseline", name), options): name
+                for name in names}
+        jobs.update({pool.submit(run_row, row, tests, options): None for row in chosen})
+        for future in concurrent.futures.as_completed(jobs):
+            if jobs[future]:
+                outcome, seconds, log = future.result()
+                baseline[jobs[future]] = outcome
+                note = "" if outcome == "passed" else f" (log: {log})"
+                print(f"baseline    {jobs[future]:<10} {outcome} ({seconds:.0f} s){note}")
+                failures += outcome != "passed"
+                continue
             row, outcome, seconds, log = future.result()
             results[row["id"]] = outcome
-            accepted = outcome == "killed" or (outcome == "survived" and
-                                               row["status"] in ("equivalent", "waived"))
-            failures += not accepted
             note = f" ({log})" if outcome == "killed" and log.startswith("line moved") else ""
             if outcome != "killed":
                 note = f" (table: {row['status']}, log: {log})"
             print(f"{outcome:<11} {row['id']:>3}  {row['unit']:<6} {row['test']:<10} "
                   f"{row['file']}:{row['line']}  {row['operator']} ({seconds:.0f} s){note}")
             sys.stdout.flush()
+
+    for row in chosen:
+        if baseline[row["test"]] != "passed":
+            results[row["id"]] = "no-baseline"
+        accepted = results[row["id"]] == "killed" or (
+            results[row["id"]] == "survived" and row["status"] in ("equivalent", "waived"))
+        failures += not accepted
 
     summary = {}
     for outcome in results.values():
@@ -557,8 +571,8 @@ def main():
     running.add_argument("--unit", action="append")
     running.add_argument("--id", type=int, action="append")
     running.add_argument("-j", "--jobs", type=int, default=2)
-    running.add_argument("--build-timeout", type=int, default=1200)
-    running.add_argument("--run-timeout", type=int, default=600)
+    running.add_argument("--build-timeout", type=int, default=1800)
+    running.add_argument("--run-timeout", type=int, default=1200)
     running.add_argument("--record", action="store_true", help="write outcomes to the table")
     for command in (drawing, running):
         command.add_argument("--table", default="dv/mutants/mutants.tsv")
