@@ -97,8 +97,7 @@ reserved bits of RW registers.
   give the fail-safe action with the error flag.
 
 Array, valid and action errors are not injectable in this build
-(`FEATURES.INJECT` = 0). For later builds, `mark_rows_failsafe()` will take
-the rows under repair as a versioned step.
+(`FEATURES.INJECT` = 0), and the model does not cover them.
 
 ## 4. Open points of the datasheet (the model's choice)
 
@@ -108,6 +107,8 @@ the rows under repair as a versioned step.
   predicts the next free position of the gap above the middle, else below.
   The random tests never issue such a modify (they ask
   `modify_is_ambiguous()` first).
+- A configuration injection addressed to the `_HI` offset of a 64-bit action
+  is not modelled; the tests address action words by their `_LO` offset.
 - The completion RID of BIND and FENCE: the model echoes the header RID
   field. The random tests send 0 there.
 
@@ -126,8 +127,8 @@ testbench calls it from its test dispatcher for any name it does not know
 itself, and prints TEST PASSED or TEST FAILED from its own counters as for
 every other test.
 
-The random tests need these names in `tb_acl_top` scope (verifier A's
-environment; tell me if yours differ and I will adapt):
+The random tests use these names in `tb_acl_top` scope, provided by the
+environment:
 
 | Name | Kind | Use |
 |---|---|---|
