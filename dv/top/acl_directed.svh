@@ -1597,6 +1597,8 @@ class acl_directed;
     reg_expect(REG_IRQ_RAW, 32'h1 << IRQ_SEC, 32'h1 << IRQ_SEC);
     env.expect_eq("irq after a single-bit error", env.sys.irq, 1);
     reg_wr(REG_IRQ_RAW, 32'h3F);
+    reg_expect(REG_IRQ_RAW, 0);
+    reg_expect(REG_IRQ_PENDING, 0);
     env.expect_eq("irq cleared", env.sys.irq, 0);
 
     queue_traffic(1500);

@@ -144,6 +144,7 @@ module tb_acl_top;
     if (env.total_errors() == 0 && env.total_checks() > 0) begin
       $display("TEST PASSED");
       $finish;
+      return;
     end
     $display("errors: test %0d, scoreboard %0d, register port %0d, assertions %0d", env.errors,
              sb.errors, axil.errors, acl_chk_pkg::failures);
