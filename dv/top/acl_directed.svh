@@ -1566,7 +1566,12 @@ class acl_directed;
   endtask
 
   task look_both(string what, bit fail_v4, bit fail_l2);
-    void'(look(v4_hdr(32'h0A01_0000, 0), 1, fail_v4 ? WANT_FAIL : 2000, {what, ", IPv4 profile"}));
+    // no range checker hits without the L4 flag, so only rule 2000 matches
+    hdr_t h = v4_hdr(32'h0A01_0000, 0);
+    h.hvalid[HV_L4] = 1'b0;
+    h.dport = 16'hF000;
+    h.proto = 8'd17;
+    void'(look(h, 1, fail_v4 ? WANT_FAIL : 2000, {what, ", IPv4 profile"}));
     void'(look(l2_hdr(48'h0200_0000_1001), 5, fail_l2 ? WANT_FAIL : 2101, {what, ", L2 profile"}));
   endtask
 
