@@ -10,6 +10,7 @@ module tb_ram;
   logic clk = 1'b0;
   logic [ENVS-1:0] done;
   int errors[ENVS];
+  int fit_errors = 0;
 
   always #5 clk = ~clk;
 
@@ -78,6 +79,38 @@ module tb_ram;
   );
 
 `ifdef DW_ASAP7_MACROS
+  // Single-port shapes of one macro each. No tiling of other macros has a
+  // smaller area, so each must map to exactly one tile of its own macro.
+  localparam int FIT_SHAPES = 8;
+  localparam int FIT_WORDS[FIT_SHAPES] = '{64, 64, 64, 128, 256, 256, 256, 2048};
+  localparam int FIT_BITS[FIT_SHAPES] = '{21, 25, 28, 64, 32, 34, 256, 39};
+
+  for (genvar shape = 0; shape < FIT_SHAPES; shape++) begin : g_fit
+    logic [FIT_BITS[shape]-1:0] rd_data;
+
+    dw_ram_1p_asap7 #(
+        .DEPTH(FIT_WORDS[shape]),
+        .WIDTH(FIT_BITS[shape])
+    ) u_ram (
+        .clk    (clk),
+        .rst_n  (1'b0),
+        .rd_en  (1'b0),
+        .wr_en  (1'b0),
+        .addr   ('0),
+        .wr_data('0),
+        .rd_data(rd_data)
+    );
+
+    initial begin
+      if (u_ram.TILE_WORDS != FIT_WORDS[shape] || u_ram.TILE_BITS != FIT_BITS[shape] ||
+          u_ram.BANKS != 1 || u_ram.COLUMNS != 1) begin
+        $display("macro fit: %0dx%0d took %0dx%0d tiles of %0dx%0d", FIT_WORDS[shape],
+                 FIT_BITS[shape], u_ram.BANKS, u_ram.COLUMNS, u_ram.TILE_WORDS, u_ram.TILE_BITS);
+        fit_errors++;
+      end
+    end
+  end
+
   // The hierarchy names fail to elaborate unless the macro tiling was taken
   initial begin
     $display("macro tiles: stage %0dx%0d of %0dx%0d, banked %0dx%0d of %0dx%0d",
@@ -108,6 +141,7 @@ module tb_ram;
 
     total = 0;
     foreach (errors[i]) total += errors[i];
+    total += fit_errors;
     if (!(&done)) begin
       $display("watchdog: %0d cycles without every RAM finishing", WATCHDOG_CYCLES);
       total++;
