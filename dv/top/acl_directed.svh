@@ -1580,6 +1580,9 @@ class acl_directed;
     bit [15:0] range_offset = reg_range(4);
     bit [15:0] ctrl1 = reg_prof(1, REG_PROF_CTRL);
     bit [15:0] ctrl5 = reg_prof(5, REG_PROF_CTRL);
+    bit [15:0] miss5 = reg_prof(5, REG_PROF_MISS_LO);
+    bit [63:0] miss5_value = 64'hD5D5_0000_0000_0005;
+    int miss_bits[3] = '{7, 40, CFG_ACT_DATA_W + 2};
     int sec = 0;
 
     start_block();
@@ -1659,6 +1662,39 @@ class acl_directed;
     settle();
     reg_wr(ctrl5, 32'(KTYPE_L2) | 32'hF << PC_OPT_VLAN);
     look_both("L2 profile control rewritten", 0, 0);
+    queue_traffic(1500);
+    settle();
+
+    // miss action word, addressed by its low offset: one bit in each half
+    // and one check bit, then two bits
+    sec = 0;
+    reg_wr(reg_err_sec(ET_CONFIG), 0);
+    reg_wr(reg_err_ded(ET_CONFIG), 0);
+    foreach (miss_bits[i]) begin
+      queue_traffic(800);
+      inject_config(miss5, miss_bits[i], 0, 0);
+      sec++;
+      env.idle(200);
+      reg_expect(miss5, miss5_value[31:0]);
+      reg_expect(miss5 + 16'h4, miss5_value[63:32]);
+      reg_expect(reg_err_sec(ET_CONFIG), sec);
+      expect_log(0, miss5, 1);
+    end
+    settle();
+    queue_traffic(800);
+    inject_config(miss5, 3, 50, 1);
+    env.idle(200);
+    for (int i = 0; i < 10; i++) look_both("L2 miss action with two flipped bits", 0, 1);
+    reg_expect(reg_err_ded(ET_CONFIG), 1);
+    expect_log(1, miss5, 1);
+    settle();
+
+    // the low half alone is only staged, the high half rewrites the word
+    reg_wr(miss5, miss5_value[31:0]);
+    look_both("L2 miss action low half staged", 0, 1);
+    settle();
+    reg_wr(miss5 + 16'h4, miss5_value[63:32]);
+    look_both("L2 miss action rewritten", 0, 0);
     queue_traffic(1500);
     settle();
   endtask

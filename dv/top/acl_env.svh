@@ -84,10 +84,6 @@ class acl_env;
     return errors + sb.errors + axil.errors + acl_chk_pkg::failures;
   endfunction
 
-  function longint total_checks();
-    return sb.results_checked + sb.completions_checked + checks;
-  endfunction
-
   // ==========================================================================
   // Time, reset and initialization
   // ==========================================================================

@@ -141,7 +141,7 @@ module tb_acl_top;
              sb.completions_checked, env.checks);
     env.checks += checks;
     checks = 0;
-    if (env.total_errors() == 0 && env.total_checks() > 0) begin
+    if (env.total_errors() == 0 && sb.results_checked + sb.completions_checked > 0) begin
       $display("TEST PASSED");
       $finish;
       return;
