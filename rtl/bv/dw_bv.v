@@ -398,7 +398,7 @@ module dw_bv (
 
   // Code word bit of a corrected error: data bits first, then the Hamming
   // check bits, then the overall parity bit
-  function [WB_BIT_W-1:0] code_bit;
+  function automatic [WB_BIT_W-1:0] code_bit;
     input [BV_HAMMING_W-1:0] hamming;
     input integer data_w;
     input integer hamming_w;

@@ -116,7 +116,7 @@ module dw_rg (
   input wire kb_accept;
   input wire ss_forced_bubble;
 
-  function [AXIL_DATA_W-1:0] rg_merge;
+  function automatic [AXIL_DATA_W-1:0] rg_merge;
     input [AXIL_DATA_W-1:0] old_value;
     input [AXIL_DATA_W-1:0] new_value;
     input [STRB_W-1:0] strobe;

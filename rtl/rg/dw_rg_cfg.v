@@ -103,7 +103,7 @@ module dw_rg_cfg (
   output wire [PROFILES-1:0] rg_cfg_bad;
 
   // Bytewise merge under the write strobes
-  function [AXIL_DATA_W-1:0] cfg_merge;
+  function automatic [AXIL_DATA_W-1:0] cfg_merge;
     input [AXIL_DATA_W-1:0] old_value;
     input [AXIL_DATA_W-1:0] new_value;
     input [STRB_W-1:0] strobe;
@@ -117,7 +117,7 @@ module dw_rg_cfg (
   endfunction
 
   // One-hot flip of a code bit, none for a position past the code word
-  function [FLIP_W-1:0] cfg_flip_of;
+  function automatic [FLIP_W-1:0] cfg_flip_of;
     input [BIT_W-1:0] position;
     integer bit_index;
     begin

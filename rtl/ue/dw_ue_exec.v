@@ -334,7 +334,7 @@ module dw_ue_exec (
   // The low row bit selects the row within its pair
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  function [PAIR_W-1:0] pair_of;
+  function automatic [PAIR_W-1:0] pair_of;
     input [ROW_W-1:0] row;
     integer row_index;
     begin
@@ -347,7 +347,7 @@ module dw_ue_exec (
   // With a single pair the pair field is a constant zero and drops out
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  function [SH_ADDR_W-1:0] addr_of;
+  function automatic [SH_ADDR_W-1:0] addr_of;
     input [ROW_W-1:0] row;
     input [SLOT_W-1:0] slot;
     reg [PAIR_W+SLOT_W-1:0] full;
@@ -737,7 +737,7 @@ module dw_ue_exec (
   end
 
   // Old record meta with the state set to stale, or with the new action
-  function [2*SH_META_W-1:0] stale_meta;
+  function automatic [2*SH_META_W-1:0] stale_meta;
     input [2*SH_META_W-1:0] meta;
     begin
       stale_meta = meta;
@@ -746,7 +746,7 @@ module dw_ue_exec (
     end
   endfunction
 
-  function [2*SH_META_W-1:0] action_meta;
+  function automatic [2*SH_META_W-1:0] action_meta;
     input [2*SH_META_W-1:0] meta;
     begin
       action_meta = meta;

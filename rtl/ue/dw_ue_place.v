@@ -113,7 +113,7 @@ module dw_ue_place (
   end
 
   // Occupancy of a row with the old copy of a modified rule taken out
-  function [SLOTS-1:0] occ_row;
+  function automatic [SLOTS-1:0] occ_row;
     input [ROW_W-1:0] row;
     input excl_en;
     input [ROW_W-1:0] excl_row;
@@ -278,7 +278,7 @@ module dw_ue_place (
   /* verilator lint_restore */
   wire [IDX_W-1:0] pl_o_idx;
 
-  function [IDX_W-1:0] index_of;
+  function automatic [IDX_W-1:0] index_of;
     input [RANK_W-1:0] rank;
     input [SLOT_W-1:0] slot;
     begin

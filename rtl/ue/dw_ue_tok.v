@@ -106,7 +106,7 @@ module dw_ue_tok (
   // The low row bit selects the row within its pair
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  function [PAIR_W-1:0] pair_of;
+  function automatic [PAIR_W-1:0] pair_of;
     input [ROW_W-1:0] row;
     integer row_index;
     begin
