@@ -552,18 +552,22 @@ they are made.
 Every table is protected by an extended Hamming code that corrects one error
 and detects two. The code words are listed below.
 
-===================  =================  ============  ======================
-Table                Data bits          Check bits    Word
-===================  =================  ============  ======================
-Array                256 (one per slot) 10            Row, stage, word
-Valid matrix         64                 8             Row, 64 slots
-Action table         76 (action, RID)   8             Position
-Rule shadow          per word           per word      Bank, address
-Rule ID map          per entry          per entry     Rule ID
-Priority index       16                 6             Position
-Counters             64                 8             Rule ID, packets/bytes
-Configuration        32, 8 or 64        7, 5 or 8     Register
-===================  =================  ============  ======================
+===================  =====================  ==========  =====================
+Table                Data bits              Check bits  Word
+===================  =====================  ==========  =====================
+Array                256, one per slot      10          Row, stage, word
+Valid matrix         64                     8           Row, 64 slots
+Action table         76, action and RID     8           Position
+Rule shadow, key     64, 8 strides          8           Row, slot, 8 stages
+Rule shadow, other   99                     8           Row, slot
+Rule ID map          13, position and use   6           Rule ID
+Priority index       16                     6           Position
+Row bounds           32, high and low       7           Row
+Free bitmaps         64                     8           Row, 64 slots
+Counters             64                     8           Rule ID, packets or
+                                                        bytes
+Configuration        32, 8 or 64            7, 5 or 8   Register
+===================  =====================  ==========  =====================
 
 The code is fixed as follows. Data bit *k* sits at the *k*-th code word
 position *p*, counting from *p* = 3 upward and skipping powers of two. Check
@@ -578,6 +582,14 @@ Every read of a word corrects a single-bit error, and the corrected value is
 written back in place. A double-bit error in an array word, a valid word or
 an action word read by a lookup makes that lookup return the fail-safe
 action with the error flag.
+
+The following state carries no check bits in the current build: the pair
+bindings held by the update engine, their copy at the entry of the array
+pipeline, the shared action staging register (section 13.5) and the result
+buffer. An upset in one of them is neither corrected nor flagged. Double-bit
+errors in the priority index, the row bounds and the free bitmaps are
+detected but not yet acted on. Only the configuration table reports its
+errors to the error counters and the log (section 13.6).
 
 11.3 Scrub and repair
 ---------------------
