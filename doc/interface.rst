@@ -433,6 +433,11 @@ Fields not listed for the opcode, and all fields of a refused command except
 OP, STATUS, TAG and RID, are zero. A READ returns the value bits with the
 wildcard bits zero.
 
+POS holds the position of the new copy for INSERT and full MODIFY, and the
+rule's current position for action-only MODIFY and READ. BIND and FENCE name
+no rule, and their RID field returns bits [43:32] of the command header
+unchanged. MOVES is 0 in the current build.
+
 The status codes are listed below.
 
 ======  ===============  ==================================================
@@ -456,16 +461,28 @@ A refused command changes nothing. The checks are made in this order, and the
 first that fails gives the status:
 
 1. MALFORMED: an unknown opcode, a beat count other than the opcode's, a RID
-   of 4,096 or more (of the rule count in a reduced build), a PAIR of 8 or
-   more (of the pair count in a reduced build), or a MODIFY whose PROF is not
-   the rule's profile.
-2. RID_IN_USE for INSERT. RID_UNKNOWN for DELETE, MODIFY and READ.
-3. LOST_RECORD for READ and for a MODIFY with ACTONLY set.
-4. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
+   of 4,096 or more in an INSERT, DELETE, MODIFY or READ (of the rule count in
+   a reduced build), or a PAIR of 8 or more in a BIND (of the pair count in a
+   reduced build).
+2. LOST_RECORD for INSERT, DELETE, MODIFY and READ when the rule ID map entry
+   of RID holds a double-bit error.
+3. RID_IN_USE for INSERT. RID_UNKNOWN for DELETE, MODIFY and READ.
+4. MALFORMED for a MODIFY whose PROF is not the profile of the pair that holds
+   the rule.
+5. LOST_RECORD for READ and action-only MODIFY when the rule's shadow record
+   holds a double-bit error (in either row of a wide rule) or is not in the
+   valid state.
+6. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
    profile's key type is IPv6.
-5. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free.
-6. MOVE_NEEDED for INSERT and full MODIFY (section 10.3).
-7. PAIR_NOT_EMPTY for BIND.
+7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free.
+8. MOVE_NEEDED for INSERT and full MODIFY (section 10.3).
+9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the
+   position chosen by placement holds a double-bit error or still reads as
+   valid.
+10. PAIR_NOT_EMPTY for BIND.
+
+DELETE and full MODIFY are accepted for a rule whose shadow record was lost
+(section 11.3).
 
 10. Rule order and placement
 ============================
@@ -490,10 +507,16 @@ priority *p* or higher and before the first valid rule of priority lower than
 with priority *p* or higher (-1 when there is none) and *B* the index of the
 first rule with a lower priority (*N*, the number of positions of the
 profile, when there is none). When *B - A > 1*, every position between them
-is free and the rule is placed at index floor((*A* + *B*) / 2). A full MODIFY
-is placed the same way, with the rule's old copy treated as absent when *A*
-and *B* are found, and its position not used. The old copy stays valid until
-the new copy is complete.
+is free and the rule is placed at index floor((*A* + *B*) / 2).
+
+A full MODIFY is placed as an insert of its new priority with the old copy
+ignored, so *A* and *B* are found as if the old copy were absent and the old
+copy's position can lie in the gap. That position is never taken. When the
+middle index is the old copy's position, the next index in the gap is taken,
+or the previous one when the next is not in the gap. When the gap holds no
+free position other than the old copy's, the command needs moves. The old
+copy's position also counts as occupied for TABLE_FULL. The old copy stays
+valid until the new copy is complete.
 
 10.3 Moves
 ----------
@@ -504,12 +527,13 @@ toward it. A move copies a rule into the free position and then switches the
 valid bits of both copies in one step, so the rule never disappears from the
 table. Moves keep the relative order of all rules.
 
-A rule whose shadow record was lost (section 11.3) is never moved. When every
-free position that moves could reach lies beyond such a rule, the insert
-answers LOST_RECORD and changes nothing.
+A rule whose shadow record was lost (section 11.3) is never moved. Placement
+uses only a free position that moves can reach without crossing such a rule.
+When the profile has free positions but none of them is reachable, the
+command answers LOST_RECORD and changes nothing.
 
-The current build does not move rules. It answers such an insert with
-MOVE_NEEDED (``FEATURES.MOVES`` is 0).
+The current build does not move rules. It answers an INSERT or full MODIFY
+that needs moves with MOVE_NEEDED (``FEATURES.MOVES`` is 0).
 
 11. Updates, errors and repair
 ==============================
