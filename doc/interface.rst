@@ -261,8 +261,9 @@ the profile, and such a write is refused with SLVERR.
 A pair is either unbound or bound to exactly one profile, and is set by the
 pair bind command (section 9). The pair is wide when its profile's key type is
 IPv6 and narrow otherwise. A bind is accepted only while the pair holds no
-valid rule. A lookup searches the rows of every pair bound to its profile and
-ignores all other rows. A profile with no bound pair returns its miss action.
+valid rule. A lookup searches the rows of every pair bound to its profile
+when it enters the array (section 11.1) and ignores all other rows. A profile
+with no bound pair returns its miss action.
 
 The positions of a profile are ordered by pair number, then row, then slot.
 A narrow pair contributes its even row's slots 0 to 255, then its odd row's
@@ -481,9 +482,6 @@ first that fails gives the status:
    valid.
 10. PAIR_NOT_EMPTY for BIND.
 
-DELETE and full MODIFY are accepted for a rule whose shadow record was lost
-(section 11.3).
-
 10. Rule order and placement
 ============================
 
@@ -543,10 +541,18 @@ that needs moves with MOVE_NEEDED (``FEATURES.MOVES`` is 0).
 
 Every change to a table read by lookups enters the lookup pipeline as a token
 in one slot, and takes effect at every table when that slot passes it. A
-lookup therefore sees each update either entirely or not at all. An insert
-writes the rule's action, then its key bits, then sets its valid bit. A
-delete clears the valid bit. A full MODIFY writes a new copy and then sets the
-new valid bit and clears the old one in one token.
+lookup sees the tokens of every earlier slot and not the token in its own
+slot, so it sees each update either entirely or not at all. An insert writes
+the rule's action, then its key bits, then sets its valid bit. A delete
+clears the valid bit. A full MODIFY writes a new copy and then sets the new
+valid bit and clears the old one in one token. When a set and a clear of one
+valid bit meet in one slot, the set wins.
+
+A BIND is also a token, applied at the entry of the array pipeline. Every
+lookup samples its row mask (the rows of the pairs bound to its profile) and
+the narrow or wide mode of every pair there, and carries them to the row
+merge. A lookup in a slot after the bind's slot uses the new binding, and a
+lookup in that slot or an earlier one uses the old binding.
 
 The following windows apply, counted in clock cycles at the lookup port.
 
@@ -619,10 +625,22 @@ errors to the error counters and the log (section 13.6).
 ---------------------
 
 The scrubber reads every word of every table once per scrub interval
-(``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). Array and action table
-scrub reads use empty slots. When a maintenance token has waited 8 slots for
-an empty slot, the block holds ``s_lk_tready`` low for one cycle to make one,
-and it does so for at most one cycle in any eight.
+(``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). An array scrub read covers
+one word address in every row and stage, and also checks one valid word of
+every row (valid word *w* mod 4 for array word *w*). A single-bit error found
+by a scrub read or by a lookup is written back with its corrected value. The
+scrubber drops the write-back when the word has been written since the error
+was found, because the value it carries may be out of date. A write of the
+whole word has already repaired the error, and an error left in place by a
+write of other bits is found again by a later read.
+
+Array and action table scrub reads, injections into those tables, and column
+writes over a lost shadow record need a slot with no lookup. When such a token
+has waited 8 slots, the block holds ``s_lk_tready`` low for one cycle to make
+one, and it does so for at most one cycle in any eight. The count of slots
+waited advances on every slot, whether or not a lookup is offered, so a
+forced bubble can fall in a cycle in which no lookup was offered.
+``STAT_BUBBLES`` counts every forced bubble.
 
 A double-bit error in an array word sets the repair flag of its row, so every
 lookup of a profile that includes the row returns the fail-safe action. The
@@ -633,28 +651,38 @@ bound by at most the rebuild time.
 
 A rebuild of a row waits until the update engine has finished the slot it is
 writing in that row, with its action, every column, its valid token and its
-shadow record, and only then reads the shadow. A row stays marked for repair
-while any rebuild of it is open or incomplete, and the mark is removed only
-when the last of them completes.
+shadow record, and only then reads the shadow. The repair flag of a row holds
+one reason for each open rebuild of the row. A rebuild sets its reason with a
+flag token when it opens and clears it when it completes, and the row stays
+marked while any reason is set, so the mark is removed only when no open
+rebuild remains.
 
 A double-bit error in a shadow record loses that rule's source. The error is
-logged with its row and slot and raises ``IRQ_SHADOW_LOST``. Any command on
-the rule other than DELETE and full MODIFY answers LOST_RECORD. A rebuild that
-needs the lost record keeps the row's repair flag set until the rule is
+logged with its row and slot and sets ``IRQ_RAW.SHADOW_LOST``. Only DELETE and
+full MODIFY of the rule are accepted from then on (section 9.3). A rebuild
+that needs the lost record keeps the row's repair flag set until the rule is
 deleted or rewritten.
 
 The current build has no scrubber or repair engine (``FEATURES.SCRUB`` is 0).
 Array errors are corrected inline and flagged, but not written back or
-rebuilt, so a row with a double-bit error keeps returning fail-safe results.
+rebuilt, so every later lookup that reads a word with a double-bit error
+still returns the fail-safe action. No token needs an empty slot, so
+``s_lk_tready`` is never held low for maintenance.
 
 11.4 Error injection
 --------------------
 
 The injection registers flip one or two chosen bits of one code word, data or
 check bits, without updating its check bits. An injection into a table read by
-lookups enters the pipeline as a token, so it takes effect in slot order
-against the updates around it: a write to the same word in an earlier slot is
-overwritten, and one in a later slot replaces the damaged word or bit.
+lookups enters the pipeline as a token and takes effect in slot order against
+the writes around it. A write to the same word in an earlier slot is applied
+first and the injection flips bits of the written word. A write in a later
+slot replaces the bits it writes. An injection into a word that is being
+written in the same slot is applied after the write.
+
+An injection into the array needs a slot with no lookup, and the slot after it
+must be empty as well, because the stage writes the flipped bits in the next
+slot's cycle. An injection into the action table needs a slot with no lookup.
 
 11.5 Configuration protection
 -----------------------------
@@ -828,8 +856,17 @@ low half in use.
 ``RANGE[i]`` holds the low bound in [15:0] and the high bound in [31:16], and
 resets to 0x0000FFFF.
 
-``BIND[p]`` holds the profile in [3:0], BOUND in [8] and WIDE in [9], and
-resets to 0.
+The fields of ``BIND[p]`` are listed below. The register resets to 0, and
+its other bits read 0. A read accepted after a BIND completion becomes valid
+returns the new binding.
+
+=====  =======  ===============================================
+Bits   Name     Meaning
+=====  =======  ===============================================
+3:0    PROF     Profile of the pair, 0 while the pair is unbound
+8      BOUND    The pair is bound
+9      WIDE     The pair is wide, 0 while the pair is unbound
+=====  =======  ===============================================
 
 13.6 Error counters and log
 ---------------------------
@@ -909,6 +946,8 @@ Two register writes                            Done in the order accepted
 Snapshot during hits of the same rule          Each hit counted once, before
                                                or after the snapshot
 Injection into a word being written            Slot order (11.4)
+Set and clear of one valid bit in one slot     The set wins (11.1)
+Write to a word whose error awaits write-back  Write-back dropped (11.3)
 Bind on a pair with an insert before it        The insert takes effect first,
                                                so the bind is refused
 Bind, then a lookup of the old profile         Lookups in slots after the
@@ -918,10 +957,6 @@ Delete of a rule, then bind of its pair        No lookup of the new profile
 Command during a rebuild of its row            Waits for the rebuild (11.3)
 Error found twice before its write-back        Logged and counted once
 =============================================  ==============================
-
-The pair binding used by a lookup is sampled when the lookup enters the array
-pipeline, in the same slot order as the rule tokens, and is carried with the
-lookup to the row merge.
 
 15. Build configurations
 ========================
