@@ -589,8 +589,8 @@ Array                256, one per slot      10          Row, stage, word
 Valid matrix         64                     8           Row, 64 slots
 Action table         76, action and RID     8           Position
 Rule shadow, key     64, 8 strides          8           Row, slot, 8 stages
-Rule shadow, other   99                     8           Row, slot
-Rule ID map          13, position and use   6           Rule ID
+Rule shadow, meta    99, rule fields        8           Row, slot
+Rule ID map          13, position, in use   6           Rule ID
 Priority index       16                     6           Position
 Row bounds           32, high and low       7           Row
 Free bitmaps         64                     8           Row, 64 slots
@@ -627,12 +627,11 @@ errors to the error counters and the log (section 13.6).
 The scrubber reads every word of every table once per scrub interval
 (``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). An array scrub read covers
 one word address in every row and stage, and also checks one valid word of
-every row (valid word *w* mod 4 for array word *w*). A single-bit error found
-by a scrub read or by a lookup is written back with its corrected value. The
-scrubber drops the write-back when the word has been written since the error
-was found, because the value it carries may be out of date. A write of the
-whole word has already repaired the error, and an error left in place by a
-write of other bits is found again by a later read.
+every row (valid word *w* mod 4 for array word *w*). The scrubber drops the
+write-back of a single-bit error when the word has been written since the
+error was found, because the corrected value it carries may be out of date. A
+write of the whole word has already repaired the error, and an error left in
+place by a write of other bits is found again by a later read.
 
 Array and action table scrub reads, injections into those tables, and column
 writes over a lost shadow record need a slot with no lookup. When such a token
