@@ -26,6 +26,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
 BUILD_ROOT = "build/mutants"
+CCACHE_DIR = "build/mutants/ccache"
+PROOFS = "dv/mutants/proofs"
 COPIED = ("rtl", "dv", "sw")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status"]
 UNITS = ["kb", "re", "ss", "bv", "pr", "at", "ro", "sh", "ue", "rg", "common"]
@@ -36,15 +38,15 @@ FILE_TESTS = [
     ("rtl/kb/", "kb"),
     ("rtl/re/", "kb"),
     ("rtl/ss/", "ss_proof"),
-    ("rtl/bv/dw_bv_stage.v", "bv_stage"),
+    ("rtl/bv/dw_bv_stage.v", "bv_stage_proof"),
     ("rtl/bv/dw_bv_row.v", "bv_row"),
     ("rtl/bv/dw_bv_valid.v", "bv_row"),
-    ("rtl/bv/", "bv"),
+    ("rtl/bv/", "bv_proof"),
     ("rtl/pr/", "pr_proof"),
     ("rtl/at/", "at_proof"),
     ("rtl/ro/", "ro"),
-    ("rtl/sh/", "ue"),
-    ("rtl/ue/", "ue"),
+    ("rtl/sh/", "ue_proof"),
+    ("rtl/ue/", "ue_proof"),
     ("rtl/rg/", "rg"),
     ("rtl/common/dw_fifo_sync.v", "fifo"),
     ("rtl/common/dw_ram_1", "ram"),
@@ -445,6 +447,9 @@ def build_and_run(test, root, directory, options):
     log = os.path.join(directory, "run.log")
     command = run_tests.VERILATOR + ["--top-module", test.build.top, "-Mdir",
                                      os.path.abspath(directory), "-o", "sim"]
+    # The model C++ is compiled unoptimised because every mutant changes most of
+    # it and the tests run for seconds. Baselines are built the same way.
+    command += ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0"]
     command += test.build.arguments
     binary = os.path.join(directory, "sim")
     with open(log, "w") as handle:
@@ -472,18 +477,44 @@ def build_and_run(test, root, directory, options):
     return "passed" if passed else "failed", time.time() - start, log
 
 
-def run_row(row, tests, options):
+def prove(row, directory, options):
+    """Run the row's equivalence proof on the copy; return (outcome, seconds, log)."""
+    start = time.time()
+    name = f"m{row['id']}"
+    proofs = os.path.join(directory, PROOFS)
+    log = os.path.join(directory, "proof.log")
+    if not os.path.isfile(os.path.join(proofs, name + ".sby")):
+        return "not-proved", 0.0, f"{PROOFS}/{name}.sby is missing"
+    with open(log, "w") as handle:
+        status = call(["sby", "-f", name + ".sby", "-d", os.path.abspath(
+            os.path.join(directory, "proof"))], proofs, handle, options.proof_timeout)
+    if status is None:
+        return "timeout", time.time() - start, log
+    with open(log, errors="replace") as handle:
+        passed = status == 0 and "DONE (PASS" in handle.read()
+    return "proved" if passed else "not-proved", time.time() - start, log
+
+
+def run_row(row, tests, source, options):
     directory = os.path.join(BUILD_ROOT, str(row["id"]))
     shutil.rmtree(directory, ignore_errors=True)
     for folder in COPIED:
-        shutil.copytree(folder, os.path.join(directory, folder), symlinks=True)
+        shutil.copytree(os.path.join(source, folder), os.path.join(directory, folder),
+                        symlinks=True)
+    # An equivalence proof reads the unchanged file from gold/
+    os.makedirs(os.path.dirname(os.path.join(directory, "gold", row["file"])))
+    shutil.copyfile(os.path.join(source, row["file"]),
+                    os.path.join(directory, "gold", row["file"]))
     try:
         number = apply(row, directory)
     except ValueError as error:
         return row, "line-gone", 0.0, str(error)
-    outcome, seconds, log = build_and_run(tests[row["test"]], directory,
-                                          os.path.join(directory, "obj"), options)
-    outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    if row["status"] == "equivalent":
+        outcome, seconds, log = prove(row, directory, options)
+    else:
+        outcome, seconds, log = build_and_run(tests[row["test"]], directory,
+                                              os.path.join(directory, "obj"), options)
+        outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if number != int(row["line"]):
         log = f"line moved to {number}; {log}"
     return row, outcome, seconds, log
@@ -494,7 +525,19 @@ def run(options):
     ci_list = os.path.join(os.path.dirname(options.table), "ci_units.txt")
     with open(ci_list) as handle:
         ci_units = {word for line in handle for word in line.split("#", 1)[0].split()}
+    # A revision is run from an exported copy, so edits in progress stay out
+    source = "."
+    if options.revision:
+        source = os.path.join(BUILD_ROOT, "source")
+        shutil.rmtree(source, ignore_errors=True)
+        os.makedirs(source)
+        archive = subprocess.run(["git", "archive", options.revision, *COPIED],
+                                 check=True, capture_output=True).stdout
+        subprocess.run(["tar", "-x", "-C", source], input=archive, check=True)
+    here = os.getcwd()
+    os.chdir(source)
     tests = {test.name: test for test in run_tests.unit_tests()}
+    os.chdir(here)
     chosen = [row for row in rows
               if (options.id is None or int(row["id"]) in options.id) and
               (options.unit is None or row["unit"] in options.unit) and
@@ -512,14 +555,14 @@ def run(options):
     chosen = [row for row in chosen if row["test"] in tests]
 
     # A kill counts only where the unmutated build of the same test passes
-    names = sorted({row["test"] for row in chosen})
+    names = sorted({row["test"] for row in chosen if row["status"] != "equivalent"})
     baseline = {}
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        jobs = {pool.submit(build_and_run, tests[name], ".",
+        jobs = {pool.submit(build_and_run, tests[name], source,
                             os.path.join(BUILD_ROOT, "baseline", name), options): name
                 for name in names}
-        jobs.update({pool.submit(run_row, row, tests, options): None for row in chosen})
+        jobs.update({pool.submit(run_row, row, tests, source, options): None for row in chosen})
         for future in concurrent.futures.as_completed(jobs):
             if jobs[future]:
                 outcome, seconds, log = future.result()
@@ -530,18 +573,19 @@ def run(options):
                 continue
             row, outcome, seconds, log = future.result()
             results[row["id"]] = outcome
-            note = f" ({log})" if outcome == "killed" and log.startswith("line moved") else ""
-            if outcome != "killed":
+            note = f" ({log})" if outcome in ("killed", "proved") and \
+                log.startswith("line moved") else ""
+            if outcome not in ("killed", "proved"):
                 note = f" (table: {row['status']}, log: {log})"
             print(f"{outcome:<11} {row['id']:>3}  {row['unit']:<6} {row['test']:<10} "
                   f"{row['file']}:{row['line']}  {row['operator']} ({seconds:.0f} s){note}")
             sys.stdout.flush()
 
     for row in chosen:
-        if baseline[row["test"]] != "passed":
+        if row["status"] != "equivalent" and baseline[row["test"]] != "passed":
             results[row["id"]] = "no-baseline"
-        accepted = results[row["id"]] == "killed" or (
-            results[row["id"]] == "survived" and row["status"] in ("equivalent", "waived"))
+        accepted = results[row["id"]] in ("killed", "proved") or (
+            results[row["id"]] == "survived" and row["status"] == "waived")
         failures += not accepted
 
     summary = {}
@@ -573,12 +617,19 @@ def main():
     running.add_argument("-j", "--jobs", type=int, default=2)
     running.add_argument("--build-timeout", type=int, default=1800)
     running.add_argument("--run-timeout", type=int, default=1200)
+    running.add_argument("--proof-timeout", type=int, default=600)
     running.add_argument("--record", action="store_true", help="write outcomes to the table")
+    running.add_argument("--revision", help="run a commit instead of the working tree")
     for command in (drawing, running):
         command.add_argument("--table", default="dv/mutants/mutants.tsv")
     options = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
     os.makedirs(os.path.join(BUILD_ROOT, "draw"), exist_ok=True)
+
+    # Rows of one test share the run-time library and unchanged model files
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        os.environ["CCACHE_DIR"] = os.path.abspath(CCACHE_DIR)
     return draw(options) if options.command == "draw" else run(options)
 
 
