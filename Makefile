@@ -33,3 +33,8 @@ clean:
 
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)
+
+.PHONY: synth-row
+
+synth-row:
+	syn/row/run.sh

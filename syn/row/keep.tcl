@@ -1,0 +1,7 @@
+# ============================================================================
+# keep.tcl: keep every stride stage as its own module
+# ============================================================================
+
+# Each stage is mapped on its own and flattening stops at its boundary, so the
+# row stays within the memory of a shared build machine.
+setattr -mod -set keep_hierarchy 1 {dw_bv_stage*}
