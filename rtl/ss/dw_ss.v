@@ -25,7 +25,12 @@ module dw_ss (
     ss_slot_row_key,
     ss_slot_tok,
     ss_slot_side,
-    ss_forced_bubble
+    ss_forced_bubble,
+    ss_bind_bad,
+    ss_bind_err_valid,
+    ss_bind_err_ded,
+    ss_bind_err_syndrome,
+    ss_bind_err_addr
 );
 
   `include "dw_acl_defs.vh"
@@ -38,6 +43,14 @@ module dw_ss (
   localparam [BUB_WAIT_W-1:0] BUB_WAIT_MAX = 4'd8;
   localparam [BUB_WAIT_W-1:0] BUB_FORCE_AT = BUB_WAIT_MAX - 4'd1;
   localparam [FORCE_GAP_W-1:0] FORCE_HOLD = 3'd7;
+
+  // Binding copy code and damage hold
+  localparam integer BIND_CHK_W = dw_chk_w(BIND_W);
+  localparam integer BIND_CW_W = BIND_W + BIND_CHK_W;
+  localparam integer BIND_HOLD_W = $clog2(LATENCY_MAX + 1);
+  localparam [BIND_HOLD_W-1:0] BIND_HOLD_LOAD = LATENCY_MAX[BIND_HOLD_W-1:0];
+  localparam [BIND_CW_W-1:0] BIND_CW_ONE = 1;
+  localparam [POS_W-1:0] PAIRS_POS = PAIRS[POS_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -74,6 +87,12 @@ module dw_ss (
   output wire [TOK_W-1:0] ss_slot_tok;
   output wire [SIDE_W-1:0] ss_slot_side;
   output wire ss_forced_bubble;
+
+  output wire ss_bind_bad;
+  output reg ss_bind_err_valid;
+  output reg ss_bind_err_ded;
+  output reg [LOG_SYN_W-1:0] ss_bind_err_syndrome;
+  output reg [LOG_ADDR_W-1:0] ss_bind_err_addr;
 
   // ==========================================================================
   // Token arbitration
@@ -210,11 +229,53 @@ module dw_ss (
 
   wire [TOK_KIND_W-1:0] ss_kind_s1;
   wire ss_bind_s1;
+  wire ss_inj_s1;
+  wire [PAIR_W-1:0] ss_tok_pair_s1;
+  wire [BIND_W-1:0] ss_bind_new_s1;
+  wire [BIND_CHK_W-1:0] ss_bind_new_chk_s1;
+  wire [BIND_CW_W-1:0] ss_inj_flip_s1;
   wire [ROWS-1:0] ss_rowmask_s1;
   wire [PAIRS-1:0] ss_wide_s1;
 
+  wire [PAIRS-1:0] ss_bind_touch;
+  wire [PAIRS-1:0] ss_bind_single;
+  wire [PAIRS-1:0] ss_bind_double;
+  wire [PAIRS*BIND_CHK_W-1:0] ss_bind_syndrome;
+  wire [PAIRS-1:0] ss_bind_due;
+  wire [PAIRS-1:0] ss_bind_sec_req;
+  wire [PAIRS-1:0] ss_bind_repaired;
+  reg [PAIRS-1:0] ss_bind_bad_q;
+  reg [PAIRS-1:0] ss_bind_reported_q;
+  reg [BIND_HOLD_W-1:0] ss_bind_hold_q;
+  reg ss_pick_found;
+  reg ss_pick_ded;
+  reg [PAIR_W-1:0] ss_pick_pair;
+  reg [PAIRS-1:0] ss_bind_wb;
+  reg [PAIRS-1:0] ss_bind_ded_pick;
+  wire [PAIRS-1:0] ss_bind_written;
+
   assign ss_kind_s1 = ss_tok_s1[0+:TOK_KIND_W];
   assign ss_bind_s1 = (ss_kind_s1 == TK_BIND);
+
+  // Injection into the binding copy uses the pair number as its position
+  assign ss_inj_s1 = (ss_kind_s1 == TK_INJ) && (ss_tok_s1[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) &&
+      (ss_tok_s1[TI_POS+:POS_W] < PAIRS_POS);
+  assign ss_tok_pair_s1 = ss_bind_s1 ? ss_tok_s1[TB_PAIR+:PAIR_W] : ss_tok_s1[TI_POS+:PAIR_W];
+
+  assign ss_bind_new_s1[BD_PROF_LSB+:PROF_W] = ss_tok_s1[TB_PROF+:PROF_W];
+  assign ss_bind_new_s1[BD_BOUND] = ss_tok_s1[TB_BOUND];
+  assign ss_bind_new_s1[BD_WIDE] = ss_tok_s1[TB_WIDE];
+
+  dw_secded_enc #(
+      .DATA_W(BIND_W)
+  ) u_bind_enc (
+      .data (ss_bind_new_s1),
+      .check(ss_bind_new_chk_s1)
+  );
+
+  // Positions past the code word flip nothing
+  assign ss_inj_flip_s1 = (BIND_CW_ONE << ss_tok_s1[TI_BIT0+:WB_BIT_W]) |
+      ({BIND_CW_W{ss_tok_s1[TI_TWO]}} & (BIND_CW_ONE << ss_tok_s1[TI_BIT1+:WB_BIT_W]));
 
   genvar p;
   generate
@@ -222,25 +283,132 @@ module dw_ss (
       localparam [PAIR_W-1:0] PAIR_ID = p;
 
       reg [BIND_W-1:0] ss_bind_q;
+      reg [BIND_CHK_W-1:0] ss_bind_chk_q;
+      wire [BIND_W-1:0] ss_bind_value;
+      wire [BIND_CHK_W-1:0] ss_bind_value_chk;
       wire ss_hit_s1;
 
-      // A lookup in the bind token's own slot still reads the old binding.
+      assign ss_bind_touch[p] = (ss_bind_s1 | ss_inj_s1) & (ss_tok_pair_s1 == PAIR_ID);
+
+      dw_secded_dec #(
+          .DATA_W(BIND_W)
+      ) u_dec (
+          .data_in     (ss_bind_q),
+          .check_in    (ss_bind_chk_q),
+          .data_out    (ss_bind_value),
+          .syndrome    (ss_bind_syndrome[p*BIND_CHK_W+:BIND_CHK_W]),
+          .single_error(ss_bind_single[p]),
+          .double_error(ss_bind_double[p])
+      );
+
+      dw_secded_enc #(
+          .DATA_W(BIND_W)
+      ) u_wb_enc (
+          .data (ss_bind_value),
+          .check(ss_bind_value_chk)
+      );
+
+      // A lookup in the bind or injection token's own slot still reads the
+      // old word. A token for the pair wins over its write-back.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ss_bind_q <= {BIND_W{1'b0}};
-        end else if (ss_bind_s1 && (ss_tok_s1[TB_PAIR+:PAIR_W] == PAIR_ID)) begin
-          ss_bind_q[BD_PROF_LSB+:PROF_W] <= ss_tok_s1[TB_PROF+:PROF_W];
-          ss_bind_q[BD_BOUND] <= ss_tok_s1[TB_BOUND];
-          ss_bind_q[BD_WIDE] <= ss_tok_s1[TB_WIDE];
+          ss_bind_q     <= {BIND_W{1'b0}};
+          ss_bind_chk_q <= {BIND_CHK_W{1'b0}};
+        end else if (ss_bind_touch[p] && ss_bind_s1) begin
+          ss_bind_q     <= ss_bind_new_s1;
+          ss_bind_chk_q <= ss_bind_new_chk_s1;
+        end else if (ss_bind_touch[p]) begin
+          {ss_bind_chk_q, ss_bind_q} <= {ss_bind_chk_q, ss_bind_q} ^ ss_inj_flip_s1;
+        end else if (ss_bind_wb[p]) begin
+          ss_bind_q     <= ss_bind_value;
+          ss_bind_chk_q <= ss_bind_value_chk;
         end
       end
 
-      assign ss_hit_s1 = ss_bind_q[BD_BOUND] & (ss_bind_q[BD_PROF_LSB+:PROF_W] == ss_prof_s1);
+      assign ss_hit_s1 = ss_bind_value[BD_BOUND] &
+          (ss_bind_value[BD_PROF_LSB+:PROF_W] == ss_prof_s1);
       assign ss_rowmask_s1[2*p] = ss_lk_s1 & ss_hit_s1;
       assign ss_rowmask_s1[2*p+1] = ss_lk_s1 & ss_hit_s1;
-      assign ss_wide_s1[p] = ss_bind_q[BD_WIDE];
+      assign ss_wide_s1[p] = ss_bind_value[BD_WIDE];
     end
   endgenerate
+
+  // ==========================================================================
+  // Binding errors
+  // ==========================================================================
+
+  // A double-bit error is reported once per damage and wins the pick over a
+  // single-bit error, which is written back in the cycle it is picked.
+  assign ss_bind_due = ss_bind_double & ~ss_bind_reported_q;
+  assign ss_bind_sec_req = ss_bind_single & ~ss_bind_touch & ~ss_bind_bad_q;
+
+  integer pair_index;
+  always @(*) begin
+    ss_pick_found = 1'b0;
+    ss_pick_ded   = 1'b0;
+    ss_pick_pair  = {PAIR_W{1'b0}};
+    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
+      if (ss_bind_sec_req[pair_index]) begin
+        ss_pick_found = 1'b1;
+        ss_pick_pair  = pair_index[PAIR_W-1:0];
+      end
+    end
+    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
+      if (ss_bind_due[pair_index]) begin
+        ss_pick_found = 1'b1;
+        ss_pick_ded   = 1'b1;
+        ss_pick_pair  = pair_index[PAIR_W-1:0];
+      end
+    end
+    ss_bind_wb = {PAIRS{1'b0}};
+    ss_bind_ded_pick = {PAIRS{1'b0}};
+    if (ss_pick_found && !ss_pick_ded) ss_bind_wb[ss_pick_pair] = 1'b1;
+    if (ss_pick_ded) ss_bind_ded_pick[ss_pick_pair] = 1'b1;
+  end
+
+  // The pair's rows are unknown while its word is damaged, and so is the
+  // profile it is bound to, so the mark covers every lookup. A lookup that
+  // sampled the damaged word can reach its result up to LATENCY_MAX cycles
+  // after the bind token that repairs it, so the mark is held that long.
+  assign ss_bind_written  = ss_bind_touch & {PAIRS{ss_bind_s1}};
+  assign ss_bind_repaired = ss_bind_written & (ss_bind_bad_q | ss_bind_double);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_bind_bad_q      <= {PAIRS{1'b0}};
+      ss_bind_reported_q <= {PAIRS{1'b0}};
+      ss_bind_hold_q     <= {BIND_HOLD_W{1'b0}};
+    end else begin
+      ss_bind_bad_q <= (ss_bind_bad_q | ss_bind_double) & ~ss_bind_written;
+      ss_bind_reported_q <= (ss_bind_reported_q | ss_bind_ded_pick) & ss_bind_double &
+          ~ss_bind_written;
+      if (ss_bind_repaired != {PAIRS{1'b0}}) begin
+        ss_bind_hold_q <= BIND_HOLD_LOAD;
+      end else if (ss_bind_hold_q != {BIND_HOLD_W{1'b0}}) begin
+        ss_bind_hold_q <= ss_bind_hold_q - 1'b1;
+      end
+    end
+  end
+
+  assign ss_bind_bad = (ss_bind_bad_q != {PAIRS{1'b0}}) | (ss_bind_hold_q != {BIND_HOLD_W{1'b0}});
+
+  // Events carry the byte offset of the pair's BIND register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_bind_err_valid    <= 1'b0;
+      ss_bind_err_ded      <= 1'b0;
+      ss_bind_err_syndrome <= {LOG_SYN_W{1'b0}};
+      ss_bind_err_addr     <= {LOG_ADDR_W{1'b0}};
+    end else begin
+      ss_bind_err_valid <= ss_pick_found;
+      ss_bind_err_ded <= ss_pick_ded;
+      ss_bind_err_syndrome <= {
+        {(LOG_SYN_W - BIND_CHK_W) {1'b0}}, ss_bind_syndrome[ss_pick_pair*BIND_CHK_W+:BIND_CHK_W]
+      };
+      ss_bind_err_addr <= {{(LOG_ADDR_W - AXIL_ADDR_W) {1'b0}}, REG_BIND_BASE} +
+          {{(LOG_ADDR_W - PAIR_W - 2) {1'b0}}, ss_pick_pair, 2'b00};
+    end
+  end
 
   // ==========================================================================
   // Late token

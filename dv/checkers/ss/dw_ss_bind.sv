@@ -24,3 +24,16 @@ bind dw_ss dw_ss_sched_chk u_ss_sched_chk (
     .ss_slot_side    (ss_slot_side),
     .ss_forced_bubble(ss_forced_bubble)
 );
+
+bind dw_ss dw_ss_pair_chk u_ss_pair_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .bind_touch       (ss_bind_touch),
+    .bind_double      (ss_bind_double),
+    .bind_wb          (ss_bind_wb),
+    .bind_repaired    (ss_bind_repaired),
+    .ss_bind_bad      (ss_bind_bad),
+    .ss_bind_err_valid(ss_bind_err_valid),
+    .ss_bind_err_ded  (ss_bind_err_ded),
+    .ss_bind_err_addr (ss_bind_err_addr)
+);

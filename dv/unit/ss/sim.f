@@ -1,4 +1,5 @@
 +incdir+rtl/include
+-f rtl/common/common.f
 -f rtl/kb/kb.f
 -f rtl/re/re.f
 -f rtl/ss/ss.f

@@ -19,6 +19,12 @@ module tb_ss;
   localparam int BUB_WAIT_LIMIT = 8;
   localparam int FORCE_SPACING = 8;
 
+  // binding copy code: 6 data bits, 4 Hamming bits and overall parity
+  localparam int BIND_DATA_BITS = 6;
+  localparam int BIND_HAMMING_BITS = 4;
+  localparam int BIND_CODE_BITS = BIND_DATA_BITS + BIND_HAMMING_BITS + 1;
+  localparam int BIND_HOLD = 128;
+
   // ==========================================================================
   // Design under test
   // ==========================================================================
@@ -63,6 +69,11 @@ module tb_ss;
   logic [TOK_W-1:0] ss_slot_tok;
   logic [SIDE_W-1:0] ss_slot_side;
   logic ss_forced_bubble;
+  logic ss_bind_bad;
+  logic ss_bind_err_valid;
+  logic ss_bind_err_ded;
+  logic [LOG_SYN_W-1:0] ss_bind_err_syndrome;
+  logic [LOG_ADDR_W-1:0] ss_bind_err_addr;
 
   always #5 clk = ~clk;
 
@@ -105,29 +116,34 @@ module tb_ss;
   );
 
   dw_ss u_ss (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acl_init_done   (acl_init_done),
-      .ro_credit_ok    (ro_credit_ok),
-      .ss_lk_ready     (ss_lk_ready),
-      .re_valid        (re_valid),
-      .re_key          (re_key),
-      .re_wide         (re_wide),
-      .re_prof         (re_prof),
-      .re_len          (re_len),
-      .ue_tok_valid    (ue_tok_valid),
-      .ue_tok_ready    (ue_tok_ready),
-      .ue_tok_data     (ue_tok_data),
-      .sr_tok_pri_valid(sr_tok_pri_valid),
-      .sr_tok_pri_ready(sr_tok_pri_ready),
-      .sr_tok_pri_data (sr_tok_pri_data),
-      .sr_tok_bub_valid(sr_tok_bub_valid),
-      .sr_tok_bub_ready(sr_tok_bub_ready),
-      .sr_tok_bub_data (sr_tok_bub_data),
-      .ss_slot_row_key (ss_slot_row_key),
-      .ss_slot_tok     (ss_slot_tok),
-      .ss_slot_side    (ss_slot_side),
-      .ss_forced_bubble(ss_forced_bubble)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .acl_init_done       (acl_init_done),
+      .ro_credit_ok        (ro_credit_ok),
+      .ss_lk_ready         (ss_lk_ready),
+      .re_valid            (re_valid),
+      .re_key              (re_key),
+      .re_wide             (re_wide),
+      .re_prof             (re_prof),
+      .re_len              (re_len),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready),
+      .ue_tok_data         (ue_tok_data),
+      .sr_tok_pri_valid    (sr_tok_pri_valid),
+      .sr_tok_pri_ready    (sr_tok_pri_ready),
+      .sr_tok_pri_data     (sr_tok_pri_data),
+      .sr_tok_bub_valid    (sr_tok_bub_valid),
+      .sr_tok_bub_ready    (sr_tok_bub_ready),
+      .sr_tok_bub_data     (sr_tok_bub_data),
+      .ss_slot_row_key     (ss_slot_row_key),
+      .ss_slot_tok         (ss_slot_tok),
+      .ss_slot_side        (ss_slot_side),
+      .ss_forced_bubble    (ss_forced_bubble),
+      .ss_bind_bad         (ss_bind_bad),
+      .ss_bind_err_valid   (ss_bind_err_valid),
+      .ss_bind_err_ded     (ss_bind_err_ded),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome),
+      .ss_bind_err_addr    (ss_bind_err_addr)
   );
 
   dw_ss_entry_chk u_entry_chk (
@@ -181,6 +197,26 @@ module tb_ss;
   logic [PROF_W-1:0] m_bind_prof[PAIRS];
   bit m_bind_bound[PAIRS];
   bit m_bind_wide[PAIRS];
+
+  // binding damage: rows unknown from a double-bit injection to the next bind
+  typedef struct {
+    bit ded;
+    logic [LOG_SYN_W-1:0] syndrome;
+    logic [LOG_ADDR_W-1:0] addr;
+  } bind_event_t;
+
+  bit m_bind_unknown[PAIRS];
+  int m_bad_from[PAIRS];
+  int m_hold_end;
+  bind_event_t expected_events[$];
+  bind_event_t observed_events[$];
+  int sec_events_checked;
+  int ded_events_checked;
+  int bad_cycles_checked;
+
+  // directed tokens, taken ahead of random ones
+  logic [TOK_W-1:0] pri_queue[$];
+  logic [TOK_W-1:0] ue_queue[$];
 
   int cycle;
   int errors;
@@ -268,6 +304,12 @@ module tb_ss;
       tok[TW_TABLE+:ERR_TABLE_W] = ET_ACTION;
     end
 
+    // Injections into the binding copy are directed only, so the model knows
+    // every flipped bit
+    if (kind == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) begin
+      tok[TI_TABLE+:ERR_TABLE_W] = ET_ARRAY;
+    end
+
     // binds mostly to the first four profiles, so lookups find them
     if (kind == TK_BIND) begin
       tok[TB_PAIR+:PAIR_W] = PAIR_W'($urandom_range(0, PAIRS - 1));
@@ -291,12 +333,110 @@ module tb_ss;
     return 1'b0;
   endfunction
 
+  // ==========================================================================
+  // Binding copy code
+  // ==========================================================================
+
+  // Data bit k takes the k-th code position from 3 up that is not a power of
+  // two, Hamming bit i takes position 2^i and the overall parity position 0.
+  function automatic int bind_position(int code_bit);
+    int position = 2;
+    int count = -1;
+    if (code_bit >= BIND_DATA_BITS + BIND_HAMMING_BITS) return 0;
+    if (code_bit >= BIND_DATA_BITS) return 1 << (code_bit - BIND_DATA_BITS);
+    while (count < code_bit) begin
+      position++;
+      if ((position & (position - 1)) != 0) count++;
+    end
+    return position;
+  endfunction
+
+  function automatic logic [LOG_ADDR_W-1:0] bind_addr(int pair);
+    return LOG_ADDR_W'(REG_BIND_BASE + 4 * pair);
+  endfunction
+
+  function automatic void model_bind_injection(logic [TOK_W-1:0] tok);
+    int pair = int'(tok[TI_POS+:POS_W]);
+    int bit0 = int'(tok[TI_BIT0+:WB_BIT_W]);
+    int bit1 = int'(tok[TI_BIT1+:WB_BIT_W]);
+    bit two = tok[TI_TWO];
+    bit hit0 = bit0 < BIND_CODE_BITS;
+    bit hit1 = two && bit1 < BIND_CODE_BITS && bit1 != bit0;
+    bind_event_t item;
+    if (pair >= PAIRS || m_bind_unknown[pair] || !(hit0 || hit1)) return;
+    item.addr = bind_addr(pair);
+    if (hit0 && hit1) begin
+      item.ded = 1'b1;
+      item.syndrome = LOG_SYN_W'(bind_position(bit0) ^ bind_position(bit1));
+      m_bind_unknown[pair] = 1'b1;
+      m_bad_from[pair] = cycle + 1;
+    end else begin
+      item.ded = 1'b0;
+      item.syndrome = LOG_SYN_W'((1 << BIND_HAMMING_BITS) | bind_position(hit0 ? bit0 : bit1));
+    end
+    expected_events.push_back(item);
+  endfunction
+
+  function automatic bit expected_bind_bad();
+    if (cycle <= m_hold_end) return 1'b1;
+    for (int p = 0; p < PAIRS; p++) if (m_bad_from[p] >= 0 && cycle >= m_bad_from[p]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic check_bind_outputs();
+    bind_event_t item;
+    if (ss_bind_bad !== expected_bind_bad()) begin
+      fail($sformatf("ss_bind_bad %b, expected %b", ss_bind_bad, expected_bind_bad()));
+    end
+    if (ss_bind_bad) bad_cycles_checked++;
+    if (ss_bind_err_valid === 1'b1) begin
+      item.ded = ss_bind_err_ded;
+      item.syndrome = ss_bind_err_syndrome;
+      item.addr = ss_bind_err_addr;
+      observed_events.push_back(item);
+    end else if (ss_bind_err_valid !== 1'b0) begin
+      fail("ss_bind_err_valid unknown");
+    end
+  endtask
+
+  // Events must match the injections one for one and in order
+  task automatic compare_events(string where);
+    bind_event_t seen;
+    bind_event_t want;
+    while (observed_events.size() > 0 && expected_events.size() > 0) begin
+      seen = observed_events.pop_front();
+      want = expected_events.pop_front();
+      if (seen != want) begin
+        fail($sformatf(
+             "%s: binding event ded %b syndrome %0x addr %0x, expected ded %b syndrome %0x addr %0x",
+             where,
+             seen.ded,
+             seen.syndrome,
+             seen.addr,
+             want.ded,
+             want.syndrome,
+             want.addr
+             ));
+      end else if (seen.ded) begin
+        ded_events_checked++;
+      end else begin
+        sec_events_checked++;
+      end
+    end
+    if (observed_events.size() > 0) fail($sformatf("%s: unexpected binding event", where));
+    if (expected_events.size() > 0) fail($sformatf("%s: missing binding event", where));
+    observed_events.delete();
+    expected_events.delete();
+  endtask
+
   task automatic check_entry();
     bit lk;
     lookup_t item;
     logic [TOK_W-1:0] tok;
     logic [SIDE_W-1:0] side;
     logic [ROWS*KEY_BITS-1:0] row_key;
+    logic [SIDE_W-1:0] side_mask;
+    logic [ROWS*KEY_BITS-1:0] key_mask;
     int pair;
 
     lk = accepted.exists(cycle - LK_ENTRY);
@@ -306,6 +446,16 @@ module tb_ss;
     side = '0;
     side[SD_LK] = lk;
     for (int p = 0; p < PAIRS; p++) side[SD_WIDE+p] = m_bind_wide[p];
+    side_mask = '1;
+    key_mask  = '1;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (m_bind_unknown[p]) begin
+        side_mask[SD_WIDE+p] = 1'b0;
+        side_mask[SD_ROWMASK+2*p] = 1'b0;
+        side_mask[SD_ROWMASK+2*p+1] = 1'b0;
+        key_mask[(2*p+1)*KEY_BITS+:KEY_BITS] = '0;
+      end
+    end
     if (lk) begin
       side[SD_PROF+:PROF_W] = item.user[3:0];
       side[SD_LEN+:LEN_W]   = item.user[17:4];
@@ -322,10 +472,12 @@ module tb_ss;
     if (ss_slot_tok !== tok) begin
       fail($sformatf("slot token %0x, expected %0x", ss_slot_tok, tok));
     end
-    if (ss_slot_side !== side) begin
+    if ((ss_slot_side & side_mask) !== (side & side_mask)) begin
       fail($sformatf("slot sideband %0x, expected %0x", ss_slot_side, side));
     end
-    if (lk && ss_slot_row_key !== row_key) fail("row key fan-out differs from the model");
+    if (lk && (ss_slot_row_key & key_mask) !== (row_key & key_mask)) begin
+      fail("row key fan-out differs from the model");
+    end
     if (lk) lookups_checked++;
     if (tok[0+:TOK_KIND_W] != TK_NONE) tokens_checked++;
     if (lk && tok[0+:TOK_KIND_W] == TK_BIND) bind_beside_lookup++;
@@ -337,7 +489,15 @@ module tb_ss;
         m_bind_prof[pair]  = tok[TB_PROF+:PROF_W];
         m_bind_bound[pair] = tok[TB_BOUND];
         m_bind_wide[pair]  = tok[TB_WIDE];
+        if (m_bind_unknown[pair]) begin
+          m_bind_unknown[pair] = 1'b0;
+          m_bad_from[pair] = -1;
+          if (cycle + BIND_HOLD - 1 > m_hold_end) m_hold_end = cycle + BIND_HOLD - 1;
+        end
       end
+    end
+    if (tok[0+:TOK_KIND_W] == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) begin
+      model_bind_injection(tok);
     end
 
     accepted.delete(cycle - LK_ENTRY);
@@ -435,6 +595,7 @@ module tb_ss;
       last_force_cycle = cycle;
     end
 
+    check_bind_outputs();
     check_entry();
 
     // next-cycle rule state
@@ -466,10 +627,17 @@ module tb_ss;
     bub_wait_run = 0;
     last_force_cycle = -1000;
     for (int p = 0; p < PAIRS; p++) begin
-      m_bind_prof[p]  = '0;
+      m_bind_prof[p] = '0;
       m_bind_bound[p] = 1'b0;
-      m_bind_wide[p]  = 1'b0;
+      m_bind_wide[p] = 1'b0;
+      m_bind_unknown[p] = 1'b0;
+      m_bad_from[p] = -1;
     end
+    m_hold_end = -1;
+    expected_events.delete();
+    observed_events.delete();
+    pri_queue.delete();
+    ue_queue.delete();
     s_lk_tvalid = 1'b0;
     ue_tok_valid = 1'b0;
     sr_tok_pri_valid = 1'b0;
@@ -492,6 +660,7 @@ module tb_ss;
         fail("ready asserted in reset");
       end
       if (ss_slot_side != '0 || ss_slot_tok != '0 || ss_forced_bubble) fail("slot active in reset");
+      if (ss_bind_bad || ss_bind_err_valid) fail("binding damage or event in reset");
       @(negedge clk);
     end
   endtask
@@ -520,6 +689,14 @@ module tb_ss;
         s_lk_tuser  = {14'($urandom), 4'($urandom_range(0, 5))};
       end
       ro_credit_ok = ($urandom_range(0, 99) < ph.credit_rate);
+      if (!sr_tok_pri_valid && pri_queue.size() > 0) begin
+        sr_tok_pri_valid = 1'b1;
+        sr_tok_pri_data  = pri_queue.pop_front();
+      end
+      if (!ue_tok_valid && ue_queue.size() > 0) begin
+        ue_tok_valid = 1'b1;
+        ue_tok_data  = ue_queue.pop_front();
+      end
       if (!sr_tok_pri_valid && $urandom_range(0, 99) < ph.pri_rate) begin
         sr_tok_pri_valid = 1'b1;
         sr_tok_pri_data  = random_token(SRC_PRI);
@@ -552,6 +729,135 @@ module tb_ss;
   endtask
 
   // ==========================================================================
+  // Binding copy protection
+  // ==========================================================================
+
+  function automatic logic [TOK_W-1:0] bind_token(int pair, int prof, bit bound, bit wide);
+    logic [TOK_W-1:0] tok = '0;
+    tok[0+:TOK_KIND_W] = TK_BIND;
+    tok[TB_PAIR+:PAIR_W] = PAIR_W'(pair);
+    tok[TB_PROF+:PROF_W] = PROF_W'(prof);
+    tok[TB_BOUND] = bound;
+    tok[TB_WIDE] = wide;
+    return tok;
+  endfunction
+
+  function automatic logic [TOK_W-1:0] inj_token(logic [ERR_TABLE_W-1:0] table_id, int pos,
+                                                 int bit0, int bit1, bit two);
+    logic [TOK_W-1:0] tok = '0;
+    tok[0+:TOK_KIND_W] = TK_INJ;
+    tok[TI_TABLE+:ERR_TABLE_W] = table_id;
+    tok[TI_POS+:POS_W] = POS_W'(pos);
+    tok[TI_BIT0+:WB_BIT_W] = WB_BIT_W'(bit0);
+    tok[TI_BIT1+:WB_BIT_W] = WB_BIT_W'(bit1);
+    tok[TI_TWO] = two;
+    return tok;
+  endfunction
+
+  // Full lookup load with only directed tokens
+  task automatic run_directed(int cycles);
+    phase_t ph;
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 0, ue_rate: 0, bub_rate: 0};
+    run_phase("", cycles, ph, 0);
+  endtask
+
+  task automatic bind_all_pairs();
+    for (int p = 0; p < PAIRS; p++) begin
+      ue_queue.push_back(bind_token(p, p % 5, 1'b1, $urandom_range(0, 1) == 1));
+    end
+    run_directed(2 * PAIRS + 10);
+  endtask
+
+  // One flipped bit at every code position of every pair, each written back
+  // before the next lands a few slots later
+  task automatic test_bind_single();
+    bind_all_pairs();
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int b = 0; b < BIND_CODE_BITS; b++) begin
+        pri_queue.push_back(inj_token(ET_CONFIG, p, b, 0, 1'b0));
+        run_directed(4);
+      end
+    end
+    run_directed(20);
+    compare_events("single-bit injection");
+
+    // A two-bit injection that names one bit twice flips it once. An
+    // injection in the slot after a single-bit error meets it before its
+    // write-back, so consecutive slots go to different pairs.
+    pri_queue.push_back(inj_token(ET_CONFIG, 0, 4, 4, 1'b1));
+    run_directed(4);
+    if (PAIRS > 1) begin
+      pri_queue.push_back(inj_token(ET_CONFIG, 0, 2, 0, 1'b0));
+      pri_queue.push_back(inj_token(ET_CONFIG, PAIRS - 1, 8, 0, 1'b0));
+      pri_queue.push_back(inj_token(ET_CONFIG, 0, 9, 0, 1'b0));
+    end
+    run_directed(20);
+    compare_events("back-to-back single-bit injection");
+  endtask
+
+  // Injections that must not touch the binding copy
+  task automatic test_bind_ignored();
+    pri_queue.push_back(inj_token(ET_CONFIG, PAIRS, 1, 2, 1'b1));
+    pri_queue.push_back(inj_token(ET_CONFIG, 0, BIND_CODE_BITS, BIND_CODE_BITS + 3, 1'b1));
+    pri_queue.push_back(inj_token(ET_ARRAY, 0, 1, 2, 1'b1));
+    pri_queue.push_back(inj_token(ET_ACTION, 0, 1, 2, 1'b1));
+    run_directed(30);
+    compare_events("injection outside the binding copy");
+  endtask
+
+  // A double-bit error marks every lookup until a bind of the pair has been
+  // followed by the hold time
+  task automatic test_bind_double();
+    int pair = PAIRS - 1;
+    int other = 0;
+
+    pri_queue.push_back(inj_token(ET_CONFIG, pair, 1, 7, 1'b1));
+    run_directed(200);
+    compare_events("double-bit injection");
+    if (!ss_bind_bad) fail("double-bit damage not marked");
+
+    // other pairs still correct and write back
+    if (PAIRS > 1) begin
+      pri_queue.push_back(inj_token(ET_CONFIG, other, 5, 0, 1'b0));
+      run_directed(10);
+      compare_events("single-bit injection beside a damaged pair");
+    end
+
+    ue_queue.push_back(bind_token(pair, 3, 1'b1, 1'b0));
+    run_directed(BIND_HOLD + 20);
+    compare_events("bind of the damaged pair");
+    if (ss_bind_bad) fail("damage mark left after the hold");
+
+    // repair in the slot right after the damage
+    pri_queue.push_back(inj_token(ET_CONFIG, pair, 0, BIND_CODE_BITS - 1, 1'b1));
+    ue_queue.push_back(bind_token(pair, 1, 1'b1, 1'b1));
+    run_directed(BIND_HOLD + 20);
+    compare_events("bind right after the damage");
+
+    // two damaged pairs need two binds
+    if (PAIRS > 1) begin
+      pri_queue.push_back(inj_token(ET_CONFIG, 0, 3, 9, 1'b1));
+      run_directed(4);
+      pri_queue.push_back(inj_token(ET_CONFIG, pair, 6, 10, 1'b1));
+      run_directed(40);
+      ue_queue.push_back(bind_token(0, 2, 1'b1, 1'b0));
+      run_directed(BIND_HOLD + 40);
+      if (!ss_bind_bad) fail("damage mark cleared with a pair still damaged");
+      ue_queue.push_back(bind_token(pair, 4, 1'b0, 1'b0));
+      run_directed(BIND_HOLD + 20);
+      compare_events("two damaged pairs");
+    end
+
+    // a reset clears the damage
+    pri_queue.push_back(inj_token(ET_CONFIG, 0, 2, 3, 1'b1));
+    run_directed(20);
+    compare_events("double-bit injection before reset");
+    pulse_reset(2);
+    run_directed(20);
+    compare_events("after reset");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -571,6 +877,9 @@ module tb_ss;
     ue_overdue_seen = 0;
     bub_overdue_seen = 0;
     bind_beside_lookup = 0;
+    sec_events_checked = 0;
+    ded_events_checked = 0;
+    bad_cycles_checked = 0;
 
     for (int p = 0; p < PROFILES; p++) begin
       prof_ctrl[p] = 8'($urandom);
@@ -613,6 +922,11 @@ module tb_ss;
     ph = '{lk_rate: 0, credit_rate: 100, pri_rate: 30, ue_rate: 30, bub_rate: 50};
     run_phase("idle", 5000, ph, 0);
 
+    compare_events("random traffic");
+    test_bind_single();
+    test_bind_ignored();
+    test_bind_double();
+
     // resets in mid-traffic, traffic offered in the first cycle after each
     ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 40, ue_rate: 40, bub_rate: 40};
     for (int k = 0; k < 20; k++) begin
@@ -629,6 +943,7 @@ module tb_ss;
     end
     ph = '{lk_rate: 0, credit_rate: 100, pri_rate: 0, ue_rate: 0, bub_rate: 0};
     run_phase("drain", 20, ph, 0);
+    compare_events("resets");
 
     $display("lookups checked %0d, tokens checked %0d, forced bubbles %0d", lookups_checked,
              tokens_checked, forced_bubbles);
@@ -643,6 +958,10 @@ module tb_ss;
     if (ue_overdue_seen < 10 || bub_overdue_seen < 10) fail("overdue cases not exercised");
     if (bind_beside_lookup < 10) fail("bind beside a lookup not exercised");
     if (lookups_checked < 50000) fail("too few lookups checked");
+    $display("binding events checked: %0d single, %0d double, %0d marked cycles",
+             sec_events_checked, ded_events_checked, bad_cycles_checked);
+    if (sec_events_checked < PAIRS * BIND_CODE_BITS) fail("too few binding single-bit events");
+    if (ded_events_checked < 3) fail("too few binding double-bit events");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
