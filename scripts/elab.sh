@@ -3,9 +3,9 @@
 # elab.sh: Yosys elaboration checks at the small and proof sizes
 # ============================================================================
 #
-# The full size is left out because flattening 768 array stages takes far
-# longer than a CI run should; synthesis covers it. ELAB_FILES and ELAB_TOP
-# override the design, ELAB_LOG_DIR the log folder.
+# Full size is not elaborated because flattening its 768 array stages does
+# not fit the CI time budget. ELAB_FILES and ELAB_TOP override the design,
+# ELAB_LOG_DIR the log folder.
 
 set -u
 cd "$(dirname "$0")/.."
@@ -24,7 +24,7 @@ report() {
     echo "PASS  $1"
   else
     echo "FAIL  $1 (log: $3)"
-    grep -E "ERROR|Warning|MISSING|error:" "$3" | head -n 10 | sed 's/^/      /'
+    grep -E "ERROR|Warning|MISSING|error:|warning:" "$3" | head -n 10 | sed 's/^/      /'
     failures=$((failures + 1))
   fi
 }
@@ -47,8 +47,9 @@ for build in small proof; do
     > /dev/null 2>&1
   status=$?
 
-  # check -assert stops on the first report; any other warning fails too
-  if grep -q "^Warning:" "$log"; then status=1; fi
+  # No warning is expected. read_slang prints its own warnings in slang's
+  # format and still returns 0, so both forms are searched.
+  if grep -qE "^Warning:|: warning:" "$log"; then status=1; fi
   report "yosys $build" $status "$log"
 done
 
