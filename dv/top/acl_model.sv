@@ -20,6 +20,8 @@ package acl_model_pkg;
   localparam int CW_CTRL = 8 + 5;
   localparam int CW_RANGE = 32 + 7;
   localparam int CW_ACTION = 64 + 8;
+  localparam int CW_RIDMAP = 13 + 6;
+  localparam int CW_SHADOW_META = 99 + 8;
 
   // ==========================================================================
   // Rule record
@@ -164,12 +166,20 @@ package acl_model_pkg;
     bit              [        31:0] stat_cmds;
     bit              [        31:0] stat_refused;
 
+    // lost records and the tables whose injection the test treats as built
+    bit                             inject_present         [ERR_TABLES];
+    bit                             rid_lost[int unsigned];
+    bit                             rec_lost               [ POSITIONS];
+    bit              [IRQ_BITS-1:0] irq_unknown;
+    bit                             log_unknown;
+
     // set when the last command hit an open point of the datasheet
     bit                             last_ambiguous;
     int                             verbose;
 
     function new();
       verbose = 0;
+      foreach (inject_present[t]) inject_present[t] = (t == int'(ET_CONFIG));
       reset();
     endfunction
 
@@ -214,6 +224,10 @@ package acl_model_pkg;
       stat_cmds      = '0;
       stat_refused   = '0;
       last_ambiguous = 1'b0;
+      rid_lost.delete();
+      foreach (rec_lost[i]) rec_lost[i] = 1'b0;
+      irq_unknown = '0;
+      log_unknown = 1'b0;
     endfunction
 
     // ========================================================================
@@ -593,14 +607,18 @@ package acl_model_pkg;
       mid = (a + b) / 2;
       if (pos_rule[pl[mid]] == null) return pl[mid];
 
-      // the middle is the old copy of a full modify
+      // The middle is the old copy of a full modify. Every other index of
+      // the gap is free, so the next index is taken, or the previous one
+      // when the next lies outside the gap.
       ambiguous = 1'b1;
-      for (int i = mid + 1; i < b; i++) if (pos_rule[pl[i]] == null) return pl[i];
-      for (int i = mid - 1; i > a; i--) if (pos_rule[pl[i]] == null) return pl[i];
+      if (mid + 1 < b) return pl[mid+1];
+      if (mid - 1 > a) return pl[mid-1];
       $fatal(1, "acl_model: gap of profile %0d lost its free position", prof);
       return -1;
     endfunction
 
+    // true when a full modify to prio would find its own old copy at the
+    // gap middle
     function bit modify_is_ambiguous(int unsigned rid, bit [15:0] prio);
       bit [7:0] st;
       bit       amb;
@@ -612,6 +630,22 @@ package acl_model_pkg;
     function bit pair_empty(int q);
       for (int s = 0; s < 2 * SLOTS; s++) if (pos_rule[2*q*SLOTS+s] != null) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // A wide rule keeps a shadow record in both rows of its pair.
+    function bit position_lost(int pos, bit wide);
+      return rec_lost[pos] || (wide && rec_lost[pos+SLOTS]);
+    endfunction
+
+    function bit record_lost(acl_rule r);
+      return position_lost(r.pos, r.wide);
+    endfunction
+
+    // DELETE and full MODIFY write the old slot's record afresh, which
+    // removes its double-bit error.
+    function void clear_lost(acl_rule r);
+      rec_lost[r.pos] = 1'b0;
+      if (r.wide) rec_lost[r.pos+SLOTS] = 1'b0;
     endfunction
 
     // ========================================================================
@@ -651,9 +685,12 @@ package acl_model_pkg;
       else if (beats.size() != need) st = ST_MALFORMED;
       else if (uses_rid && rid >= RULE_IDS) st = ST_MALFORMED;
       else if (op == OP_BIND && pair >= PAIRS) st = ST_MALFORMED;
-      else if (op == OP_MODIFY && cur != null && cur.prof != prof) st = ST_MALFORMED;
+      else if (uses_rid && rid_lost.exists(rid)) st = ST_LOST_RECORD;
       else if (op == OP_INSERT && cur != null) st = ST_RID_IN_USE;
       else if (uses_rid && op != OP_INSERT && cur == null) st = ST_RID_UNKNOWN;
+      else if (op == OP_MODIFY && cur.prof != prof) st = ST_MALFORMED;
+      else if ((op == OP_READ || (op == OP_MODIFY && actonly)) && record_lost(cur))
+        st = ST_LOST_RECORD;
       else if (keyed && wide != (ktype_of(prof) == KTYPE_IPV6)) st = ST_WRONG_WIDTH;
       else if (keyed) begin
         bit [7:0] pst;
@@ -661,12 +698,7 @@ package acl_model_pkg;
         pos = place(prof, prio, cur, pst, amb);
         st = pst;
         last_ambiguous = amb;
-        if (amb)
-          $display(
-              "acl_model: note: modify of rule %0d lands on its own position, placed at %0d",
-              rid,
-              pos
-          );
+        if (st == ST_OK && position_lost(pos, wide)) st = ST_LOST_RECORD;
       end else if (op == OP_BIND && !pair_empty(pair)) st = ST_PAIR_NOT_EMPTY;
 
       // header
@@ -704,6 +736,7 @@ package acl_model_pkg;
               if (cur != null) begin
                 cur.died = cver_now;
                 pos_rule[cur.pos] = null;
+                clear_lost(cur);
               end
               pos_rule[pos] = r;
               rid_rule[rid] = r;
@@ -724,6 +757,7 @@ package acl_model_pkg;
           OP_DELETE: begin
             cur.died = cver_now;
             pos_rule[cur.pos] = null;
+            clear_lost(cur);
             rid_rule.delete(rid);
           end
           OP_READ: begin
@@ -777,7 +811,47 @@ package acl_model_pkg;
       end
     endfunction
 
-    // injection into a configuration register; other tables are absent
+    // ========================================================================
+    // Injection into the rule ID map and the rule shadow
+    // ========================================================================
+
+    // The datasheet gives no word layout for the rule shadow. Assumed here:
+    // bank [23] is the row's low bit and word address [15:0] is
+    // (row / 2) * SLOTS + slot for the slot's meta record.
+    static function bit [23:0] shadow_addr(int row, int slot);
+      return {row[0], 7'd0, 16'((row / 2) * SLOTS + slot)};
+    endfunction
+
+    function void inject_rule_tables(bit [2:0] table_id, int flips);
+      int b0 = inj_bits[15:0];
+      int b1 = inj_bits[31:16];
+      int width = (table_id == ET_RIDMAP) ? CW_RIDMAP : CW_SHADOW_META;
+
+      if (b0 >= width || (flips == 2 && b1 >= width)) begin
+        $display("acl_model: note: injection bit beyond the word of table %0d is not modelled",
+                 table_id);
+        return;
+      end
+      if (table_id == ET_RIDMAP) begin
+        int rid = inj_addr[11:0];
+        if (flips == 2 && rid < RULE_IDS) rid_lost[rid] = 1'b1;
+      end else begin
+        int row = 2 * (inj_addr[15:0] / SLOTS) + inj_addr[23];
+        int slot = inj_addr[15:0] % SLOTS;
+        if (row >= ROWS) return;
+        if (flips == 2) rec_lost[row*SLOTS+slot] = 1'b1;
+        // the datasheet has shadow errors both logged and not reported
+        irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
+        irq_unknown[IRQ_SEC] = 1'b1;
+        irq_unknown[IRQ_DED] = 1'b1;
+        log_unknown = 1'b1;
+      end
+    endfunction
+
+    // ========================================================================
+    // Injection into the configuration registers
+    // ========================================================================
+
     function void inject(acl_cfg c);
       bit [15:0] off = inj_addr[15:0] & 16'hFFFC;
       int        b0 = inj_bits[15:0];
@@ -789,7 +863,15 @@ package acl_model_pkg;
       bit [23:0] acare = 24'h00FFFF;
       bit        kind_dmg;
 
-      if (inj_ctrl[2:0] != ET_CONFIG || flips == 0) return;
+      if (!inject_present[inj_ctrl[2:0]] || flips == 0) return;
+      if (inj_ctrl[2:0] inside {ET_RIDMAP, ET_SHADOW}) begin
+        inject_rule_tables(inj_ctrl[2:0], flips);
+        return;
+      end
+      if (inj_ctrl[2:0] != ET_CONFIG) begin
+        $display("acl_model: note: injection into table %0d is not modelled", inj_ctrl[2:0]);
+        return;
+      end
       if (off >= REG_RANGE_BASE && off < REG_RANGE_BASE + 4 * RANGES) begin
         idx   = (off - REG_RANGE_BASE) / 4;
         width = CW_RANGE;
@@ -851,8 +933,8 @@ package acl_model_pkg;
         case ((a - REG_PROF_BASE) % REG_PROF_STRIDE)
           REG_PROF_CTRL: begin
             bit [7:0] nv = (c.ctrl[n] & ~m[7:0]) | (data[7:0] & m[7:0]);
-            if (nv[1:0] == KTYPE_NONE || (nv[1:0] != c.ctrl[n][1:0] && prof_bound(n)))
-              resp = RESP_SLVERR;
+            bit       locked = prof_bound(n) && !c.dmg_ctrl[n];
+            if (nv[1:0] == KTYPE_NONE || (nv[1:0] != c.ctrl[n][1:0] && locked)) resp = RESP_SLVERR;
             else begin
               c.ctrl[n] = nv;
               if (strb[0]) c.dmg_ctrl[n] = 1'b0;
@@ -924,7 +1006,6 @@ package acl_model_pkg;
       end else if (a >= REG_BIND_BASE && a < REG_BIND_BASE + 4 * 8) begin
         int q = (a - REG_BIND_BASE) / 4;
         if (q < PAIRS && pair_bound[q]) data = {22'd0, pair_wide[q], 1'b1, 4'd0, pair_prof[q]};
-        else if (q < PAIRS) care = ~32'h0000_020F;
         if (!settled) care = '0;
       end else if (a >= REG_PROF_BASE && a < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES) begin
         int n = (a - REG_PROF_BASE) / REG_PROF_STRIDE;
@@ -947,7 +1028,7 @@ package acl_model_pkg;
       end else if (a >= REG_ERR_BASE && a < REG_ERR_BASE + 8 * ERR_TABLES) begin
         int t = (a - REG_ERR_BASE) / 8;
         data = a[2] ? err_ded[t] : err_sec[t];
-        if (!settled) care = '0;
+        if (!settled || (log_unknown && t != ET_CONFIG)) care = '0;
       end else begin
         case (a)
           REG_ID: data = ID_VALUE;
@@ -962,9 +1043,11 @@ package acl_model_pkg;
           REG_STATUS: begin
             data = {28'd0, log_q.size() > 0, 1'b0, 1'b0, 1'b0};
             care = settled ? 32'hFFFF_FFFC : 32'hFFFF_FFF4;
+            if (log_unknown) care[3] = 1'b0;
           end
           REG_IRQ_RAW: begin
             data = {26'd0, irq_raw};
+            care = ~{26'd0, irq_unknown};
             if (!settled) care = '0;
           end
           REG_IRQ_ENABLE: begin
@@ -973,23 +1056,24 @@ package acl_model_pkg;
           end
           REG_IRQ_PENDING: begin
             data = {26'd0, irq_raw & irq_enable};
+            care = ~{26'd0, irq_unknown};
             if (!settled) care = '0;
           end
           REG_LOG_STATUS: begin
             data = {log_drops, 8'd0, 8'(log_q.size())};
-            if (!settled) care = '0;
+            if (!settled || log_unknown) care = '0;
           end
           REG_LOG_HEAD0: begin
             if (log_q.size() > 0) data = {28'd0, log_q[0].kind, log_q[0].table_id};
             care = 32'hFFFF_000F;
-            if (!settled) care = '0;
+            if (!settled || log_unknown) care = '0;
           end
           REG_LOG_HEAD1: begin
             if (log_q.size() > 0) begin
               data = {8'd0, log_q[0].addr};
               care = {8'hFF, log_q[0].addr_care};
             end
-            if (!settled) care = '0;
+            if (!settled || log_unknown) care = '0;
           end
           REG_INJ_CTRL: begin
             data = {inj_ctrl[31], 26'd0, inj_ctrl[4], 1'b0, inj_ctrl[2:0]};
@@ -1036,6 +1120,10 @@ package acl_model_pkg;
 
     function bit irq_expected();
       return (irq_raw & irq_enable) != '0;
+    endfunction
+
+    function bit irq_known();
+      return (irq_unknown & irq_enable) == '0;
     endfunction
 
     // ========================================================================

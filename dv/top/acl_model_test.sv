@@ -723,6 +723,203 @@ module tb_acl_model;
     rd(16'h0900, 32'h0);
   endtask
 
+  task automatic case_modify_placement();
+    lk_beat_t d = v4(32'h0A00_0001, 0, 0, 0, 0);
+
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+
+    // same priority again: the middle 31 is the old copy, so index 32 is taken
+    void'(send("insert 50", narrow_cmd(OP_INSERT, 50, 1, 100, 64'h50, 0, 0), ST_OK, 31));
+    void'(send("modify 50 in place", narrow_cmd(OP_MODIFY, 50, 1, 100, 64'h51, 0, 0), ST_OK, 32));
+    look("old copy gone", d, 1, 8, res(64'h51, 50, 1, "hit", 8));
+    void'(send("modify 50 back", narrow_cmd(OP_MODIFY, 50, 1, 100, 64'h52, 0, 0), ST_OK, 31));
+    void'(send("delete 50", one(OP_DELETE, 50), ST_OK));
+
+    // halve the gap to 0(60) 1(50) 3(40) 7(30) 15(20) 31(10)
+    for (int i = 0; i < 6; i++) begin
+      int exp_pos[6] = '{31, 15, 7, 3, 1, 0};
+      void'(send(
+          $sformatf(
+              "insert %0d", 60 + i
+          ),
+          narrow_cmd(
+              OP_INSERT, 60 + i, 1, 10 * (i + 1), 64'h60 + 64'(i), 0, 0
+          ),
+          ST_OK,
+          exp_pos[i]
+      ));
+    end
+
+    // rule 64 at index 1: A = 0, B = 3, middle 1 is its own copy -> 2
+    void'(send("modify 64 onto itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h64, 0, 0), ST_OK, 2));
+    // now the middle 1 is free
+    void'(send("modify 64 again", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h64, 0, 0), ST_OK, 1));
+    // 66 at 45 goes between: A = 1, B = 3 -> 2
+    void'(send("insert 66", narrow_cmd(OP_INSERT, 66, 1, 45, 64'h66, 0, 0), ST_OK, 2));
+    // gaps that hold only the old copy need moves
+    void'(send(
+        "modify 64, gap is itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h1, 0, 0), ST_MOVE_NEEDED
+    ));
+    void'(send(
+        "modify 66 up to 50", narrow_cmd(OP_MODIFY, 66, 1, 50, 64'h1, 0, 0), ST_MOVE_NEEDED
+    ));
+    // an action-only modify returns the current position
+    void'(send("action-only 66", one(OP_MODIFY, 66, 1, 0, 0, 1, 64'h67), ST_OK, 2));
+    // 61 (prio 20, index 15) up to 40: A = 3 (rule 63), B = 7 -> 5
+    void'(send("modify 61 up", narrow_cmd(OP_MODIFY, 61, 1, 40, 64'h61, 0, 0), ST_OK, 5));
+    // the all-wildcard rules now rank 65, 64, 66, 63, 61, 62, 60
+    look("top rule", d, 1, 9, res(64'h65, 65, 1, "hit", 9));
+    void'(send("delete 65", one(OP_DELETE, 65), ST_OK));
+    look("second", d, 1, 9, res(64'h64, 64, 1, "hit", 9));
+    void'(send("delete 64", one(OP_DELETE, 64), ST_OK));
+    look("action-only kept its place", d, 1, 9, res(64'h67, 66, 1, "hit", 9));
+    void'(send("delete 66", one(OP_DELETE, 66), ST_OK));
+    void'(send("delete 63", one(OP_DELETE, 63), ST_OK));
+    look("re-ranked rule", d, 1, 9, res(64'h61, 61, 1, "hit", 9));
+  endtask
+
+  task automatic case_completion_fields();
+    cmd_beats_t cpl;
+    cmd_beats_t q;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h0440, 32'h0000_0001);  // profile 2 IPv6
+
+    // BIND and FENCE return the header RID field and nothing else
+    cpl = send("bind with RID", one(OP_BIND, 12'hABC, 2, 1), ST_OK);
+    expect_eq("bind RID", 256'(cpl[0][43:32]), 256'(12'hABC));
+    expect_eq("bind other fields", 256'(cpl[0][255:44]), 256'(0));
+    cpl = send("fence with RID", one(OP_FENCE, 12'h123), ST_OK);
+    expect_eq("fence RID", 256'(cpl[0][43:32]), 256'(12'h123));
+    expect_eq("fence other fields", 256'(cpl[0][255:44]), 256'(0));
+    rd(16'h0204, 32'h0000_0302);
+
+    // a refused command returns OP, STATUS, TAG and RID only
+    q = wide_cmd(OP_INSERT, 9, 2, 7, 64'hFFFF, '1, '1);
+    void'(send("insert 9", q, ST_OK, 79));
+    cpl = send("insert 9 again", q, ST_RID_IN_USE);
+    expect_eq("refused RID", 256'(cpl[0][43:32]), 256'(9));
+    expect_eq("refused op", 256'(cpl[0][7:0]), 256'(OP_INSERT));
+    cpl = send("delete 9", one(OP_DELETE, 9), ST_OK);
+    expect_eq("delete fields", 256'(cpl[0][255:44]), 256'(0));
+
+    // an unbound pair reads zero in every field
+    void'(send("unbind", one(OP_BIND, 0, 2, 1, 1), ST_OK));
+    rd(16'h0204, 32'h0);
+    rd(16'h0200, 32'h0);
+  endtask
+
+  task automatic case_damaged_ctrl();
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h0420, 32'h0000_0000);
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    wr(16'h0420, 32'h0000_0002, 2'b10);
+
+    // two bits in PROF[1].CTRL: the key type may change, but never to 3
+    wr(16'h0904, 32'h0000_0420);
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0017);
+    wr(16'h0420, 32'h0000_0003, 2'b10);
+    wr(16'h0420, 32'h0000_0002);
+    rd(16'h0420, 32'h0000_0002, 32'hF3);
+    // repaired, so bound rules apply again
+    wr(16'h0420, 32'h0000_0000, 2'b10);
+  endtask
+
+  task automatic case_lost_records();
+    cmd_beats_t cpl;
+    lk_beat_t   d = v4(32'h0A00_0001, 0, 0, 0, 0);
+
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("insert 70", narrow_cmd(OP_INSERT, 70, 1, 100, 64'h70, 0, 0), ST_OK, 31));
+    void'(send("insert 71", narrow_cmd(OP_INSERT, 71, 1, 50, 64'h71, 0, 0), ST_OK, 47));
+
+    // absent table: ignored
+    wr(16'h0904, 32'd70);
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0014);
+    void'(send("read 70, injection absent", one(OP_READ, 70), ST_OK, 31));
+
+    // rule ID map: one bit is corrected, two bits refuse every rule command
+    m.inject_present[ET_RIDMAP] = 1'b1;
+    m.inject_present[ET_SHADOW] = 1'b1;
+    wr(16'h0908, 32'h0000_0005);
+    wr(16'h0900, 32'h8000_0004);
+    void'(send("read 70 after one bit", one(OP_READ, 70), ST_OK, 31));
+    wr(16'h0908, 32'h0012_0005);
+    wr(16'h0900, 32'h8000_0014);
+    void'(send("read 70, map lost", one(OP_READ, 70), ST_LOST_RECORD));
+    void'(send("delete 70, map lost", one(OP_DELETE, 70), ST_LOST_RECORD));
+    void'(send("action-only 70, map lost", one(OP_MODIFY, 70, 1, 0, 0, 1, 64'h1), ST_LOST_RECORD));
+    void'(send(
+        "modify 70 other profile, map lost",
+        narrow_cmd(
+            OP_MODIFY, 70, 3, 1, 1, 0, 0
+        ),
+        ST_LOST_RECORD
+    ));
+    void'(send("insert 70, map lost", narrow_cmd(OP_INSERT, 70, 1, 1, 1, 0, 0), ST_LOST_RECORD));
+    cpl = one(OP_READ, 70);
+    cpl.push_back('0);
+    void'(send("malformed first", cpl, ST_MALFORMED));
+    look("map loss leaves lookups alone", d, 1, 9, res(64'h70, 70, 1, "hit", 9));
+    wr(16'h0904, 32'd900);
+    wr(16'h0900, 32'h8000_0014);
+    void'(send(
+        "insert unused, map lost", narrow_cmd(OP_INSERT, 900, 1, 1, 1, 0, 0), ST_LOST_RECORD
+    ));
+    void'(send("bind is not a rule command", one(OP_BIND, 900, 1, 0), ST_PAIR_NOT_EMPTY));
+
+    // shadow record of rule 71 (row 1, slot 15)
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 15)});
+    wr(16'h0908, 32'h0003_0000);
+    wr(16'h0900, 32'h8000_0013);
+    void'(send("read 71, record lost", one(OP_READ, 71), ST_LOST_RECORD));
+    void'(send(
+        "action-only 71, record lost", one(OP_MODIFY, 71, 1, 0, 0, 1, 64'h2), ST_LOST_RECORD
+    ));
+    void'(send(
+        "modify 71 other profile first", one(OP_MODIFY, 71, 2, 0, 0, 1, 64'h2), ST_MALFORMED
+    ));
+    void'(send(
+        "wrong width before the record", wide_cmd(OP_MODIFY, 71, 1, 5, 64'h2, 0, 0), ST_WRONG_WIDTH
+    ));
+    look("record loss leaves lookups alone", d, 1, 9, res(64'h70, 70, 1, "hit", 9));
+    // full modify rewrites it: A = 31, B = 64 -> 47 is its own copy -> 48
+    void'(send("full modify 71", narrow_cmd(OP_MODIFY, 71, 1, 50, 64'h72, 0, 0), ST_OK, 48));
+    void'(send("read 71 restored", one(OP_READ, 71), ST_OK, 48));
+    void'(send("action-only 71 restored", one(OP_MODIFY, 71, 1, 0, 0, 1, 64'h73), ST_OK, 48));
+
+    // a lost record at the chosen position refuses the placement:
+    // A = 31, B = 48 -> 39 (row 1, slot 7)
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 7)});
+    wr(16'h0900, 32'h8000_0013);
+    void'(send(
+        "insert onto lost slot", narrow_cmd(OP_INSERT, 72, 1, 75, 64'h1, 0, 0), ST_LOST_RECORD
+    ));
+    void'(send("insert elsewhere", narrow_cmd(OP_INSERT, 72, 1, 200, 64'h1, 0, 0), ST_OK, 15));
+    // DELETE of a lost rule is accepted and frees its slot
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 15)});
+    wr(16'h0900, 32'h8000_0013);
+    void'(send("read 72, record lost", one(OP_READ, 72), ST_LOST_RECORD));
+    void'(send("delete 72", one(OP_DELETE, 72), ST_OK));
+    void'(send(
+        "insert onto the freed slot", narrow_cmd(OP_INSERT, 73, 1, 200, 64'h1, 0, 0), ST_OK, 15
+    ));
+    m.inject_present[ET_RIDMAP] = 1'b0;
+    m.inject_present[ET_SHADOW] = 1'b0;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -743,6 +940,10 @@ module tb_acl_model;
     case_wide();
     case_windows();
     case_injection();
+    case_modify_placement();
+    case_completion_fields();
+    case_damaged_ctrl();
+    case_lost_records();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin

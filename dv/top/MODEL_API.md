@@ -84,33 +84,50 @@ reserved bits of RW registers.
   profile's rules (section 10.1). Positions are kept separately for
   placement only.
 - Every command with every check of section 9.3 in order, placement at the
-  gap middle (section 10.2), TABLE_FULL and MOVE_NEEDED, completion fields
-  including READ beats (value with wildcard bits zero; in the proof build only
-  the low 12 bits of each half are stored).
+  gap middle (section 10.2), including a full MODIFY whose middle is its own
+  old copy (the next index of the gap, else the previous one, else
+  MOVE_NEEDED), TABLE_FULL and MOVE_NEEDED, and the completion fields of
+  section 9.2 (POS of the new copy or of the current place, the header RID
+  echoed by BIND and FENCE, READ beats with wildcard bits zero; in the proof
+  build only the low 12 bits of each half are stored).
 - Registers: reset values, RW storage with byte strobes, the shared `_LO`
-  staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile,
-  BIND registers, absent features reading zero, ERR/LOG/IRQ for
+  staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile
+  (only KTYPE 3 while the control register is damaged), BIND registers
+  (all zero while unbound), absent features reading zero, ERR/LOG/IRQ for
   configuration injections.
 - Configuration injection (INJ_CTRL table 7): one bit changes nothing and is
   counted and logged as SEC; two bits mark the profile (or, for a range
   checker, every profile) damaged until the register is rewritten, so lookups
   give the fail-safe action with the error flag.
+- Lost records: a double-bit injection into the rule ID map entry of a rule
+  ID gives LOST_RECORD to every INSERT, DELETE, MODIFY and READ of it (check
+  2). One into a shadow record gives LOST_RECORD to READ and action-only
+  MODIFY of its rule (check 5) and to an INSERT or full MODIFY placed on that
+  slot (check 9). DELETE and full MODIFY of the rule are accepted and clear
+  the loss. Lookups are not changed by either.
 
-Array, valid and action errors are not injectable in this build
-(`FEATURES.INJECT` = 0), and the model does not cover them.
+`FEATURES.INJECT` is 0, so the model ignores injections into tables other
+than the configuration table. A test sets `inject_present[table]` to 1 to
+have injections into the rule ID map (table 4) or the rule shadow (table 3)
+modelled; it survives `reset()`. After a shadow injection the SEC, DED and
+SHADOW_LOST interrupt bits, the log and ERR of tables other than 7 are no
+longer compared, because the datasheet both logs shadow errors and says only
+the configuration table is reported.
+
+Array, valid and action errors are not modelled.
 
 ## 4. Open points of the datasheet (the model's choice)
 
-- A full MODIFY whose gap middle falls on the rule's own old position: the
-  datasheet says the position is not used but not where the rule goes. The
-  model flags it (`command()` prints a note and `last_ambiguous` is set) and
-  predicts the next free position of the gap above the middle, else below.
-  The random tests never issue such a modify (they ask
-  `modify_is_ambiguous()` first).
+- Shadow word addresses: the datasheet gives the log format, [23] bank and
+  [15:0] word address, but no layout. `acl_model::shadow_addr(row, slot)`
+  assumes bank = row bit 0 and word = (row / 2) * SLOTS + slot for the meta
+  record, and decoding uses the same rule.
+- A single-bit injection is taken as corrected and written back before the
+  next injection into the same word. Tests leave room for a read in between.
+- A DED in the rule ID map is never cleared before reset, because every
+  command that could rewrite the entry is refused.
 - A configuration injection addressed to the `_HI` offset of a 64-bit action
   is not modelled; the tests address action words by their `_LO` offset.
-- The completion RID of BIND and FENCE: the model echoes the header RID
-  field. The random tests send 0 there.
 
 ## 5. Hook for the random tests
 
