@@ -169,6 +169,14 @@ module dw_ue (
   wire [1:0] pl_status;
   wire [ROW_W-1:0] pl_row;
   wire [SLOT_W-1:0] pl_slot;
+  wire pl_down_ok;
+  wire [ROW_W-1:0] pl_down_row;
+  wire [SLOT_W-1:0] pl_down_slot;
+  wire [POS_W-1:0] pl_down_moves;
+  wire pl_up_ok;
+  wire [ROW_W-1:0] pl_up_row;
+  wire [SLOT_W-1:0] pl_up_slot;
+  wire [POS_W-1:0] pl_up_moves;
 
   // token program
   wire tk_start;
@@ -191,10 +199,13 @@ module dw_ue (
   wire [PROF_W-1:0] tk_bind_prof;
   wire tk_bind_wide;
   wire tk_idle;
+  wire tk_free;
 
   // completion
   wire cp_load;
   wire [NTOK_W-1:0] cp_ntok;
+  wire cp_move;
+  wire [CPL_MOVES_W-1:0] cp_moves;
   wire [CMD_OP_W-1:0] cp_op;
   wire [7:0] cp_status;
   wire [CMD_TAG_W-1:0] cp_tag;
@@ -283,6 +294,14 @@ module dw_ue (
       .pl_status         (pl_status),
       .pl_row            (pl_row),
       .pl_slot           (pl_slot),
+      .pl_down_ok        (pl_down_ok),
+      .pl_down_row       (pl_down_row),
+      .pl_down_slot      (pl_down_slot),
+      .pl_down_moves     (pl_down_moves),
+      .pl_up_ok          (pl_up_ok),
+      .pl_up_row         (pl_up_row),
+      .pl_up_slot        (pl_up_slot),
+      .pl_up_moves       (pl_up_moves),
       .tk_start          (tk_start),
       .tk_prog           (tk_prog),
       .tk_row            (tk_row),
@@ -302,9 +321,11 @@ module dw_ue (
       .tk_bind_bound     (tk_bind_bound),
       .tk_bind_prof      (tk_bind_prof),
       .tk_bind_wide      (tk_bind_wide),
-      .tk_idle           (tk_idle),
+      .tk_free           (tk_free),
       .cp_load           (cp_load),
       .cp_ntok           (cp_ntok),
+      .cp_move           (cp_move),
+      .cp_moves          (cp_moves),
       .cp_op             (cp_op),
       .cp_status         (cp_status),
       .cp_tag            (cp_tag),
@@ -338,6 +359,14 @@ module dw_ue (
       .pl_status       (pl_status),
       .pl_row          (pl_row),
       .pl_slot         (pl_slot),
+      .pl_down_ok      (pl_down_ok),
+      .pl_down_row     (pl_down_row),
+      .pl_down_slot    (pl_down_slot),
+      .pl_down_moves   (pl_down_moves),
+      .pl_up_ok        (pl_up_ok),
+      .pl_up_row       (pl_up_row),
+      .pl_up_slot      (pl_up_slot),
+      .pl_up_moves     (pl_up_moves),
       .sh_occ_bits     (sh_occ_bits),
       .sh_pb_high      (sh_pb_high),
       .sh_pb_low       (sh_pb_low),
@@ -373,6 +402,7 @@ module dw_ue (
       .tk_bind_prof (tk_bind_prof),
       .tk_bind_wide (tk_bind_wide),
       .tk_idle      (tk_idle),
+      .tk_free      (tk_free),
       .ue_tok_valid (ue_tok_valid),
       .ue_tok_ready (ue_tok_ready),
       .ue_tok_data  (ue_tok_data)
@@ -383,6 +413,8 @@ module dw_ue (
       .rst_n         (rst_n),
       .cp_load       (cp_load),
       .cp_ntok       (cp_ntok),
+      .cp_move       (cp_move),
+      .cp_moves      (cp_moves),
       .cp_op         (cp_op),
       .cp_status     (cp_status),
       .cp_tag        (cp_tag),

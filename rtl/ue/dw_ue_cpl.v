@@ -7,6 +7,8 @@ module dw_ue_cpl (
     rst_n,
     cp_load,
     cp_ntok,
+    cp_move,
+    cp_moves,
     cp_op,
     cp_status,
     cp_tag,
@@ -37,10 +39,12 @@ module dw_ue_cpl (
 
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
-  // Tokens issued but not yet entered never exceed one program plus the
-  // entry delay, far inside half the counter range.
+  // Queued tokens lead entered ones by at most two programs plus the entry
+  // delay, far inside half the counter range.
   localparam integer SEQ_W = 10;
   localparam integer NTOK_W = 5;
+  localparam integer NTOK_MOVE_COUNT = WORDS + 2;
+  localparam [SEQ_W-1:0] NTOK_MOVE = NTOK_MOVE_COUNT[SEQ_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -51,6 +55,8 @@ module dw_ue_cpl (
 
   input wire cp_load;
   input wire [NTOK_W-1:0] cp_ntok;
+  input wire cp_move;
+  input wire [CPL_MOVES_W-1:0] cp_moves;
   input wire [CMD_OP_W-1:0] cp_op;
   input wire [7:0] cp_status;
   input wire [CMD_TAG_W-1:0] cp_tag;
@@ -76,7 +82,7 @@ module dw_ue_cpl (
 
   output reg ue_cpl_event;
   output reg ue_cpl_refused;
-  output wire [CPL_MOVES_W-1:0] ue_cpl_moves;
+  output reg [CPL_MOVES_W-1:0] ue_cpl_moves;
   output reg [15:0] ue_cpl_latency;
 
   // ==========================================================================
@@ -97,6 +103,7 @@ module dw_ue_cpl (
       cp_entry_pipe_q <= {TOK_ENTRY_CYCLES{1'b0}};
     end else begin
       if (cp_load) cp_queued_q <= cp_queued_q + {{(SEQ_W - NTOK_W) {1'b0}}, cp_ntok};
+      else if (cp_move) cp_queued_q <= cp_queued_q + NTOK_MOVE;
       cp_entry_pipe_q <= {cp_entry_pipe_q[TOK_ENTRY_CYCLES-2:0], cp_tok_hs};
       if (cp_entry_pipe_q[TOK_ENTRY_CYCLES-1]) cp_entered_q <= cp_entered_q + 1'b1;
     end
@@ -125,7 +132,6 @@ module dw_ue_cpl (
   assign cp_last_hs = m_cpl_tvalid & m_cpl_tready & m_cpl_tlast;
   assign cp_free = ~cp_full_q;
   assign cp_busy = cp_full_q | (cp_queued_q != cp_entered_q);
-  assign ue_cpl_moves = {CPL_MOVES_W{1'b0}};
 
   // Data beats 1 to 4 take words 0 to 3
   wire [1:0] cp_data_index;
@@ -157,6 +163,7 @@ module dw_ue_cpl (
         cp_header_q[CPL_STATUS_LSB+:8] <= cp_status;
         cp_header_q[CPL_TAG_LSB+:CMD_TAG_W] <= cp_tag;
         cp_header_q[CPL_RID_LSB+:CMD_RID_W] <= cp_rid;
+        cp_header_q[CPL_MOVES_LSB+:CPL_MOVES_W] <= cp_moves;
         cp_header_q[CPL_POS_LSB+:CPL_POS_W] <= cp_pos;
         cp_header_q[CPL_PRIO_LSB+:PRIO_W] <= cp_prio;
         cp_header_q[CPL_PROF_LSB+:PROF_W] <= cp_prof;
@@ -190,11 +197,13 @@ module dw_ue_cpl (
       ue_cpl_event   <= 1'b0;
       ue_cpl_refused <= 1'b0;
       ue_cpl_latency <= 16'd0;
+      ue_cpl_moves   <= {CPL_MOVES_W{1'b0}};
     end else begin
       ue_cpl_event <= cp_last_hs;
       if (cp_last_hs) begin
         ue_cpl_refused <= cp_refused_q;
         ue_cpl_latency <= cp_age_q;
+        ue_cpl_moves   <= cp_header_q[CPL_MOVES_LSB+:CPL_MOVES_W];
       end
     end
   end

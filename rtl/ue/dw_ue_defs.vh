@@ -12,6 +12,7 @@ localparam [2:0] PRG_MODIFY = 3'd2;
 localparam [2:0] PRG_DELETE = 3'd3;
 localparam [2:0] PRG_ACTION = 3'd4;
 localparam [2:0] PRG_BIND = 3'd5;
+localparam [2:0] PRG_MOVE = 3'd6;
 
 localparam [1:0] PL_OK = 2'd0;
 localparam [1:0] PL_FULL = 2'd1;

@@ -50,6 +50,14 @@ module dw_ue_exec (
     pl_status,
     pl_row,
     pl_slot,
+    pl_down_ok,
+    pl_down_row,
+    pl_down_slot,
+    pl_down_moves,
+    pl_up_ok,
+    pl_up_row,
+    pl_up_slot,
+    pl_up_moves,
     tk_start,
     tk_prog,
     tk_row,
@@ -69,9 +77,11 @@ module dw_ue_exec (
     tk_bind_bound,
     tk_bind_prof,
     tk_bind_wide,
-    tk_idle,
+    tk_free,
     cp_load,
     cp_ntok,
+    cp_move,
+    cp_moves,
     cp_op,
     cp_status,
     cp_tag,
@@ -112,8 +122,17 @@ module dw_ue_exec (
   localparam [3:0] EX_ISSUE = 4'd7;
   localparam [3:0] EX_WRITE = 4'd8;
   localparam [3:0] EX_RETIRE = 4'd9;
-  localparam [3:0] EX_BOUND_NEW = 4'd10;
-  localparam [3:0] EX_BOUND_OLD = 4'd11;
+  localparam [3:0] EX_BOUND = 4'd10;
+  localparam [3:0] EX_SCAN = 4'd11;
+  localparam [3:0] EX_MV_SRC = 4'd12;
+  localparam [3:0] EX_MV_ISSUE = 4'd13;
+  localparam [3:0] EX_MV_DST = 4'd14;
+  localparam [3:0] EX_MV_OLD = 4'd15;
+
+  localparam integer LAST_SLOT_INDEX = SLOTS - 1;
+  localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[SLOT_W-1:0];
+  localparam [POS_W-1:0] POS_ONE = 1;
+  localparam [CPL_MOVES_W-1:0] MOVES_MAX = {CPL_MOVES_W{1'b1}};
 
   // ==========================================================================
   // Ports
@@ -145,15 +164,15 @@ module dw_ue_exec (
 
   output reg ue_sh_map_en;
   output reg ue_sh_map_we;
-  output wire [RID_W-1:0] ue_sh_map_rid;
+  output reg [RID_W-1:0] ue_sh_map_rid;
   output reg [RM_DATA_W-1:0] ue_sh_map_data;
   input wire sh_map_rd_valid;
   input wire [RM_DATA_W-1:0] sh_map_rd_data;
   input wire sh_map_rd_ded;
 
   output reg ue_sh_pi_wr_en;
-  output wire [POS_W-1:0] ue_sh_pi_wr_pos;
-  output wire [PRIO_W-1:0] ue_sh_pi_wr_prio;
+  output reg [POS_W-1:0] ue_sh_pi_wr_pos;
+  output reg [PRIO_W-1:0] ue_sh_pi_wr_prio;
 
   output reg ue_sh_occ_wr_en;
   output reg [POS_W-1:0] ue_sh_occ_wr_pos;
@@ -167,11 +186,19 @@ module dw_ue_exec (
   output wire pl_excl_en;
   output wire [ROW_W-1:0] pl_excl_row;
   output wire [SLOT_W-1:0] pl_excl_slot;
-  output wire [ROW_W-1:0] pl_bnd_row;
+  output reg [ROW_W-1:0] pl_bnd_row;
   input wire pl_done;
   input wire [1:0] pl_status;
   input wire [ROW_W-1:0] pl_row;
   input wire [SLOT_W-1:0] pl_slot;
+  input wire pl_down_ok;
+  input wire [ROW_W-1:0] pl_down_row;
+  input wire [SLOT_W-1:0] pl_down_slot;
+  input wire [POS_W-1:0] pl_down_moves;
+  input wire pl_up_ok;
+  input wire [ROW_W-1:0] pl_up_row;
+  input wire [SLOT_W-1:0] pl_up_slot;
+  input wire [POS_W-1:0] pl_up_moves;
 
   output wire tk_start;
   output wire [2:0] tk_prog;
@@ -192,10 +219,12 @@ module dw_ue_exec (
   output wire tk_bind_bound;
   output wire [PROF_W-1:0] tk_bind_prof;
   output wire tk_bind_wide;
-  input wire tk_idle;
+  input wire tk_free;
 
   output wire cp_load;
   output reg [NTOK_W-1:0] cp_ntok;
+  output wire cp_move;
+  output wire [CPL_MOVES_W-1:0] cp_moves;
   output wire [CMD_OP_W-1:0] cp_op;
   output wire [7:0] cp_status;
   output wire [CMD_TAG_W-1:0] cp_tag;
@@ -436,13 +465,133 @@ module dw_ue_exec (
   assign ex_pair_busy = |sh_occ_bits[ex_pair*2*SLOTS+:2*SLOTS];
 
   // ==========================================================================
+  // Rule moves
+  // ==========================================================================
+
+  // Side 0 has its vacancy before the boundary in position order and walks
+  // its chain toward higher positions. Side 1 walks the other way.
+  reg mv_side_q;
+  reg mv_alt_ok_q;
+  reg [ROW_W-1:0] mv_vac_row_q;
+  reg [SLOT_W-1:0] mv_vac_slot_q;
+  reg [POS_W-1:0] mv_moves_q;
+  reg [ROW_W-1:0] mv_alt_row_q;
+  reg [SLOT_W-1:0] mv_alt_slot_q;
+  reg [POS_W-1:0] mv_alt_moves_q;
+  reg mv_at_vac_q;
+  reg [ROW_W-1:0] mv_cur_row_q;
+  reg [SLOT_W-1:0] mv_cur_slot_q;
+  reg [POS_W-1:0] mv_left_q;
+  reg [CPL_MOVES_W-1:0] mv_done_q;
+  reg [2*KEY_BITS-1:0] mv_value_q;
+  reg [2*KEY_BITS-1:0] mv_mask_q;
+  reg [2*SH_META_W-1:0] mv_meta_q;
+  reg [ROWS-1:0] ex_bnd_rows_q;
+
+  // Next profile position along the chain
+  function automatic [ROW_W+SLOT_W-1:0] step_of;
+    input down;
+    input [ROW_W-1:0] row;
+    input [SLOT_W-1:0] slot;
+    reg [ROW_W-1:0] step_row;
+    reg found;
+    integer step_index;
+    begin
+      step_row = row;
+      found = 1'b0;
+      if (!down) begin
+        for (step_index = 0; step_index < ROWS; step_index = step_index + 1) begin
+          if (ex_rows[step_index] && (step_index[ROW_W-1:0] > row) && !found) begin
+            step_row = step_index[ROW_W-1:0];
+            found = 1'b1;
+          end
+        end
+        step_of = (slot == LAST_SLOT) ? {step_row, {SLOT_W{1'b0}}} : {row, slot + 1'b1};
+      end else begin
+        for (step_index = 0; step_index < ROWS; step_index = step_index + 1) begin
+          if (ex_rows[step_index] && (step_index[ROW_W-1:0] < row))
+            step_row = step_index[ROW_W-1:0];
+        end
+        step_of = (slot == {SLOT_W{1'b0}}) ? {step_row, LAST_SLOT} : {row, slot - 1'b1};
+      end
+    end
+  endfunction
+
+  function automatic [1:0] banks_of;
+    input odd_row;
+    begin
+      banks_of = ex_wide_q ? 2'b11 : (odd_row ? 2'b10 : 2'b01);
+    end
+  endfunction
+
+  wire [ROW_W-1:0] mv_src_row;
+  wire [SLOT_W-1:0] mv_src_slot;
+  wire [1:0] mv_cur_banks;
+  wire [1:0] mv_src_banks;
+  wire mv_src_bank;
+  wire [1:0] mv_rd_valid_banks;
+  wire mv_rd_live;
+  wire mv_rd_free;
+  wire [SH_META_W-1:0] mv_meta;
+  wire [KEY_BITS-1:0] mv_key_value;
+  wire [KEY_BITS-1:0] mv_key_mask;
+  reg [2*KEY_BITS-1:0] mv_new_value;
+  reg [2*KEY_BITS-1:0] mv_new_mask;
+  wire mv_issue;
+  wire mv_pick_down;
+
+  assign {mv_src_row, mv_src_slot} = step_of(mv_side_q, mv_cur_row_q, mv_cur_slot_q);
+  assign mv_cur_banks = banks_of(mv_cur_row_q[0]);
+  assign mv_src_banks = banks_of(mv_src_row[0]);
+  assign mv_src_bank = ~ex_wide_q & mv_src_row[0];
+
+  // A chain record must read as a valid rule and a vacancy as a non-valid
+  // slot, both without a double-bit error, or the chain is not used
+  assign mv_rd_valid_banks = {ex_rd_state[3:2] == SH_VALID, ex_rd_state[1:0] == SH_VALID};
+  assign mv_rd_live = ((mv_rd_valid_banks & ~sh_rec_rd_ded & mv_cur_banks) == mv_cur_banks);
+  assign mv_rd_free = ((~mv_rd_valid_banks & ~sh_rec_rd_ded & mv_cur_banks) == mv_cur_banks);
+
+  // The moved rule, taken from its own row of the pair
+  assign mv_meta = mv_meta_q[mv_src_bank*SH_META_W+:SH_META_W];
+  assign mv_key_value = mv_value_q[mv_src_bank*KEY_BITS+:KEY_BITS];
+  assign mv_key_mask = mv_mask_q[mv_src_bank*KEY_BITS+:KEY_BITS];
+
+  always @(*) begin
+    mv_new_value = {(2 * KEY_BITS) {1'b0}};
+    mv_new_mask  = {(2 * KEY_BITS) {1'b0}};
+    if (ex_wide_q) begin
+      mv_new_value = mv_value_q;
+      mv_new_mask  = mv_mask_q;
+    end else if (mv_cur_row_q[0]) begin
+      mv_new_value[KEY_BITS+:KEY_BITS] = mv_key_value;
+      mv_new_mask[KEY_BITS+:KEY_BITS]  = mv_key_mask;
+    end else begin
+      mv_new_value[0+:KEY_BITS] = mv_key_value;
+      mv_new_mask[0+:KEY_BITS]  = mv_key_mask;
+    end
+  end
+
+  // Nearer vacancy first, the one before the boundary on a tie
+  assign mv_pick_down = pl_down_ok & (~pl_up_ok | (pl_down_moves <= pl_up_moves));
+  assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free;
+
+  // Lowest row whose bounds are still to refresh
+  integer bnd_index;
+
+  always @(*) begin
+    pl_bnd_row = {ROW_W{1'b0}};
+    for (bnd_index = ROWS - 1; bnd_index >= 0; bnd_index = bnd_index - 1)
+    if (ex_bnd_rows_q[bnd_index]) pl_bnd_row = bnd_index[ROW_W-1:0];
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
   wire ex_issue;
 
   assign cm_take  = (ex_state_q == EX_IDLE) & cm_valid;
-  assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_idle;
+  assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_free;
   assign ex_busy  = (ex_state_q != EX_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
@@ -475,6 +624,23 @@ module dw_ue_exec (
       ex_tgt_mask_q <= {(2 * KEY_BITS) {1'b0}};
       ex_tgt_state_q <= 4'd0;
       ue_bind_state <= {(PAIRS * BIND_W) {1'b0}};
+      mv_side_q <= 1'b0;
+      mv_alt_ok_q <= 1'b0;
+      mv_vac_row_q <= {ROW_W{1'b0}};
+      mv_vac_slot_q <= {SLOT_W{1'b0}};
+      mv_moves_q <= {POS_W{1'b0}};
+      mv_alt_row_q <= {ROW_W{1'b0}};
+      mv_alt_slot_q <= {SLOT_W{1'b0}};
+      mv_alt_moves_q <= {POS_W{1'b0}};
+      mv_at_vac_q <= 1'b0;
+      mv_cur_row_q <= {ROW_W{1'b0}};
+      mv_cur_slot_q <= {SLOT_W{1'b0}};
+      mv_left_q <= {POS_W{1'b0}};
+      mv_done_q <= {CPL_MOVES_W{1'b0}};
+      mv_value_q <= {(2 * KEY_BITS) {1'b0}};
+      mv_mask_q <= {(2 * KEY_BITS) {1'b0}};
+      mv_meta_q <= {(2 * SH_META_W) {1'b0}};
+      ex_bnd_rows_q <= {ROWS{1'b0}};
     end else begin
       ex_first_q <= 1'b0;
       if ((ex_state_q != EX_IDLE) && (ex_age_q != 16'hFFFF)) ex_age_q <= ex_age_q + 16'd1;
@@ -497,6 +663,8 @@ module dw_ue_exec (
             ex_age_q <= (cm_age == 16'hFFFF) ? cm_age : cm_age + 16'd1;
             ex_status_q <= ST_OK;
             ex_prog_q <= PRG_NONE;
+            mv_done_q <= {CPL_MOVES_W{1'b0}};
+            ex_bnd_rows_q <= {ROWS{1'b0}};
             ex_state_q <= EX_DECODE;
             ex_first_q <= 1'b1;
           end
@@ -583,9 +751,23 @@ module dw_ue_exec (
             if (pl_status == PL_FULL) begin
               ex_status_q <= ST_TABLE_FULL;
               ex_state_q  <= EX_ISSUE;
-            end else if (pl_status == PL_MOVE) begin
+            end else if ((pl_status == PL_MOVE) && !pl_down_ok && !pl_up_ok) begin
               ex_status_q <= ST_MOVE_NEEDED;
               ex_state_q  <= EX_ISSUE;
+            end else if (pl_status == PL_MOVE) begin
+              mv_side_q <= ~mv_pick_down;
+              mv_alt_ok_q <= mv_pick_down ? pl_up_ok : pl_down_ok;
+              mv_vac_row_q <= mv_pick_down ? pl_down_row : pl_up_row;
+              mv_vac_slot_q <= mv_pick_down ? pl_down_slot : pl_up_slot;
+              mv_moves_q <= mv_pick_down ? pl_down_moves : pl_up_moves;
+              mv_alt_row_q <= mv_pick_down ? pl_up_row : pl_down_row;
+              mv_alt_slot_q <= mv_pick_down ? pl_up_slot : pl_down_slot;
+              mv_alt_moves_q <= mv_pick_down ? pl_up_moves : pl_down_moves;
+              mv_cur_row_q <= mv_pick_down ? pl_down_row : pl_up_row;
+              mv_cur_slot_q <= mv_pick_down ? pl_down_slot : pl_up_slot;
+              mv_left_q <= mv_pick_down ? pl_down_moves : pl_up_moves;
+              mv_at_vac_q <= 1'b1;
+              ex_state_q <= EX_SCAN;
             end else begin
               ex_state_q <= EX_TARGET;
             end
@@ -601,6 +783,94 @@ module dw_ue_exec (
             if (ex_tgt_bad) ex_status_q <= ST_LOST_RECORD;
             else ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
             ex_state_q <= EX_ISSUE;
+          end
+        end
+
+        // Every record of the chain is read before anything moves, so a lost
+        // record refuses the command with nothing changed
+        EX_SCAN: begin
+          if (sh_rec_rd_valid) begin
+            ex_first_q <= 1'b1;
+            if (mv_at_vac_q) begin
+              ex_tgt_value_q <= sh_rec_rd_value;
+              ex_tgt_mask_q  <= sh_rec_rd_mask;
+              ex_tgt_state_q <= ex_rd_state;
+            end
+            if (mv_at_vac_q ? !mv_rd_free : !mv_rd_live) begin
+              if (mv_alt_ok_q) begin
+                mv_side_q <= ~mv_side_q;
+                mv_alt_ok_q <= 1'b0;
+                mv_vac_row_q <= mv_alt_row_q;
+                mv_vac_slot_q <= mv_alt_slot_q;
+                mv_moves_q <= mv_alt_moves_q;
+                mv_cur_row_q <= mv_alt_row_q;
+                mv_cur_slot_q <= mv_alt_slot_q;
+                mv_left_q <= mv_alt_moves_q;
+                mv_at_vac_q <= 1'b1;
+              end else begin
+                ex_status_q <= ST_LOST_RECORD;
+                ex_state_q  <= EX_ISSUE;
+              end
+            end else if (mv_left_q == {POS_W{1'b0}}) begin
+              mv_cur_row_q <= mv_vac_row_q;
+              mv_cur_slot_q <= mv_vac_slot_q;
+              mv_left_q <= mv_moves_q;
+              ex_state_q <= EX_MV_SRC;
+            end else begin
+              mv_cur_row_q <= mv_src_row;
+              mv_cur_slot_q <= mv_src_slot;
+              mv_left_q <= mv_left_q - POS_ONE;
+              mv_at_vac_q <= 1'b0;
+            end
+          end
+        end
+
+        // One move: read the rule, send its program, then write its new
+        // record, map entry, index entry and occupancy, and retire the old slot
+        EX_MV_SRC: begin
+          if (sh_rec_rd_valid) begin
+            ex_first_q <= 1'b1;
+            mv_value_q <= sh_rec_rd_value;
+            mv_mask_q  <= sh_rec_rd_mask;
+            mv_meta_q  <= sh_rec_rd_meta;
+            ex_state_q <= EX_MV_ISSUE;
+          end
+        end
+
+        EX_MV_ISSUE: begin
+          if (mv_issue) begin
+            ex_first_q <= 1'b1;
+            ex_state_q <= EX_MV_DST;
+          end
+        end
+
+        EX_MV_DST: begin
+          ex_first_q <= 1'b1;
+          ex_bnd_rows_q[mv_cur_row_q] <= 1'b1;
+          ex_bnd_rows_q[mv_src_row] <= 1'b1;
+          if (ex_is_modify && (ex_pos_q == {mv_src_row, mv_src_slot}))
+            ex_pos_q <= {mv_cur_row_q, mv_cur_slot_q};
+          ex_state_q <= EX_MV_OLD;
+        end
+
+        // The emptied slot keeps the moved rule's bits, which are the old
+        // bits for the next write into it
+        EX_MV_OLD: begin
+          ex_first_q <= 1'b1;
+          ex_tgt_value_q <= mv_value_q;
+          ex_tgt_mask_q <= mv_mask_q;
+          ex_tgt_state_q <= {SH_STALE, SH_STALE};
+          if (mv_done_q != MOVES_MAX) mv_done_q <= mv_done_q + 1'b1;
+          mv_cur_row_q <= mv_src_row;
+          mv_cur_slot_q <= mv_src_slot;
+          mv_left_q <= mv_left_q - POS_ONE;
+          if (mv_left_q == POS_ONE) begin
+            ex_tgt_row_q <= mv_src_row;
+            ex_tgt_slot_q <= mv_src_slot;
+            ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
+            ex_state_q <= EX_ISSUE;
+          end else begin
+            ex_state_q <= EX_MV_SRC;
           end
         end
 
@@ -628,31 +898,34 @@ module dw_ue_exec (
                 {ex_prof_wide, 1'b1, ex_prof_q};
             ex_state_q <= EX_IDLE;
           end else if (ex_prog_q == PRG_MODIFY) begin
+            ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
             ex_state_q <= EX_RETIRE;
           end else if (ex_prog_q == PRG_ACTION) begin
             ex_state_q <= EX_IDLE;
+          end else if (ex_prog_q == PRG_DELETE) begin
+            ex_bnd_rows_q[ex_pos_row] <= 1'b1;
+            ex_state_q <= EX_BOUND;
           end else begin
-            ex_state_q <= EX_BOUND_NEW;
+            ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
+            ex_state_q <= EX_BOUND;
           end
         end
 
         // Old copy of a fully modified rule
         EX_RETIRE: begin
           ex_first_q <= 1'b1;
-          ex_state_q <= EX_BOUND_NEW;
+          ex_bnd_rows_q[ex_pos_row] <= 1'b1;
+          ex_state_q <= EX_BOUND;
         end
 
-        EX_BOUND_NEW: begin
-          if (pl_done && !ex_first_q) begin
+        // Bounds of every row written, one row at a time
+        EX_BOUND: begin
+          if (ex_first_q) begin
+            if (ex_bnd_rows_q == {ROWS{1'b0}}) ex_state_q <= EX_IDLE;
+            else ex_bnd_rows_q[pl_bnd_row] <= 1'b0;
+          end else if (pl_done) begin
             ex_first_q <= 1'b1;
-            if ((ex_prog_q == PRG_MODIFY) && (ex_pos_row != ex_tgt_row_q))
-              ex_state_q <= EX_BOUND_OLD;
-            else ex_state_q <= EX_IDLE;
           end
-        end
-
-        EX_BOUND_OLD: begin
-          if (pl_done && !ex_first_q) ex_state_q <= EX_IDLE;
         end
 
         default: ex_state_q <= EX_IDLE;
@@ -667,11 +940,11 @@ module dw_ue_exec (
   wire ex_write_rule;
 
   assign ex_write_rule = (ex_prog_q == PRG_INSERT) | (ex_prog_q == PRG_MODIFY);
-  assign ue_sh_map_rid = ex_rid;
-  assign ue_sh_pi_wr_pos = {ex_tgt_row_q, ex_tgt_slot_q};
-  assign ue_sh_pi_wr_prio = ex_prio_q;
 
   always @(*) begin
+    ue_sh_map_rid = ex_rid;
+    ue_sh_pi_wr_pos = {ex_tgt_row_q, ex_tgt_slot_q};
+    ue_sh_pi_wr_prio = ex_prio_q;
     ue_sh_map_en = 1'b0;
     ue_sh_map_we = 1'b0;
     ue_sh_map_data = {RM_DATA_W{1'b0}};
@@ -695,6 +968,46 @@ module dw_ue_exec (
       EX_TARGET: begin
         ue_sh_rec_en   = {2{ex_first_q}};
         ue_sh_rec_addr = addr_of(ex_tgt_row_q, ex_tgt_slot_q);
+      end
+
+      EX_SCAN: begin
+        ue_sh_rec_en   = {2{ex_first_q}};
+        ue_sh_rec_addr = addr_of(mv_cur_row_q, mv_cur_slot_q);
+      end
+
+      EX_MV_SRC: begin
+        ue_sh_rec_en   = {2{ex_first_q}};
+        ue_sh_rec_addr = addr_of(mv_src_row, mv_src_slot);
+      end
+
+      EX_MV_DST: begin
+        ue_sh_map_en = 1'b1;
+        ue_sh_map_we = 1'b1;
+        ue_sh_map_rid = mv_meta[SH_RID_LSB+:RID_W];
+        ue_sh_map_data[RM_INUSE] = 1'b1;
+        ue_sh_map_data[RM_POS_LSB+:POS_W] = {mv_cur_row_q, mv_cur_slot_q};
+        ue_sh_rec_en = mv_cur_banks;
+        ue_sh_rec_key_we = mv_cur_banks;
+        ue_sh_rec_meta_we = mv_cur_banks;
+        ue_sh_rec_addr = addr_of(mv_cur_row_q, mv_cur_slot_q);
+        ue_sh_rec_value = mv_new_value;
+        ue_sh_rec_mask = mv_new_mask;
+        ue_sh_rec_meta = {mv_meta, mv_meta};
+        ue_sh_pi_wr_en = 1'b1;
+        ue_sh_pi_wr_pos = {mv_cur_row_q, mv_cur_slot_q};
+        ue_sh_pi_wr_prio = mv_meta[SH_PRIO_LSB+:PRIO_W];
+        ue_sh_occ_wr_en = 1'b1;
+        ue_sh_occ_wr_pos = {mv_cur_row_q, mv_cur_slot_q};
+        ue_sh_occ_wr_value = 1'b1;
+      end
+
+      EX_MV_OLD: begin
+        ue_sh_rec_en = mv_src_banks;
+        ue_sh_rec_meta_we = mv_src_banks;
+        ue_sh_rec_addr = addr_of(mv_src_row, mv_src_slot);
+        ue_sh_rec_meta = stale_meta(mv_meta_q);
+        ue_sh_occ_wr_en = 1'b1;
+        ue_sh_occ_wr_pos = {mv_src_row, mv_src_slot};
       end
 
       EX_WRITE: begin
@@ -759,32 +1072,33 @@ module dw_ue_exec (
   // Placement and bounds requests
   // ==========================================================================
 
-  assign pl_start = ex_first_q & ((ex_state_q == EX_PLACE) | (ex_state_q == EX_BOUND_NEW) |
-                                  (ex_state_q == EX_BOUND_OLD));
+  assign pl_start = ex_first_q & ((ex_state_q == EX_PLACE) |
+                                  ((ex_state_q == EX_BOUND) & (|ex_bnd_rows_q)));
   assign pl_bounds = (ex_state_q != EX_PLACE);
   assign pl_prio = ex_prio_q;
   assign pl_excl_en = ex_is_modify;
   assign pl_excl_row = ex_pos_row;
   assign pl_excl_slot = ex_pos_slot;
-  assign pl_bnd_row = ((ex_state_q == EX_BOUND_OLD) || (ex_prog_q == PRG_DELETE)) ?
-      ex_pos_row : ex_tgt_row_q;
 
   // ==========================================================================
   // Token program
   // ==========================================================================
 
-  assign tk_start = ex_issue;
-  assign tk_prog = ex_prog_q;
-  assign tk_row = (ex_prog_q == PRG_ACTION) ? ex_pos_row : ex_tgt_row_q;
-  assign tk_slot = (ex_prog_q == PRG_ACTION) ? ex_pos_slot : ex_tgt_slot_q;
-  assign tk_wide = ex_write_rule ? ex_wide_q : ex_pos_wide;
-  assign tk_old_row = ex_pos_row;
-  assign tk_old_slot = ex_pos_slot;
-  assign tk_act = ex_act_q;
-  assign tk_rid = ex_rid;
-  assign tk_rowen = ex_tgt_banks;
-  assign tk_new_value = ex_new_value;
-  assign tk_new_mask = ex_new_mask;
+  // A move writes the rule at the current chain position and clears it at
+  // the next one
+  assign tk_start = ex_issue | mv_issue;
+  assign tk_prog = mv_issue ? PRG_MOVE : ex_prog_q;
+  assign tk_row = mv_issue ? mv_cur_row_q : ((ex_prog_q == PRG_ACTION) ? ex_pos_row : ex_tgt_row_q);
+  assign tk_slot = mv_issue ? mv_cur_slot_q :
+      ((ex_prog_q == PRG_ACTION) ? ex_pos_slot : ex_tgt_slot_q);
+  assign tk_wide = (ex_write_rule | mv_issue) ? ex_wide_q : ex_pos_wide;
+  assign tk_old_row = mv_issue ? mv_src_row : ex_pos_row;
+  assign tk_old_slot = mv_issue ? mv_src_slot : ex_pos_slot;
+  assign tk_act = mv_issue ? mv_meta[SH_ACT_LSB+:ACT_W] : ex_act_q;
+  assign tk_rid = mv_issue ? mv_meta[SH_RID_LSB+:RID_W] : ex_rid;
+  assign tk_rowen = mv_issue ? mv_cur_banks : ex_tgt_banks;
+  assign tk_new_value = mv_issue ? mv_new_value : ex_new_value;
+  assign tk_new_mask = mv_issue ? mv_new_mask : ex_new_mask;
   assign tk_old_state = ex_tgt_state_q;
   assign tk_old_value = ex_tgt_value_q;
   assign tk_old_mask = ex_tgt_mask_q;
@@ -801,6 +1115,8 @@ module dw_ue_exec (
 
   assign ex_read_ok = ex_is_read & (ex_status_q == ST_OK);
   assign cp_load = ex_issue;
+  assign cp_move = mv_issue;
+  assign cp_moves = mv_done_q;
   assign cp_op = ex_op_q;
   assign cp_status = ex_status_q;
   assign cp_tag = ex_tag_q;

@@ -17,6 +17,14 @@ module dw_ue_place (
     pl_status,
     pl_row,
     pl_slot,
+    pl_down_ok,
+    pl_down_row,
+    pl_down_slot,
+    pl_down_moves,
+    pl_up_ok,
+    pl_up_row,
+    pl_up_slot,
+    pl_up_moves,
     sh_occ_bits,
     sh_pb_high,
     sh_pb_low,
@@ -37,21 +45,26 @@ module dw_ue_place (
 
   `include "dw_ue_defs.vh"
 
-  localparam [3:0] ST_IDLE = 4'd0;
-  localparam [3:0] ST_X_LOAD = 4'd1;
-  localparam [3:0] ST_X_CMP = 4'd2;
-  localparam [3:0] ST_X_ANY = 4'd3;
-  localparam [3:0] ST_ROWS = 4'd4;
-  localparam [3:0] ST_A_LOAD = 4'd5;
-  localparam [3:0] ST_A_CMP = 4'd6;
-  localparam [3:0] ST_A_ENC = 4'd7;
-  localparam [3:0] ST_INDEX = 4'd8;
-  localparam [3:0] ST_PICK = 4'd9;
-  localparam [3:0] ST_MID = 4'd14;
-  localparam [3:0] ST_B_LOAD = 4'd10;
-  localparam [3:0] ST_B_CMP = 4'd11;
-  localparam [3:0] ST_B_ENC = 4'd12;
-  localparam [3:0] ST_B_WRITE = 4'd13;
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_X_LOAD = 5'd1;
+  localparam [4:0] ST_X_CMP = 5'd2;
+  localparam [4:0] ST_X_ANY = 5'd3;
+  localparam [4:0] ST_ROWS = 5'd4;
+  localparam [4:0] ST_A_LOAD = 5'd5;
+  localparam [4:0] ST_A_CMP = 5'd6;
+  localparam [4:0] ST_A_ENC = 5'd7;
+  localparam [4:0] ST_INDEX = 5'd8;
+  localparam [4:0] ST_PICK = 5'd9;
+  localparam [4:0] ST_MID = 5'd14;
+  localparam [4:0] ST_B_LOAD = 5'd10;
+  localparam [4:0] ST_B_CMP = 5'd11;
+  localparam [4:0] ST_B_ENC = 5'd12;
+  localparam [4:0] ST_B_WRITE = 5'd13;
+  localparam [4:0] ST_F_MASK = 5'd15;
+  localparam [4:0] ST_F_ROW = 5'd16;
+  localparam [4:0] ST_F_LOAD = 5'd17;
+  localparam [4:0] ST_F_ENC = 5'd18;
+  localparam [4:0] ST_F_COUNT = 5'd19;
 
   // ==========================================================================
   // Ports
@@ -73,6 +86,14 @@ module dw_ue_place (
   output reg [1:0] pl_status;
   output reg [ROW_W-1:0] pl_row;
   output reg [SLOT_W-1:0] pl_slot;
+  output reg pl_down_ok;
+  output reg [ROW_W-1:0] pl_down_row;
+  output reg [SLOT_W-1:0] pl_down_slot;
+  output reg [POS_W-1:0] pl_down_moves;
+  output reg pl_up_ok;
+  output reg [ROW_W-1:0] pl_up_row;
+  output reg [SLOT_W-1:0] pl_up_slot;
+  output reg [POS_W-1:0] pl_up_moves;
 
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
@@ -90,7 +111,7 @@ module dw_ue_place (
   // Request and row ranks
   // ==========================================================================
 
-  reg [3:0] pl_state_q;
+  reg [4:0] pl_state_q;
   reg [PRIO_W-1:0] pl_prio_q;
   reg [ROWS-1:0] pl_rows_q;
   reg pl_excl_en_q;
@@ -145,13 +166,12 @@ module dw_ue_place (
     end
   end
 
-  // Highest rule at or above the priority, lowest below it, first of row B
-  // Row A always holds a rule at or above the priority and row B one below it,
-  // so only the bounds refresh needs an any flag
+  // Highest rule at or above the priority, lowest below it, first of row B.
+  // Row B always holds a rule below the priority, so its any flag is unused.
   wire [SLOTS-1:0] pl_ge_rev;
+  wire pl_ge_any;
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire pl_ge_any;
   wire pl_b_any;
   /* verilator lint_restore */
   wire [SLOT_W-1:0] pl_ge_rev_index;
@@ -322,6 +342,84 @@ module dw_ue_place (
   end
 
   // ==========================================================================
+  // Nearest vacancies below and above the boundary
+  // ==========================================================================
+
+  // Free means not valid, so the old copy of a modified rule is never free.
+  // With no rule at or above the priority, every vacancy lies above.
+  reg [SLOTS-1:0] pl_lo_same;
+  reg [SLOTS-1:0] pl_hi_same;
+  reg [ROWS-1:0] pl_lo_rows;
+  reg [ROWS-1:0] pl_hi_rows;
+  integer far_row;
+  integer far_slot;
+
+  always @(*) begin
+    for (far_slot = 0; far_slot < SLOTS; far_slot = far_slot + 1) begin
+      pl_lo_same[far_slot] = pl_has_a_q & ~sh_occ_bits[pl_ka_q*SLOTS+far_slot] &
+          (far_slot[SLOT_W-1:0] < pl_a_slot_q);
+      pl_hi_same[far_slot] = pl_has_a_q & ~sh_occ_bits[pl_ka_q*SLOTS+far_slot] &
+          (far_slot[SLOT_W-1:0] > pl_a_slot_q);
+    end
+    for (far_row = 0; far_row < ROWS; far_row = far_row + 1) begin
+      pl_lo_rows[far_row] = pl_has_a_q & pl_free_row[far_row] & (far_row[ROW_W-1:0] < pl_ka_q);
+      pl_hi_rows[far_row] = pl_free_row[far_row] & (~pl_has_a_q | (far_row[ROW_W-1:0] > pl_ka_q));
+    end
+  end
+
+  reg [ROWS-1:0] pl_lo_rows_q;
+  reg [ROWS-1:0] pl_hi_rows_q;
+  wire [ROWS-1:0] pl_lo_rows_rev;
+  wire pl_lo_row_any;
+  wire [ROW_W-1:0] pl_lo_row_rev;
+  wire pl_hi_row_any;
+  wire [ROW_W-1:0] pl_hi_row_index;
+
+  generate
+    for (bit_index = 0; bit_index < ROWS; bit_index = bit_index + 1) begin : g_lo_rev
+      assign pl_lo_rows_rev[bit_index] = pl_lo_rows_q[ROWS-1-bit_index];
+    end
+  endgenerate
+
+  dw_ue_penc #(
+      .WIDTH(ROWS)
+  ) u_enc_lo_row (
+      .bits (pl_lo_rows_rev),
+      .any  (pl_lo_row_any),
+      .index(pl_lo_row_rev)
+  );
+
+  dw_ue_penc #(
+      .WIDTH(ROWS)
+  ) u_enc_hi_row (
+      .bits (pl_hi_rows_q),
+      .any  (pl_hi_row_any),
+      .index(pl_hi_row_index)
+  );
+
+  reg pl_lo_any_q;
+  reg [SLOT_W-1:0] pl_lo_slot_q;
+  reg pl_hi_any_q;
+  reg [SLOT_W-1:0] pl_hi_slot_q;
+  reg pl_lo_row_any_q;
+  reg [ROW_W-1:0] pl_lo_row_q;
+  reg pl_hi_row_any_q;
+  reg [ROW_W-1:0] pl_hi_row_q;
+
+  // Moves on each side: A - F below, F - A - 1 above. Counts stay below the
+  // position count, so the index carry bits drop out.
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IDX_W-1:0] pl_down_count;
+  wire [IDX_W-1:0] pl_up_count;
+  /* verilator lint_restore */
+
+  assign pl_down_count = pl_a1_q - IDX_ONE - index_of(
+      pl_rank[pl_down_row*RANK_W+:RANK_W], pl_down_slot
+  );
+  assign pl_up_count = index_of(pl_rank[pl_up_row*RANK_W+:RANK_W], pl_up_slot) - pl_a1_q;
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -368,6 +466,24 @@ module dw_ue_place (
       pl_status <= PL_OK;
       pl_row <= {ROW_W{1'b0}};
       pl_slot <= {SLOT_W{1'b0}};
+      pl_lo_rows_q <= {ROWS{1'b0}};
+      pl_hi_rows_q <= {ROWS{1'b0}};
+      pl_lo_any_q <= 1'b0;
+      pl_lo_slot_q <= {SLOT_W{1'b0}};
+      pl_hi_any_q <= 1'b0;
+      pl_hi_slot_q <= {SLOT_W{1'b0}};
+      pl_lo_row_any_q <= 1'b0;
+      pl_lo_row_q <= {ROW_W{1'b0}};
+      pl_hi_row_any_q <= 1'b0;
+      pl_hi_row_q <= {ROW_W{1'b0}};
+      pl_down_ok <= 1'b0;
+      pl_down_row <= {ROW_W{1'b0}};
+      pl_down_slot <= {SLOT_W{1'b0}};
+      pl_down_moves <= {POS_W{1'b0}};
+      pl_up_ok <= 1'b0;
+      pl_up_row <= {ROW_W{1'b0}};
+      pl_up_slot <= {SLOT_W{1'b0}};
+      pl_up_moves <= {POS_W{1'b0}};
       ue_sh_pb_wr_en <= 1'b0;
       ue_sh_pb_wr_row <= {ROW_W{1'b0}};
       ue_sh_pb_wr_high <= {PRIO_W{1'b0}};
@@ -453,12 +569,59 @@ module dw_ue_place (
         end
 
         ST_PICK: begin
-          pl_done <= 1'b1;
           pl_row  <= pl_target_row;
           pl_slot <= pl_target[SLOT_W-1:0];
-          if (!pl_free_q) pl_status <= PL_FULL;
-          else if (!pl_target_ok) pl_status <= PL_MOVE;
-          else pl_status <= PL_OK;
+          if (pl_free_q && !pl_target_ok) begin
+            pl_state_q <= ST_F_MASK;
+          end else begin
+            pl_done <= 1'b1;
+            pl_status <= pl_free_q ? PL_OK : PL_FULL;
+            pl_state_q <= ST_IDLE;
+          end
+        end
+
+        // Vacancy search, the same row first, then the nearest row with one
+        ST_F_MASK: begin
+          pl_ge_q <= pl_lo_same;
+          pl_lt_q <= pl_hi_same;
+          pl_lo_rows_q <= pl_lo_rows;
+          pl_hi_rows_q <= pl_hi_rows;
+          pl_state_q <= ST_F_ROW;
+        end
+
+        ST_F_ROW: begin
+          pl_lo_any_q <= pl_ge_any;
+          pl_lo_slot_q <= LAST_SLOT - pl_ge_rev_index;
+          pl_hi_any_q <= pl_lt_any;
+          pl_hi_slot_q <= pl_lt_index;
+          pl_lo_row_any_q <= pl_lo_row_any;
+          pl_lo_row_q <= LAST_ROW - pl_lo_row_rev;
+          pl_hi_row_any_q <= pl_hi_row_any;
+          pl_hi_row_q <= pl_hi_row_index;
+          pl_state_q <= ST_F_LOAD;
+        end
+
+        ST_F_LOAD: begin
+          pl_ge_q <= ~sh_occ_bits[pl_lo_row_q*SLOTS+:SLOTS];
+          pl_lt_q <= ~sh_occ_bits[pl_hi_row_q*SLOTS+:SLOTS];
+          pl_state_q <= ST_F_ENC;
+        end
+
+        ST_F_ENC: begin
+          pl_down_ok <= pl_lo_any_q | pl_lo_row_any_q;
+          pl_down_row <= pl_lo_any_q ? pl_ka_q : pl_lo_row_q;
+          pl_down_slot <= pl_lo_any_q ? pl_lo_slot_q : LAST_SLOT - pl_ge_rev_index;
+          pl_up_ok <= pl_hi_any_q | pl_hi_row_any_q;
+          pl_up_row <= pl_hi_any_q ? pl_ka_q : pl_hi_row_q;
+          pl_up_slot <= pl_hi_any_q ? pl_hi_slot_q : pl_lt_index;
+          pl_state_q <= ST_F_COUNT;
+        end
+
+        ST_F_COUNT: begin
+          pl_down_moves <= pl_down_count[POS_W-1:0];
+          pl_up_moves <= pl_up_count[POS_W-1:0];
+          pl_done <= 1'b1;
+          pl_status <= PL_MOVE;
           pl_state_q <= ST_IDLE;
         end
 

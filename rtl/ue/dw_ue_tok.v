@@ -25,6 +25,7 @@ module dw_ue_tok (
     tk_bind_prof,
     tk_bind_wide,
     tk_idle,
+    tk_free,
     ue_tok_valid,
     ue_tok_ready,
     ue_tok_data
@@ -65,6 +66,7 @@ module dw_ue_tok (
   input wire tk_bind_wide;
 
   output wire tk_idle;
+  output wire tk_free;
 
   output reg ue_tok_valid;
   input wire ue_tok_ready;
@@ -99,9 +101,13 @@ module dw_ue_tok (
   wire tk_last;
 
   assign tk_advance = tk_active_q & (~ue_tok_valid | ue_tok_ready);
-  assign tk_last = ((tk_prog_q == PRG_INSERT) || (tk_prog_q == PRG_MODIFY)) ?
-      (tk_step_q == STEP_VALID) : 1'b1;
+  assign tk_last = ((tk_prog_q == PRG_INSERT) || (tk_prog_q == PRG_MODIFY) ||
+                    (tk_prog_q == PRG_MOVE)) ? (tk_step_q == STEP_VALID) : 1'b1;
   assign tk_idle = ~tk_active_q & ~ue_tok_valid;
+
+  // A new program may load in the cycle the last token of the current one
+  // enters the output register, so moves issue back to back
+  assign tk_free = ~tk_active_q | (tk_advance & tk_last);
 
   // The low row bit selects the row within its pair
   /* verilator lint_save */
@@ -153,11 +159,14 @@ module dw_ue_tok (
   // ==========================================================================
 
   reg [TOK_W-1:0] tk_next;
+  wire tk_swap;
+
+  assign tk_swap = (tk_prog_q == PRG_MODIFY) | (tk_prog_q == PRG_MOVE);
 
   always @(*) begin
     tk_next = {TOK_W{1'b0}};
     case (tk_prog_q)
-      PRG_INSERT, PRG_MODIFY: begin
+      PRG_INSERT, PRG_MODIFY, PRG_MOVE: begin
         if (tk_step_q == {STEP_W{1'b0}}) begin
           tk_next[TOK_KIND_W-1:0] = TK_ACT;
           tk_next[TA_POS+:POS_W]  = {tk_row_q, tk_slot_q};
@@ -169,10 +178,10 @@ module dw_ue_tok (
           tk_next[TV_SET_ROW+:ROW_W] = tk_row_q;
           tk_next[TV_SET_SLOT+:SLOT_W] = tk_slot_q;
           tk_next[TV_SET_WIDE] = tk_wide_q;
-          tk_next[TV_CLR_EN] = (tk_prog_q == PRG_MODIFY);
-          tk_next[TV_CLR_ROW+:ROW_W] = (tk_prog_q == PRG_MODIFY) ? tk_old_row_q : {ROW_W{1'b0}};
-          tk_next[TV_CLR_SLOT+:SLOT_W] = (tk_prog_q == PRG_MODIFY) ? tk_old_slot_q : {SLOT_W{1'b0}};
-          tk_next[TV_CLR_WIDE] = (tk_prog_q == PRG_MODIFY) & tk_wide_q;
+          tk_next[TV_CLR_EN] = tk_swap;
+          tk_next[TV_CLR_ROW+:ROW_W] = tk_swap ? tk_old_row_q : {ROW_W{1'b0}};
+          tk_next[TV_CLR_SLOT+:SLOT_W] = tk_swap ? tk_old_slot_q : {SLOT_W{1'b0}};
+          tk_next[TV_CLR_WIDE] = tk_swap & tk_wide_q;
           tk_next[TV_CTR_CLR] = (tk_prog_q == PRG_INSERT);
           tk_next[TV_RID+:RID_W] = tk_rid_q;
         end else begin

@@ -239,7 +239,19 @@ module tb_ue;
     int prio;
     int rid;
     logic [ACT_W-1:0] act;
+    int seq;
   } rec_t;
+
+  // Rule list of a profile as the specification orders it, kept apart from
+  // the positions: higher priority first, then the earlier insert
+  typedef struct {
+    int rid;
+    int prio;
+    int seq;
+    logic [KEY_BITS-1:0] value[2];
+    logic [KEY_BITS-1:0] mask[2];
+    logic [ACT_W-1:0] act;
+  } rule_t;
 
   typedef struct {
     int op;
@@ -257,6 +269,11 @@ module tb_ue;
   } cmd_t;
 
   rec_t rec[POSITIONS];
+  rule_t plist[PROFILES][$];
+  int insert_seq = 0;
+  int moves_total = 0;
+  int moves_max = 0;
+  int move_refusals = 0;
   bit rid_used[RULE_IDS];
   int rid_pos[RULE_IDS];
   bit bind_bound[PAIRS];
@@ -282,7 +299,9 @@ module tb_ue;
       rec[p].prio  = 0;
       rec[p].rid   = 0;
       rec[p].act   = '0;
+      rec[p].seq   = 0;
     end
+    for (int p = 0; p < PROFILES; p++) plist[p].delete();
     for (int r = 0; r < RULE_IDS; r++) begin
       rid_used[r] = 1'b0;
       rid_pos[r]  = 0;
@@ -340,6 +359,195 @@ module tb_ue;
     end
     pos = list[mid];
     return ST_OK;
+  endfunction
+
+  function automatic bit pos_lost(int pos, bit wide);
+    return rec[pos].lost || (wide && rec[pos+SLOTS].lost);
+  endfunction
+
+  // True when no record from list[first] to list[last] was lost
+  function automatic bit chain_clear(ref int list[$], input int first, input int last,
+                                     input bit wide);
+    for (int i = first; i <= last; i++) if (pos_lost(list[i], wide)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Column tokens and records of one move; the old bits at dst are whatever
+  // the model holds there, empty or a stale rule
+  function automatic void model_move_one(int src, int dst, bit wide, int cmd);
+    logic [KEY_BITS-1:0] value[2];
+    logic [KEY_BITS-1:0] mask[2];
+    int rid = rec[src].rid;
+    int dst_row = dst / SLOTS;
+    value[0] = '0;
+    value[1] = '0;
+    mask[0]  = '0;
+    mask[1]  = '0;
+    if (wide) begin
+      value[0] = rec[src].value;
+      mask[0]  = rec[src].mask;
+      value[1] = rec[src+SLOTS].value;
+      mask[1]  = rec[src+SLOTS].mask;
+    end else begin
+      value[dst_row%2] = rec[src].value;
+      mask[dst_row%2]  = rec[src].mask;
+    end
+    exp_tok.push_back(tok_act(dst, rec[src].act, rid));
+    exp_tok_cmd.push_back(cmd);
+    push_columns(dst, wide, value, mask, cmd);
+    exp_tok.push_back(tok_valid(1'b1, dst, 1'b1, src, wide, 1'b0, rid));
+    exp_tok_cmd.push_back(cmd);
+    for (int q = 0; q < (wide ? 2 : 1); q++) begin
+      rec[dst+q*SLOTS] = rec[src+q*SLOTS];
+      rec[dst+q*SLOTS].state = SH_VALID;
+      rec[src+q*SLOTS].state = SH_STALE;
+    end
+    rid_pos[rid] = dst;
+  endfunction
+
+  // Moves toward the nearer vacancy (the one before the boundary on a tie),
+  // skipping a side whose chain holds a lost record. Returns OK with the
+  // target and move count, or LOST_RECORD with nothing changed.
+  function automatic int model_moves(int prof, int prio, bit excl, int excl_pos, bit wide, int cmd,
+                                     output int tgt, output int moves);
+    int list[$];
+    int a = -1;
+    int lo = -1;
+    int hi = -1;
+    bit down_ok;
+    bit up_ok;
+    bit pick_down;
+    bit use_down;
+    profile_positions(prof, list);
+    tgt   = 0;
+    moves = 0;
+    foreach (list[i]) begin
+      bit valid = (rec[list[i]].state == SH_VALID) && !(excl && list[i] == excl_pos);
+      if (valid && rec[list[i]].prio >= prio) a = i;
+    end
+    for (int i = a - 1; i >= 0 && lo < 0; i--) if (rec[list[i]].state != SH_VALID) lo = i;
+    for (int i = a + 1; i < list.size() && hi < 0; i++) if (rec[list[i]].state != SH_VALID) hi = i;
+    down_ok = (lo >= 0);
+    up_ok = (hi >= 0);
+    pick_down = down_ok && (!up_ok || (a - lo) <= (hi - a - 1));
+    if (pick_down && chain_clear(list, lo, a, wide)) use_down = 1'b1;
+    else if (!pick_down && up_ok && chain_clear(list, a + 1, hi, wide)) use_down = 1'b0;
+    else if (pick_down && up_ok && chain_clear(list, a + 1, hi, wide)) use_down = 1'b0;
+    else if (!pick_down && down_ok && chain_clear(list, lo, a, wide)) use_down = 1'b1;
+    else begin
+      move_refusals++;
+      return ST_LOST_RECORD;
+    end
+    if (use_down) begin
+      for (int i = lo + 1; i <= a; i++) model_move_one(list[i], list[i-1], wide, cmd);
+      tgt   = list[a];
+      moves = a - lo;
+    end else begin
+      for (int i = hi - 1; i > a; i--) model_move_one(list[i], list[i+1], wide, cmd);
+      tgt   = list[a+1];
+      moves = hi - a - 1;
+    end
+    moves_total += moves;
+    if (moves > moves_max) moves_max = moves;
+    return ST_OK;
+  endfunction
+
+  // Valid rules of a profile in position order must follow the rule order
+  function automatic void model_order_check(int prof);
+    int list[$];
+    int last = -1;
+    profile_positions(prof, list);
+    foreach (list[i]) begin
+      if (rec[list[i]].state == SH_VALID) begin
+        if (last >= 0 && (rec[list[i]].prio > rec[last].prio ||
+                          (rec[list[i]].prio == rec[last].prio && rec[list[i]].seq < rec[last].seq)))
+        begin
+          $display("ERROR: ", "profile %0d rule order broken at position %0d", prof, list[i]);
+          errors++;
+        end
+        last = list[i];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Lookup answers from the rule list
+  // ==========================================================================
+
+  typedef struct {logic [KEY_BITS-1:0] half[2];} key_t;
+
+  typedef struct {
+    int rid;
+    logic [ACT_W-1:0] act;
+  } answer_t;
+
+  localparam int CheckKeys = 6;
+
+  key_t cmd_keys[int][$];
+  answer_t ans_before[int][$];
+  answer_t ans_after[int][$];
+  int cmd_prof[int];
+  int answer_checks = 0;
+
+  function automatic bit rule_match(rule_t r, key_t k);
+    return (((k.half[0] ^ r.value[0]) & r.mask[0]) == '0) &&
+        (((k.half[1] ^ r.value[1]) & r.mask[1]) == '0);
+  endfunction
+
+  function automatic answer_t list_answer(int prof, key_t k);
+    answer_t best;
+    int best_prio = -1;
+    int best_seq = 0;
+    best.rid = -1;
+    best.act = '0;
+    foreach (plist[prof][i]) begin
+      rule_t r = plist[prof][i];
+      if (rule_match(
+              r, k
+          ) && (r.prio > best_prio || (r.prio == best_prio && r.seq < best_seq))) begin
+        best.rid  = r.rid;
+        best.act  = r.act;
+        best_prio = r.prio;
+        best_seq  = r.seq;
+      end
+    end
+    return best;
+  endfunction
+
+  // Keys for a command: each hits a random rule of the profile where it can,
+  // with the wildcard bits random
+  function automatic void pick_keys(int cmd, int prof, rule_t extra);
+    cmd_keys[cmd] = {};
+    for (int i = 0; i < CheckKeys; i++) begin
+      key_t  k;
+      rule_t r;
+      k.half[0] = KEY_BITS'(rand_beat());
+      k.half[1] = KEY_BITS'(rand_beat());
+      if (i == 0) r = extra;
+      else if (plist[prof].size() != 0 && i != CheckKeys - 1)
+        r = plist[prof][$urandom_range(0, plist[prof].size()-1)];
+      else r.rid = -1;
+      if (r.rid >= 0) begin
+        for (int q = 0; q < 2; q++) k.half[q] = (r.value[q] & r.mask[q]) | (k.half[q] & ~r.mask[q]);
+      end
+      if (!prof_wide(prof)) k.half[1] = '0;
+      cmd_keys[cmd].push_back(k);
+    end
+  endfunction
+
+  function automatic void record_answers(int cmd, bit after);
+    int prof = cmd_prof[cmd];
+    if (!after) ans_before[cmd] = {};
+    else ans_after[cmd] = {};
+    foreach (cmd_keys[cmd][i]) begin
+      if (!after) ans_before[cmd].push_back(list_answer(prof, cmd_keys[cmd][i]));
+      else ans_after[cmd].push_back(list_answer(prof, cmd_keys[cmd][i]));
+    end
+  endfunction
+
+  function automatic int plist_find(int prof, int rid);
+    foreach (plist[prof][i]) if (plist[prof][i].rid == rid) return i;
+    return -1;
   endfunction
 
   function automatic logic [TOK_W-1:0] tok_act(int pos, logic [ACT_W-1:0] act, int rid);
@@ -425,8 +633,28 @@ module tb_ue;
     int expected_beats;
     int pos = 0;
     int tgt = 0;
+    int moves = 0;
+    int prof = c.prof;
+    rule_t new_rule;
     bit is_rule = (c.op == OP_INSERT) || (c.op == OP_MODIFY && !c.actonly);
     out_pos = -1;
+
+    // The rule as the list holds it, and the keys checked at every token
+    new_rule.rid = c.rid;
+    new_rule.prio = c.prio;
+    new_rule.seq = insert_seq;
+    new_rule.act = c.act;
+    new_rule.value[0] = c.data[0][KEY_BITS-1:0];
+    new_rule.mask[0] = c.data[c.wide?2 : 1][KEY_BITS-1:0];
+    new_rule.value[1] = c.wide ? c.data[1][KEY_BITS-1:0] : '0;
+    new_rule.mask[1] = c.wide ? c.data[3][KEY_BITS-1:0] : '0;
+    if (c.op != OP_INSERT && c.op != OP_BIND && c.op != OP_FENCE && c.rid < RULE_IDS &&
+        rid_used[c.rid])
+      prof = bind_prof[rid_pos[c.rid]/SLOTS/2];
+    if (prof < 0 || prof >= PROFILES) prof = 0;
+    cmd_prof[cmd] = prof;
+    pick_keys(cmd, prof, is_rule ? new_rule : plist[prof].size() != 0 ? plist[prof][0] : new_rule);
+    record_answers(cmd, 1'b0);
 
     expected_beats = is_rule ? (c.wide ? 5 : 3) : 1;
     if (c.op < 1 || c.op > 6 || c.beats != expected_beats ||
@@ -453,6 +681,8 @@ module tb_ue;
       if (rid_used[c.rid]) status = ST_RID_IN_USE;
       else if (c.wide != prof_wide(c.prof)) status = ST_WRONG_WIDTH;
       else status = model_place(c.prof, c.prio, 1'b0, 0, tgt);
+      if (status == ST_MOVE_NEEDED)
+        status = model_moves(c.prof, c.prio, 1'b0, 0, c.wide, cmd, tgt, moves);
     end else if (c.op != OP_FENCE) begin
       if (!rid_used[c.rid]) status = ST_RID_UNKNOWN;
       else begin
@@ -462,8 +692,13 @@ module tb_ue;
           status = ST_LOST_RECORD;
         else if (c.op == OP_MODIFY && !c.actonly && c.wide != prof_wide(c.prof))
           status = ST_WRONG_WIDTH;
-        else if (c.op == OP_MODIFY && !c.actonly)
+        else if (c.op == OP_MODIFY && !c.actonly) begin
           status = model_place(c.prof, c.prio, 1'b1, pos, tgt);
+          if (status == ST_MOVE_NEEDED) begin
+            status = model_moves(c.prof, c.prio, 1'b1, pos, c.wide, cmd, tgt, moves);
+            pos = rid_pos[c.rid];
+          end
+        end
       end
     end
 
@@ -519,15 +754,24 @@ module tb_ue;
                 rec[p].act   = c.act;
               end
             end
+            for (int q = 0; q < 2; q++) begin
+              int p = (2 * (row / 2) + q) * SLOTS + tgt % SLOTS;
+              if (c.wide || (row % 2 == q)) rec[p].seq = insert_seq;
+            end
+            if (c.op == OP_MODIFY) plist[c.prof].delete(plist_find(c.prof, c.rid));
+            plist[c.prof].push_back(new_rule);
+            insert_seq++;
             rid_used[c.rid] = 1'b1;
             rid_pos[c.rid] = tgt;
             h[CPL_POS_LSB+:16] = 16'(tgt);
+            h[CPL_MOVES_LSB+:8] = (moves > 255) ? 8'd255 : 8'(moves);
             out_pos = tgt;
           end else begin
             exp_tok.push_back(tok_act(pos, c.act, c.rid));
             exp_tok_cmd.push_back(cmd);
             rec[pos].act = c.act;
             if (bind_wide[pos/SLOTS/2]) rec[pos+SLOTS].act = c.act;
+            plist[prof][plist_find(prof, c.rid)].act = c.act;
             h[CPL_POS_LSB+:16] = 16'(pos);
             out_pos = pos;
           end
@@ -540,6 +784,7 @@ module tb_ue;
           rec[pos].state = SH_STALE;
           if (wide_r) rec[pos+SLOTS].state = SH_STALE;
           rid_used[c.rid] = 1'b0;
+          plist[prof].delete(plist_find(prof, c.rid));
         end
 
         OP_READ: begin
@@ -566,6 +811,8 @@ module tb_ue;
       endcase
     end
     if (beats.size() == 0) beats.push_back(h);
+    record_answers(cmd, 1'b1);
+    if (status == ST_OK && c.op != OP_BIND && c.op != OP_FENCE) model_order_check(prof);
     exp_cpl.push_back(beats);
     exp_cpl_cmd.push_back(cmd);
     return status;
@@ -745,9 +992,101 @@ module tb_ue;
   longint tok_prev_hs = -10;
   int tok_prev_cmd = -1;
   bit arr[ROWS][STAGES][WORDS][SLOTS];
+  bit tb_valid[POSITIONS];
+  int tb_rid[POSITIONS];
+  logic [ACT_W-1:0] tb_act[POSITIONS];
+  bit tb_bound[PAIRS];
+  int tb_bprof[PAIRS];
+  bit tb_bwide[PAIRS];
 
   function automatic void array_reset();
     foreach (arr[r, j, w, s]) arr[r][j][w][s] = 1'b0;
+    foreach (tb_valid[p]) begin
+      tb_valid[p] = 1'b0;
+      tb_rid[p]   = 0;
+      tb_act[p]   = '0;
+    end
+    foreach (tb_bound[p]) begin
+      tb_bound[p] = 1'b0;
+      tb_bprof[p] = 0;
+      tb_bwide[p] = 1'b0;
+    end
+  endfunction
+
+  // Lookup answer from the tables the tokens have built: the first valid
+  // matching position of the profile, pairs by number, even row first
+  function automatic bit array_match(int row, int slot, logic [KEY_BITS-1:0] key);
+    for (int j = 0; j < n_stages; j++) if (!arr[row][j][key[j*STRIDE+:STRIDE]][slot]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic answer_t array_answer(int prof, key_t k);
+    answer_t a;
+    a.rid = -1;
+    a.act = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (tb_bound[p] && tb_bprof[p] == prof) begin
+        for (int q = 0; q < (tb_bwide[p] ? 1 : 2); q++) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            int pos = (2 * p + q) * SLOTS + s;
+            if (tb_valid[pos] && array_match(
+                    2 * p + q, s, k.half[0]
+                ) && (!tb_bwide[p] || array_match(
+                    2 * p + 1, s, k.half[1]
+                ))) begin
+              a.rid = tb_rid[pos];
+              a.act = tb_act[pos];
+              return a;
+            end
+          end
+        end
+      end
+    end
+    return a;
+  endfunction
+
+  // Every key answers as before the command, or every key as after it; the
+  // last token of a command must leave the table as after it
+  function automatic void check_answers(int cmd, bit last);
+    bit as_before = 1'b1;
+    bit as_after = 1'b1;
+    answer_checks++;
+    foreach (cmd_keys[cmd][i]) begin
+      answer_t a = array_answer(cmd_prof[cmd], cmd_keys[cmd][i]);
+      if (a.rid != ans_before[cmd][i].rid || a.act !== ans_before[cmd][i].act) as_before = 1'b0;
+      if (a.rid != ans_after[cmd][i].rid || a.act !== ans_after[cmd][i].act) as_after = 1'b0;
+    end
+    if (!as_after && (last || !as_before)) begin
+      $display("ERROR: ", "command %0d (rid %0d) lookups see neither the old nor the new table",
+               cmd, cmd_rid[cmd]);
+      errors++;
+    end
+  endfunction
+
+  function automatic void apply_late(logic [TOK_W-1:0] t);
+    int row;
+    int slot;
+    if (t[TOK_KIND_W-1:0] == TK_VALID) begin
+      if (t[TV_CLR_EN]) begin
+        row = int'(t[TV_CLR_ROW+:ROW_W]);
+        slot = int'(t[TV_CLR_SLOT+:SLOT_W]);
+        tb_valid[row*SLOTS+slot] = 1'b0;
+        if (t[TV_CLR_WIDE]) tb_valid[(row+1)*SLOTS+slot] = 1'b0;
+      end
+      if (t[TV_SET_EN]) begin
+        row = int'(t[TV_SET_ROW+:ROW_W]);
+        slot = int'(t[TV_SET_SLOT+:SLOT_W]);
+        tb_valid[row*SLOTS+slot] = 1'b1;
+        if (t[TV_SET_WIDE]) tb_valid[(row+1)*SLOTS+slot] = 1'b1;
+      end
+    end else if (t[TOK_KIND_W-1:0] == TK_ACT) begin
+      tb_act[int'(t[TA_POS+:POS_W])] = t[TA_ACT+:ACT_W];
+      tb_rid[int'(t[TA_POS+:POS_W])] = int'(t[TA_RID+:RID_W]);
+    end else if (t[TOK_KIND_W-1:0] == TK_BIND) begin
+      tb_bound[int'(t[TB_PAIR+:PAIR_W])] = t[TB_BOUND];
+      tb_bprof[int'(t[TB_PAIR+:PAIR_W])] = int'(t[TB_PROF+:PROF_W]);
+      tb_bwide[int'(t[TB_PAIR+:PAIR_W])] = t[TB_WIDE];
+    end
   endfunction
 
   always @(posedge clk) ue_tok_ready <= ($urandom_range(0, 99) < tok_ready_pct);
@@ -775,6 +1114,11 @@ module tb_ue;
         tok_prev_hs = cycle;
         tok_prev_cmd = cmd;
         tok_last_hs[cmd] = cycle;
+
+        // Answers at every token that can change one
+        apply_late(ue_tok_data);
+        if (ue_tok_data[TOK_KIND_W-1:0] == TK_VALID || ue_tok_data[TOK_KIND_W-1:0] == TK_ACT)
+          check_answers(cmd, exp_tok_cmd.size() == 0 || exp_tok_cmd[0] != cmd);
       end
 
       // Flips against the array contents the tokens have built
@@ -816,6 +1160,8 @@ module tb_ue;
   longint tok_done_max = 0;
   longint exp_latency[$];
   bit exp_refused[$];
+  int exp_moves[$];
+  longint cmd_latency[int];
   int cpl_count = 0;
   longint lat_sum[7];
   longint lat_max[7];
@@ -872,6 +1218,7 @@ module tb_ue;
             errors++;
           end
           exp_latency.push_back(first_valid - cmd_first_hs[cmd]);
+          cmd_latency[cmd] = first_valid - cmd_first_hs[cmd];
           op = int'(want[0][CPL_OP_LSB+:8]);
           if (op >= 1 && op <= 6) begin
             lat_sum[op] += first_valid - cmd_first_hs[cmd];
@@ -880,6 +1227,7 @@ module tb_ue;
               lat_max[op] = first_valid - cmd_first_hs[cmd];
           end
           exp_refused.push_back(want[0][CPL_STATUS_LSB+:8] != ST_OK);
+          exp_moves.push_back(int'(want[0][CPL_MOVES_LSB+:8]));
           cpl_count++;
         end
         cpl_beats.delete();
@@ -897,12 +1245,15 @@ module tb_ue;
       end else begin
         longint lat;
         bit refused;
+        int moves;
         lat = exp_latency.pop_front();
         refused = exp_refused.pop_front();
+        moves = exp_moves.pop_front();
         if (lat > 65535) lat = 65535;
-        if (ue_cpl_latency != 16'(lat) || ue_cpl_refused != refused || ue_cpl_moves != 0) begin
-          $display("ERROR: ", "statistics: latency %0d refused %0d, want %0d %0d", ue_cpl_latency,
-                   ue_cpl_refused, lat, refused);
+        if (ue_cpl_latency != 16'(lat) || ue_cpl_refused != refused || ue_cpl_moves != 8'(moves))
+        begin
+          $display("ERROR: ", "statistics: latency %0d refused %0d moves %0d, want %0d %0d %0d",
+                   ue_cpl_latency, ue_cpl_refused, ue_cpl_moves, lat, refused, moves);
           errors++;
         end
       end
@@ -946,6 +1297,7 @@ module tb_ue;
     exp_cpl_cmd.delete();
     exp_latency.delete();
     exp_refused.delete();
+    exp_moves.delete();
     rst_n <= 1'b1;
     start = cycle;
     while (!ue_init_done) @(posedge clk);
@@ -1071,15 +1423,93 @@ module tb_ue;
     wait_idle();
   endtask
 
-  // Equal priorities always go after the last one, so the gap closes
+  // Equal priorities always go after the last one, so the gap closes and
+  // later inserts move rules until the profile is full
   task automatic directed_gap(int prof, int rid_base);
+    int moves_before = moves_total;
     last_status = ST_OK;
-    for (int i = 0; i < 2 * SLOTS && last_status != ST_MOVE_NEEDED; i++)
+    for (int i = 0; i <= 2 * SLOTS && last_status == ST_OK; i++)
       issue(rule_cmd(OP_INSERT, rid_base + i, prof, 77));
-    if (last_status != ST_MOVE_NEEDED) begin
-      $display("ERROR: ", "gap never closed");
+    if (last_status != ST_TABLE_FULL || moves_total == moves_before) begin
+      $display("ERROR: ", "gap never closed, or no insert moved a rule");
       errors++;
     end
+    wait_idle();
+  endtask
+
+  // Double-bit error in the meta word of the record at a position
+  task automatic lose_record(int pos);
+    int row = pos / SLOTS;
+    int addr = (row / 2) * SLOTS + pos % SLOTS;
+    wait_idle();
+    if (row % 2 == 0) begin
+      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
+      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
+    end else begin
+      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
+      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
+    end
+    rec[pos].lost = 1'b1;
+  endtask
+
+  task automatic delete_rule(int rid, int want = ST_OK);
+    cmd_t c = new_cmd(OP_DELETE);
+    c.rid = rid;
+    expect_status(c, want);
+  endtask
+
+  // Moves on a full profile whose priorities fall along the position order:
+  // a lost rule blocks one side, a farther vacancy on the other side is used,
+  // a vacancy with a lost record blocks its side too, and a full modify moves
+  // its own old copy
+  task automatic directed_moves(int prof, int rid_base);
+    int list[$];
+    int n;
+    int lost_rid;
+    cmd_t c;
+    profile_positions(prof, list);
+    n = list.size();
+    if (n < 12) return;
+    lost_rid = rec[list[3]].rid;
+    delete_rule(rec[list[1]].rid);
+    lose_record(list[3]);
+    expect_status(rule_cmd(OP_INSERT, rid_base, prof, rec[list[6]].prio), ST_LOST_RECORD);
+    c = new_cmd(OP_READ);
+    c.rid = rec[list[6]].rid;
+    expect_status(c, ST_OK, list[6]);
+    delete_rule(rec[list[n-2]].rid);
+    expect_status(rule_cmd(OP_INSERT, rid_base, prof, rec[list[6]].prio), ST_OK, list[7]);
+    delete_rule(lost_rid);
+    expect_status(rule_cmd(OP_INSERT, rid_base + 1, prof, rec[list[8]].prio), ST_LOST_RECORD);
+
+    // Old copy inside the chain: it moves, and the swap clears it where it went
+    delete_rule(rec[list[n-1]].rid);
+    expect_status(rule_cmd(OP_MODIFY, rec[list[n-6]].rid, prof, rec[list[n-9]].prio), ST_OK,
+                  list[n-8]);
+    c = new_cmd(OP_READ);
+    c.rid = rec[list[n-3]].rid;
+    expect_status(c, ST_OK, list[n-3]);
+    wait_idle();
+  endtask
+
+  // Worst chain of a profile: its only vacancy at the far end
+  task automatic worst_chain(int prof, int rid_base);
+    int list[$];
+    int n;
+    int cmd;
+    profile_positions(prof, list);
+    n = list.size();
+    for (int i = 0; i < n; i++) issue(rule_cmd(OP_INSERT, rid_base + i, prof, 500), ST_OK);
+    delete_rule(rec[list[0]].rid);
+    wait_idle();
+    tok_ready_pct = 100;
+    cmd = cmd_count;
+    issue(rule_cmd(OP_INSERT, rid_base + n, prof, 500), ST_OK, list[n-1]);
+    wait_idle();
+    tok_ready_pct = 70;
+    $display("worst chain: profile %0d, %0d moves, first beat to completion %0d cycles", prof,
+             n - 1, cmd_latency[cmd]);
+    for (int i = 0; i <= n; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
     wait_idle();
   endtask
 
@@ -1116,9 +1546,7 @@ module tb_ue;
     c = new_cmd(OP_DELETE);
     c.rid = rid_base + 1;
     expect_status(c, ST_OK);
-    expect_status(rule_cmd(OP_INSERT, rid + 1, prof, 60000), ST_MOVE_NEEDED);
-    expect_status(rule_cmd(OP_INSERT, rid + 1, prof, 1000 + n - ((n - 1) / 2 - 1) / 2), ST_OK,
-                  list[((n-1)/2-1)/2]);
+    expect_status(rule_cmd(OP_INSERT, rid + 1, prof, 60000), ST_OK, list[0]);
     expect_status(rule_cmd(OP_INSERT, rid + 2, prof, 9), ST_TABLE_FULL);
     wait_idle();
   endtask
@@ -1283,7 +1711,15 @@ module tb_ue;
     bind_pair(0, 0);
     bind_pair(1, 1);
     directed_full(0, 1000);
+    directed_moves(0, 1500);
     directed_full(1, 2000);
+    directed_moves(1, 2500);
+
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 1);
+    worst_chain(0, 3000);
+    worst_chain(1, 3200);
 
     // Reset in the middle of traffic, then random commands
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
@@ -1310,6 +1746,8 @@ module tb_ue;
     reset_dut();
     bind_pair(0, 1);
     directed_full(1, 0);
+    delete_all();
+    worst_chain(1, 0);
     random_mix(RandomCmds / 2);
     delete_all();
     bind_pair(0, 0);
@@ -1347,14 +1785,26 @@ module tb_ue;
         errors++;
       end
     end
+    // MOVE_NEEDED is never produced while moves can reach a vacancy
     for (int st = 0; st <= 8; st++) begin
       int seen;
       seen = 0;
       for (int op = 1; op <= 6; op++) seen += outcome[op][st];
-      if (seen == 0) begin
+      if (seen == 0 && st != ST_MOVE_NEEDED) begin
         $display("ERROR: ", "status %0d never produced", st);
         errors++;
       end
+      if (seen != 0 && st == ST_MOVE_NEEDED) begin
+        $display("ERROR: ", "MOVE_NEEDED produced %0d times", seen);
+        errors++;
+      end
+    end
+    $display(
+        "%0d moves, longest chain %0d, %0d inserts refused for lost records, %0d answer checks",
+        moves_total, moves_max, move_refusals, answer_checks);
+    if (moves_total == 0 || answer_checks == 0) begin
+      $display("ERROR: ", "no move or no answer check was made");
+      errors++;
     end
     $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
     test_done = 1'b1;
