@@ -883,10 +883,8 @@ package acl_model_pkg;
             width = CW_ACTION;
             acare = 24'h00FFFB;
           end
-          default: begin
-            $display("acl_model: note: injection at %04h is not modelled", off);
-            return;
-          end
+          // the _HI offsets and the gaps of the block name no code word
+          default: return;
         endcase
       end else return;
       if (b0 >= width || (two && b1 >= width)) begin

@@ -831,6 +831,16 @@ module tb_acl_model;
     rd(16'h0420, 32'h0000_0002, 32'hF3);
     // repaired, so bound rules apply again
     wr(16'h0420, 32'h0000_0000, 2'b10);
+
+    // BIND registers and _HI offsets hold no code word
+    wr(16'h0904, 32'h0000_0200);
+    wr(16'h0900, 32'h8000_0017);
+    wr(16'h0904, 32'h0000_042C);
+    wr(16'h0900, 32'h8000_0017);
+    rd(16'h083C, 32'd1);
+    rd(16'h0880, 32'h0000_0001);
+    rd(16'h0200, 32'h0000_0101);
+    look("no damage from a _HI injection", v4(0, 0, 0, 0, 0), 1, 3, res(0, 0, 1, "miss", 3));
   endtask
 
   task automatic case_lost_records();

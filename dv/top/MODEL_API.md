@@ -95,6 +95,10 @@ reserved bits of RW registers.
   (only KTYPE 3 while the control register is damaged), BIND registers
   (all zero while unbound), absent features reading zero, ERR/LOG/IRQ for
   configuration injections.
+- Configuration injection addressed to anything but a range checker, a
+  profile control register or the `_LO` offset of an action does nothing,
+  as section 13.7 of the datasheet says (BIND registers and `_HI` offsets
+  included).
 - Configuration injection (INJ_CTRL table 7): one bit changes nothing and is
   counted and logged as SEC; two bits mark the profile (or, for a range
   checker, every profile) damaged until the register is rewritten, so lookups
@@ -126,8 +130,6 @@ Array, valid and action errors are not modelled.
   next injection into the same word. Tests leave room for a read in between.
 - A DED in the rule ID map is never cleared before reset, because every
   command that could rewrite the entry is refused.
-- A configuration injection addressed to the `_HI` offset of a 64-bit action
-  is not modelled; the tests address action words by their `_LO` offset.
 
 ## 5. Hook for the random tests
 
