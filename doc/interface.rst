@@ -437,7 +437,7 @@ wildcard bits zero.
 POS holds the position of the new copy for INSERT and full MODIFY, and the
 rule's current position for action-only MODIFY and READ. BIND and FENCE name
 no rule, and their RID field returns bits [43:32] of the command header
-unchanged. MOVES is 0 in the current build.
+unchanged. MOVES saturates at 255.
 
 The status codes are listed below.
 
@@ -476,10 +476,11 @@ first that fails gives the status:
 6. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
    profile's key type is IPv6.
 7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free.
-8. MOVE_NEEDED for INSERT and full MODIFY (section 10.3).
-9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the
+8. MOVE_NEEDED for INSERT and full MODIFY that need moves in a build without
+   them (``FEATURES.MOVES`` is 0).
+9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
    position chosen by placement holds a double-bit error or still reads as
-   valid.
+   valid, or when moves are blocked by a lost record (section 10.3).
 10. PAIR_NOT_EMPTY for BIND.
 
 10. Rule order and placement
@@ -512,26 +513,33 @@ ignored, so *A* and *B* are found as if the old copy were absent and the old
 copy's position can lie in the gap. That position is never taken. When the
 middle index is the old copy's position, the next index in the gap is taken,
 or the previous one when the next is not in the gap. When the gap holds no
-free position other than the old copy's, the command needs moves. The old
+free position other than the old copy's, the command needs moves (section
+10.3). The old
 copy's position also counts as occupied for TABLE_FULL. The old copy stays
 valid until the new copy is complete.
 
 10.3 Moves
 ----------
 
-When the gap is empty but the profile has a free position elsewhere, the rules
-between the gap and the nearest free position must move by one position
-toward it. A move copies a rule into the free position and then switches the
-valid bits of both copies in one step, so the rule never disappears from the
-table. Moves keep the relative order of all rules.
+When the gap holds no free position but the profile has one elsewhere, rules
+are moved by one position each to open the gap. Let *D* be the last free index
+below *A* and *U* the first free index above *A* (every free index lies above
+when *A* is -1). Moving toward *D* takes *A* - *D* moves and places the rule at
+index *A*. Moving toward *U* takes *U* - *A* - 1 moves and places the rule at
+index *A* + 1. The side with fewer moves is used, and the side of *D* when both
+need the same number. The old copy of a fully modified rule is moved like any
+other rule when it lies on the chain.
 
-A rule whose shadow record was lost (section 11.3) is never moved. Placement
-uses only a free position that moves can reach without crossing such a rule.
-When the profile has free positions but none of them is reachable, the
-command answers LOST_RECORD and changes nothing.
+Each move copies a rule into the free position next to it and then switches
+the valid bits of both copies in one step, so the rule never disappears from
+the table and the rules keep their relative order. The moves start at the
+free position and end next to the gap, and the rule is written last. A moved
+rule keeps its rule ID, action and counters.
 
-The current build does not move rules. It answers an INSERT or full MODIFY
-that needs moves with MOVE_NEEDED (``FEATURES.MOVES`` is 0).
+A rule whose shadow record was lost (section 11.3) is never moved. When the
+chain of the chosen side holds such a rule, or the shadow record of its free
+position is damaged, the other side is used. When neither side can be used,
+the command answers LOST_RECORD and changes nothing.
 
 11. Updates, errors and repair
 ==============================
@@ -792,7 +800,7 @@ Offset           Name                 Access  Description
 repair engine), [2] COUNTERS, [3] INJECT (injection into the array, valid
 matrix and action table), [4] ERRLOG (error counters and log). Injection into
 the configuration registers is always present. The current build reads
-0x00000010.
+0x00000011.
 
 The control and status fields are listed below.
 
