@@ -39,7 +39,12 @@ module dw_rg (
     ue_cpl_latency,
     ue_busy,
     kb_accept,
-    ss_forced_bubble
+    ss_forced_bubble,
+    ss_bind_bad,
+    ss_bind_err_valid,
+    ss_bind_err_ded,
+    ss_bind_err_syndrome,
+    ss_bind_err_addr
 );
 
   // Each module uses a part of the shared definitions
@@ -115,6 +120,11 @@ module dw_rg (
   input wire ue_busy;
   input wire kb_accept;
   input wire ss_forced_bubble;
+  input wire ss_bind_bad;
+  input wire ss_bind_err_valid;
+  input wire ss_bind_err_ded;
+  input wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
+  input wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
 
   function automatic [AXIL_DATA_W-1:0] rg_merge;
     input [AXIL_DATA_W-1:0] old_value;
@@ -282,6 +292,7 @@ module dw_rg (
   // ==========================================================================
 
   wire [AXIL_DATA_W-1:0] rg_cfg_rd_data;
+  wire [PROFILES-1:0] rg_cfg_prof_bad;
   wire rg_cfg_ev_valid;
   wire rg_cfg_ev_ded;
   wire [LOG_SYN_W-1:0] rg_cfg_ev_syndrome;
@@ -303,6 +314,7 @@ module dw_rg (
       .cfg_inj_bit0   (rg_inj_bits_q[0+:INJ_BIT_W]),
       .cfg_inj_bit1   (rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W]),
       .cfg_inj_two    (rg_inj_two_q),
+      .cfg_ev_stall   (ss_bind_err_valid),
       .ue_prof_bound  (ue_prof_bound),
       .cfg_ev_valid   (rg_cfg_ev_valid),
       .cfg_ev_ded     (rg_cfg_ev_ded),
@@ -312,8 +324,32 @@ module dw_rg (
       .rg_prof_miss   (rg_prof_miss),
       .rg_prof_fail   (rg_prof_fail),
       .rg_range       (rg_range),
-      .rg_cfg_bad     (rg_cfg_bad)
+      .rg_cfg_bad     (rg_cfg_prof_bad)
   );
+
+  // A damaged pair binding leaves every lookup's rows unknown
+  assign rg_cfg_bad = rg_cfg_prof_bad | {PROFILES{ss_bind_bad}};
+
+  // Binding errors share the configuration table. Each one stalls the
+  // register pick for one cycle and is delayed to the event slot it freed.
+  reg [1:0] rg_bind_ev_valid_q;
+  reg [1:0] rg_bind_ev_ded_q;
+  reg [2*LOG_SYN_W-1:0] rg_bind_ev_syndrome_q;
+  reg [2*LOG_ADDR_W-1:0] rg_bind_ev_addr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_bind_ev_valid_q    <= 2'b00;
+      rg_bind_ev_ded_q      <= 2'b00;
+      rg_bind_ev_syndrome_q <= {(2 * LOG_SYN_W) {1'b0}};
+      rg_bind_ev_addr_q     <= {(2 * LOG_ADDR_W) {1'b0}};
+    end else begin
+      rg_bind_ev_valid_q    <= {rg_bind_ev_valid_q[0], ss_bind_err_valid};
+      rg_bind_ev_ded_q      <= {rg_bind_ev_ded_q[0], ss_bind_err_ded};
+      rg_bind_ev_syndrome_q <= {rg_bind_ev_syndrome_q[0+:LOG_SYN_W], ss_bind_err_syndrome};
+      rg_bind_ev_addr_q     <= {rg_bind_ev_addr_q[0+:LOG_ADDR_W], ss_bind_err_addr};
+    end
+  end
 
   // ==========================================================================
   // Error counters and log
@@ -332,10 +368,14 @@ module dw_rg (
   generate
     for (table_index = 0; table_index < ERR_TABLES; table_index = table_index + 1) begin : g_err_src
       if (table_index == ET_CONFIG) begin : g_config
-        assign rg_err_valid[table_index] = rg_cfg_ev_valid;
-        assign rg_err_ded[table_index] = rg_cfg_ev_ded;
-        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = rg_cfg_ev_syndrome;
-        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = rg_cfg_ev_addr;
+        wire bind_turn;
+        assign bind_turn = rg_bind_ev_valid_q[1];
+        assign rg_err_valid[table_index] = rg_cfg_ev_valid | bind_turn;
+        assign rg_err_ded[table_index] = bind_turn ? rg_bind_ev_ded_q[1] : rg_cfg_ev_ded;
+        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = bind_turn ?
+            rg_bind_ev_syndrome_q[LOG_SYN_W+:LOG_SYN_W] : rg_cfg_ev_syndrome;
+        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = bind_turn ?
+            rg_bind_ev_addr_q[LOG_ADDR_W+:LOG_ADDR_W] : rg_cfg_ev_addr;
       end else begin : g_tied
         assign rg_err_valid[table_index] = 1'b0;
         assign rg_err_ded[table_index] = 1'b0;

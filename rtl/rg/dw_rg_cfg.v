@@ -18,6 +18,7 @@ module dw_rg_cfg (
     cfg_inj_bit0,
     cfg_inj_bit1,
     cfg_inj_two,
+    cfg_ev_stall,
     ue_prof_bound,
     cfg_ev_valid,
     cfg_ev_ded,
@@ -51,7 +52,9 @@ module dw_rg_cfg (
   localparam integer FIRST_CTRL = RANGES;
   localparam integer FIRST_MISS = RANGES + PROFILES;
   localparam integer FIRST_FAIL = RANGES + 2 * PROFILES;
-  localparam integer INDEX_W = $clog2(WORDS_CFG);
+  localparam integer STAGE_WORD = WORDS_CFG;
+  localparam integer WORDS_ALL = WORDS_CFG + 1;
+  localparam integer INDEX_W = $clog2(WORDS_ALL);
   localparam integer SPAN = 1 << INDEX_W;
 
   // Address decode
@@ -61,6 +64,11 @@ module dw_rg_cfg (
   localparam integer PROF_REGION_LSB = PROF_FIELD_LSB + PROF_W;
   localparam [AXIL_ADDR_W-1:0] RANGE_REGION = REG_RANGE_BASE >> RANGE_REGION_LSB;
   localparam [AXIL_ADDR_W-1:0] PROF_REGION = REG_PROF_BASE >> PROF_REGION_LSB;
+
+  // The staging register has no register of its own, so it is logged and
+  // injected at the first offset past the profile table.
+  localparam [AXIL_ADDR_W-1:0] STAGE_ADDR = REG_PROF_BASE + REG_PROF_STRIDE * PROFILES[AXIL_ADDR_W-1:0];
+  localparam integer STAGE_CW = HALF_W + dw_chk_w(HALF_W);
 
   localparam [PROF_CTRL_W-1:0] CTRL_MASK = (((1 << PC_KTYPE_W) - 1) << PC_KTYPE_LSB) |
       (1 << PC_OPT_VLAN) | (1 << PC_OPT_DSCP) | (1 << PC_OPT_TCPF) | (1 << PC_OPT_INPORT);
@@ -88,6 +96,7 @@ module dw_rg_cfg (
   input wire [BIT_W-1:0] cfg_inj_bit0;
   input wire [BIT_W-1:0] cfg_inj_bit1;
   input wire cfg_inj_two;
+  input wire cfg_ev_stall;
 
   input wire [PROFILES-1:0] ue_prof_bound;
 
@@ -165,6 +174,7 @@ module dw_rg_cfg (
   wire [PROF_W-1:0] cfg_inj_prof_idx;
   wire [PROF_FIELD_LSB-1:0] cfg_inj_field;
   wire cfg_inj_high_zero;
+  wire cfg_inj_is_stage;
   wire [FLIP_W-1:0] cfg_inj_flip;
 
   assign cfg_inj_high_zero = (cfg_inj_addr[LOG_ADDR_W-1:AXIL_ADDR_W] == {(LOG_ADDR_W-AXIL_ADDR_W){1'b0}}) &
@@ -173,6 +183,8 @@ module dw_rg_cfg (
       ((cfg_inj_addr[AXIL_ADDR_W-1:0] >> RANGE_REGION_LSB) == RANGE_REGION);
   assign cfg_inj_is_prof = cfg_inj_en & cfg_inj_high_zero &
       ((cfg_inj_addr[AXIL_ADDR_W-1:0] >> PROF_REGION_LSB) == PROF_REGION);
+  assign cfg_inj_is_stage = cfg_inj_en & cfg_inj_high_zero &
+      (cfg_inj_addr[AXIL_ADDR_W-1:0] == STAGE_ADDR);
   assign cfg_inj_range_idx = cfg_inj_addr[RANGE_REGION_LSB-1:2];
   assign cfg_inj_prof_idx = cfg_inj_addr[PROF_REGION_LSB-1:PROF_FIELD_LSB];
   assign cfg_inj_field = cfg_inj_addr[PROF_FIELD_LSB-1:0];
@@ -186,9 +198,14 @@ module dw_rg_cfg (
   // Write data
   // ==========================================================================
 
-  reg [HALF_W-1:0] cfg_stage_q;
+  wire [HALF_W-1:0] cfg_stage_value;
+  wire cfg_stage_bad;
+  wire [dw_chk_w(HALF_W)-1:0] cfg_stage_syndrome;
+  wire cfg_wr_all_bytes;
+  wire cfg_hi_refused;
 
   wire [SPAN-1:0] cfg_word_wr;
+  wire [SPAN-1:0] cfg_word_whole;
   wire [SPAN-1:0] cfg_word_inj;
   wire [SPAN-1:0] cfg_word_wb;
   wire [SPAN-1:0] cfg_word_report;
@@ -222,8 +239,9 @@ module dw_rg_cfg (
   assign cfg_range_wr_data = (cfg_range_cur & ~cfg_wr_mask) | (cfg_wr_data & cfg_wr_mask);
   assign cfg_ctrl_wr_data = ((cfg_ctrl_cur & ~cfg_wr_mask[PROF_CTRL_W-1:0]) |
       (cfg_wr_data[PROF_CTRL_W-1:0] & cfg_wr_mask[PROF_CTRL_W-1:0])) & CTRL_MASK;
-  assign cfg_miss_wr_data = {cfg_merge(cfg_miss_hi_cur, cfg_wr_data, cfg_wr_strb), cfg_stage_q};
-  assign cfg_fail_wr_data = {cfg_merge(cfg_fail_hi_cur, cfg_wr_data, cfg_wr_strb), cfg_stage_q};
+  assign cfg_miss_wr_data = {cfg_merge(cfg_miss_hi_cur, cfg_wr_data, cfg_wr_strb), cfg_stage_value};
+  assign cfg_fail_wr_data = {cfg_merge(cfg_fail_hi_cur, cfg_wr_data, cfg_wr_strb), cfg_stage_value};
+  assign cfg_wr_all_bytes = &cfg_wr_strb;
 
   // Key type 3, or a key type change on a bound profile, is refused. A
   // damaged control register has no trustworthy key type to compare with, so
@@ -234,20 +252,46 @@ module dw_rg_cfg (
   assign cfg_ctrl_bad = cfg_ctrl_word_bad[cfg_wr_prof_idx];
   assign cfg_ctrl_refused = (cfg_ktype_new == KTYPE_BAD) |
       (ue_prof_bound[cfg_wr_prof_idx] & ~cfg_ctrl_bad & (cfg_ktype_new != cfg_ktype_cur));
-  assign cfg_wr_error = cfg_wr_en & cfg_wr_is_ctrl & cfg_ctrl_refused;
 
-  // Low halves wait in one shared staging register for their high half
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_stage_q <= {HALF_W{1'b0}};
-    end else if (cfg_wr_en && (cfg_wr_is_miss_lo || cfg_wr_is_fail_lo)) begin
-      cfg_stage_q <= cfg_merge(cfg_stage_q, cfg_wr_data, cfg_wr_strb);
-    end
-  end
+  // A high half never commits a damaged staged low half. The write is
+  // refused and the action keeps its old value until the low half is
+  // written again.
+  assign cfg_stage_bad = cfg_word_bad[STAGE_WORD];
+  assign cfg_hi_refused = (cfg_wr_is_miss_hi | cfg_wr_is_fail_hi) & cfg_stage_bad;
+  assign cfg_wr_error = cfg_wr_en & ((cfg_wr_is_ctrl & cfg_ctrl_refused) | cfg_hi_refused);
 
   // ==========================================================================
   // Protected registers
   // ==========================================================================
+
+  // Low halves wait in one shared staging register for their high half
+  assign cfg_word_wr[STAGE_WORD] = cfg_wr_en & (cfg_wr_is_miss_lo | cfg_wr_is_fail_lo);
+  assign cfg_word_whole[STAGE_WORD] = cfg_wr_all_bytes;
+  assign cfg_word_inj[STAGE_WORD] = cfg_inj_is_stage;
+  assign cfg_word_addr[STAGE_WORD*AXIL_ADDR_W+:AXIL_ADDR_W] = STAGE_ADDR;
+  assign cfg_word_syndrome[STAGE_WORD*SYN_W+:SYN_W] = {
+    {(SYN_W - dw_chk_w(HALF_W)) {1'b0}}, cfg_stage_syndrome
+  };
+
+  dw_rg_cfg_word #(
+      .DATA_W     (HALF_W),
+      .RESET_VALUE({HALF_W{1'b0}})
+  ) u_stage (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .word_wr_en     (cfg_word_wr[STAGE_WORD]),
+      .word_wr_data   (cfg_merge(cfg_stage_value, cfg_wr_data, cfg_wr_strb)),
+      .word_wr_whole  (cfg_word_whole[STAGE_WORD]),
+      .word_inj_en    (cfg_word_inj[STAGE_WORD]),
+      .word_inj_flip  (cfg_inj_flip[STAGE_CW-1:0]),
+      .word_wb_en     (cfg_word_wb[STAGE_WORD]),
+      .word_report_set(cfg_word_report[STAGE_WORD]),
+      .word_value     (cfg_stage_value),
+      .word_single    (cfg_word_single[STAGE_WORD]),
+      .word_syndrome  (cfg_stage_syndrome),
+      .word_bad       (cfg_word_bad[STAGE_WORD]),
+      .word_report_due(cfg_word_due[STAGE_WORD])
+  );
 
   genvar word;
   generate
@@ -257,6 +301,7 @@ module dw_rg_cfg (
       wire [dw_chk_w(RANGE_W)-1:0] range_syndrome;
 
       assign cfg_word_wr[word] = cfg_wr_en & cfg_wr_is_range & (cfg_wr_range_idx == word);
+      assign cfg_word_whole[word] = cfg_wr_all_bytes;
       assign cfg_word_inj[word] = cfg_inj_is_range & (cfg_inj_range_idx == word);
       assign cfg_word_addr[word*AXIL_ADDR_W+:AXIL_ADDR_W] = WORD_ADDR;
       assign cfg_word_syndrome[word*SYN_W+:SYN_W] = {
@@ -271,6 +316,7 @@ module dw_rg_cfg (
           .rst_n          (rst_n),
           .word_wr_en     (cfg_word_wr[word]),
           .word_wr_data   (cfg_range_wr_data),
+          .word_wr_whole  (cfg_word_whole[word]),
           .word_inj_en    (cfg_word_inj[word]),
           .word_inj_flip  (cfg_inj_flip[RANGE_CW-1:0]),
           .word_wb_en     (cfg_word_wb[word]),
@@ -298,8 +344,13 @@ module dw_rg_cfg (
       assign inj_selected = cfg_inj_is_prof & (cfg_inj_prof_idx == word);
 
       assign cfg_word_wr[CTRL_WORD] = prof_selected & cfg_wr_is_ctrl & ~cfg_ctrl_refused;
-      assign cfg_word_wr[MISS_WORD] = prof_selected & cfg_wr_is_miss_hi;
-      assign cfg_word_wr[FAIL_WORD] = prof_selected & cfg_wr_is_fail_hi;
+      assign cfg_word_wr[MISS_WORD] = prof_selected & cfg_wr_is_miss_hi & ~cfg_stage_bad;
+      assign cfg_word_wr[FAIL_WORD] = prof_selected & cfg_wr_is_fail_hi & ~cfg_stage_bad;
+
+      // The control fields all sit in the low byte
+      assign cfg_word_whole[CTRL_WORD] = cfg_wr_strb[0];
+      assign cfg_word_whole[MISS_WORD] = cfg_wr_all_bytes;
+      assign cfg_word_whole[FAIL_WORD] = cfg_wr_all_bytes;
       assign cfg_word_inj[CTRL_WORD] = inj_selected &
           (cfg_inj_field == REG_PROF_CTRL[PROF_FIELD_LSB-1:0]);
       assign cfg_word_inj[MISS_WORD] = inj_selected &
@@ -324,6 +375,7 @@ module dw_rg_cfg (
           .rst_n          (rst_n),
           .word_wr_en     (cfg_word_wr[CTRL_WORD]),
           .word_wr_data   (cfg_ctrl_wr_data),
+          .word_wr_whole  (cfg_word_whole[CTRL_WORD]),
           .word_inj_en    (cfg_word_inj[CTRL_WORD]),
           .word_inj_flip  (cfg_inj_flip[CTRL_CW-1:0]),
           .word_wb_en     (cfg_word_wb[CTRL_WORD]),
@@ -343,6 +395,7 @@ module dw_rg_cfg (
           .rst_n          (rst_n),
           .word_wr_en     (cfg_word_wr[MISS_WORD]),
           .word_wr_data   (cfg_miss_wr_data),
+          .word_wr_whole  (cfg_word_whole[MISS_WORD]),
           .word_inj_en    (cfg_word_inj[MISS_WORD]),
           .word_inj_flip  (cfg_inj_flip[ACT_CW-1:0]),
           .word_wb_en     (cfg_word_wb[MISS_WORD]),
@@ -362,6 +415,7 @@ module dw_rg_cfg (
           .rst_n          (rst_n),
           .word_wr_en     (cfg_word_wr[FAIL_WORD]),
           .word_wr_data   (cfg_fail_wr_data),
+          .word_wr_whole  (cfg_word_whole[FAIL_WORD]),
           .word_inj_en    (cfg_word_inj[FAIL_WORD]),
           .word_inj_flip  (cfg_inj_flip[ACT_CW-1:0]),
           .word_wb_en     (cfg_word_wb[FAIL_WORD]),
@@ -375,8 +429,9 @@ module dw_rg_cfg (
     end
 
     // Unused arbitration slots past the last register
-    for (word = WORDS_CFG; word < SPAN; word = word + 1) begin : g_pad
+    for (word = WORDS_ALL; word < SPAN; word = word + 1) begin : g_pad
       assign cfg_word_wr[word] = 1'b0;
+      assign cfg_word_whole[word] = 1'b0;
       assign cfg_word_inj[word] = 1'b0;
       assign cfg_word_single[word] = 1'b0;
       assign cfg_word_bad[word] = 1'b0;
@@ -393,6 +448,8 @@ module dw_rg_cfg (
   // A single-bit error is picked, then written back and reported in the next
   // cycle while its word still shows the error, so the word being written back
   // is masked from the pick. A double-bit error is reported once per damage.
+  // No pick is made while cfg_ev_stall is high, which leaves the event slot
+  // two cycles later free for another source of the table.
   reg cfg_pick_valid_q;
   reg cfg_pick_ded_q;
   reg [INDEX_W-1:0] cfg_pick_index_q;
@@ -426,7 +483,7 @@ module dw_rg_cfg (
       .first_index(cfg_sec_index)
   );
 
-  assign cfg_word_report = cfg_ded_found ?
+  assign cfg_word_report = (cfg_ded_found && !cfg_ev_stall) ?
       ({{(SPAN - 1) {1'b0}}, 1'b1} << cfg_ded_index) : {SPAN{1'b0}};
 
   // A write or injection in the write-back cycle wins and drops the event
@@ -446,7 +503,7 @@ module dw_rg_cfg (
       cfg_ev_syndrome <= {LOG_SYN_W{1'b0}};
       cfg_ev_addr <= {LOG_ADDR_W{1'b0}};
     end else begin
-      cfg_pick_valid_q <= cfg_ded_found | cfg_sec_found;
+      cfg_pick_valid_q <= (cfg_ded_found | cfg_sec_found) & ~cfg_ev_stall;
       cfg_pick_ded_q <= cfg_ded_found;
       cfg_pick_index_q <= cfg_ded_found ? cfg_ded_index : cfg_sec_index;
 
@@ -478,7 +535,8 @@ module dw_rg_cfg (
   wire [PROFILES-1:0] cfg_prof_repaired;
   wire [PROFILES-1:0] cfg_prof_bad;
 
-  assign cfg_word_repaired = cfg_word_wr[WORDS_CFG-1:0] & cfg_word_bad[WORDS_CFG-1:0];
+  assign cfg_word_repaired = cfg_word_wr[WORDS_CFG-1:0] & cfg_word_whole[WORDS_CFG-1:0] &
+      cfg_word_bad[WORDS_CFG-1:0];
   assign cfg_range_repaired = |cfg_word_repaired[RANGES-1:0];
   assign cfg_range_bad = |cfg_word_bad[RANGES-1:0];
   assign cfg_prof_repaired = cfg_word_repaired[FIRST_CTRL+:PROFILES] |

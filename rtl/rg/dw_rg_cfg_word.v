@@ -7,6 +7,7 @@ module dw_rg_cfg_word (
     rst_n,
     word_wr_en,
     word_wr_data,
+    word_wr_whole,
     word_inj_en,
     word_inj_flip,
     word_wb_en,
@@ -34,6 +35,7 @@ module dw_rg_cfg_word (
   input wire rst_n;
   input wire word_wr_en;
   input wire [DATA_W-1:0] word_wr_data;
+  input wire word_wr_whole;
   input wire word_inj_en;
   input wire [CODE_W-1:0] word_inj_flip;
   input wire word_wb_en;
@@ -124,10 +126,12 @@ module dw_rg_cfg_word (
 
       word_value_q <= word_wr_en ? word_wr_data : (word_corrected ^ RESET_VALUE);
 
-      if (word_wr_en) word_bad_q <= 1'b0;
+      // A write with a byte strobe low keeps damaged bytes, so only a whole
+      // write clears the mark.
+      if (word_wr_en && word_wr_whole) word_bad_q <= 1'b0;
       else if (word_double) word_bad_q <= 1'b1;
 
-      if (word_wr_en) word_reported_q <= 1'b0;
+      if (word_wr_en && word_wr_whole) word_reported_q <= 1'b0;
       else if (word_report_set) word_reported_q <= 1'b1;
     end
   end

@@ -39,7 +39,9 @@ bind dw_rg dw_rg_chk #(
     .irq_enable(rg_irq_enable_q),
     .wr_en     (rg_wr_en),
     .inj_go    (rg_inj_go_q),
-    .cfg_bad   (rg_cfg_bad)
+    .cfg_bad   (rg_cfg_bad),
+    .cfg_ev    (rg_cfg_ev_valid),
+    .bind_ev   (rg_bind_ev_valid_q[1])
 );
 
 bind dw_rg_cfg dw_rg_cfg_chk #(
@@ -48,15 +50,18 @@ bind dw_rg_cfg dw_rg_cfg_chk #(
     .PROFILES(PROFILES),
     .RANGES  (RANGES)
 ) u_cfg_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .word_wr (cfg_word_wr),
-    .word_inj(cfg_word_inj),
-    .word_wb (cfg_word_wb),
-    .word_bad(cfg_word_bad),
-    .wr_en   (cfg_wr_en),
-    .wr_hold (cfg_wr_hold),
-    .ev_valid(cfg_ev_valid),
-    .ev_addr (cfg_ev_addr),
-    .cfg_bad (rg_cfg_bad)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .word_wr  (cfg_word_wr),
+    .word_inj (cfg_word_inj),
+    .word_wb  (cfg_word_wb),
+    .word_bad (cfg_word_bad),
+    .wr_en    (cfg_wr_en),
+    .wr_hold  (cfg_wr_hold),
+    .ev_valid (cfg_ev_valid),
+    .ev_addr  (cfg_ev_addr),
+    .cfg_bad  (rg_cfg_bad),
+    .stage_bad(cfg_stage_bad),
+    .hi_write (cfg_wr_en & (cfg_wr_is_miss_hi | cfg_wr_is_fail_hi)),
+    .wr_error (cfg_wr_error)
 );

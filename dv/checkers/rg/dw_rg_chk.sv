@@ -13,7 +13,9 @@ module dw_rg_chk #(
     input logic [   IRQ_W-1:0] irq_enable,
     input logic                wr_en,
     input logic                inj_go,
-    input logic [PROFILES-1:0] cfg_bad
+    input logic [PROFILES-1:0] cfg_bad,
+    input logic                cfg_ev,
+    input logic                bind_ev
 );
 
   a_irq_level :
@@ -35,6 +37,10 @@ module dw_rg_chk #(
   a_bad_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_bad))
   else $error("configuration damage flags unknown");
+
+  a_one_config_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_ev && bind_ev))
+  else $error("register and binding errors reported in one cycle");
 
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));

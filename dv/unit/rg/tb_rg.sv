@@ -16,11 +16,16 @@ module tb_rg;
   localparam int STAT_CYCLES = 3000;
   localparam int EVENT_SETTLE = 8;
   localparam int IRQ_BITS = 6;
+  localparam int LATENCY_HOLD = 140;
+  localparam int BIND_BURST = 12;
 
   // Binding port fields per pair are profile [3:0], bound [4] and wide [5]
   localparam int BIND_PORT_W = 6;
   localparam int BIND_PORT_BOUND = 4;
   localparam int BIND_PORT_WIDE = 5;
+
+  // The shared action staging register is logged and injected at this offset
+  localparam bit [15:0] STAGE_REG = 16'h0600;
 
   // ==========================================================================
   // Clock, reset and ports
@@ -72,45 +77,55 @@ module tb_rg;
   logic ue_busy = 1'b0;
   logic kb_accept = 1'b0;
   logic ss_forced_bubble = 1'b0;
+  logic ss_bind_bad = 1'b0;
+  logic ss_bind_err_valid = 1'b0;
+  logic ss_bind_err_ded = 1'b0;
+  logic [11:0] ss_bind_err_syndrome = '0;
+  logic [23:0] ss_bind_err_addr = '0;
 
   dw_rg u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .irq             (irq),
-      .acl_init_done   (acl_init_done),
-      .rg_prof_ctrl    (rg_prof_ctrl),
-      .rg_prof_miss    (rg_prof_miss),
-      .rg_prof_fail    (rg_prof_fail),
-      .rg_range        (rg_range),
-      .rg_cfg_bad      (rg_cfg_bad),
-      .ue_bind_state   (ue_bind_state),
-      .ue_prof_bound   (ue_prof_bound),
-      .ue_cpl_event    (ue_cpl_event),
-      .ue_cpl_refused  (ue_cpl_refused),
-      .ue_cpl_moves    (ue_cpl_moves),
-      .ue_cpl_latency  (ue_cpl_latency),
-      .ue_busy         (ue_busy),
-      .kb_accept       (kb_accept),
-      .ss_forced_bubble(ss_forced_bubble)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .irq                 (irq),
+      .acl_init_done       (acl_init_done),
+      .rg_prof_ctrl        (rg_prof_ctrl),
+      .rg_prof_miss        (rg_prof_miss),
+      .rg_prof_fail        (rg_prof_fail),
+      .rg_range            (rg_range),
+      .rg_cfg_bad          (rg_cfg_bad),
+      .ue_bind_state       (ue_bind_state),
+      .ue_prof_bound       (ue_prof_bound),
+      .ue_cpl_event        (ue_cpl_event),
+      .ue_cpl_refused      (ue_cpl_refused),
+      .ue_cpl_moves        (ue_cpl_moves),
+      .ue_cpl_latency      (ue_cpl_latency),
+      .ue_busy             (ue_busy),
+      .kb_accept           (kb_accept),
+      .ss_forced_bubble    (ss_forced_bubble),
+      .ss_bind_bad         (ss_bind_bad),
+      .ss_bind_err_valid   (ss_bind_err_valid),
+      .ss_bind_err_ded     (ss_bind_err_ded),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome),
+      .ss_bind_err_addr    (ss_bind_err_addr)
   );
 
   int errors = 0;
@@ -181,9 +196,11 @@ module tb_rg;
   bit [PROFILES-1:0] ctrl_damaged;
   bit [PROFILES-1:0] miss_damaged;
   bit [PROFILES-1:0] fail_damaged;
+  bit stage_damaged;
 
   function automatic void update_damage();
-    m_damaged = ctrl_damaged | miss_damaged | fail_damaged | {PROFILES{|range_damaged}};
+    m_damaged = ctrl_damaged | miss_damaged | fail_damaged | {PROFILES{|range_damaged}} |
+        {PROFILES{ss_bind_bad}};
   endfunction
 
   function automatic void model_reset();
@@ -205,10 +222,11 @@ module tb_rg;
     m_dropped = 0;
     model_stats_clear();
     range_damaged = '0;
-    ctrl_damaged = '0;
-    miss_damaged = '0;
-    fail_damaged = '0;
-    m_damaged = '0;
+    ctrl_damaged  = '0;
+    miss_damaged  = '0;
+    fail_damaged  = '0;
+    stage_damaged = 1'b0;
+    update_damage();
   endfunction
 
   function automatic void model_stats_clear();
@@ -257,9 +275,10 @@ module tb_rg;
     bit ded;
     bit [15:0] field;
 
+    // Only a write with every byte strobe that holds register bits repairs
     if (is_range(addr, index)) begin
       m_range[index] = merge(m_range[index], data, strb);
-      range_damaged[index] = 1'b0;
+      if (strb == 4'hF) range_damaged[index] = 1'b0;
       update_damage();
       return RESP_OKAY;
     end
@@ -274,18 +293,23 @@ module tb_rg;
           if (ue_prof_bound[index] && !was_damaged && next[1:0] != m_ctrl[index][1:0])
             return RESP_SLVERR;
           m_ctrl[index] = next;
-          ctrl_damaged[index] = 1'b0;
+          if (strb[0]) ctrl_damaged[index] = 1'b0;
           update_damage();
         end
-        REG_PROF_MISS_LO, REG_PROF_FAIL_LO: m_stage = merge(m_stage, data, strb);
+        REG_PROF_MISS_LO, REG_PROF_FAIL_LO: begin
+          m_stage = merge(m_stage, data, strb);
+          if (strb == 4'hF) stage_damaged = 1'b0;
+        end
         REG_PROF_MISS_HI: begin
+          if (stage_damaged) return RESP_SLVERR;
           m_miss[index] = {merge(m_miss[index][63:32], data, strb), m_stage};
-          miss_damaged[index] = 1'b0;
+          if (strb == 4'hF) miss_damaged[index] = 1'b0;
           update_damage();
         end
         REG_PROF_FAIL_HI: begin
+          if (stage_damaged) return RESP_SLVERR;
           m_fail[index] = {merge(m_fail[index][63:32], data, strb), m_stage};
-          fail_damaged[index] = 1'b0;
+          if (strb == 4'hF) fail_damaged[index] = 1'b0;
           update_damage();
         end
         default: ;
@@ -732,7 +756,10 @@ module tb_rg;
   function automatic void code_of(bit [15:0] reg_addr, output int data_w, output int check_w);
     int index;
     bit [15:0] field;
-    if (is_prof(reg_addr, index, field)) begin
+    if (reg_addr == STAGE_REG) begin
+      data_w  = 32;
+      check_w = 7;
+    end else if (is_prof(reg_addr, index, field)) begin
       if (field == REG_PROF_CTRL) begin
         data_w  = CFG_CTRL_DATA_W;
         check_w = CFG_CTRL_CHK_W;
@@ -1214,6 +1241,176 @@ module tb_rg;
     check_outputs("injection into absent tables");
   endtask
 
+  // ==========================================================================
+  // Action staging register
+  // ==========================================================================
+
+  // Single-bit errors in the staged low half are corrected and counted, and
+  // the high half still commits the value that was written
+  task automatic test_stage_single();
+    bit [15:0] miss_lo = REG_PROF_BASE + REG_PROF_STRIDE * 3 + REG_PROF_MISS_LO;
+    drain_log();
+    reg_write(miss_lo, 32'h5A5A_C3C3);
+    watch_start();
+    inject_single(STAGE_REG, 17);
+    inject_single(STAGE_REG, 32 + 2);
+    inject_single(STAGE_REG, 32 + 6);
+    watch_stop();
+    check_outputs("staged half after single-bit errors");
+    reg_write(miss_lo + 16'h4, 32'h0000_0101);
+    check_outputs("commit after single-bit errors");
+    reg_check(miss_lo);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    check_log();
+  endtask
+
+  // A double-bit error in the staged half refuses every high-half write with
+  // SLVERR and marks no profile, until a whole low-half write replaces it
+  task automatic test_stage_double();
+    bit [15:0] fail_lo = REG_PROF_BASE + REG_PROF_STRIDE * 4 + REG_PROF_FAIL_LO;
+    bit [15:0] miss_lo = REG_PROF_BASE + REG_PROF_STRIDE * 7 + REG_PROF_MISS_LO;
+    drain_log();
+    reg_write(fail_lo, 32'h1234_5678);
+    reg_write(fail_lo + 16'h4, 32'h9ABC_DEF0);
+    reg_write(miss_lo, 32'h0F0F_0F0F);
+    watch_start();
+    inject_double(STAGE_REG, 3, 30);
+    stage_damaged = 1'b1;
+    check_damage("damaged staging register");
+    reg_write(fail_lo + 16'h4, 32'hFFFF_0000);
+    reg_write(miss_lo + 16'h4, 32'h0000_FFFF, 4'b0011);
+    reg_write(miss_lo, 32'h0000_1111, 4'b0111);
+    reg_write(miss_lo + 16'h4, 32'h0000_2222);
+    watch_stop();
+    check_outputs("high halves refused");
+    reg_check(fail_lo);
+    reg_check(miss_lo + 16'h4);
+
+    reg_write(fail_lo, 32'h7777_8888);
+    reg_write(fail_lo + 16'h4, 32'h0101_0202);
+    check_outputs("commit after the staging register was rewritten");
+    reg_check(fail_lo);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    reg_check(REG_IRQ_RAW);
+    check_log();
+  endtask
+
+  // A write with a byte strobe low leaves a damaged register marked
+  task automatic test_partial_rewrite();
+    bit [15:0] range_reg = REG_RANGE_BASE + 16'h24;
+    bit [15:0] ctrl_reg = REG_PROF_BASE + REG_PROF_STRIDE * 13 + REG_PROF_CTRL;
+    drain_log();
+    reg_write(range_reg, 32'h0200_0100);
+    reg_write(ctrl_reg, 32'h0000_0042);
+    inject_double(range_reg, 0, 31);
+    range_damaged[9] = 1'b1;
+    update_damage();
+    repeat (LATENCY_HOLD) @(posedge clk);
+    check_damage("range checker double-bit error");
+    reg_write(range_reg, 32'h0300_0100, 4'b1110);
+    repeat (LATENCY_HOLD) @(posedge clk);
+    check_damage("range checker after a partial rewrite");
+    rewrite_damaged(range_reg, 32'h0300_0100);
+    check_outputs("range checker rewritten whole");
+
+    inject_double(ctrl_reg, 1, 5);
+    ctrl_damaged[13] = 1'b1;
+    update_damage();
+    repeat (EVENT_SETTLE) @(posedge clk);
+    reg_write(ctrl_reg, 32'h0000_0000, 4'b1110);
+    repeat (LATENCY_HOLD) @(posedge clk);
+    check_damage("control after a write without its byte");
+    rewrite_damaged(ctrl_reg, 32'h0000_0042);
+    check_outputs("control rewritten");
+    check_log();
+  endtask
+
+  // ==========================================================================
+  // Pair binding errors
+  // ==========================================================================
+
+  task automatic bind_event(input bit ded, input int pair, input bit [11:0] syndrome);
+    @(negedge clk);
+    ss_bind_err_valid = 1'b1;
+    ss_bind_err_ded = ded;
+    ss_bind_err_syndrome = syndrome;
+    ss_bind_err_addr = 24'(REG_BIND_BASE + 4 * pair);
+    model_error(ded, syndrome, 24'(REG_BIND_BASE + 4 * pair));
+    @(negedge clk);
+    ss_bind_err_valid = 1'b0;
+  endtask
+
+  // Binding errors are counted and logged under the configuration table, and
+  // the binding damage input marks every profile
+  task automatic test_bind_errors();
+    drain_log();
+    bind_event(1'b0, 0, 12'h013);
+    bind_event(1'b1, PAIRS - 1, 12'h006);
+    repeat (EVENT_SETTLE) @(posedge clk);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    reg_check(REG_IRQ_RAW);
+    check_log();
+
+    @(negedge clk);
+    ss_bind_bad = 1'b1;
+    update_damage();
+    #1;
+    check_damage("binding damage");
+    repeat (20) @(negedge clk);
+    ss_bind_bad = 1'b0;
+    update_damage();
+    #1;
+    check_damage("binding damage gone");
+  endtask
+
+  // Binding events on every cycle hold off a register error without losing
+  // either
+  int unsigned stalled_picks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ss_bind_err_valid &&
+        (u_dut.u_cfg.cfg_ded_found || u_dut.u_cfg.cfg_sec_found)) begin
+      stalled_picks <= stalled_picks + 1;
+    end
+  end
+
+  task automatic test_bind_collision();
+    bit [15:0] target = REG_RANGE_BASE + 16'h3C;
+    int unsigned stalled_before = stalled_picks;
+    bit done = 1'b0;
+    drain_log();
+    max_delay_mode = 1'b0;
+    reg_write(REG_INJ_ADDR, {16'h0, target});
+    reg_write(REG_INJ_BITS, 32'h0000_0004);
+    fork
+      begin
+        for (int n = 0; n < BIND_BURST; n++) begin
+          @(negedge clk);
+          ss_bind_err_valid = 1'b1;
+          ss_bind_err_ded = n % 3 == 0;
+          ss_bind_err_syndrome = 12'(rnd());
+          ss_bind_err_addr = 24'(REG_BIND_BASE + 4 * (n % PAIRS));
+          model_error(ss_bind_err_ded, ss_bind_err_syndrome, ss_bind_err_addr);
+        end
+        @(negedge clk);
+        ss_bind_err_valid = 1'b0;
+        done = 1'b1;
+      end
+      begin
+        repeat (2) @(negedge clk);
+        reg_write(REG_INJ_CTRL, (1 << INJ_GO) | ET_CONFIG);
+      end
+    join
+    model_error(1'b0, expected_syndrome(32, 7, 4, 0, 1'b0), {8'h0, target});
+    repeat (EVENT_SETTLE) @(posedge clk);
+    max_delay_mode = 1'b1;
+    if (stalled_picks == stalled_before) fail("no register error met a binding error");
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
+    check_log();
+  endtask
+
   // Reset while a write and a read are in flight
   task automatic test_reset_midtraffic();
     int hold = 1 + rnd_below(3);
@@ -1267,6 +1464,16 @@ module tb_rg;
     test_log_overflow();
     $display("[%0d] test_other_table_injection", cycle);
     test_other_table_injection();
+    $display("[%0d] test_stage_single", cycle);
+    test_stage_single();
+    $display("[%0d] test_stage_double", cycle);
+    test_stage_double();
+    $display("[%0d] test_partial_rewrite", cycle);
+    test_partial_rewrite();
+    $display("[%0d] test_bind_errors", cycle);
+    test_bind_errors();
+    $display("[%0d] test_bind_collision", cycle);
+    test_bind_collision();
     max_delay_mode = 1'b0;
     $display("[%0d] test_random_access", cycle);
     test_random_access();
