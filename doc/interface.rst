@@ -605,6 +605,8 @@ Free bitmaps         64                     8           Row, 64 slots
 Counters             64                     8           Rule ID, packets or
                                                         bytes
 Configuration        32, 8 or 64            7, 5 or 8   Register
+Action staging       32                     7           Register
+Pair bindings        6, profile and mode    5           Pair
 ===================  =====================  ==========  =====================
 
 The code is fixed as follows. Data bit *k* sits at the *k*-th code word
@@ -621,13 +623,15 @@ written back in place. A double-bit error in an array word, a valid word or
 an action word read by a lookup makes that lookup return the fail-safe
 action with the error flag.
 
-The following state carries no check bits in the current build: the pair
-bindings held by the update engine, their copy at the entry of the array
-pipeline, the shared action staging register (section 13.5) and the result
-buffer. An upset in one of them is neither corrected nor flagged. Double-bit
-errors in the priority index, the row bounds and the free bitmaps are
-detected but not yet acted on. Only the configuration table reports its
-errors to the error counters and the log (section 13.6).
+The pair bindings in the table above are the copy read by lookups at the
+entry of the array pipeline. The following state carries no check bits in the
+current build: the pair bindings held by the update engine, which
+``BIND[p]`` reads and placement uses, and the result buffer. An upset in one
+of them is neither corrected nor flagged. Double-bit errors in the priority
+index, the row bounds and the free bitmaps are detected but not yet acted on.
+Only the configuration registers, the action staging register and the pair
+bindings report their errors to the error counters and the log, all under
+the configuration table (section 13.6).
 
 11.3 Scrub and repair
 ---------------------
@@ -694,19 +698,27 @@ slot's cycle. An injection into the action table needs a slot with no lookup.
 11.5 Configuration protection
 -----------------------------
 
-The profile registers and the range checkers are held with check bits and
-corrected on use. A single-bit error is corrected and written back without any
-effect on results. A double-bit error in a register of profile *p* marks *p*
-as damaged, and one in a range checker marks every profile as damaged, because
-any profile may use range bits. Every lookup of a damaged profile returns the
-fail-safe action with the error flag until software rewrites the damaged
-register. Reads return the corrected value.
+The profile registers, the range checkers, the action staging register and
+the pair bindings read by lookups are held with check bits and corrected on
+use. A single-bit error is corrected and written back without any effect on
+results. A double-bit error in a register of profile *p* marks *p* as
+damaged. One in a range checker or in the binding of any pair marks every
+profile as damaged, because any profile may use range bits and the rows of a
+damaged pair are unknown. Every lookup of a damaged profile returns the
+fail-safe action with the error flag until the damaged word is rewritten.
+Reads return the corrected value.
 
-The damage mark of a register stays set for 128 cycles after the rewrite, and
-the write response is held until it clears, so a lookup that read the damaged
-value is never answered without the flag. While the control register of a
-bound profile is damaged, a rewrite is refused only when it sets KTYPE to 3,
-so the register can always be repaired.
+A register is rewritten by a write with every byte strobe set (byte 0 is
+enough for a profile control register), because a write with a strobe low
+keeps the damaged bytes. A binding is rewritten by a BIND command for its
+pair, and because a bind is accepted only while the pair holds no valid rule,
+the rules of a pair with a damaged binding must be deleted first. The damage
+mark stays set for 128 cycles after the rewrite, and for a register the write
+response is held until it clears, so a lookup that read the damaged value is
+never answered without the flag. While the control register of a bound
+profile is damaged, a rewrite is refused only when it sets KTYPE to 3, so the
+register can always be repaired. A double-bit error in the action staging
+register affects no lookup (section 13.5).
 
 12. Counters
 ============
@@ -733,7 +745,7 @@ The current build has no counters (``FEATURES.COUNTERS`` is 0).
 Registers are 32 bits wide at byte offsets below 0x10000. Byte strobes apply
 to each byte. Unmapped offsets read zero and ignore writes. Writes to
 read-only registers are ignored. Every access answers OKAY except the profile
-control writes listed in section 13.5, which answer SLVERR. The registers of
+control and action writes listed in section 13.5, which answer SLVERR. The registers of
 a feature that ``FEATURES`` shows absent read zero and ignore writes.
 
 Access types: RO read only, RW read and write, W1C write one to clear, WO
@@ -858,7 +870,9 @@ The miss and fail-safe actions reset to 0 (deny). A write to one of the four
 ``_LO`` registers of any profile is held in one shared staging register, and a
 write to a ``_HI`` register writes its own half and the staged low half
 together, so an action changes in one step. A ``_LO`` register reads the
-low half in use.
+low half in use. While the staging register holds a double-bit error, a write
+to any ``_HI`` register answers SLVERR and changes nothing, until a ``_LO``
+register is written with every byte strobe set.
 
 ``RANGE[i]`` holds the low bound in [15:0] and the high bound in [31:16], and
 resets to 0x0000FFFF.
@@ -895,6 +909,9 @@ t    Table            Log address
 7    Configuration    [15:0] byte offset of the register
 ===  ===============  ==========================================
 
+In the configuration table, the action staging register is reported at byte
+offset 0x0600 and the binding of pair *p* at the offset of ``BIND[p]``.
+
 The error log holds 16 entries, oldest first. ``LOG_STATUS`` holds the number
 of entries in [7:0] and the number of dropped entries in [31:16], saturating.
 ``LOG_HEAD0`` holds the table in [2:0], the kind in [3] (0 single, 1 double)
@@ -912,8 +929,9 @@ full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
 ``INJ_CTRL`` holds the table in [2:0], TWO in [4] and GO in [31].
 ``INJ_ADDR`` holds the address in the log format. For the configuration
 table this is the byte offset of the register as the log reports it (the
-``_LO`` offset for a miss or fail-safe action), and any other address does
-nothing. ``INJ_BITS`` holds the first bit position in [15:0] and the second
+``_LO`` offset for a miss or fail-safe action, 0x0600 for the staging
+register), and any other address does nothing, the ``BIND`` offsets
+included. ``INJ_BITS`` holds the first bit position in [15:0] and the second
 in [31:16]. Bit positions count the data bits first, then the Hamming check
 bits in order, then the overall parity bit. Writing GO as 1 flips the first bit, and
 also the second when TWO is set. GO reads 1 until the injection is done, which
