@@ -538,7 +538,7 @@ rule keeps its rule ID, action and counters.
 
 A rule whose shadow record was lost (section 11.3) is never moved. When the
 chain of the chosen side holds such a rule, or the shadow record of its free
-position is damaged, the other side is used. When neither side can be used,
+position is damaged or still reads as valid, the other side is used. When neither side can be used,
 the command answers LOST_RECORD and changes nothing.
 
 11. Updates, errors and repair
