@@ -1,2 +1,3 @@
 dv/checkers/ue/dw_ue_stream_chk.sv
+dv/checkers/ue/dw_ue_move_chk.sv
 dv/checkers/ue/dw_ue_bind.sv

@@ -21,3 +21,13 @@ bind dw_ue dw_ue_stream_chk #(
     .ue_tok_ready (ue_tok_ready),
     .ue_tok_data  (ue_tok_data)
 );
+
+bind dw_ue dw_ue_move_chk #(
+    .TokW(TOK_W)
+) u_move_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ue_tok_valid(ue_tok_valid),
+    .ue_tok_ready(ue_tok_ready),
+    .ue_tok_data (ue_tok_data)
+);
