@@ -26,3 +26,7 @@ lint_off -rule BLKSEQ -file "*rtl/common/asap7/models/dw_asap7_regfile_model.v"
 
 // Every module includes the whole set of shared localparams and uses a few
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*" -match "*"
+
+// Small modules are inlined into their parents, and the copy of the included
+// size function in each then hides the identical copy of the parent
+lint_off -rule VARHIDDEN -file "*rtl/include/dw_acl_defs.vh" -match "*'dw_chk_w'*"

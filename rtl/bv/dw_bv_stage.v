@@ -40,10 +40,6 @@ module dw_bv_stage (
   `include "dw_acl_defs.vh"
   `include "dw_bv_ops.vh"
 
-  // Kept apart in Verilator: inlined into the row, the shared-definition
-  // functions of both modules are reported as hiding each other.
-  /* verilator no_inline_module */
-
   // ==========================================================================
   // Ports
   // ==========================================================================
