@@ -39,81 +39,100 @@ module m22 (
   input wire [TOK_W-1:0] sr_tok_bub_data;
 
   // Outputs of both copies, gold first
-  wire [1:0] lk_ready;
-  wire [1:0] ue_ready;
-  wire [1:0] pri_ready;
-  wire [1:0] bub_ready;
-  wire [ROWS*KEY_BITS-1:0] row_key[0:1];
-  wire [TOK_W-1:0] slot_tok[0:1];
-  wire [SIDE_W-1:0] slot_side[0:1];
-  wire [1:0] forced_bubble;
+  wire ss_lk_ready_copy[0:1];
+  wire ue_tok_ready_copy[0:1];
+  wire sr_tok_pri_ready_copy[0:1];
+  wire sr_tok_bub_ready_copy[0:1];
+  wire [ROWS*KEY_BITS-1:0] ss_slot_row_key_copy[0:1];
+  wire [TOK_W-1:0] ss_slot_tok_copy[0:1];
+  wire [SIDE_W-1:0] ss_slot_side_copy[0:1];
+  wire ss_forced_bubble_copy[0:1];
+  wire ss_bind_bad_copy[0:1];
+  wire ss_bind_err_valid_copy[0:1];
+  wire ss_bind_err_ded_copy[0:1];
+  wire [LOG_SYN_W-1:0] ss_bind_err_syndrome_copy[0:1];
+  wire [LOG_ADDR_W-1:0] ss_bind_err_addr_copy[0:1];
 
   gold u_gold (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acl_init_done   (acl_init_done),
-      .ro_credit_ok    (ro_credit_ok),
-      .ss_lk_ready     (lk_ready[0]),
-      .re_valid        (re_valid),
-      .re_key          (re_key),
-      .re_wide         (re_wide),
-      .re_prof         (re_prof),
-      .re_len          (re_len),
-      .ue_tok_valid    (ue_tok_valid),
-      .ue_tok_ready    (ue_ready[0]),
-      .ue_tok_data     (ue_tok_data),
-      .sr_tok_pri_valid(sr_tok_pri_valid),
-      .sr_tok_pri_ready(pri_ready[0]),
-      .sr_tok_pri_data (sr_tok_pri_data),
-      .sr_tok_bub_valid(sr_tok_bub_valid),
-      .sr_tok_bub_ready(bub_ready[0]),
-      .sr_tok_bub_data (sr_tok_bub_data),
-      .ss_slot_row_key (row_key[0]),
-      .ss_slot_tok     (slot_tok[0]),
-      .ss_slot_side    (slot_side[0]),
-      .ss_forced_bubble(forced_bubble[0])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .acl_init_done       (acl_init_done),
+      .ro_credit_ok        (ro_credit_ok),
+      .ss_lk_ready         (ss_lk_ready_copy[0]),
+      .re_valid            (re_valid),
+      .re_key              (re_key),
+      .re_wide             (re_wide),
+      .re_prof             (re_prof),
+      .re_len              (re_len),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready_copy[0]),
+      .ue_tok_data         (ue_tok_data),
+      .sr_tok_pri_valid    (sr_tok_pri_valid),
+      .sr_tok_pri_ready    (sr_tok_pri_ready_copy[0]),
+      .sr_tok_pri_data     (sr_tok_pri_data),
+      .sr_tok_bub_valid    (sr_tok_bub_valid),
+      .sr_tok_bub_ready    (sr_tok_bub_ready_copy[0]),
+      .sr_tok_bub_data     (sr_tok_bub_data),
+      .ss_slot_row_key     (ss_slot_row_key_copy[0]),
+      .ss_slot_tok         (ss_slot_tok_copy[0]),
+      .ss_slot_side        (ss_slot_side_copy[0]),
+      .ss_forced_bubble    (ss_forced_bubble_copy[0]),
+      .ss_bind_bad         (ss_bind_bad_copy[0]),
+      .ss_bind_err_valid   (ss_bind_err_valid_copy[0]),
+      .ss_bind_err_ded     (ss_bind_err_ded_copy[0]),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[0]),
+      .ss_bind_err_addr    (ss_bind_err_addr_copy[0])
   );
 
   mutant u_mutant (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .acl_init_done   (acl_init_done),
-      .ro_credit_ok    (ro_credit_ok),
-      .ss_lk_ready     (lk_ready[1]),
-      .re_valid        (re_valid),
-      .re_key          (re_key),
-      .re_wide         (re_wide),
-      .re_prof         (re_prof),
-      .re_len          (re_len),
-      .ue_tok_valid    (ue_tok_valid),
-      .ue_tok_ready    (ue_ready[1]),
-      .ue_tok_data     (ue_tok_data),
-      .sr_tok_pri_valid(sr_tok_pri_valid),
-      .sr_tok_pri_ready(pri_ready[1]),
-      .sr_tok_pri_data (sr_tok_pri_data),
-      .sr_tok_bub_valid(sr_tok_bub_valid),
-      .sr_tok_bub_ready(bub_ready[1]),
-      .sr_tok_bub_data (sr_tok_bub_data),
-      .ss_slot_row_key (row_key[1]),
-      .ss_slot_tok     (slot_tok[1]),
-      .ss_slot_side    (slot_side[1]),
-      .ss_forced_bubble(forced_bubble[1])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .acl_init_done       (acl_init_done),
+      .ro_credit_ok        (ro_credit_ok),
+      .ss_lk_ready         (ss_lk_ready_copy[1]),
+      .re_valid            (re_valid),
+      .re_key              (re_key),
+      .re_wide             (re_wide),
+      .re_prof             (re_prof),
+      .re_len              (re_len),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready_copy[1]),
+      .ue_tok_data         (ue_tok_data),
+      .sr_tok_pri_valid    (sr_tok_pri_valid),
+      .sr_tok_pri_ready    (sr_tok_pri_ready_copy[1]),
+      .sr_tok_pri_data     (sr_tok_pri_data),
+      .sr_tok_bub_valid    (sr_tok_bub_valid),
+      .sr_tok_bub_ready    (sr_tok_bub_ready_copy[1]),
+      .sr_tok_bub_data     (sr_tok_bub_data),
+      .ss_slot_row_key     (ss_slot_row_key_copy[1]),
+      .ss_slot_tok         (ss_slot_tok_copy[1]),
+      .ss_slot_side        (ss_slot_side_copy[1]),
+      .ss_forced_bubble    (ss_forced_bubble_copy[1]),
+      .ss_bind_bad         (ss_bind_bad_copy[1]),
+      .ss_bind_err_valid   (ss_bind_err_valid_copy[1]),
+      .ss_bind_err_ded     (ss_bind_err_ded_copy[1]),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[1]),
+      .ss_bind_err_addr    (ss_bind_err_addr_copy[1])
   );
 
   // Reset first
   initial assume (!rst_n);
 
-  // Every output, every cycle, because the array reads the row keys in
-  // every slot
+  // Every output, every cycle
   always @(*) begin
-    assert (lk_ready[0] == lk_ready[1]);
-    assert (ue_ready[0] == ue_ready[1]);
-    assert (pri_ready[0] == pri_ready[1]);
-    assert (bub_ready[0] == bub_ready[1]);
-    assert (row_key[0] == row_key[1]);
-    assert (slot_tok[0] == slot_tok[1]);
-    assert (slot_side[0] == slot_side[1]);
-    assert (forced_bubble[0] == forced_bubble[1]);
+    assert (ss_lk_ready_copy[0] == ss_lk_ready_copy[1]);
+    assert (ue_tok_ready_copy[0] == ue_tok_ready_copy[1]);
+    assert (sr_tok_pri_ready_copy[0] == sr_tok_pri_ready_copy[1]);
+    assert (sr_tok_bub_ready_copy[0] == sr_tok_bub_ready_copy[1]);
+    assert (ss_slot_row_key_copy[0] == ss_slot_row_key_copy[1]);
+    assert (ss_slot_tok_copy[0] == ss_slot_tok_copy[1]);
+    assert (ss_slot_side_copy[0] == ss_slot_side_copy[1]);
+    assert (ss_forced_bubble_copy[0] == ss_forced_bubble_copy[1]);
+    assert (ss_bind_bad_copy[0] == ss_bind_bad_copy[1]);
+    assert (ss_bind_err_valid_copy[0] == ss_bind_err_valid_copy[1]);
+    assert (ss_bind_err_ded_copy[0] == ss_bind_err_ded_copy[1]);
+    assert (ss_bind_err_syndrome_copy[0] == ss_bind_err_syndrome_copy[1]);
+    assert (ss_bind_err_addr_copy[0] == ss_bind_err_addr_copy[1]);
   end
 
 endmodule

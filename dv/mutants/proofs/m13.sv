@@ -1,0 +1,219 @@
+// ============================================================================
+// m13.sv: token generator against mutant 13 inside the update engine
+// ============================================================================
+
+module m13 (
+    clk,
+    rst_n,
+    acl_init_done,
+    rg_prof_ctrl,
+    s_cmd_tvalid,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tready,
+    ue_tok_ready,
+    sh_init_done,
+    sh_rec_rd_valid,
+    sh_rec_rd_value,
+    sh_rec_rd_mask,
+    sh_rec_rd_meta,
+    sh_rec_rd_ded,
+    sh_map_rd_valid,
+    sh_map_rd_data,
+    sh_map_rd_ded,
+    sh_pi_row_prio,
+    sh_pb_high,
+    sh_pb_low,
+    sh_occ_bits
+);
+
+  `include "dw_acl_defs.vh"
+  `include "dw_ue_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire acl_init_done;
+  input wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  input wire s_cmd_tvalid;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+  input wire m_cpl_tready;
+  input wire ue_tok_ready;
+  input wire sh_init_done;
+  input wire sh_rec_rd_valid;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  input wire [2*SH_META_W-1:0] sh_rec_rd_meta;
+  input wire [1:0] sh_rec_rd_ded;
+  input wire sh_map_rd_valid;
+  input wire [RM_DATA_W-1:0] sh_map_rd_data;
+  input wire sh_map_rd_ded;
+  input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  input wire [POSITIONS-1:0] sh_occ_bits;
+
+  // Gold engine
+  dw_ue u_gold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .acl_init_done     (acl_init_done),
+      .rg_prof_ctrl      (rg_prof_ctrl),
+      .s_cmd_tvalid      (s_cmd_tvalid),
+      .s_cmd_tready      (),
+      .s_cmd_tdata       (s_cmd_tdata),
+      .s_cmd_tlast       (s_cmd_tlast),
+      .m_cpl_tvalid      (),
+      .m_cpl_tready      (m_cpl_tready),
+      .m_cpl_tdata       (),
+      .m_cpl_tlast       (),
+      .ue_tok_valid      (),
+      .ue_tok_ready      (ue_tok_ready),
+      .ue_tok_data       (),
+      .ue_init_done      (),
+      .ue_bind_state     (),
+      .ue_prof_bound     (),
+      .ue_cpl_event      (),
+      .ue_cpl_refused    (),
+      .ue_cpl_moves      (),
+      .ue_cpl_latency    (),
+      .ue_busy           (),
+      .sh_init_done      (sh_init_done),
+      .ue_sh_rec_en      (),
+      .ue_sh_rec_key_we  (),
+      .ue_sh_rec_meta_we (),
+      .ue_sh_rec_addr    (),
+      .ue_sh_rec_value   (),
+      .ue_sh_rec_mask    (),
+      .ue_sh_rec_meta    (),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (),
+      .ue_sh_map_we      (),
+      .ue_sh_map_rid     (),
+      .ue_sh_map_data    (),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (),
+      .ue_sh_pi_wr_pos   (),
+      .ue_sh_pi_wr_prio  (),
+      .ue_sh_pi_ld_en    (),
+      .ue_sh_pi_ld_row   (),
+      .sh_pi_row_prio    (sh_pi_row_prio),
+      .ue_sh_pb_wr_en    (),
+      .ue_sh_pb_wr_row   (),
+      .ue_sh_pb_wr_high  (),
+      .ue_sh_pb_wr_low   (),
+      .sh_pb_high        (sh_pb_high),
+      .sh_pb_low         (sh_pb_low),
+      .ue_sh_occ_wr_en   (),
+      .ue_sh_occ_wr_pos  (),
+      .ue_sh_occ_wr_value(),
+      .sh_occ_bits       (sh_occ_bits)
+  );
+
+  // Mutant token generator on the gold engine's own token inputs
+  wire mutant_idle;
+  wire mutant_valid;
+  wire [TOK_W-1:0] mutant_data;
+
+  dw_ue_tok u_mutant (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tk_start     (u_gold.tk_start),
+      .tk_prog      (u_gold.tk_prog),
+      .tk_row       (u_gold.tk_row),
+      .tk_slot      (u_gold.tk_slot),
+      .tk_wide      (u_gold.tk_wide),
+      .tk_old_row   (u_gold.tk_old_row),
+      .tk_old_slot  (u_gold.tk_old_slot),
+      .tk_act       (u_gold.tk_act),
+      .tk_rid       (u_gold.tk_rid),
+      .tk_rowen     (u_gold.tk_rowen),
+      .tk_new_value (u_gold.tk_new_value),
+      .tk_new_mask  (u_gold.tk_new_mask),
+      .tk_old_state (u_gold.tk_old_state),
+      .tk_old_value (u_gold.tk_old_value),
+      .tk_old_mask  (u_gold.tk_old_mask),
+      .tk_bind_pair (u_gold.tk_bind_pair),
+      .tk_bind_bound(u_gold.tk_bind_bound),
+      .tk_bind_prof (u_gold.tk_bind_prof),
+      .tk_bind_wide (u_gold.tk_bind_wide),
+      .tk_idle      (mutant_idle),
+      .ue_tok_valid (mutant_valid),
+      .ue_tok_ready (ue_tok_ready),
+      .ue_tok_data  (mutant_data)
+  );
+
+  // Reset first, from one power-up state
+  reg first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+
+  always @(*) begin
+    if (first) begin
+      assume (!rst_n);
+      assume (u_mutant.tk_row_q == u_gold.u_tok.tk_row_q);
+      assume (u_mutant.tk_slot_q == u_gold.u_tok.tk_slot_q);
+      assume (u_mutant.tk_wide_q == u_gold.u_tok.tk_wide_q);
+      assume (u_mutant.tk_old_row_q == u_gold.u_tok.tk_old_row_q);
+      assume (u_mutant.tk_old_slot_q == u_gold.u_tok.tk_old_slot_q);
+      assume (u_mutant.tk_act_q == u_gold.u_tok.tk_act_q);
+      assume (u_mutant.tk_rid_q == u_gold.u_tok.tk_rid_q);
+      assume (u_mutant.tk_rowen_q == u_gold.u_tok.tk_rowen_q);
+      assume (u_mutant.tk_new_value_q == u_gold.u_tok.tk_new_value_q);
+      assume (u_mutant.tk_new_mask_q == u_gold.u_tok.tk_new_mask_q);
+      assume (u_mutant.tk_old_live_q == u_gold.u_tok.tk_old_live_q);
+      assume (u_mutant.tk_old_value_q == u_gold.u_tok.tk_old_value_q);
+      assume (u_mutant.tk_old_mask_q == u_gold.u_tok.tk_old_mask_q);
+      assume (u_mutant.tk_bind_pair_q == u_gold.u_tok.tk_bind_pair_q);
+      assume (u_mutant.tk_bind_bound_q == u_gold.u_tok.tk_bind_bound_q);
+      assume (u_mutant.tk_bind_prof_q == u_gold.u_tok.tk_bind_prof_q);
+      assume (u_mutant.tk_bind_wide_q == u_gold.u_tok.tk_bind_wide_q);
+    end
+  end
+
+  // Every output of the token generator, every cycle
+  always @(*) begin
+    assert (mutant_idle == u_gold.tk_idle);
+    assert (mutant_valid == u_gold.ue_tok_valid);
+    assert (mutant_data == u_gold.ue_tok_data);
+  end
+
+  // Induction lemmas
+  always @(*) begin
+    if (!first) begin
+      assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
+      assert (!u_gold.u_tok.tk_active_q || (u_gold.u_tok.tk_prog_q != PRG_NONE &&
+                                            u_gold.u_tok.tk_prog_q <= PRG_MOVE));
+      assert (u_mutant.tk_active_q == u_gold.u_tok.tk_active_q);
+      assert (u_mutant.tk_prog_q == u_gold.u_tok.tk_prog_q);
+      assert (u_mutant.tk_step_q == u_gold.u_tok.tk_step_q);
+      assert (u_mutant.tk_row_q == u_gold.u_tok.tk_row_q);
+      assert (u_mutant.tk_slot_q == u_gold.u_tok.tk_slot_q);
+      assert (u_mutant.tk_wide_q == u_gold.u_tok.tk_wide_q);
+      assert (u_mutant.tk_old_row_q == u_gold.u_tok.tk_old_row_q);
+      assert (u_mutant.tk_old_slot_q == u_gold.u_tok.tk_old_slot_q);
+      assert (u_mutant.tk_act_q == u_gold.u_tok.tk_act_q);
+      assert (u_mutant.tk_rid_q == u_gold.u_tok.tk_rid_q);
+      assert (u_mutant.tk_rowen_q == u_gold.u_tok.tk_rowen_q);
+      assert (u_mutant.tk_new_value_q == u_gold.u_tok.tk_new_value_q);
+      assert (u_mutant.tk_new_mask_q == u_gold.u_tok.tk_new_mask_q);
+      assert (u_mutant.tk_old_live_q == u_gold.u_tok.tk_old_live_q);
+      assert (u_mutant.tk_old_value_q == u_gold.u_tok.tk_old_value_q);
+      assert (u_mutant.tk_old_mask_q == u_gold.u_tok.tk_old_mask_q);
+      assert (u_mutant.tk_bind_pair_q == u_gold.u_tok.tk_bind_pair_q);
+      assert (u_mutant.tk_bind_bound_q == u_gold.u_tok.tk_bind_bound_q);
+      assert (u_mutant.tk_bind_prof_q == u_gold.u_tok.tk_bind_prof_q);
+      assert (u_mutant.tk_bind_wide_q == u_gold.u_tok.tk_bind_wide_q);
+    end
+  end
+
+endmodule
+
+config m13_config; design work.m13;
+    default liblist work; instance m13.u_mutant use mutant.dw_ue_tok; endconfig

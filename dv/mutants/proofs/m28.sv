@@ -1,0 +1,277 @@
+// ============================================================================
+// m28.sv: placement against mutant 28 inside the update engine
+// ============================================================================
+
+module m28 (
+    clk,
+    rst_n,
+    acl_init_done,
+    rg_prof_ctrl,
+    s_cmd_tvalid,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tready,
+    ue_tok_ready,
+    sh_init_done,
+    sh_rec_rd_valid,
+    sh_rec_rd_value,
+    sh_rec_rd_mask,
+    sh_rec_rd_meta,
+    sh_rec_rd_ded,
+    sh_map_rd_valid,
+    sh_map_rd_data,
+    sh_map_rd_ded,
+    sh_pi_row_prio,
+    sh_pb_high,
+    sh_pb_low,
+    sh_occ_bits
+);
+
+  `include "dw_acl_defs.vh"
+  `include "dw_ue_defs.vh"
+
+  // Engine sizes, as in dw_ue
+  localparam integer BEAT_W = 192;
+  localparam integer DATA_BEATS = 4;
+  localparam integer NTOK_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire acl_init_done;
+  input wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  input wire s_cmd_tvalid;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+  input wire m_cpl_tready;
+  input wire ue_tok_ready;
+  input wire sh_init_done;
+  input wire sh_rec_rd_valid;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  input wire [2*SH_META_W-1:0] sh_rec_rd_meta;
+  input wire [1:0] sh_rec_rd_ded;
+  input wire sh_map_rd_valid;
+  input wire [RM_DATA_W-1:0] sh_map_rd_data;
+  input wire sh_map_rd_ded;
+  input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  input wire [POSITIONS-1:0] sh_occ_bits;
+
+  // Gold engine
+  dw_ue u_gold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .acl_init_done     (acl_init_done),
+      .rg_prof_ctrl      (rg_prof_ctrl),
+      .s_cmd_tvalid      (s_cmd_tvalid),
+      .s_cmd_tready      (),
+      .s_cmd_tdata       (s_cmd_tdata),
+      .s_cmd_tlast       (s_cmd_tlast),
+      .m_cpl_tvalid      (),
+      .m_cpl_tready      (m_cpl_tready),
+      .m_cpl_tdata       (),
+      .m_cpl_tlast       (),
+      .ue_tok_valid      (),
+      .ue_tok_ready      (ue_tok_ready),
+      .ue_tok_data       (),
+      .ue_init_done      (),
+      .ue_bind_state     (),
+      .ue_prof_bound     (),
+      .ue_cpl_event      (),
+      .ue_cpl_refused    (),
+      .ue_cpl_moves      (),
+      .ue_cpl_latency    (),
+      .ue_busy           (),
+      .sh_init_done      (sh_init_done),
+      .ue_sh_rec_en      (),
+      .ue_sh_rec_key_we  (),
+      .ue_sh_rec_meta_we (),
+      .ue_sh_rec_addr    (),
+      .ue_sh_rec_value   (),
+      .ue_sh_rec_mask    (),
+      .ue_sh_rec_meta    (),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (),
+      .ue_sh_map_we      (),
+      .ue_sh_map_rid     (),
+      .ue_sh_map_data    (),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (),
+      .ue_sh_pi_wr_pos   (),
+      .ue_sh_pi_wr_prio  (),
+      .ue_sh_pi_ld_en    (),
+      .ue_sh_pi_ld_row   (),
+      .sh_pi_row_prio    (sh_pi_row_prio),
+      .ue_sh_pb_wr_en    (),
+      .ue_sh_pb_wr_row   (),
+      .ue_sh_pb_wr_high  (),
+      .ue_sh_pb_wr_low   (),
+      .sh_pb_high        (sh_pb_high),
+      .sh_pb_low         (sh_pb_low),
+      .ue_sh_occ_wr_en   (),
+      .ue_sh_occ_wr_pos  (),
+      .ue_sh_occ_wr_value(),
+      .sh_occ_bits       (sh_occ_bits)
+  );
+
+
+  // Mutant copy on the gold engine's own nets
+  wire mutant_pl_done;
+  wire [1:0] mutant_pl_status;
+  wire [ROW_W-1:0] mutant_pl_row;
+  wire [SLOT_W-1:0] mutant_pl_slot;
+  wire mutant_pl_down_ok;
+  wire [ROW_W-1:0] mutant_pl_down_row;
+  wire [SLOT_W-1:0] mutant_pl_down_slot;
+  wire [POS_W-1:0] mutant_pl_down_moves;
+  wire mutant_pl_up_ok;
+  wire [ROW_W-1:0] mutant_pl_up_row;
+  wire [SLOT_W-1:0] mutant_pl_up_slot;
+  wire [POS_W-1:0] mutant_pl_up_moves;
+  wire mutant_ue_sh_pi_ld_en;
+  wire [ROW_W-1:0] mutant_ue_sh_pi_ld_row;
+  wire mutant_ue_sh_pb_wr_en;
+  wire [ROW_W-1:0] mutant_ue_sh_pb_wr_row;
+  wire [PRIO_W-1:0] mutant_ue_sh_pb_wr_high;
+  wire [PRIO_W-1:0] mutant_ue_sh_pb_wr_low;
+
+  dw_ue_place u_mutant (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pl_start        (u_gold.pl_start),
+      .pl_bounds       (u_gold.pl_bounds),
+      .pl_prio         (u_gold.pl_prio),
+      .pl_rows         (u_gold.pl_rows),
+      .pl_excl_en      (u_gold.pl_excl_en),
+      .pl_excl_row     (u_gold.pl_excl_row),
+      .pl_excl_slot    (u_gold.pl_excl_slot),
+      .pl_bnd_row      (u_gold.pl_bnd_row),
+      .pl_done         (mutant_pl_done),
+      .pl_status       (mutant_pl_status),
+      .pl_row          (mutant_pl_row),
+      .pl_slot         (mutant_pl_slot),
+      .pl_down_ok      (mutant_pl_down_ok),
+      .pl_down_row     (mutant_pl_down_row),
+      .pl_down_slot    (mutant_pl_down_slot),
+      .pl_down_moves   (mutant_pl_down_moves),
+      .pl_up_ok        (mutant_pl_up_ok),
+      .pl_up_row       (mutant_pl_up_row),
+      .pl_up_slot      (mutant_pl_up_slot),
+      .pl_up_moves     (mutant_pl_up_moves),
+      .sh_occ_bits     (u_gold.sh_occ_bits),
+      .sh_pb_high      (u_gold.sh_pb_high),
+      .sh_pb_low       (u_gold.sh_pb_low),
+      .sh_pi_row_prio  (u_gold.sh_pi_row_prio),
+      .ue_sh_pi_ld_en  (mutant_ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row (mutant_ue_sh_pi_ld_row),
+      .ue_sh_pb_wr_en  (mutant_ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row (mutant_ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high(mutant_ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low (mutant_ue_sh_pb_wr_low)
+  );
+
+  // Reset first
+  reg first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+
+  always @(*) if (first) assume (!rst_n);
+
+  // Set by the first load of pl_excl_slot_q after reset
+  reg loaded = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) loaded <= 1'b0;
+    else if (u_gold.u_place.pl_state_q == u_gold.u_place.ST_IDLE && u_gold.pl_start) loaded <= 1'b1;
+  end
+
+  // Outputs, data only where the receiving unit samples it
+  always @(*) begin
+    assert (mutant_pl_done == u_gold.pl_done);
+    if (u_gold.pl_done) assert (mutant_pl_status == u_gold.pl_status);
+    if (u_gold.pl_done) assert (mutant_pl_row == u_gold.pl_row);
+    if (u_gold.pl_done) assert (mutant_pl_slot == u_gold.pl_slot);
+    if (u_gold.pl_start) assert (mutant_pl_down_ok == u_gold.pl_down_ok);
+    if (u_gold.pl_start) assert (mutant_pl_down_row == u_gold.pl_down_row);
+    if (u_gold.pl_start) assert (mutant_pl_down_slot == u_gold.pl_down_slot);
+    if (u_gold.pl_start) assert (mutant_pl_down_moves == u_gold.pl_down_moves);
+    if (u_gold.pl_start) assert (mutant_pl_up_ok == u_gold.pl_up_ok);
+    if (u_gold.pl_start) assert (mutant_pl_up_row == u_gold.pl_up_row);
+    if (u_gold.pl_start) assert (mutant_pl_up_slot == u_gold.pl_up_slot);
+    if (u_gold.pl_start) assert (mutant_pl_up_moves == u_gold.pl_up_moves);
+    assert (mutant_ue_sh_pi_ld_en == u_gold.ue_sh_pi_ld_en);
+    if (u_gold.ue_sh_pi_ld_en) assert (mutant_ue_sh_pi_ld_row == u_gold.ue_sh_pi_ld_row);
+    assert (mutant_ue_sh_pb_wr_en == u_gold.ue_sh_pb_wr_en);
+    if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_row == u_gold.ue_sh_pb_wr_row);
+    if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_high == u_gold.ue_sh_pb_wr_high);
+    if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_low == u_gold.ue_sh_pb_wr_low);
+  end
+
+  // Induction lemmas. Only pl_excl_slot_q may differ, and only before its first load.
+  always @(*) begin
+    if (!first) begin
+      assert (u_mutant.pl_state_q == u_gold.u_place.pl_state_q);
+      assert (u_mutant.pl_prio_q == u_gold.u_place.pl_prio_q);
+      assert (u_mutant.pl_rows_q == u_gold.u_place.pl_rows_q);
+      assert (u_mutant.pl_excl_en_q == u_gold.u_place.pl_excl_en_q);
+      assert (u_mutant.pl_excl_row_q == u_gold.u_place.pl_excl_row_q);
+      assert ((u_mutant.pl_excl_slot_q == u_gold.u_place.pl_excl_slot_q) || (!rst_n || (!loaded && u_gold.u_place.pl_state_q == u_gold.u_place.ST_IDLE)));
+      assert (u_mutant.pl_bnd_row_q == u_gold.u_place.pl_bnd_row_q);
+      assert (u_mutant.pl_occ_q == u_gold.u_place.pl_occ_q);
+      assert (u_mutant.pl_occ_b_q == u_gold.u_place.pl_occ_b_q);
+      assert (u_mutant.pl_ge_q == u_gold.u_place.pl_ge_q);
+      assert (u_mutant.pl_lt_q == u_gold.u_place.pl_lt_q);
+      assert (u_mutant.pl_gx_q == u_gold.u_place.pl_gx_q);
+      assert (u_mutant.pl_lx_q == u_gold.u_place.pl_lx_q);
+      assert (u_mutant.pl_has_a_q == u_gold.u_place.pl_has_a_q);
+      assert (u_mutant.pl_has_b_q == u_gold.u_place.pl_has_b_q);
+      assert (u_mutant.pl_free_q == u_gold.u_place.pl_free_q);
+      assert (u_mutant.pl_ka_q == u_gold.u_place.pl_ka_q);
+      assert (u_mutant.pl_kb_q == u_gold.u_place.pl_kb_q);
+      assert (u_mutant.pl_a_slot_q == u_gold.u_place.pl_a_slot_q);
+      assert (u_mutant.pl_b_slot_q == u_gold.u_place.pl_b_slot_q);
+      assert (u_mutant.pl_a1_q == u_gold.u_place.pl_a1_q);
+      assert (u_mutant.pl_b1_q == u_gold.u_place.pl_b1_q);
+      assert (u_mutant.pl_mid_q == u_gold.u_place.pl_mid_q);
+      assert (u_mutant.pl_o_idx_q == u_gold.u_place.pl_o_idx_q);
+      assert (u_mutant.pl_gap_q == u_gold.u_place.pl_gap_q);
+      assert (u_mutant.pl_done == u_gold.u_place.pl_done);
+      assert (u_mutant.pl_status == u_gold.u_place.pl_status);
+      assert (u_mutant.pl_row == u_gold.u_place.pl_row);
+      assert (u_mutant.pl_slot == u_gold.u_place.pl_slot);
+      assert (u_mutant.pl_lo_rows_q == u_gold.u_place.pl_lo_rows_q);
+      assert (u_mutant.pl_hi_rows_q == u_gold.u_place.pl_hi_rows_q);
+      assert (u_mutant.pl_lo_any_q == u_gold.u_place.pl_lo_any_q);
+      assert (u_mutant.pl_lo_slot_q == u_gold.u_place.pl_lo_slot_q);
+      assert (u_mutant.pl_hi_any_q == u_gold.u_place.pl_hi_any_q);
+      assert (u_mutant.pl_hi_slot_q == u_gold.u_place.pl_hi_slot_q);
+      assert (u_mutant.pl_lo_row_any_q == u_gold.u_place.pl_lo_row_any_q);
+      assert (u_mutant.pl_lo_row_q == u_gold.u_place.pl_lo_row_q);
+      assert (u_mutant.pl_hi_row_any_q == u_gold.u_place.pl_hi_row_any_q);
+      assert (u_mutant.pl_hi_row_q == u_gold.u_place.pl_hi_row_q);
+      assert (u_mutant.pl_down_ok == u_gold.u_place.pl_down_ok);
+      assert (u_mutant.pl_down_row == u_gold.u_place.pl_down_row);
+      assert (u_mutant.pl_down_slot == u_gold.u_place.pl_down_slot);
+      assert (u_mutant.pl_down_moves == u_gold.u_place.pl_down_moves);
+      assert (u_mutant.pl_up_ok == u_gold.u_place.pl_up_ok);
+      assert (u_mutant.pl_up_row == u_gold.u_place.pl_up_row);
+      assert (u_mutant.pl_up_slot == u_gold.u_place.pl_up_slot);
+      assert (u_mutant.pl_up_moves == u_gold.u_place.pl_up_moves);
+      assert (u_mutant.ue_sh_pb_wr_en == u_gold.u_place.ue_sh_pb_wr_en);
+      assert (u_mutant.ue_sh_pb_wr_row == u_gold.u_place.ue_sh_pb_wr_row);
+      assert (u_mutant.ue_sh_pb_wr_high == u_gold.u_place.ue_sh_pb_wr_high);
+      assert (u_mutant.ue_sh_pb_wr_low == u_gold.u_place.ue_sh_pb_wr_low);
+    end
+  end
+
+endmodule
+
+config m28_config; design work.m28;
+    default liblist work; instance m28.u_mutant use mutant.dw_ue_place; endconfig

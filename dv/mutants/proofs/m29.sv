@@ -1,0 +1,441 @@
+// ============================================================================
+// m29.sv: command executor against mutant 29 inside the update engine
+// ============================================================================
+
+module m29 (
+    clk,
+    rst_n,
+    acl_init_done,
+    rg_prof_ctrl,
+    s_cmd_tvalid,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tready,
+    ue_tok_ready,
+    sh_init_done,
+    sh_rec_rd_valid,
+    sh_rec_rd_value,
+    sh_rec_rd_mask,
+    sh_rec_rd_meta,
+    sh_rec_rd_ded,
+    sh_map_rd_valid,
+    sh_map_rd_data,
+    sh_map_rd_ded,
+    sh_pi_row_prio,
+    sh_pb_high,
+    sh_pb_low,
+    sh_occ_bits
+);
+
+  `include "dw_acl_defs.vh"
+  `include "dw_ue_defs.vh"
+
+  // Engine sizes, as in dw_ue
+  localparam integer BEAT_W = 192;
+  localparam integer DATA_BEATS = 4;
+  localparam integer NTOK_W = 5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire acl_init_done;
+  input wire [PROFILES*PROF_CTRL_W-1:0] rg_prof_ctrl;
+  input wire s_cmd_tvalid;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+  input wire m_cpl_tready;
+  input wire ue_tok_ready;
+  input wire sh_init_done;
+  input wire sh_rec_rd_valid;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
+  input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  input wire [2*SH_META_W-1:0] sh_rec_rd_meta;
+  input wire [1:0] sh_rec_rd_ded;
+  input wire sh_map_rd_valid;
+  input wire [RM_DATA_W-1:0] sh_map_rd_data;
+  input wire sh_map_rd_ded;
+  input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_high;
+  input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  input wire [POSITIONS-1:0] sh_occ_bits;
+
+  // Gold engine
+  dw_ue u_gold (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .acl_init_done     (acl_init_done),
+      .rg_prof_ctrl      (rg_prof_ctrl),
+      .s_cmd_tvalid      (s_cmd_tvalid),
+      .s_cmd_tready      (),
+      .s_cmd_tdata       (s_cmd_tdata),
+      .s_cmd_tlast       (s_cmd_tlast),
+      .m_cpl_tvalid      (),
+      .m_cpl_tready      (m_cpl_tready),
+      .m_cpl_tdata       (),
+      .m_cpl_tlast       (),
+      .ue_tok_valid      (),
+      .ue_tok_ready      (ue_tok_ready),
+      .ue_tok_data       (),
+      .ue_init_done      (),
+      .ue_bind_state     (),
+      .ue_prof_bound     (),
+      .ue_cpl_event      (),
+      .ue_cpl_refused    (),
+      .ue_cpl_moves      (),
+      .ue_cpl_latency    (),
+      .ue_busy           (),
+      .sh_init_done      (sh_init_done),
+      .ue_sh_rec_en      (),
+      .ue_sh_rec_key_we  (),
+      .ue_sh_rec_meta_we (),
+      .ue_sh_rec_addr    (),
+      .ue_sh_rec_value   (),
+      .ue_sh_rec_mask    (),
+      .ue_sh_rec_meta    (),
+      .sh_rec_rd_valid   (sh_rec_rd_valid),
+      .sh_rec_rd_value   (sh_rec_rd_value),
+      .sh_rec_rd_mask    (sh_rec_rd_mask),
+      .sh_rec_rd_meta    (sh_rec_rd_meta),
+      .sh_rec_rd_ded     (sh_rec_rd_ded),
+      .ue_sh_map_en      (),
+      .ue_sh_map_we      (),
+      .ue_sh_map_rid     (),
+      .ue_sh_map_data    (),
+      .sh_map_rd_valid   (sh_map_rd_valid),
+      .sh_map_rd_data    (sh_map_rd_data),
+      .sh_map_rd_ded     (sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (),
+      .ue_sh_pi_wr_pos   (),
+      .ue_sh_pi_wr_prio  (),
+      .ue_sh_pi_ld_en    (),
+      .ue_sh_pi_ld_row   (),
+      .sh_pi_row_prio    (sh_pi_row_prio),
+      .ue_sh_pb_wr_en    (),
+      .ue_sh_pb_wr_row   (),
+      .ue_sh_pb_wr_high  (),
+      .ue_sh_pb_wr_low   (),
+      .sh_pb_high        (sh_pb_high),
+      .sh_pb_low         (sh_pb_low),
+      .ue_sh_occ_wr_en   (),
+      .ue_sh_occ_wr_pos  (),
+      .ue_sh_occ_wr_value(),
+      .sh_occ_bits       (sh_occ_bits)
+  );
+
+
+  // Mutant copy on the gold engine's own nets
+  wire mutant_cm_take;
+  wire [1:0] mutant_ue_sh_rec_en;
+  wire [1:0] mutant_ue_sh_rec_key_we;
+  wire [1:0] mutant_ue_sh_rec_meta_we;
+  wire [SH_ADDR_W-1:0] mutant_ue_sh_rec_addr;
+  wire [2*KEY_BITS-1:0] mutant_ue_sh_rec_value;
+  wire [2*KEY_BITS-1:0] mutant_ue_sh_rec_mask;
+  wire [2*SH_META_W-1:0] mutant_ue_sh_rec_meta;
+  wire mutant_ue_sh_map_en;
+  wire mutant_ue_sh_map_we;
+  wire [RID_W-1:0] mutant_ue_sh_map_rid;
+  wire [RM_DATA_W-1:0] mutant_ue_sh_map_data;
+  wire mutant_ue_sh_pi_wr_en;
+  wire [POS_W-1:0] mutant_ue_sh_pi_wr_pos;
+  wire [PRIO_W-1:0] mutant_ue_sh_pi_wr_prio;
+  wire mutant_ue_sh_occ_wr_en;
+  wire [POS_W-1:0] mutant_ue_sh_occ_wr_pos;
+  wire mutant_ue_sh_occ_wr_value;
+  wire mutant_pl_start;
+  wire mutant_pl_bounds;
+  wire [PRIO_W-1:0] mutant_pl_prio;
+  wire [ROWS-1:0] mutant_pl_rows;
+  wire mutant_pl_excl_en;
+  wire [ROW_W-1:0] mutant_pl_excl_row;
+  wire [SLOT_W-1:0] mutant_pl_excl_slot;
+  wire [ROW_W-1:0] mutant_pl_bnd_row;
+  wire mutant_tk_start;
+  wire [2:0] mutant_tk_prog;
+  wire [ROW_W-1:0] mutant_tk_row;
+  wire [SLOT_W-1:0] mutant_tk_slot;
+  wire mutant_tk_wide;
+  wire [ROW_W-1:0] mutant_tk_old_row;
+  wire [SLOT_W-1:0] mutant_tk_old_slot;
+  wire [ACT_W-1:0] mutant_tk_act;
+  wire [RID_W-1:0] mutant_tk_rid;
+  wire [1:0] mutant_tk_rowen;
+  wire [2*KEY_BITS-1:0] mutant_tk_new_value;
+  wire [2*KEY_BITS-1:0] mutant_tk_new_mask;
+  wire [3:0] mutant_tk_old_state;
+  wire [2*KEY_BITS-1:0] mutant_tk_old_value;
+  wire [2*KEY_BITS-1:0] mutant_tk_old_mask;
+  wire [PAIR_W-1:0] mutant_tk_bind_pair;
+  wire mutant_tk_bind_bound;
+  wire [PROF_W-1:0] mutant_tk_bind_prof;
+  wire mutant_tk_bind_wide;
+  wire mutant_cp_load;
+  wire [NTOK_W-1:0] mutant_cp_ntok;
+  wire mutant_cp_move;
+  wire [CPL_MOVES_W-1:0] mutant_cp_moves;
+  wire [CMD_OP_W-1:0] mutant_cp_op;
+  wire [7:0] mutant_cp_status;
+  wire [CMD_TAG_W-1:0] mutant_cp_tag;
+  wire [CMD_RID_W-1:0] mutant_cp_rid;
+  wire [CPL_POS_W-1:0] mutant_cp_pos;
+  wire [PRIO_W-1:0] mutant_cp_prio;
+  wire [PROF_W-1:0] mutant_cp_prof;
+  wire mutant_cp_wide;
+  wire [ACT_W-1:0] mutant_cp_act;
+  wire [2:0] mutant_cp_beats;
+  wire [DATA_BEATS*BEAT_W-1:0] mutant_cp_data;
+  wire [15:0] mutant_cp_age;
+  wire [PAIRS*BIND_W-1:0] mutant_ue_bind_state;
+  wire [PROFILES-1:0] mutant_ue_prof_bound;
+  wire mutant_ex_busy;
+
+  dw_ue_exec u_mutant (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rg_prof_ctrl      (u_gold.rg_prof_ctrl),
+      .cm_valid          (u_gold.cm_valid),
+      .cm_take           (mutant_cm_take),
+      .cm_header         (u_gold.cm_header),
+      .cm_beats          (u_gold.cm_beats),
+      .cm_data           (u_gold.cm_data),
+      .cm_age            (u_gold.cm_age),
+      .ue_sh_rec_en      (mutant_ue_sh_rec_en),
+      .ue_sh_rec_key_we  (mutant_ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we (mutant_ue_sh_rec_meta_we),
+      .ue_sh_rec_addr    (mutant_ue_sh_rec_addr),
+      .ue_sh_rec_value   (mutant_ue_sh_rec_value),
+      .ue_sh_rec_mask    (mutant_ue_sh_rec_mask),
+      .ue_sh_rec_meta    (mutant_ue_sh_rec_meta),
+      .sh_rec_rd_valid   (u_gold.sh_rec_rd_valid),
+      .sh_rec_rd_value   (u_gold.sh_rec_rd_value),
+      .sh_rec_rd_mask    (u_gold.sh_rec_rd_mask),
+      .sh_rec_rd_meta    (u_gold.sh_rec_rd_meta),
+      .sh_rec_rd_ded     (u_gold.sh_rec_rd_ded),
+      .ue_sh_map_en      (mutant_ue_sh_map_en),
+      .ue_sh_map_we      (mutant_ue_sh_map_we),
+      .ue_sh_map_rid     (mutant_ue_sh_map_rid),
+      .ue_sh_map_data    (mutant_ue_sh_map_data),
+      .sh_map_rd_valid   (u_gold.sh_map_rd_valid),
+      .sh_map_rd_data    (u_gold.sh_map_rd_data),
+      .sh_map_rd_ded     (u_gold.sh_map_rd_ded),
+      .ue_sh_pi_wr_en    (mutant_ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (mutant_ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio  (mutant_ue_sh_pi_wr_prio),
+      .ue_sh_occ_wr_en   (mutant_ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (mutant_ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(mutant_ue_sh_occ_wr_value),
+      .sh_occ_bits       (u_gold.sh_occ_bits),
+      .pl_start          (mutant_pl_start),
+      .pl_bounds         (mutant_pl_bounds),
+      .pl_prio           (mutant_pl_prio),
+      .pl_rows           (mutant_pl_rows),
+      .pl_excl_en        (mutant_pl_excl_en),
+      .pl_excl_row       (mutant_pl_excl_row),
+      .pl_excl_slot      (mutant_pl_excl_slot),
+      .pl_bnd_row        (mutant_pl_bnd_row),
+      .pl_done           (u_gold.pl_done),
+      .pl_status         (u_gold.pl_status),
+      .pl_row            (u_gold.pl_row),
+      .pl_slot           (u_gold.pl_slot),
+      .pl_down_ok        (u_gold.pl_down_ok),
+      .pl_down_row       (u_gold.pl_down_row),
+      .pl_down_slot      (u_gold.pl_down_slot),
+      .pl_down_moves     (u_gold.pl_down_moves),
+      .pl_up_ok          (u_gold.pl_up_ok),
+      .pl_up_row         (u_gold.pl_up_row),
+      .pl_up_slot        (u_gold.pl_up_slot),
+      .pl_up_moves       (u_gold.pl_up_moves),
+      .tk_start          (mutant_tk_start),
+      .tk_prog           (mutant_tk_prog),
+      .tk_row            (mutant_tk_row),
+      .tk_slot           (mutant_tk_slot),
+      .tk_wide           (mutant_tk_wide),
+      .tk_old_row        (mutant_tk_old_row),
+      .tk_old_slot       (mutant_tk_old_slot),
+      .tk_act            (mutant_tk_act),
+      .tk_rid            (mutant_tk_rid),
+      .tk_rowen          (mutant_tk_rowen),
+      .tk_new_value      (mutant_tk_new_value),
+      .tk_new_mask       (mutant_tk_new_mask),
+      .tk_old_state      (mutant_tk_old_state),
+      .tk_old_value      (mutant_tk_old_value),
+      .tk_old_mask       (mutant_tk_old_mask),
+      .tk_bind_pair      (mutant_tk_bind_pair),
+      .tk_bind_bound     (mutant_tk_bind_bound),
+      .tk_bind_prof      (mutant_tk_bind_prof),
+      .tk_bind_wide      (mutant_tk_bind_wide),
+      .tk_free           (u_gold.tk_free),
+      .cp_load           (mutant_cp_load),
+      .cp_ntok           (mutant_cp_ntok),
+      .cp_move           (mutant_cp_move),
+      .cp_moves          (mutant_cp_moves),
+      .cp_op             (mutant_cp_op),
+      .cp_status         (mutant_cp_status),
+      .cp_tag            (mutant_cp_tag),
+      .cp_rid            (mutant_cp_rid),
+      .cp_pos            (mutant_cp_pos),
+      .cp_prio           (mutant_cp_prio),
+      .cp_prof           (mutant_cp_prof),
+      .cp_wide           (mutant_cp_wide),
+      .cp_act            (mutant_cp_act),
+      .cp_beats          (mutant_cp_beats),
+      .cp_data           (mutant_cp_data),
+      .cp_age            (mutant_cp_age),
+      .cp_free           (u_gold.cp_free),
+      .ue_bind_state     (mutant_ue_bind_state),
+      .ue_prof_bound     (mutant_ue_prof_bound),
+      .ex_busy           (mutant_ex_busy)
+  );
+
+  // Reset first
+  reg first = 1'b1;
+
+  always @(posedge clk) first <= 1'b0;
+
+  always @(*) if (first) assume (!rst_n);
+
+  // Set by the first load of ex_tgt_row_q after reset
+  reg loaded = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) loaded <= 1'b0;
+    else if (u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PLACE && u_gold.pl_done) loaded <= 1'b1;
+  end
+
+  // Outputs, data only where the receiving unit samples it
+  always @(*) begin
+    assert (mutant_cm_take == u_gold.cm_take);
+    assert (mutant_ue_sh_rec_en == u_gold.ue_sh_rec_en);
+    assert (mutant_ue_sh_rec_key_we == u_gold.ue_sh_rec_key_we);
+    assert (mutant_ue_sh_rec_meta_we == u_gold.ue_sh_rec_meta_we);
+    if (|u_gold.ue_sh_rec_en) assert (mutant_ue_sh_rec_addr == u_gold.ue_sh_rec_addr);
+    for (int bank = 0; bank < 2; bank++)
+    if (u_gold.ue_sh_rec_key_we[bank])
+      assert (mutant_ue_sh_rec_value[bank*KEY_BITS+:KEY_BITS] == u_gold.ue_sh_rec_value[bank*KEY_BITS+:KEY_BITS]);
+    for (int bank = 0; bank < 2; bank++)
+    if (u_gold.ue_sh_rec_key_we[bank])
+      assert (mutant_ue_sh_rec_mask[bank*KEY_BITS+:KEY_BITS] == u_gold.ue_sh_rec_mask[bank*KEY_BITS+:KEY_BITS]);
+    for (int bank = 0; bank < 2; bank++)
+    if (u_gold.ue_sh_rec_meta_we[bank])
+      assert (mutant_ue_sh_rec_meta[bank*SH_META_W+:SH_META_W] == u_gold.ue_sh_rec_meta[bank*SH_META_W+:SH_META_W]);
+    assert (mutant_ue_sh_map_en == u_gold.ue_sh_map_en);
+    assert (mutant_ue_sh_map_we == u_gold.ue_sh_map_we);
+    if (u_gold.ue_sh_map_en) assert (mutant_ue_sh_map_rid == u_gold.ue_sh_map_rid);
+    if (u_gold.ue_sh_map_we) assert (mutant_ue_sh_map_data == u_gold.ue_sh_map_data);
+    assert (mutant_ue_sh_pi_wr_en == u_gold.ue_sh_pi_wr_en);
+    if (u_gold.ue_sh_pi_wr_en) assert (mutant_ue_sh_pi_wr_pos == u_gold.ue_sh_pi_wr_pos);
+    if (u_gold.ue_sh_pi_wr_en) assert (mutant_ue_sh_pi_wr_prio == u_gold.ue_sh_pi_wr_prio);
+    assert (mutant_ue_sh_occ_wr_en == u_gold.ue_sh_occ_wr_en);
+    if (u_gold.ue_sh_occ_wr_en) assert (mutant_ue_sh_occ_wr_pos == u_gold.ue_sh_occ_wr_pos);
+    if (u_gold.ue_sh_occ_wr_en) assert (mutant_ue_sh_occ_wr_value == u_gold.ue_sh_occ_wr_value);
+    assert (mutant_pl_start == u_gold.pl_start);
+    if (u_gold.pl_start) assert (mutant_pl_bounds == u_gold.pl_bounds);
+    if (u_gold.pl_start) assert (mutant_pl_prio == u_gold.pl_prio);
+    if (u_gold.pl_start) assert (mutant_pl_rows == u_gold.pl_rows);
+    if (u_gold.pl_start) assert (mutant_pl_excl_en == u_gold.pl_excl_en);
+    if (u_gold.pl_start) assert (mutant_pl_excl_row == u_gold.pl_excl_row);
+    if (u_gold.pl_start) assert (mutant_pl_excl_slot == u_gold.pl_excl_slot);
+    if (u_gold.pl_start && u_gold.pl_bounds) assert (mutant_pl_bnd_row == u_gold.pl_bnd_row);
+    assert (mutant_tk_start == u_gold.tk_start);
+    if (u_gold.tk_start) assert (mutant_tk_prog == u_gold.tk_prog);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_ACTION, PRG_MOVE})
+      assert (mutant_tk_row == u_gold.tk_row);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_ACTION, PRG_MOVE})
+      assert (mutant_tk_slot == u_gold.tk_slot);
+    if (u_gold.tk_start) assert (mutant_tk_wide == u_gold.tk_wide);
+    if (u_gold.tk_start) assert (mutant_tk_old_row == u_gold.tk_old_row);
+    if (u_gold.tk_start) assert (mutant_tk_old_slot == u_gold.tk_old_slot);
+    if (u_gold.tk_start) assert (mutant_tk_act == u_gold.tk_act);
+    if (u_gold.tk_start) assert (mutant_tk_rid == u_gold.tk_rid);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_rowen == u_gold.tk_rowen);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_new_value == u_gold.tk_new_value);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_new_mask == u_gold.tk_new_mask);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_old_state == u_gold.tk_old_state);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_old_value == u_gold.tk_old_value);
+    if (u_gold.tk_start && u_gold.tk_prog inside {PRG_INSERT, PRG_MODIFY, PRG_MOVE})
+      assert (mutant_tk_old_mask == u_gold.tk_old_mask);
+    if (u_gold.tk_start) assert (mutant_tk_bind_pair == u_gold.tk_bind_pair);
+    if (u_gold.tk_start) assert (mutant_tk_bind_bound == u_gold.tk_bind_bound);
+    if (u_gold.tk_start) assert (mutant_tk_bind_prof == u_gold.tk_bind_prof);
+    if (u_gold.tk_start) assert (mutant_tk_bind_wide == u_gold.tk_bind_wide);
+    assert (mutant_cp_load == u_gold.cp_load);
+    if (u_gold.cp_load) assert (mutant_cp_ntok == u_gold.cp_ntok);
+    if (u_gold.cp_load) assert (mutant_cp_move == u_gold.cp_move);
+    if (u_gold.cp_load) assert (mutant_cp_moves == u_gold.cp_moves);
+    if (u_gold.cp_load) assert (mutant_cp_op == u_gold.cp_op);
+    if (u_gold.cp_load) assert (mutant_cp_status == u_gold.cp_status);
+    if (u_gold.cp_load) assert (mutant_cp_tag == u_gold.cp_tag);
+    if (u_gold.cp_load) assert (mutant_cp_rid == u_gold.cp_rid);
+    if (u_gold.cp_load) assert (mutant_cp_pos == u_gold.cp_pos);
+    if (u_gold.cp_load) assert (mutant_cp_prio == u_gold.cp_prio);
+    if (u_gold.cp_load) assert (mutant_cp_prof == u_gold.cp_prof);
+    if (u_gold.cp_load) assert (mutant_cp_wide == u_gold.cp_wide);
+    if (u_gold.cp_load) assert (mutant_cp_act == u_gold.cp_act);
+    if (u_gold.cp_load) assert (mutant_cp_beats == u_gold.cp_beats);
+    if (u_gold.cp_load) assert (mutant_cp_data == u_gold.cp_data);
+    if (u_gold.cp_load) assert (mutant_cp_age == u_gold.cp_age);
+    assert (mutant_ue_bind_state == u_gold.ue_bind_state);
+    assert (mutant_ue_prof_bound == u_gold.ue_prof_bound);
+    assert (mutant_ex_busy == u_gold.ex_busy);
+  end
+
+  // Induction lemmas. Only ex_tgt_row_q may differ, and only before its first load.
+  always @(*) begin
+    if (!first) begin
+      assert (u_mutant.ex_state_q == u_gold.u_exec.ex_state_q);
+      assert (u_mutant.ex_first_q == u_gold.u_exec.ex_first_q);
+      assert (u_mutant.ex_op_q == u_gold.u_exec.ex_op_q);
+      assert (u_mutant.ex_tag_q == u_gold.u_exec.ex_tag_q);
+      assert (u_mutant.ex_rid_q == u_gold.u_exec.ex_rid_q);
+      assert (u_mutant.ex_prof_q == u_gold.u_exec.ex_prof_q);
+      assert (u_mutant.ex_wide_q == u_gold.u_exec.ex_wide_q);
+      assert (u_mutant.ex_actonly_q == u_gold.u_exec.ex_actonly_q);
+      assert (u_mutant.ex_unbind_q == u_gold.u_exec.ex_unbind_q);
+      assert (u_mutant.ex_pair_q == u_gold.u_exec.ex_pair_q);
+      assert (u_mutant.ex_prio_q == u_gold.u_exec.ex_prio_q);
+      assert (u_mutant.ex_act_q == u_gold.u_exec.ex_act_q);
+      assert (u_mutant.ex_beats_q == u_gold.u_exec.ex_beats_q);
+      assert (u_mutant.ex_data_q == u_gold.u_exec.ex_data_q);
+      assert (u_mutant.ex_age_q == u_gold.u_exec.ex_age_q);
+      assert (u_mutant.ex_status_q == u_gold.u_exec.ex_status_q);
+      assert (u_mutant.ex_prog_q == u_gold.u_exec.ex_prog_q);
+      assert (u_mutant.ex_pos_q == u_gold.u_exec.ex_pos_q);
+      assert (u_mutant.ex_meta_q == u_gold.u_exec.ex_meta_q);
+      assert (u_mutant.ex_value_q == u_gold.u_exec.ex_value_q);
+      assert (u_mutant.ex_mask_q == u_gold.u_exec.ex_mask_q);
+      assert (u_mutant.ex_live_q == u_gold.u_exec.ex_live_q);
+      assert ((u_mutant.ex_tgt_row_q == u_gold.u_exec.ex_tgt_row_q) || (!rst_n || (!loaded && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY)));
+      assert (u_mutant.ex_tgt_slot_q == u_gold.u_exec.ex_tgt_slot_q);
+      assert (u_mutant.ex_tgt_value_q == u_gold.u_exec.ex_tgt_value_q);
+      assert (u_mutant.ex_tgt_mask_q == u_gold.u_exec.ex_tgt_mask_q);
+      assert (u_mutant.ex_tgt_state_q == u_gold.u_exec.ex_tgt_state_q);
+      assert (u_mutant.ue_bind_state == u_gold.u_exec.ue_bind_state);
+      assert (u_mutant.mv_side_q == u_gold.u_exec.mv_side_q);
+      assert (u_mutant.mv_alt_ok_q == u_gold.u_exec.mv_alt_ok_q);
+      assert (u_mutant.mv_vac_row_q == u_gold.u_exec.mv_vac_row_q);
+      assert (u_mutant.mv_vac_slot_q == u_gold.u_exec.mv_vac_slot_q);
+      assert (u_mutant.mv_moves_q == u_gold.u_exec.mv_moves_q);
+      assert (u_mutant.mv_alt_row_q == u_gold.u_exec.mv_alt_row_q);
+      assert (u_mutant.mv_alt_slot_q == u_gold.u_exec.mv_alt_slot_q);
+      assert (u_mutant.mv_alt_moves_q == u_gold.u_exec.mv_alt_moves_q);
+      assert (u_mutant.mv_at_vac_q == u_gold.u_exec.mv_at_vac_q);
+      assert (u_mutant.mv_cur_row_q == u_gold.u_exec.mv_cur_row_q);
+      assert (u_mutant.mv_cur_slot_q == u_gold.u_exec.mv_cur_slot_q);
+      assert (u_mutant.mv_left_q == u_gold.u_exec.mv_left_q);
+      assert (u_mutant.mv_done_q == u_gold.u_exec.mv_done_q);
+      assert (u_mutant.mv_value_q == u_gold.u_exec.mv_value_q);
+      assert (u_mutant.mv_mask_q == u_gold.u_exec.mv_mask_q);
+      assert (u_mutant.mv_meta_q == u_gold.u_exec.mv_meta_q);
+      assert (u_mutant.ex_bnd_rows_q == u_gold.u_exec.ex_bnd_rows_q);
+      assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
+    end
+  end
+
+endmodule
+
+config m29_config; design work.m29;
+    default liblist work; instance m29.u_mutant use mutant.dw_ue_exec; endconfig
