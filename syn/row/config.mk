@@ -33,7 +33,8 @@ export SDC_FILE             = $(ROW_REPO)/syn/row/constraint.sdc
 # Synthesis
 # ----------------------------------------------------------------------------
 
-export SYNTH_HDL_FRONTEND     = slang
+# The Yosys Verilog reader keeps one stage module for all 48 instances, where
+# the slang reader made one copy per instance and mapped each on its own.
 export SYNTH_ARGS             = -noabc
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ROW_REPO)/syn/row/keep.tcl
