@@ -74,20 +74,34 @@ module dw_sh_occ (
   // Words
   // ==========================================================================
 
+  // A single-bit error is written back in the next cycle unless the word is
+  // written then. The shadow record states that could rebuild a word with a
+  // double-bit error are not reachable from here, so such a word stays marked
+  // on occ_ded until reset, even after a later write re-encodes it.
+  localparam integer OCC_HAMMING_W = VAL_CHK_W - 1;
+
+  reg  [OCC_WORDS-1:0] occ_lost_q;
+  wire [OCC_WORDS-1:0] occ_double;
+
   genvar word;
+  genvar check_index;
   generate
     for (word = 0; word < OCC_WORDS; word = word + 1) begin : g_word
       localparam [OCC_WORD_W-1:0] WORD_INDEX = word;
-      // Only the error kind leaves this table, not the syndrome
-      /* verilator lint_save */
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [VAL_CHK_W-1:0] syndrome;
-      /* verilator lint_restore */
+      wire [VAL_CHK_W-1:0] check_fix;
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) occ_mem_q[word*OCC_W+:OCC_W] <= {OCC_W{1'b0}};
-        else if (occ_wr_en && (occ_wr_word == WORD_INDEX))
+        if (!rst_n) begin
+          occ_mem_q[word*OCC_W+:OCC_W] <= {OCC_W{1'b0}};
+        end else if (occ_wr_en && (occ_wr_word == WORD_INDEX)) begin
           occ_mem_q[word*OCC_W+:OCC_W] <= {occ_wr_chk, occ_wr_data};
+        end else if (occ_sec[word]) begin
+          occ_mem_q[word*OCC_W+:OCC_W] <= {
+            occ_mem_q[word*OCC_W+VAL_DATA_W+:VAL_CHK_W] ^ check_fix,
+            occ_bits[word*VAL_DATA_W+:VAL_DATA_W]
+          };
+        end
       end
 
       dw_secded_dec #(
@@ -98,9 +112,28 @@ module dw_sh_occ (
           .data_out    (occ_bits[word*VAL_DATA_W+:VAL_DATA_W]),
           .syndrome    (syndrome),
           .single_error(occ_sec[word]),
-          .double_error(occ_ded[word])
+          .double_error(occ_double[word])
       );
+
+      // Hamming bit k sits at code position 2^k, and an error in the overall
+      // parity bit gives a zero Hamming syndrome.
+      for (
+          check_index = 0; check_index < OCC_HAMMING_W; check_index = check_index + 1
+      ) begin : g_fix
+        localparam [OCC_HAMMING_W-1:0] CHECK_POSITION = 1 << check_index;
+        assign check_fix[check_index] = syndrome[OCC_HAMMING_W] &
+            (syndrome[OCC_HAMMING_W-1:0] == CHECK_POSITION);
+      end
+      assign check_fix[OCC_HAMMING_W] = syndrome[OCC_HAMMING_W] &
+          (syndrome[OCC_HAMMING_W-1:0] == {OCC_HAMMING_W{1'b0}});
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) occ_lost_q <= {OCC_WORDS{1'b0}};
+    else occ_lost_q <= occ_lost_q | occ_double;
+  end
+
+  assign occ_ded = occ_double | occ_lost_q;
 
 endmodule
