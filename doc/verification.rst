@@ -6,40 +6,37 @@
 Verification plan
 =================
 
-1. Approach
-===========
+1. Reference model
+==================
 
 The block is verified at the top level against one transaction-level
 reference model, ``acl_model`` (``dv/top/acl_model.sv``). The model and every
-test are written from the datasheet (``doc/interface.rst``) and the top-level
-port list, without reference to the RTL. A few units also have their own
-testbenches under ``dv/unit``.
+top-level test are written from the datasheet and the top-level port list,
+without reference to the RTL.
 
 The model keeps the rules of each profile as a list and answers a lookup by a
-linear scan in rule order: higher priority first, then earlier insert. It
-builds the key from the lookup beat and the profile as section 4 of the
-datasheet describes, and it evaluates the 32 range checkers itself. Rule
-positions are kept apart from the rule list and are used only to predict
-placement, TABLE_FULL and MOVE_NEEDED and the POS field of completions. The
-placement rule of section 10.2 is therefore implemented independently of the
-rule order, and a lookup result is never derived from a position.
+linear scan in rule order: higher priority first, then earlier insert, with a
+full MODIFY counted as a new insert. It builds the key from the lookup beat
+and the profile as the datasheet's key tables give it, and evaluates the 32
+range checkers itself. Rule positions are kept apart from the rule list and
+are used only to predict placement, TABLE_FULL, MOVE_NEEDED, LOST_RECORD at
+the chosen slot and the POS field of completions, so a lookup result is never
+derived from a position.
 
-Every command and every register write is a version step. The scoreboard
-gives the model, for each lookup, the range of command versions and register
-versions that the windows of section 11.1 allow. A result passes when it
+Every command and every register write is a version step. For each lookup
+the scoreboard gives the model the range of command versions and register
+versions that the update visibility windows allow. A result passes when it
 equals the answer at one command version in its range, with each
 configuration register the lookup uses taken at any version in its own range.
-A result that matches no allowed answer fails with the lookup, the result and
-every allowed answer printed. The interface of the model is described in
+A result that matches no allowed answer fails, and the lookup, the result and
+every allowed answer are printed. The calls are described in
 ``dv/top/MODEL_API.md``.
 
-The model is itself checked by ``tb_acl_model`` (``dv/unit/acl_model``), which
-compares it with about 480 hand-worked values taken from the datasheet tables:
-the three key layouts with every option and header-valid rule, range checker
-bounds, ternary matching, ties, gap-middle placement, every refusal in check
-order, READ beats, register reset values and strobes, the shared staging
-register, and configuration injection. It also checks that a wrong result is
-refused.
+The model predicts completions with every check of the datasheet in its
+order, and register reads, responses, error counters, the log and interrupts
+for configuration injections. Injections into the rule shadow and the rule
+ID map are modelled only when a test declares those tables present, because
+``FEATURES.INJECT`` does not name them (section 7).
 
 2. Testbench
 ============
@@ -47,175 +44,298 @@ refused.
 The top-level testbench ``tb_acl_top`` drives bus-functional models on the
 four interfaces of ``dw_acl_top``, binds SVA checkers on every stream and on
 the AXI4-Lite port, and checks every result, completion and register read
-against the model. It selects a test with ``+test=<name>`` and a seed with
-``+seed=<n>``. Tests are listed in ``dv/tests/top_tests.txt`` with the build
-they run on. A test prints TEST PASSED only when every check held and at
-least one result or completion was checked, and a cycle watchdog fails it.
+against the model. A test is selected with ``+test=<name>`` and a seed with
+``+seed=<n>``. The tests and the build each one runs on are listed in
+``dv/tests/top_tests.txt``. A test prints TEST PASSED only when every check
+held and at least one result or completion was checked, and a cycle watchdog
+fails it. Tests named in ``dv/tests/known_issues.txt`` still run, and their
+failures are reported apart.
 
-3. Tests
-========
+3. Unit tests
+=============
 
-3.1 Directed tests
+Each unit test lives in ``dv/unit/<name>`` and checks its unit against a
+model of its own. The unit tests and their builds are listed below. A build
+marked *default* has no configuration define.
+
+=========  =======================  ==============================================
+Test       Builds                   Checks
+=========  =======================  ==============================================
+acl_model  small                    The reference model against about 690
+                                    hand-worked values: key layouts, range
+                                    bounds, ternary matching, ties, gap-middle
+                                    placement including a full MODIFY onto its
+                                    own old copy, every refusal in check order,
+                                    lost records, completion fields, READ beats,
+                                    register resets, strobes, staging,
+                                    configuration injection and damaged control
+                                    rewrites. It also checks that wrong results
+                                    are refused.
+at         default, small, proof    Action table against a slot-order model, with
+                                    hit and scrub reads, write tokens and
+                                    single and double errors
+bv         small, proof             Array top: token decode, initialization,
+                                    sideband delay and error events
+bv_row     proof                    One row pair with its valid matrix and event
+                                    arbitration
+bv_stage   default, proof, macro    One stage against a bit-level code word
+                                    model: column writes, read-first collisions,
+                                    injections and their quiet slot
+ecc        default, wide            SECDED encoder and decoder against a
+                                    reference code, every data value at narrow
+                                    widths and random words at wide ones
+fifo       default                  Synchronous FIFO against a queue model,
+                                    register and RAM builds at several depths
+kb         default                  Key builder and range encoder against the
+                                    key model, with range rewrites under traffic
+pr         default, small, proof    Priority resolver against a linear scan over
+                                    narrow and wide pairs
+ram        default, macro           RAM wrappers against an array model, and the
+                                    mapping of each shape onto ASAP7 macros
+rg         default                  Register block against a register model:
+                                    access types, strobes, SLVERR cases, damage
+                                    marks, injection, log and interrupts
+ro         default                  Result output: order, credit and the input
+                                    hold under result backpressure
+sh_occ     default, small, proof    Occupancy bitmaps: correction, write-back and
+                                    loss marks
+ss         default, proof           Lookup front end and slot scheduler against
+                                    a rule model, with the pair binding copy
+ue         small, proof             Update engine and rule shadow against a
+                                    rule-list model: placement, tokens,
+                                    completions and wide token contents
+=========  =======================  ==============================================
+
+4. Top-level tests
+==================
+
+4.1 Directed tests
 ------------------
 
-The directed tests are listed below. Each runs on the small build unless
-stated, and every result and completion in it is also checked by the
-scoreboard.
+The directed tests are listed below. Each runs on the small build, and those
+with a full-size entry in the test list also run at full size. Every result
+and completion in them is also checked by the scoreboard.
 
-====================  ==========================================================
-Test                  Checks
-====================  ==========================================================
-reset_only            Ready levels before and after initialization, register
-                      reset values, access in the first cycle after reset
-key_types             IPv4, IPv6 and L2 keys with each optional field on and off
-pair_mix              Narrow and wide pairs in one table, bind, unbind, rebind
-rule_order            All-wildcard rule, one rule hit on consecutive cycles, ties,
-                      full and action-only modify
-delete_inflight       Delete while lookups that hit the rule are in flight
-refusals              Every refusal status, followed by reads and lookups
-range_rewrite         Range checkers and profile actions rewritten under traffic
-reset_traffic         Reset in mid-traffic and in mid-command
-backpressure          Random and long result stalls at line rate and in bursts
-cfg_protect           One and two bit errors in configuration registers
-rate_line             Sustained lookup rate at line rate, zero lookups lost
-latency               Fixed lookup latency against the 128-cycle limit
-====================  ==========================================================
+===============  ==========  ===================================================
+Test             Full size   Checks
+===============  ==========  ===================================================
+reset_only       yes         Ready levels before and after initialization,
+                             register reset values, an access in the first
+                             cycle after reset
+key_types        yes         IPv4, IPv6 and L2 keys with each optional field on
+                             and off
+pair_mix         no          Narrow and wide pairs in one table, bind, unbind
+                             and rebind
+rule_order       no          All-wildcard rule, one rule hit on consecutive
+                             cycles, ties, full and action-only MODIFY
+delete_inflight  no          DELETE while lookups that hit the rule are in
+                             flight
+refusals         yes         Every refusal status, then reads and lookups that
+                             show nothing changed
+range_rewrite    no          Range checkers and profile actions rewritten under
+                             traffic
+reset_traffic    no          Reset in mid-traffic and in mid-command
+backpressure     no          Random and long result stalls at line rate and in
+                             bursts
+cfg_protect      no          One and two bit errors in configuration registers
+rate_line        yes         Sustained lookup rate at line rate with no lookup
+                             lost
+latency          yes         Fixed lookup latency against the 128-cycle limit
+rid_range        no          Rule IDs at and past the build's count, on the
+                             proof build
+===============  ==========  ===================================================
 
-3.2 Random tests
+4.2 Random tests
 ----------------
 
-The random tests run with fixed seeds. Each seed sets up three profiles on
-the small build (five on the full build), with random key types and options,
-one of them IPv6 so that narrow and wide pairs are mixed, and one left unbound
-at first. All 32 range checkers get random bounds. A test then runs phases in
-which a command thread, a lookup thread and a register thread work at the
-same time:
+Each random seed sets up three profiles on the small build (five at full
+size) with random key types and options, one of them IPv6 so that narrow and
+wide pairs are mixed, and one left unbound at first. All 32 range checkers
+get random bounds. A test then runs phases in which a command thread, a
+lookup thread and a register thread work at the same time.
 
-* Commands: INSERT, DELETE, full and action-only MODIFY, READ and FENCE, with
-  priorities drawn so that ties are common, steered toward a fill target.
-  About one command in twelve is refused on purpose (rule ID in use or
-  unknown, wrong width, another profile, wrong beat count, unknown opcode).
-  Up to eight commands are in flight.
-* Lookups: offered at line rate (297.6 Mpps at 425 MHz). Most are built from a
-  rule of the profile, copying its cared key bits into the beat and choosing a
-  port inside any range the rule requires, so that a good share hit. One in
-  ten of these has one copied bit flipped.
-* Registers: range checker rewrites, miss and fail-safe action rewrites,
-  option changes, refused key type changes of bound profiles, and reads.
+* Commands are INSERT, DELETE, full and action-only MODIFY, READ and FENCE,
+  with priorities drawn so that ties are common, steered toward a fill
+  target. About one command in twelve is refused on purpose, and up to eight
+  are in flight.
+* Lookups are offered at line rate (297.6 Mpps at 425 MHz). Most copy the
+  cared key bits of a rule of the profile and pick a port inside any range
+  the rule requires, and one in ten of these has one copied bit flipped.
+* Register writes rewrite range checkers, miss and fail-safe actions and
+  options, and try refused key type changes of bound profiles.
 
 The result and completion streams get random or long backpressure per phase.
-Between phases one pair is emptied and rebound, or unbound, and at rest every
-rule is read back and the binding and statistics registers are compared.
-Each test prints the count of each completion status and the share of aimed
-lookups that hit, and fails when fewer than one in five hit.
+Between phases one pair is emptied and rebound or unbound, and at rest every
+rule is read back. A test fails when fewer than one aimed lookup in five
+hits. The random tests are listed below.
 
-The random tests are listed below.
-
-=================  =====  ==========================================================
+=================  =====  =================================================
 Test               Build  Phases and fill target
-=================  =====  ==========================================================
+=================  =====  =================================================
 rand_small_mix     small  4 phases of 400 commands, fill target 90%
 rand_small_fill    small  3 phases of 600 commands, fill target 100%
 rand_small_light   small  3 phases of 200 commands, fill target 40%
 rand_full_mix      full   1 phase of 800 commands, fill target 90%
-=================  =====  ==========================================================
+=================  =====  =================================================
 
-A full MODIFY whose gap middle is the rule's own old position is never sent,
-because the datasheet leaves its placement open (section 6).
+4.3 Review-case and load tests
+------------------------------
 
-4. Review cases
+The tests below show the cases of the design review and the update load.
+All run on the small build.
+
+====================  ==========================================================
+Test                  Checks
+====================  ==========================================================
+bind_after_delete     DELETE of R, the only rule of a pair bound to profile A,
+                      then BIND of the pair to profile B while B lookups that
+                      match R run back to back. No B lookup may return R, and
+                      no A lookup may return B's later rule. Twelve rounds at
+                      different offsets, with completion backpressure.
+cfg_inject_range      One bit, then two bits into range checkers 5 and 20 under
+                      line-rate traffic. One bit changes no result and is
+                      counted and logged once. Two bits make every lookup of
+                      every profile fail-safe with the error flag until the
+                      checker is rewritten.
+cfg_inject_profile    The same for a profile's control register, miss action
+                      and fail-safe action, where only that profile fails safe
+equal_priority_fill   Fills a profile with rules of one priority, then runs
+                      DELETE and INSERT pairs at that priority near 90% fill,
+                      and measures MOVE_NEEDED refusals and the longest update
+update_rate_small     Random INSERT, DELETE and MODIFY at one per 425 cycles
+                      on average on a table near 90% full, with line-rate
+                      lookups, against the 850-cycle update limit
+modify_rerank         Rule X is changed by full MODIFY across the priority of
+                      an overlapping rule Y, by full MODIFY to its own
+                      priority (gap middle on its old copy) and by
+                      action-only MODIFY, while lookups matching both rules
+                      and X alone run back to back. Each result must be the
+                      table before or after the command as the visibility
+                      windows require, never neither, and never the old
+                      table after a lookup already saw the new one.
+pair_protect          One bit, then two bits into the control registers of a
+                      narrow and a wide profile, a miss and a fail-safe action
+                      and a source and a destination port checker, under
+                      traffic on both pairs. While a register is damaged the
+                      BIND registers must read unchanged and a bound control
+                      register must refuse KTYPE 3, and the rewrite's response
+                      must wait at least 128 cycles. Injections addressed to
+                      BIND and ``_HI`` offsets must count, log and change
+                      nothing, and a staged low half must survive an
+                      injection and the damage of another profile.
+lost_record           Double-bit injection into the shadow records of two
+                      rules under traffic. READ and action-only MODIFY of a
+                      lost rule must answer LOST_RECORD, a full MODIFY must
+                      rewrite it so that READ works again, and DELETE of a
+                      lost rule must be accepted. Lookups keep their answers.
+lost_rid_map          Double-bit injection into the rule ID map entries of a
+                      rule in use and of a free rule ID. Every INSERT,
+                      DELETE, MODIFY and READ of either must answer
+                      LOST_RECORD while lookups keep hitting the rule. A
+                      single-bit error changes nothing.
+====================  ==========================================================
+
+5. Review cases
 ===============
 
-The second design review raised six cases. The table below gives the test or
-check that shows each one, and its state in the current build. Cases 1, 4
-and 6 need the scrubber, repair engine and moves, which the current build does
-not have (``FEATURES`` reads 0x10), so their tests are planned.
+The cases of both design reviews are listed below with the test that covers
+each. A test marked *not written* does not exist yet, because the part it
+needs (moves, the scrubber and repair engine, counters, or injection into the
+lookup tables) is not in the current build.
 
-=====  =====================  =====  ====================================================
-Case   Test                   Build  What the test does
-=====  =====================  =====  ====================================================
-R1     rebuild_mid_insert     small  Planned. Injects a double-bit error into a word of
-                                     the row an insert is writing, timed between its
-                                     column tokens over a sweep of offsets, then reads
-                                     the whole row back by lookups and checks every
-                                     answer and that no later column write corrupts
-                                     the check bits.
-R2     cfg_inject_range       small  Under line-rate traffic, injects one bit and then
-                                     two bits into range checkers 5 and 20. One bit must
-                                     change no result and be counted and logged once.
-                                     Two bits must make every lookup of every profile
-                                     fail-safe with the error flag until the checker is
-                                     rewritten, with the DED counted, logged and raised.
-R2     cfg_inject_profile     small  The same for a profile's control register, miss
-                                     action and fail-safe action, where only that
-                                     profile turns fail-safe. The action words are
-                                     addressed by their ``_LO`` offset.
-R3     equal_priority_fill    small  Fills a profile with rules of one priority and
-                                     reports the share placed before the first
-                                     MOVE_NEEDED, then runs delete and insert pairs at
-                                     the priority of a long run near 90% fill and reports
-                                     the share refused and the longest update.
-R4     move_past_lost_record  small  Planned. Loses the shadow record of a rule by a
-                                     double-bit injection, then inserts rules whose
-                                     placement must move past it. The insert must
-                                     complete with its own status within the limit and
-                                     the lost rule must keep its answer or fail-safe.
-R5     bind_after_delete      small  Deletes R, the only rule of a pair bound to profile
-                                     A, and binds the pair to profile B in the next
-                                     command while B lookups that match R run back to
-                                     back. No B lookup may return R. B then gets a rule
-                                     of its own in the pair, which no A lookup may
-                                     return. Twelve rounds with the command placed at a
-                                     different offset and with completion backpressure.
-R6     second_rebuild_flag    small  Planned. Opens a rebuild that needs a lost record,
-                                     then a second rebuild of the same row that
-                                     completes. Every lookup of the row must stay
-                                     fail-safe until the lost rule is deleted or
-                                     rewritten.
-=====  =====================  =====  ====================================================
+=====  ==================================================  ==========================
+Case   Failing case, short                                 Test
+=====  ==================================================  ==========================
+1      Rebuild reads a stride while a move writes it       rebuild_during_moves, not
+                                                           written
+2      Valid matrix upsets give wrong or fail-safe         bv_row unit test,
+       answers                                             inject_valid_priority not
+                                                           written
+3      Counter clear and hits of a new rule race           counter_clear_under_hits,
+                                                           not written
+4      Wide moves miss the update limit                    ue unit test,
+                                                           update_latency not written
+5      A move's valid swap overtakes its action write      ue unit test,
+                                                           move_after_stall not
+                                                           written
+6      One upset floods the log, a DED waits for scrub     single_upset_hot_word and
+                                                           two_ded_one_lookup, not
+                                                           written
+7      A rebuild needs a lost record that only a refused   shadow_ded_during_repair,
+       command can supply                                  not written
+8      Vacancy restoration falls behind equal-priority     restoration_sequence, not
+       inserts                                             written
+9      A rebuild starves a queued update                   rebuild_update_latency,
+                                                           not written
+10     Three DEDs together miss 2 us                       concurrent_ded_rebuild,
+                                                           not written
+R1     A rebuild opens between the column writes of an     rebuild_mid_insert, not
+       insert                                              written
+R2     Profiles, range checkers, bindings and free         cfg_inject_range,
+       bitmaps lack protection                             cfg_inject_profile,
+                                                           pair_protect
+R3     Equal-priority inserts miss the update limit        equal_priority_fill
+R4     An insert must move a rule whose record was lost    move_past_lost_record,
+                                                           not written; lost_record
+                                                           covers the refusals
+R5     A bind after a delete lets a new profile see the    bind_after_delete
+       deleted rule
+R6     A second rebuild clears a flag still needed         second_rebuild_flag, not
+                                                           written
+=====  ==================================================  ==========================
 
-Pair bindings and the free bitmaps have no error protection in the datasheet,
-and no injection reaches them, so the part of case R2 that concerns them has
-no test.
+The datasheet gives the pair bindings, the action staging register and the
+free bitmaps no check bits in the current build, so ``pair_protect`` checks
+only that injections cannot reach them and that they read and act unchanged
+around damaged registers. For case R4, ``lost_record`` shows the refusals
+that a lost record causes, but no insert can be made to need a move past it
+while the build has no moves.
 
-5. Cover points
+6. Cover points
 ===============
 
-The cover points below are counted from the test output. They are not yet
-collected as covergroups.
+The cover points below are counted from the printed output of the tests.
+They are not collected as covergroups yet.
 
-=================================================  ===================================
+=================================================  =============================
 Cover point                                        Where
-=================================================  ===================================
-Every completion status, on every opcode           Status counts of the random tests
-Every key type with each optional field            key_types, random profile setup
-Narrow and wide pairs bound at the same time       Random tests, pair_mix
-A profile bound to two pairs                       Random tests, equal_priority_fill
-Lookup in the window of each command kind          Random tests, delete_inflight
+=================================================  =============================
+Every completion status on every opcode            Random tests, refusals,
+                                                   lost_record, lost_rid_map
+Every key type with each optional field            key_types, random setup
+Narrow and wide pairs bound at the same time       Random tests, pair_mix,
+                                                   pair_protect
+A profile bound to two pairs                       Random tests,
+                                                   equal_priority_fill
+Lookup in the window of each command kind          Random tests,
+                                                   delete_inflight,
+                                                   modify_rerank
+Full MODIFY whose gap middle is its old copy       modify_rerank
 Equal priorities (ties) in one profile             Random tests, rule_order
 Range checker hit, miss and rewrite under traffic  Random tests, range_rewrite
-Result buffer full, input held off                 backpressure, random long stalls
-Completion stream stalled with commands queued     Random tests, bind_after_delete
-SLVERR on a key type change                        Random tests, refusals
-SEC and DED in each kind of configuration word     cfg_inject_range, cfg_inject_profile
-=================================================  ===================================
+Result buffer full, input held off                 backpressure, random stalls
+Completion stream stalled with commands queued     Random tests,
+                                                   bind_after_delete
+SLVERR on a key type change                        Random tests, refusals,
+                                                   pair_protect
+SEC and DED in each kind of configuration word     cfg_inject_range,
+                                                   cfg_inject_profile,
+                                                   pair_protect
+=================================================  =============================
 
-6. Open points
+The following cover points have no test yet: moves of every length and
+direction, MOVE_NEEDED replaced by moves, forced maintenance bubbles, scrub
+passes, rebuilds (one, two at once, a second rebuild of one row), array,
+valid and action injections, counter hits, snapshots and counter errors, the
+log overflow, and LOST_RECORD from a placement that no move can reach.
+
+7. Open points
 ==============
 
-The model makes the following choices where the datasheet is open. Each is
-listed so that the datasheet can settle it.
-
-* A full MODIFY whose gap middle is the rule's own old position: the model
-  takes the next free position above the middle, else below, and notes it.
-  The random tests avoid the case.
-* The RID field of BIND and FENCE completions: the model echoes the header's
-  RID field. The tests send 0 there.
-* A BIND register of an unbound pair: only BOUND is compared.
-* An injection into a word that is already damaged, or with a bit position
-  past the word, is not modelled. The tests do not make one.
-* An injection whose address is the ``_HI`` offset of a 64-bit action: the
-  datasheet gives the byte offset of the register as the address, but the
-  action is one code word over two registers. The model and the tests use
-  the ``_LO`` offset only.
-* ``CTRL.SCRUB_EN`` is not compared while ``FEATURES.SCRUB`` is 0.
+The model's choices where the datasheet is open are listed in
+``dv/tests/FAILURES.md`` under *Specification questions*. They concern which
+feature bit governs injection into the rule shadow and the rule ID map, the
+shadow word layout, the reporting of shadow errors, recovery from a rule ID
+map error, the old slot of a lost rule, key type changes of a damaged bound
+profile, partial rewrites of damaged registers, when a single-bit
+configuration error is counted, and the damage mark hold time.

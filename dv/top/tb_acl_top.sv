@@ -244,11 +244,13 @@ module tb_acl_top;
   // ==========================================================================
 
   `include "tests_random.sv"
+  `include "tests_review.sv"
 
   task automatic run_test(string name);
     bit known;
     directed.run(name, known);
     if (!known) random_test(name, known);
+    if (!known) review_test(name, known);
     if (!known) env.fail($sformatf("unknown test %s", name));
   endtask
 

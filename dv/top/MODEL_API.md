@@ -131,7 +131,7 @@ Array, valid and action errors are not modelled.
 - A DED in the rule ID map is never cleared before reset, because every
   command that could rewrite the entry is refused.
 
-## 5. Hook for the random tests
+## 5. Hooks for the random and review tests
 
 dv/top/tests_random.sv is included inside module `tb_acl_top` after the
 environment is built. It defines
@@ -140,11 +140,13 @@ environment is built. It defines
 task automatic random_test(input string name, output bit known);
 ```
 
-which runs the test `name` (`rand_small_*`, `rand_full_*`, `review_*`) and
-sets `known` to 1, or sets `known` to 0 for a name it does not own. The top
-testbench calls it from its test dispatcher for any name it does not know
-itself, and prints TEST PASSED or TEST FAILED from its own counters as for
-every other test.
+which runs the test `name` (`rand_small_*`, `rand_full_*` and the first
+review-case and load tests) and sets `known` to 1, or sets `known` to 0 for a
+name it does not own. dv/top/tests_review.sv is included after it and
+defines `review_test()` in the same way for `modify_rerank`, `pair_protect`,
+`lost_record` and `lost_rid_map`. The top testbench calls `random_test()`
+and then `review_test()` for any name it does not know itself, and prints
+TEST PASSED or TEST FAILED from its own counters as for every other test.
 
 The random tests use these names in `tb_acl_top` scope, provided by the
 environment:

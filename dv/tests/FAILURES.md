@@ -1,0 +1,79 @@
+# Failures and open questions
+
+## Specification questions
+
+The datasheet leaves the points below open. The reference model's choice is
+given with each, and the tests named depend on it.
+
+1. **Injection into the rule shadow and the rule ID map.** `FEATURES.INJECT`
+   covers the array, the valid matrix and the action table, and injection
+   into the configuration table is always present. No feature bit is named
+   for tables 3 to 6. The model ignores injections into them unless a test
+   declares them present. `lost_record` and `lost_rid_map` declare tables 3
+   and 4 present.
+2. **Shadow word addresses.** Table 3 is addressed as [23] bank and [15:0]
+   word address, with no layout from row and slot to bank and word, and no
+   rule for the key words of a slot. The tests assume bank = row bit 0 and
+   word = (row / 2) * slots + slot for the meta record of a slot
+   (`acl_model::shadow_addr`).
+3. **Reporting of shadow errors.** Section 11.2 says only the configuration
+   table reports to the error counters and the log. Section 11.3 says a
+   shadow double-bit error is logged with its row and slot and sets
+   `IRQ_RAW.SHADOW_LOST`. After a shadow injection the model compares
+   neither the log, `ERR[3]`, nor the SEC, DED and SHADOW_LOST bits.
+4. **Recovery from a rule ID map error.** Check 2 refuses INSERT, DELETE,
+   MODIFY and READ of a rule ID whose map entry holds a double-bit error, so
+   no command can rewrite the entry or remove the rule, which keeps answering
+   lookups. The model keeps the entry lost until reset. The datasheet should
+   say what repairs it.
+5. **The old slot of a lost rule.** After DELETE or full MODIFY of a rule
+   whose shadow record was lost, check 9 refuses a later placement on that
+   slot if its record still holds the error. The model takes the record as
+   rewritten by the command, so the slot is usable again.
+6. **Key type change of a damaged bound profile.** While a bound profile's
+   control register is damaged, a rewrite is refused only for KTYPE 3, so it
+   can change a narrow profile to IPv6 (or back) under a bound pair. The
+   datasheet does not say what the pair's width and its lookups then do.
+   The model accepts the write and keeps the pair's width. The tests rewrite
+   the same key type.
+7. **Partial rewrites of a damaged register.** It is not stated which byte
+   strobes a rewrite needs to clear a damage mark. The model clears a range
+   checker on any strobe, a control register on strobe 0 and an action on
+   the `_HI` write. The tests always write every byte.
+8. **When a single-bit configuration error is counted.** Registers are
+   "corrected on use". For a profile that no lookup uses, the datasheet does
+   not say whether the error is counted and logged at injection or at first
+   use. The model counts it at injection. The tests keep lookups of every
+   injected profile running.
+9. **Damage mark hold time.** The mark stays set for 128 cycles after the
+   rewrite and the write response is held until it clears. `pair_protect`
+   requires at least 128 cycles from the later of the address and data
+   handshakes to the first cycle of the response.
+
+## Failing tests
+
+### lost_record
+
+Stimulus: small build, profile 1 (IPv4) on pair 0 with three rules. A
+double-bit injection (`INJ_CTRL` table 3, bits 0 and 1) at the assumed
+shadow address of rule 202 (row 1, slot 15), then READ of rule 202.
+
+Expected: LOST_RECORD (check 5), and LOST_RECORD for an action-only MODIFY.
+
+Seen: READ answers OK with the rule's fields, and the action-only MODIFY
+is applied. Suspected cause: injection into the rule shadow is absent in
+this build (`FEATURES.INJECT` is 0), or the assumed word layout is wrong
+(specification questions 1 and 2). No unit is suspected until those are
+settled.
+
+### lost_rid_map
+
+Stimulus: small build, profile 1 (IPv4) on pair 0 with two rules. A
+double-bit injection (`INJ_CTRL` table 4, bits 1 and 7) at rule ID 302,
+then READ, MODIFY, DELETE and INSERT of rule ID 302.
+
+Expected: LOST_RECORD for each (check 2).
+
+Seen: every command answers OK and changes the table. Suspected cause:
+injection into the rule ID map is absent in this build (specification
+question 1).
