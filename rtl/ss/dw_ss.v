@@ -27,6 +27,7 @@ module dw_ss (
     ss_slot_side,
     ss_forced_bubble,
     ss_bind_bad,
+    ss_bind_lost,
     ss_bind_err_valid,
     ss_bind_err_ded,
     ss_bind_err_syndrome,
@@ -89,6 +90,7 @@ module dw_ss (
   output wire ss_forced_bubble;
 
   output wire ss_bind_bad;
+  output wire [PAIRS-1:0] ss_bind_lost;
   output reg ss_bind_err_valid;
   output reg ss_bind_err_ded;
   output reg [LOG_SYN_W-1:0] ss_bind_err_syndrome;
@@ -390,7 +392,8 @@ module dw_ss (
     end
   end
 
-  assign ss_bind_bad = (ss_bind_bad_q != {PAIRS{1'b0}}) | (ss_bind_hold_q != {BIND_HOLD_W{1'b0}});
+  assign ss_bind_bad  = (ss_bind_bad_q != {PAIRS{1'b0}}) | (ss_bind_hold_q != {BIND_HOLD_W{1'b0}});
+  assign ss_bind_lost = ss_bind_bad_q;
 
   // Events carry the byte offset of the pair's BIND register
   always @(posedge clk or negedge rst_n) begin

@@ -70,6 +70,7 @@ module tb_ss;
   logic [SIDE_W-1:0] ss_slot_side;
   logic ss_forced_bubble;
   logic ss_bind_bad;
+  logic [PAIRS-1:0] ss_bind_lost;
   logic ss_bind_err_valid;
   logic ss_bind_err_ded;
   logic [LOG_SYN_W-1:0] ss_bind_err_syndrome;
@@ -140,6 +141,7 @@ module tb_ss;
       .ss_slot_side        (ss_slot_side),
       .ss_forced_bubble    (ss_forced_bubble),
       .ss_bind_bad         (ss_bind_bad),
+      .ss_bind_lost        (ss_bind_lost),
       .ss_bind_err_valid   (ss_bind_err_valid),
       .ss_bind_err_ded     (ss_bind_err_ded),
       .ss_bind_err_syndrome(ss_bind_err_syndrome),
@@ -385,10 +387,24 @@ module tb_ss;
 
   task automatic check_bind_outputs();
     bind_event_t item;
+    int rebind;
+    bit lost;
     if (ss_bind_bad !== expected_bind_bad()) begin
       fail($sformatf("ss_bind_bad %b, expected %b", ss_bind_bad, expected_bind_bad()));
     end
     if (ss_bind_bad) bad_cycles_checked++;
+
+    // A pair's loss clears when its bind enters, ahead of the hold
+    rebind = -1;
+    if (tok_at_entry.exists(cycle) && tok_at_entry[cycle][0+:TOK_KIND_W] == TK_BIND) begin
+      rebind = int'(tok_at_entry[cycle][TB_PAIR+:PAIR_W]);
+    end
+    for (int p = 0; p < PAIRS; p++) begin
+      lost = m_bad_from[p] >= 0 && cycle >= m_bad_from[p] && p != rebind;
+      if (ss_bind_lost[p] !== lost) begin
+        fail($sformatf("ss_bind_lost[%0d] %b, expected %b", p, ss_bind_lost[p], lost));
+      end
+    end
     if (ss_bind_err_valid === 1'b1) begin
       item.ded = ss_bind_err_ded;
       item.syndrome = ss_bind_err_syndrome;
@@ -660,7 +676,9 @@ module tb_ss;
         fail("ready asserted in reset");
       end
       if (ss_slot_side != '0 || ss_slot_tok != '0 || ss_forced_bubble) fail("slot active in reset");
-      if (ss_bind_bad || ss_bind_err_valid) fail("binding damage or event in reset");
+      if (ss_bind_bad || ss_bind_lost != '0 || ss_bind_err_valid) begin
+        fail("binding damage or event in reset");
+      end
       @(negedge clk);
     end
   endtask
