@@ -13,14 +13,16 @@ package acl_model_pkg;
   localparam int LOG_DEPTH = 16;
   localparam int ERR_TABLES = 8;
   localparam int IRQ_BITS = 6;
-  localparam bit [31:0] FEATURES_VALUE = 32'h0000_0010;
+  localparam bit [31:0] FEATURES_VALUE = 32'h0000_0011;
   localparam int unsigned VER_OPEN = 32'hFFFF_FFFF;
 
   // config word widths: data bits, then check bits
   localparam int CW_CTRL = 8 + 5;
   localparam int CW_RANGE = 32 + 7;
   localparam int CW_ACTION = 64 + 8;
+  localparam int CW_STAGING = 32 + 7;
   localparam int CW_RIDMAP = 13 + 6;
+  localparam bit [15:0] STAGING_OFFSET = 16'h0600;
   localparam int CW_SHADOW_META = 99 + 8;
 
   // ==========================================================================
@@ -166,6 +168,14 @@ package acl_model_pkg;
     bit              [        31:0] stat_cmds;
     bit              [        31:0] stat_refused;
 
+    bit              [        31:0] stat_moves;
+    bit                             staging_dmg;
+    bit                             moves_present;
+
+    // one planned move of a rule, in the order the block makes them
+    int                             plan_from              [         $];
+    int                             plan_to                [         $];
+
     // lost records and the tables whose injection the test treats as built
     bit                             inject_present         [ERR_TABLES];
     bit                             rid_lost[int unsigned];
@@ -180,6 +190,7 @@ package acl_model_pkg;
     function new();
       verbose = 0;
       foreach (inject_present[t]) inject_present[t] = (t == int'(ET_CONFIG));
+      moves_present = FEATURES_VALUE[0];
       reset();
     endfunction
 
@@ -223,6 +234,8 @@ package acl_model_pkg;
       inj_bits       = '0;
       stat_cmds      = '0;
       stat_refused   = '0;
+      stat_moves     = '0;
+      staging_dmg    = 1'b0;
       last_ambiguous = 1'b0;
       rid_lost.delete();
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
@@ -561,19 +574,27 @@ package acl_model_pkg;
     endfunction
 
     // Placement of a rule of priority p, the old copy (or null) treated as
-    // absent for the boundary. Returns the position or -1 with a status.
-    function int place(int prof, bit [15:0] p, acl_rule old, output bit [7:0] status,
+    // absent for the boundary. Returns the position or -1 with a status, and
+    // leaves the moves it needs in plan_from and plan_to.
+    function int place(int prof, bit [15:0] p, acl_rule old, bit wide, output bit [7:0] status,
                        output bit ambiguous);
       int pl[$];
       int n;
       int a = -1;
       int b;
       int mid;
+      int pick;
+      int down = -1;
+      int up = -1;
+      bit down_ok;
+      bit up_ok;
       bit any_free = 1'b0;
       bit gap_free = 1'b0;
 
       ambiguous = 1'b0;
       status = ST_OK;
+      plan_from.delete();
+      plan_to.delete();
       profile_positions(prof, pl);
       n = pl.size();
       b = n;
@@ -599,21 +620,58 @@ package acl_model_pkg;
       if (b <= a) $fatal(1, "acl_model: rules of profile %0d out of order", prof);
 
       for (int i = a + 1; i < b; i++) if (pos_rule[pl[i]] == null) gap_free = 1'b1;
-      if (!gap_free) begin
+      if (gap_free) begin
+        mid = (a + b) / 2;
+        // The middle can be the old copy of a full modify. Every other
+        // index of the gap is free, so the next index is taken, or the
+        // previous one when the next lies outside the gap.
+        if (pos_rule[pl[mid]] == null) pick = mid;
+        else if (mid + 1 < b) pick = mid + 1;
+        else pick = mid - 1;
+        ambiguous = (pick != mid);
+        if (position_lost(pl[pick], wide)) begin
+          status = ST_LOST_RECORD;
+          return -1;
+        end
+        return pl[pick];
+      end
+
+      if (!moves_present) begin
         status = ST_MOVE_NEEDED;
         return -1;
       end
 
-      mid = (a + b) / 2;
-      if (pos_rule[pl[mid]] == null) return pl[mid];
+      // Moves toward the nearest free index: down ends at A, up at A + 1.
+      // A side whose chain holds a lost record, or whose free record is
+      // damaged, gives way to the other.
+      for (int i = a - 1; i >= 0 && down < 0; i--) if (pos_rule[pl[i]] == null) down = i;
+      for (int i = a + 1; i < n && up < 0; i++) if (pos_rule[pl[i]] == null) up = i;
+      down_ok = (down >= 0) && !position_lost(pl[down], wide);
+      for (int i = down + 1; down_ok && i <= a; i++)
+      if (record_lost(pos_rule[pl[i]])) down_ok = 1'b0;
+      up_ok = (up >= 0) && !position_lost(pl[up], wide);
+      for (int i = a + 1; up_ok && i < up; i++) if (record_lost(pos_rule[pl[i]])) up_ok = 1'b0;
 
-      // The middle is the old copy of a full modify. Every other index of
-      // the gap is free, so the next index is taken, or the previous one
-      // when the next lies outside the gap.
-      ambiguous = 1'b1;
-      if (mid + 1 < b) return pl[mid+1];
-      if (mid - 1 > a) return pl[mid-1];
-      $fatal(1, "acl_model: gap of profile %0d lost its free position", prof);
+      // fewer moves first, down on a tie
+      if (down >= 0 && (up < 0 || a - down <= up - a - 1)) begin
+        if (down_ok) up_ok = 1'b0;
+      end else if (up_ok) down_ok = 1'b0;
+
+      if (down_ok) begin
+        for (int i = down + 1; i <= a; i++) begin
+          plan_from.push_back(pl[i]);
+          plan_to.push_back(pl[i-1]);
+        end
+        return pl[a];
+      end
+      if (up_ok) begin
+        for (int i = up - 1; i > a; i--) begin
+          plan_from.push_back(pl[i]);
+          plan_to.push_back(pl[i+1]);
+        end
+        return pl[a+1];
+      end
+      status = ST_LOST_RECORD;
       return -1;
     endfunction
 
@@ -623,7 +681,7 @@ package acl_model_pkg;
       bit [7:0] st;
       bit       amb;
       if (!rid_rule.exists(rid)) return 1'b0;
-      void'(place(rid_rule[rid].prof, prio, rid_rule[rid], st, amb));
+      void'(place(rid_rule[rid].prof, prio, rid_rule[rid], rid_rule[rid].wide, st, amb));
       return amb;
     endfunction
 
@@ -695,10 +753,9 @@ package acl_model_pkg;
       else if (keyed) begin
         bit [7:0] pst;
         bit       amb;
-        pos = place(prof, prio, cur, pst, amb);
+        pos = place(prof, prio, cur, wide, pst, amb);
         st = pst;
         last_ambiguous = amb;
-        if (st == ST_OK && position_lost(pos, wide)) st = ST_LOST_RECORD;
       end else if (op == OP_BIND && !pair_empty(pair)) st = ST_PAIR_NOT_EMPTY;
 
       // header
@@ -733,6 +790,14 @@ package acl_model_pkg;
               r.born  = cver_now;
               r.died  = VER_OPEN;
               r.pos   = pos;
+              foreach (plan_from[i]) begin
+                acl_rule m = pos_rule[plan_from[i]];
+                pos_rule[plan_to[i]] = m;
+                pos_rule[plan_from[i]] = null;
+                m.pos = plan_to[i];
+              end
+              c[CPL_MOVES_LSB+:8] = (plan_from.size() > 255) ? 8'd255 : 8'(plan_from.size());
+              stat_moves += 32'(plan_from.size());
               if (cur != null) begin
                 cur.died = cver_now;
                 pos_rule[cur.pos] = null;
@@ -872,6 +937,16 @@ package acl_model_pkg;
         $display("acl_model: note: injection into table %0d is not modelled", inj_ctrl[2:0]);
         return;
       end
+      if (off == STAGING_OFFSET) begin
+        if (b0 >= CW_STAGING || (two && b1 >= CW_STAGING)) begin
+          $display("acl_model: note: injection bit beyond the staging register is not modelled");
+          return;
+        end
+        if (staging_dmg) return;
+        staging_dmg = (flips == 2);
+        log_error(ET_CONFIG, flips == 2, {8'd0, off}, 24'h00FFFF);
+        return;
+      end
       if (off >= REG_RANGE_BASE && off < REG_RANGE_BASE + 4 * RANGES) begin
         idx   = (off - REG_RANGE_BASE) / 4;
         width = CW_RANGE;
@@ -925,7 +1000,7 @@ package acl_model_pkg;
       if (a >= REG_RANGE_BASE && a < REG_RANGE_BASE + 4 * RANGES) begin
         int i = (a - REG_RANGE_BASE) / 4;
         c.range[i] = (c.range[i] & ~m) | (data & m);
-        if (strb != '0) c.dmg_range[i] = 1'b0;
+        if (strb == 4'hF) c.dmg_range[i] = 1'b0;
       end else if (a >= REG_PROF_BASE && a < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES) begin
         int n = (a - REG_PROF_BASE) / REG_PROF_STRIDE;
         case ((a - REG_PROF_BASE) % REG_PROF_STRIDE)
@@ -938,14 +1013,24 @@ package acl_model_pkg;
               if (strb[0]) c.dmg_ctrl[n] = 1'b0;
             end
           end
-          REG_PROF_MISS_LO, REG_PROF_FAIL_LO: staging = (staging & ~m) | (data & m);
+          REG_PROF_MISS_LO, REG_PROF_FAIL_LO: begin
+            staging = (staging & ~m) | (data & m);
+            if (strb == 4'hF) staging_dmg = 1'b0;
+          end
+          // a damaged staging register refuses every high half
           REG_PROF_MISS_HI: begin
-            c.miss[n] = {(c.miss[n][63:32] & ~m) | (data & m), staging};
-            c.dmg_miss[n] = 1'b0;
+            if (staging_dmg) resp = RESP_SLVERR;
+            else begin
+              c.miss[n] = {(c.miss[n][63:32] & ~m) | (data & m), staging};
+              if (strb == 4'hF) c.dmg_miss[n] = 1'b0;
+            end
           end
           REG_PROF_FAIL_HI: begin
-            c.fail[n] = {(c.fail[n][63:32] & ~m) | (data & m), staging};
-            c.dmg_fail[n] = 1'b0;
+            if (staging_dmg) resp = RESP_SLVERR;
+            else begin
+              c.fail[n] = {(c.fail[n][63:32] & ~m) | (data & m), staging};
+              if (strb == 4'hF) c.dmg_fail[n] = 1'b0;
+            end
           end
           default: ;
         endcase
@@ -961,6 +1046,7 @@ package acl_model_pkg;
               if (data[1]) begin
                 stat_cmds    = '0;
                 stat_refused = '0;
+                stat_moves   = '0;
               end
             end
           end
@@ -1089,6 +1175,10 @@ package acl_model_pkg;
           end
           REG_STAT_REFUSED: begin
             data = stat_refused;
+            if (!settled) care = '0;
+          end
+          REG_STAT_MOVES: begin
+            data = stat_moves;
             if (!settled) care = '0;
           end
           REG_STAT_UPD_MAX, REG_STAT_BUBBLES, REG_STAT_LOOKUPS: care = '0;

@@ -62,13 +62,14 @@ module tb_acl_model;
     end
   endfunction
 
-  // send one command, compare status and (if given) position
+  // send one command, compare status, moves (55:48) and (if given) position
   function automatic cmd_beats_t send(string what, cmd_beats_t beats, bit [7:0] status,
-                                      int pos = -1);
+                                      int pos = -1, int moves = 0);
     cmd_beats_t cpl;
     c = m.command(beats, cpl);
     expect_eq({what, " status"}, 256'(cpl[0][15:8]), 256'(status));
     expect_eq({what, " tag"}, 256'(cpl[0][31:16]), 256'(beats[0][31:16]));
+    expect_eq({what, " moves"}, 256'(cpl[0][55:48]), 256'(moves));
     if (pos >= 0) expect_eq({what, " position"}, 256'(cpl[0][79:64]), 256'(pos));
     if (status != ST_OK) expect_eq({what, " refused fields"}, 256'(cpl[0][255:48]), 256'(0));
     return cpl;
@@ -172,7 +173,7 @@ module tb_acl_model;
     rd(16'h0004, 32'h0001_0000);
     // small build: 4 rows, 32 slots, 4-bit stride, 192-bit row key
     rd(16'h0008, 32'hC004_0504);
-    rd(16'h000C, 32'h0000_0010);
+    rd(16'h000C, 32'h0000_0011);
     rd(16'h0100, 32'h0000_FFFF);
     rd(16'h017C, 32'h0000_FFFF);
     rd(16'h0200, 32'h0);
@@ -447,10 +448,12 @@ module tb_acl_model;
     end
   endtask
 
+  // the MOVE_NEEDED cases below are those of a build without moves
   task automatic case_refusals();
     cmd_beats_t q;
     int         c0;
 
+    m.moves_present = 1'b0;
     m.reset();
     g = 0;
     c = 0;
@@ -585,6 +588,7 @@ module tb_acl_model;
     ));
     void'(send("fence", one(OP_FENCE, 0), ST_OK));
     rd(16'h0944, 32'd27);  // refusals in this case
+    m.moves_present = 1'b1;
   endtask
 
   task automatic case_wide();
@@ -760,20 +764,21 @@ module tb_acl_model;
     // 66 at 45 goes between: A = 1, B = 3 -> 2
     void'(send("insert 66", narrow_cmd(OP_INSERT, 66, 1, 45, 64'h66, 0, 0), ST_OK, 2));
     // gaps that hold only the old copy need moves
+    // gap of rule 64 is its own copy: D none, U = 4, so 63, 66 and the old
+    // copy move up and the new copy lands at 1
     void'(send(
-        "modify 64, gap is itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h1, 0, 0), ST_MOVE_NEEDED
+        "modify 64, gap is itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h1, 0, 0), ST_OK, 1, 3
     ));
-    void'(send(
-        "modify 66 up to 50", narrow_cmd(OP_MODIFY, 66, 1, 50, 64'h1, 0, 0), ST_MOVE_NEEDED
-    ));
+    // 66 up to 50: A = 1, B = 4 (rule 63), middle 2 is the freed old copy
+    void'(send("modify 66 up to 50", narrow_cmd(OP_MODIFY, 66, 1, 50, 64'h1, 0, 0), ST_OK, 2));
     // an action-only modify returns the current position
     void'(send("action-only 66", one(OP_MODIFY, 66, 1, 0, 0, 1, 64'h67), ST_OK, 2));
-    // 61 (prio 20, index 15) up to 40: A = 3 (rule 63), B = 7 -> 5
+    // 61 (prio 20, index 15) up to 40: A = 4 (rule 63), B = 7 -> 5
     void'(send("modify 61 up", narrow_cmd(OP_MODIFY, 61, 1, 40, 64'h61, 0, 0), ST_OK, 5));
     // the all-wildcard rules now rank 65, 64, 66, 63, 61, 62, 60
     look("top rule", d, 1, 9, res(64'h65, 65, 1, "hit", 9));
     void'(send("delete 65", one(OP_DELETE, 65), ST_OK));
-    look("second", d, 1, 9, res(64'h64, 64, 1, "hit", 9));
+    look("second", d, 1, 9, res(64'h1, 64, 1, "hit", 9));
     void'(send("delete 64", one(OP_DELETE, 64), ST_OK));
     look("action-only kept its place", d, 1, 9, res(64'h67, 66, 1, "hit", 9));
     void'(send("delete 66", one(OP_DELETE, 66), ST_OK));
@@ -930,6 +935,91 @@ module tb_acl_model;
     m.inject_present[ET_SHADOW] = 1'b0;
   endtask
 
+  task automatic case_moves();
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    for (int i = 0; i < 6; i++) begin
+      int exp_pos[6] = '{31, 15, 7, 3, 1, 0};
+      void'(send(
+          "fill", narrow_cmd(OP_INSERT, 20 + i, 1, 10 * (i + 1), 64'h1, 0, 0), ST_OK, exp_pos[i]
+      ));
+    end
+
+    // above all: A = -1, U = 2, rules at 1 and 0 move up
+    void'(send("insert 26 above all", narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0), ST_OK, 0, 2));
+    // A = 2, no free index below, U = 4: one move up, placed at 3
+    void'(send("insert 27", narrow_cmd(OP_INSERT, 27, 1, 45, 64'h27, 0, 0), ST_OK, 3, 1));
+    // D = 1 costs one move, U = 5 two: rule 24 moves down, placed at 2
+    void'(send("delete 25", one(OP_DELETE, 25), ST_OK));
+    void'(send("insert 29", narrow_cmd(OP_INSERT, 29, 1, 50, 64'h29, 0, 0), ST_OK, 2, 1));
+    // D = 0 and U = 5 both cost two: down wins
+    void'(send("delete 26", one(OP_DELETE, 26), ST_OK));
+    void'(send("insert 32", narrow_cmd(OP_INSERT, 32, 1, 50, 64'h32, 0, 0), ST_OK, 2, 2));
+    look("ties keep insert order", v4(0, 0, 0, 0, 0), 1, 5, res(64'h1, 24, 1, "hit", 5));
+
+    // a lost record on the only side refuses, the other side is used once free
+    m.inject_present[ET_SHADOW] = 1'b1;
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 4)});  // rule 23
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0013);
+    void'(send(
+        "insert past lost rule", narrow_cmd(OP_INSERT, 33, 1, 45, 64'h33, 0, 0), ST_LOST_RECORD
+    ));
+    void'(send("delete 24", one(OP_DELETE, 24), ST_OK));
+    void'(send(
+        "insert 33 the other way", narrow_cmd(OP_INSERT, 33, 1, 45, 64'h33, 0, 0), ST_OK, 3, 3
+    ));
+    // a damaged record at the gap middle refuses without moves
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 5)});
+    wr(16'h0900, 32'h8000_0013);
+    void'(send(
+        "insert onto damaged free slot",
+        narrow_cmd(
+            OP_INSERT, 34, 1, 40, 64'h34, 0, 0
+        ),
+        ST_LOST_RECORD
+    ));
+    m.inject_present[ET_SHADOW] = 1'b0;
+    rd(16'h0948, 32'd9);
+    wr(16'h0010, 32'h0000_0003);
+    rd(16'h0948, 32'd0);
+  endtask
+
+  task automatic case_staging();
+    lk_beat_t d = v4(0, 0, 0, 0, 0);
+
+    m.reset();
+    g = 0;
+    c = 0;
+    // two bits in the staging register: every high half refused until a
+    // low half is written whole
+    wr(16'h0428, 32'h0000_1111);
+    wr(16'h0904, 32'h0000_0600);
+    wr(16'h0908, 32'h0026_0004);
+    wr(16'h0900, 32'h8000_0017);
+    rd(16'h083C, 32'd1);
+    rd(16'h0888, 32'h0000_0600);
+    wr(16'h042C, 32'h0000_2222, 2'b10);
+    wr(16'h0454, 32'h0000_2222, 2'b10);
+    wr(16'h0428, 32'h0000_3333, 2'b00, 4'b0011);
+    wr(16'h042C, 32'h0000_2222, 2'b10);
+    look("refused halves change nothing", d, 1, 4, res(0, 0, 1, "miss", 4));
+    wr(16'h0428, 32'h0000_4444);
+    wr(16'h042C, 32'h0000_5555);
+    look("repaired staging", d, 1, 4, res(64'h5555_0000_4444, 0, 1, "miss", 4));
+
+    // a range checker is repaired only by a write of every byte
+    wr(16'h0904, 32'h0000_0100);
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0017);
+    wr(16'h0100, 32'h0000_FFFF, 2'b00, 4'b0011);
+    look("partial rewrite keeps the damage", d, 1, 4, res(0, 0, 1, "fail", 4));
+    wr(16'h0100, 32'h0000_FFFF);
+    look("whole rewrite repairs", d, 1, 4, res(64'h5555_0000_4444, 0, 1, "miss", 4));
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -954,6 +1044,8 @@ module tb_acl_model;
     case_completion_fields();
     case_damaged_ctrl();
     case_lost_records();
+    case_moves();
+    case_staging();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin

@@ -85,20 +85,28 @@ reserved bits of RW registers.
   placement only.
 - Every command with every check of section 9.3 in order, placement at the
   gap middle (section 10.2), including a full MODIFY whose middle is its own
-  old copy (the next index of the gap, else the previous one, else
-  MOVE_NEEDED), TABLE_FULL and MOVE_NEEDED, and the completion fields of
+  old copy (the next index of the gap, else the previous one), and moves
+  when the gap is closed (section 10.3): the side of fewer moves, down on a
+  tie, the other side when a lost record blocks the chain or the free
+  record, LOST_RECORD when both are blocked. The old copy of a full MODIFY
+  moves with the chain. `moves_present` (from `FEATURES.MOVES`, 1 in this
+  build) set to 0 gives MOVE_NEEDED instead. TABLE_FULL, MOVES (saturating
+  at 255), `STAT_MOVES`, and the completion fields of
   section 9.2 (POS of the new copy or of the current place, the header RID
   echoed by BIND and FENCE, READ beats with wildcard bits zero; in the proof
   build only the low 12 bits of each half are stored).
 - Registers: reset values, RW storage with byte strobes, the shared `_LO`
   staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile
-  (only KTYPE 3 while the control register is damaged), BIND registers
-  (all zero while unbound), absent features reading zero, ERR/LOG/IRQ for
-  configuration injections.
-- Configuration injection addressed to anything but a range checker, a
-  profile control register or the `_LO` offset of an action does nothing,
-  as section 13.7 of the datasheet says (BIND registers and `_HI` offsets
-  included).
+  (only KTYPE 3 while the control register is damaged), SLVERR on every
+  `_HI` write while the staging register holds a double-bit error, BIND
+  registers (all zero while unbound), absent features reading zero,
+  ERR/LOG/IRQ for configuration injections. A damage mark is cleared only
+  by a write of every byte (byte 0 for a control register, the `_HI` write
+  for an action).
+- Configuration injection at 0x0600 reaches the staging register. Injection
+  addressed to anything but a range checker, a profile control register,
+  the `_LO` offset of an action or 0x0600 does nothing, as section 13.7 of
+  the datasheet says (BIND registers and `_HI` offsets included).
 - Configuration injection (INJ_CTRL table 7): one bit changes nothing and is
   counted and logged as SEC; two bits mark the profile (or, for a range
   checker, every profile) damaged until the register is rewritten, so lookups
