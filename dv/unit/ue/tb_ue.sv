@@ -274,6 +274,8 @@ module tb_ue;
   int moves_total = 0;
   int moves_max = 0;
   int move_refusals = 0;
+  int moves_cross_row = 0;
+  int moves_cross_pair = 0;
   bit rid_used[RULE_IDS];
   int rid_pos[RULE_IDS];
   bit bind_bound[PAIRS];
@@ -403,6 +405,8 @@ module tb_ue;
       rec[src+q*SLOTS].state = SH_STALE;
     end
     rid_pos[rid] = dst;
+    if (src / SLOTS != dst / SLOTS) moves_cross_row++;
+    if (src / SLOTS / 2 != dst / SLOTS / 2) moves_cross_pair++;
   endfunction
 
   // Moves toward the nearer vacancy (the one before the boundary on a tie),
@@ -1428,7 +1432,7 @@ module tb_ue;
   task automatic directed_gap(int prof, int rid_base);
     int moves_before = moves_total;
     last_status = ST_OK;
-    for (int i = 0; i <= 2 * SLOTS && last_status == ST_OK; i++)
+    for (int i = 0; i <= POSITIONS && last_status == ST_OK; i++)
       issue(rule_cmd(OP_INSERT, rid_base + i, prof, 77));
     if (last_status != ST_TABLE_FULL || moves_total == moves_before) begin
       $display("ERROR: ", "gap never closed, or no insert moved a rule");
@@ -1721,6 +1725,17 @@ module tb_ue;
     worst_chain(0, 3000);
     worst_chain(1, 3200);
 
+    // Profiles over two pairs, so chains cross from one pair to the next
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    worst_chain(0, 3000);
+    directed_gap(0, 3400);
+    reset_dut();
+    bind_pair(0, 1);
+    bind_pair(1, 1);
+    directed_gap(1, 3600);
+
     // Reset in the middle of traffic, then random commands
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
     repeat (12) @(posedge clk);
@@ -1802,6 +1817,11 @@ module tb_ue;
     $display(
         "%0d moves, longest chain %0d, %0d inserts refused for lost records, %0d answer checks",
         moves_total, moves_max, move_refusals, answer_checks);
+    $display("%0d moves changed row, %0d changed pair", moves_cross_row, moves_cross_pair);
+    if (PAIRS > 1 && moves_cross_pair == 0) begin
+      $display("ERROR: ", "no move crossed from one pair to the next");
+      errors++;
+    end
     if (moves_total == 0 || answer_checks == 0) begin
       $display("ERROR: ", "no move or no answer check was made");
       errors++;
