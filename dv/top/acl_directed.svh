@@ -47,8 +47,6 @@ localparam int OPT_DSCP = 1;
 localparam int OPT_TCPF = 2;
 localparam int OPT_INPORT = 3;
 
-localparam bit [31:0] RANGE_SPORT_2 = {16'd2000, 16'd1000};
-localparam bit [31:0] RANGE_DPORT_20 = {16'd3000, 16'd3000};
 localparam int HV_ALL = (1 << HV_VLAN) | (1 << HV_IPV4) | (1 << HV_IPV6) | (1 << HV_L4) | (1 << HV_TCP);
 
 class acl_directed;
@@ -77,19 +75,20 @@ class acl_directed;
               bit [3:0] strb = 4'hF);
     bit [1:0] resp;
     env.reg_write(addr, data, strb, resp);
-    env.expect_eq($sformatf("bresp of write 0x%04h", addr), resp, expect_resp);
+    env.expect_eq($sformatf("bresp of write 0x%04h", addr), longint'(resp), longint'(expect_resp));
   endtask
 
   task reg_rd(bit [15:0] addr, output bit [31:0] data);
     bit [1:0] resp;
     env.reg_read(addr, data, resp);
-    env.expect_eq($sformatf("rresp of read 0x%04h", addr), resp, RESP_OKAY);
+    env.expect_eq($sformatf("rresp of read 0x%04h", addr), longint'(resp), longint'(RESP_OKAY));
   endtask
 
   task reg_expect(bit [15:0] addr, bit [31:0] expected, bit [31:0] care = '1);
     bit [31:0] data;
     reg_rd(addr, data);
-    env.expect_eq($sformatf("register 0x%04h", addr), data & care, expected & care);
+    env.expect_eq($sformatf("register 0x%04h", addr), longint'({data & care}), longint'({
+                  expected & care}));
   endtask
 
   task set_action(int prof, bit [15:0] lo_offset, bit [63:0] act);
@@ -113,7 +112,7 @@ class acl_directed;
     env.cmd_done(item);
     if (item.cpl_seen)
       env.expect_eq($sformatf("status of %s", cmd_str(beats[0])),
-                    item.cpl_beats[0][CPL_STATUS_LSB+:8], expect_status);
+                    longint'(item.cpl_beats[0][CPL_STATUS_LSB+:8]), longint'(expect_status));
   endtask
 
   task cmd_do(cmd_t c, bit [7:0] expect_status = ST_OK);
@@ -182,14 +181,16 @@ class acl_directed;
     if (!item.cpl_seen) return;
     expected_keys =
         key_beats(wide, value & mask & stored_key_bits(wide), mask & stored_key_bits(wide));
-    env.expect_eq($sformatf("read rule %0d beats", rid), item.cpl_beats.size(),
-                  1 + expected_keys.size());
-    env.expect_eq($sformatf("read rule %0d priority", rid), item.cpl_beats[0][CPL_PRIO_LSB+:16],
-                  prio);
-    env.expect_eq($sformatf("read rule %0d profile", rid), item.cpl_beats[0][CPL_PROF_LSB+:4],
-                  prof);
-    env.expect_eq($sformatf("read rule %0d width", rid), item.cpl_beats[0][CPL_WIDE], wide);
-    env.expect_eq($sformatf("read rule %0d action", rid), item.cpl_beats[0][CPL_ACT_LSB+:64], act);
+    env.expect_eq($sformatf("read rule %0d beats", rid), longint'(item.cpl_beats.size()),
+                  longint'(expected_keys.size()) + 1);
+    env.expect_eq($sformatf("read rule %0d priority", rid),
+                  longint'(item.cpl_beats[0][CPL_PRIO_LSB+:16]), longint'(prio));
+    env.expect_eq($sformatf("read rule %0d profile", rid),
+                  longint'(item.cpl_beats[0][CPL_PROF_LSB+:4]), longint'(prof));
+    env.expect_eq($sformatf("read rule %0d width", rid), longint'(item.cpl_beats[0][CPL_WIDE]),
+                  longint'(wide));
+    env.expect_eq($sformatf("read rule %0d action", rid),
+                  longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(act));
     foreach (expected_keys[i])
       if (i + 1 < item.cpl_beats.size())
         env.expect_true($sformatf("read rule %0d key beat %0d", rid, i),
@@ -253,7 +254,7 @@ class acl_directed;
         env.fail($sformatf("%s: expected fail-safe, got %s", lk_note[i], rs_str(lk_mine[i].result)
                  ));
       else if (lk_want[i] >= 0 && !(lk_mine[i].result[RS_HIT] &&
-                                    lk_mine[i].result[RS_RID_LSB+:RS_RID_W] == lk_want[i]))
+                                    int'(lk_mine[i].result[RS_RID_LSB+:RS_RID_W]) == lk_want[i]))
         env.fail($sformatf(
                  "%s: expected rule %0d, got %s", lk_note[i], lk_want[i], rs_str(lk_mine[i].result)
                  ));
@@ -279,6 +280,12 @@ class acl_directed;
     if (!pass) env.fail($sformatf("measurement %s out of its limit", name));
   endfunction
 
+  function void measure_count(string name, longint value, string unit, longint limit, bit pass);
+    $display("MEASURE %s %0d %s limit %0d %s", name, value, unit, limit, pass ? "PASS" : "FAIL");
+    env.checks++;
+    if (!pass) env.fail($sformatf("measurement %s out of its limit", name));
+  endfunction
+
   // ============================================================================
   // reset_only
   // ============================================================================
@@ -299,24 +306,35 @@ class acl_directed;
       env.axil.max_delay = 0;
       env.apply_reset(round == 0 ? 20 : 7);
 
-      // A read and a write go out at once and must wait for the logic to leave
-      // reset; the lookup and the command are offered all through init.
+      // Every input is offered by the first cycle out of reset. The register
+      // port must take its read and write in the first or second cycle, while
+      // the lookup and the command wait for the end of init.
+      early = look(hdr_random(), 0);
+      start_cmd(cmd_pack(cmd_rule(OP_FENCE, 0, 0, 1'b0, 0, '0, '0, '0)), fence_item);
       fork
         begin
           bit [31:0] id;
           bit [ 1:0] id_resp;
           env.axil.read(REG_ID, id, id_resp, ok);
           env.expect_true("first read answered", ok);
-          env.expect_eq("ID read in the first cycle", id, ID_VALUE);
+          env.expect_eq("ID read in the first cycle", longint'(id), longint'(ID_VALUE));
+          $display("reset_only: read address taken %0d cycles after the logic left reset",
+                   env.axil.last_ar_handshake - env.logic_out_of_reset);
+          env.expect_true("read address taken at once after reset",
+                          env.axil.last_ar_handshake > env.logic_out_of_reset &&
+                          env.axil.last_ar_handshake <= env.logic_out_of_reset + 2);
         end
         begin
           env.axil.write(reg_range(3), 32'h0400_0100, 4'hF, w);
           env.expect_true("first write answered", w.done);
-          env.expect_eq("first write response", w.resp, RESP_OKAY);
+          env.expect_eq("first write response", longint'(w.resp), longint'(RESP_OKAY));
+          env.expect_true("write address and data taken at once after reset",
+                          w.aw_handshake > env.logic_out_of_reset &&
+                          w.aw_handshake <= env.logic_out_of_reset + 2 &&
+                          w.w_handshake > env.logic_out_of_reset &&
+                          w.w_handshake <= env.logic_out_of_reset + 2);
         end
       join
-      early = look(hdr_random(), 0);
-      start_cmd(cmd_pack(cmd_rule(OP_FENCE, 0, 0, 1'b0, 0, '0, '0, '0)), fence_item);
 
       // ready levels through init, with STATUS polled alongside
       lk_open  = -1;
@@ -325,7 +343,7 @@ class acl_directed;
       fork
         begin
           longint start = env.sys.cycle;
-          while ((lk_open < 0 || cmd_open < 0) && env.sys.cycle - start < INIT_LIMIT + 2000) begin
+          while ((lk_open < 0 || cmd_open < 0) && env.sys.cycle - start < longint'(INIT_LIMIT) + 2000) begin
             @(posedge env.sys.clk);
             if (lk_open < 0 && env.lk_vif.tready === 1'b1) lk_open = env.sys.cycle;
             if (cmd_open < 0 && env.cmd_vif.tready === 1'b1) cmd_open = env.sys.cycle;
@@ -348,7 +366,7 @@ class acl_directed;
       env.expect_true("s_cmd_tready rose after reset", cmd_open >= 0);
       init_cycles = ((lk_open > cmd_open) ? lk_open : cmd_open) - env.logic_out_of_reset;
       measure(round == 0 ? "init_cycles" : "init_cycles_second_reset", real'(init_cycles), "cycles",
-              real'(INIT_LIMIT), init_cycles <= INIT_LIMIT);
+              real'(INIT_LIMIT), init_cycles <= longint'(INIT_LIMIT));
       foreach (status_zero_ar[i])
       env.expect_true($sformatf(
                       "STATUS.INIT_DONE read 0 at cycle %0d after an input opened at %0d",
@@ -400,7 +418,7 @@ class acl_directed;
       reg_expect(REG_INJ_BITS, 0);
       reg_expect(REG_STAT_REFUSED, 0);
       reg_expect(REG_STAT_MOVES, 0);
-      env.expect_eq("irq after reset", env.sys.irq, 0);
+      env.expect_eq("irq after reset", longint'(env.sys.irq), 0);
 
       // leave changes behind for the next reset to clear
       set_profile(5, KTYPE_L2, 4'hF, 64'h1234_5678_9ABC_DEF0, 64'h0FED_CBA9_8765_4321);
@@ -540,20 +558,47 @@ class acl_directed;
     endcase
   endtask
 
-  // a field value that is never zero and differs from its neighbour v ^ 1
-  function bit [127:0] field_value(key_field_t k);
-    bit [127:0] v = {$urandom(), $urandom(), $urandom(), $urandom()};
-    bit [127:0] width_mask = (k.width >= 128) ? '1 : ((128'h1 << k.width) - 1);
-    v = (v & width_mask) | 128'h2;
-    // ports stay far above the range checkers used in the tests
-    if (k.field == F_SPORT || k.field == F_DPORT) v[15:12] = 4'hA;
-    return v;
-  endfunction
-
   // ============================================================================
   // key_types: every key type and optional field
   // ============================================================================
 
+  // from key_types.txt: field values by key type, checkers and port probes
+  bit           [127:0] kt_value[string];
+  int                   kt_range         [$];
+  bit           [ 31:0] kt_bounds        [$];
+  acl_case_line         kt_probes        [$];
+
+  function string ktype_word(bit [1:0] ktype);
+    case (ktype)
+      KTYPE_IPV4: return "ipv4";
+      KTYPE_IPV6: return "ipv6";
+      default:    return "l2";
+    endcase
+  endfunction
+
+  function bit [1:0] ktype_of_word(string word);
+    if (word == "ipv6") return KTYPE_IPV6;
+    if (word == "l2") return KTYPE_L2;
+    return KTYPE_IPV4;
+  endfunction
+
+  task read_key_types();
+    acl_case_line lines[$];
+    if (!acl_cases::read("key_types.txt", lines)) env.abort("key_types.txt not read");
+    foreach (lines[i]) begin
+      acl_case_line l = lines[i];
+      string op = l.word(0);
+      case (op)
+        "value": kt_value[{l.word(1), " F_", l.word(2)}] = l.hex(3);
+        "range": begin
+          kt_range.push_back(l.dec(1));
+          kt_bounds.push_back({16'(l.dec(3)), 16'(l.dec(2))});
+        end
+        "probe": kt_probes.push_back(l);
+        default: env.fail($sformatf("%s: unknown line %s", l.where(), l.word(0)));
+      endcase
+    end
+  endtask
 
   task key_type_phase(bit [1:0] ktype, int prof_plain, int prof_opt);
     key_field_t fields[$];
@@ -561,7 +606,6 @@ class acl_directed;
     int used_bits;
     bit [127:0] values[$];
     bit wide = (ktype == KTYPE_IPV6);
-    int key_w = wide ? KEY_WIDE_W : KEY_NARROW_W;
     rule_t plain_rules[$];
     rule_t opt_rules[$];
     bit [383:0] v;
@@ -571,11 +615,13 @@ class acl_directed;
     int base_plain = 100 + 64 * prof_plain;
     int base_opt = 100 + 64 * prof_opt;
     int n;
+    int checks_at;
     bit [127:0] zero_sel;
     bit [127:0] zero_opt;
 
     key_fields(ktype, fields, range_lsb, used_bits);
     n = fields.size();
+    checks_at = n + kt_range.size();
     set_profile(prof_plain, ktype, 4'h0, 64'hDEAD_0000_0000_0000 | 64'(prof_plain),
                 64'hFA11_0000_0000_0000 | 64'(prof_plain));
     set_profile(prof_opt, ktype, 4'hF, 64'hDEAD_0000_0000_0000 | 64'(prof_opt),
@@ -585,7 +631,9 @@ class acl_directed;
 
     // one rule per field, in both profiles
     foreach (fields[i]) begin
-      values.push_back(field_value(fields[i]));
+      string name = {ktype_word(ktype), " ", fields[i].field.name()};
+      if (!kt_value.exists(name)) env.fail($sformatf("key_types.txt gives no value for %s", name));
+      values.push_back(kt_value.exists(name) ? kt_value[name] : 128'h2);
       v = '0;
       m = '0;
       put(v, m, fields[i].lsb, fields[i].width, values[i]);
@@ -593,39 +641,35 @@ class acl_directed;
       opt_rules.push_back(rule(base_opt + i, prof_opt, wide, 100 + i, v, m));
     end
 
-    // range hits: checker 2 on the source port, checker 20 on the destination
-    v = '0;
-    m = '0;
-    put(v, m, range_lsb + 2, 1, 1);
-    plain_rules.push_back(rule(base_plain + n, prof_plain, wide, 200, v, m));
-    opt_rules.push_back(rule(base_opt + n, prof_opt, wide, 200, v, m));
-    v = '0;
-    m = '0;
-    put(v, m, range_lsb + 20, 1, 1);
-    plain_rules.push_back(rule(base_plain + n + 1, prof_plain, wide, 201, v, m));
-    opt_rules.push_back(rule(base_opt + n + 1, prof_opt, wide, 201, v, m));
+    // one rule per range checker hit bit
+    foreach (kt_range[k]) begin
+      v = '0;
+      m = '0;
+      put(v, m, range_lsb + kt_range[k], 1, 1);
+      plain_rules.push_back(rule(base_plain + n + k, prof_plain, wide, 200 + k, v, m));
+      opt_rules.push_back(rule(base_opt + n + k, prof_opt, wide, 200 + k, v, m));
+    end
 
     // unused key bits read as zero: first field plus every unused bit at zero
-    zero_sel = field_value(fields[0]) ^ 128'h4;
+    zero_sel = values[0] ^ 128'h4;
     v = '0;
     m = '0;
     put(v, m, fields[0].lsb, fields[0].width, zero_sel);
     for (int b = used_bits; b < range_lsb; b++) m[b] = 1'b1;
     if (!wide) for (int b = KEY_NARROW_W; b < KEY_WIDE_W; b++) m[b] = 1'b0;
-    plain_rules.push_back(rule(base_plain + n + 2, prof_plain, wide, 202, v, m));
-    opt_rules.push_back(rule(base_opt + n + 2, prof_opt, wide, 202, v, m));
+    plain_rules.push_back(rule(base_plain + checks_at, prof_plain, wide, 240, v, m));
+    opt_rules.push_back(rule(base_opt + checks_at, prof_opt, wide, 240, v, m));
 
     // optional fields read as zero when disabled: second field plus those at zero
-    zero_opt = field_value(fields[1]) ^ 128'h4;
+    zero_opt = values[1] ^ 128'h4;
     v = '0;
     m = '0;
     put(v, m, fields[1].lsb, fields[1].width, zero_opt);
     foreach (fields[i]) if (fields[i].option >= 0) put(v, m, fields[i].lsb, fields[i].width, 0);
-    plain_rules.push_back(rule(base_plain + n + 3, prof_plain, wide, 203, v, m));
-    opt_rules.push_back(rule(base_opt + n + 3, prof_opt, wide, 203, v, m));
+    plain_rules.push_back(rule(base_plain + checks_at + 1, prof_plain, wide, 241, v, m));
+    opt_rules.push_back(rule(base_opt + checks_at + 1, prof_opt, wide, 241, v, m));
 
-    reg_wr(reg_range(2), RANGE_SPORT_2);
-    reg_wr(reg_range(20), RANGE_DPORT_20);
+    foreach (kt_range[k]) reg_wr(reg_range(kt_range[k]), kt_bounds[k]);
     insert_balanced(plain_rules);
     insert_balanced(opt_rules);
 
@@ -667,58 +711,38 @@ class acl_directed;
     end
 
     // range checker bounds, inclusive, and the L4 flag
-    begin
-      int sports[6] = '{1000, 1500, 2000, 999, 2001, 1000};
-      int dports[4] = '{3000, 2999, 3001, 3000};
-      for (int k = 0; k < 6; k++) begin
-        h = h0;
-        h.sport = 16'(sports[k]);
-        if (k == 5) h.hvalid[HV_L4] = 1'b0;
-        void'(look(
-            h,
-            prof_plain,
-            (k < 3) ? base_plain + n : WANT_MISS,
-            $sformatf(
-                "source port %0d, L4 flag %0b", sports[k], h.hvalid[HV_L4])
-        ));
-        void'(look(
-            h,
-            prof_opt,
-            (k < 3) ? base_opt + n : WANT_MISS,
-            $sformatf(
-                "source port %0d, L4 flag %0b, options", sports[k], h.hvalid[HV_L4])
-        ));
-      end
-      for (int k = 0; k < 4; k++) begin
-        h = h0;
-        h.dport = 16'(dports[k]);
-        if (k == 3) h.hvalid[HV_L4] = 1'b0;
-        void'(look(
-            h,
-            prof_plain,
-            (k == 0) ? base_plain + n + 1 : WANT_MISS,
-            $sformatf(
-                "destination port %0d, L4 flag %0b", dports[k], h.hvalid[HV_L4])
-        ));
-      end
+    foreach (kt_probes[p]) begin
+      acl_case_line l = kt_probes[p];
+      bit destination = (l.word(1) == "dport");
+      int hit_rule = -1;
+      foreach (kt_range[k]) if ((kt_range[k] >= RG_DPORT_FIRST) == destination) hit_rule = n + k;
+      if (hit_rule < 0) env.fail($sformatf("%s: no range checker on that port", l.where()));
+      h = h0;
+      if (destination) h.dport = 16'(l.dec(2));
+      else h.sport = 16'(l.dec(2));
+      h.hvalid[HV_L4] = (l.dec(3) != 0);
+      void'(look(h, prof_plain, (l.dec(4) != 0) ? base_plain + hit_rule : WANT_MISS, l.where()));
+      void'(look(
+          h, prof_opt, (l.dec(4) != 0) ? base_opt + hit_rule : WANT_MISS, {l.where(), ", options"}
+      ));
     end
 
     h = h0;
     hdr_set(h, fields[0].field, zero_sel);
     h.ecn = 2'b11;
-    void'(look(h, prof_plain, base_plain + n + 2, "unused key bits are zero"));
-    void'(look(h, prof_opt, base_opt + n + 2, "unused key bits are zero, options"));
+    void'(look(h, prof_plain, base_plain + checks_at, "unused key bits are zero"));
+    void'(look(h, prof_opt, base_opt + checks_at, "unused key bits are zero, options"));
 
     h = h0;
     hdr_set(h, fields[1].field, zero_opt);
-    void'(look(h, prof_plain, base_plain + n + 3, "disabled options are zero"));
+    void'(look(h, prof_plain, base_plain + checks_at + 1, "disabled options are zero"));
     void'(look(h, prof_opt, WANT_MISS, "enabled options are not zero"));
 
     // flags clear: the optional fields drop out with options on
     h.hvalid = 8'h00;
     h.dscp   = 0;
     h.inport = 0;
-    void'(look(h, prof_opt, base_opt + n + 3, "options enabled, fields zero, flags clear"));
+    void'(look(h, prof_opt, base_opt + checks_at + 1, "options enabled, fields zero, flags clear"));
 
     settle();
 
@@ -733,6 +757,7 @@ class acl_directed;
 
   task test_key_types();
     start_block();
+    read_key_types();
     key_type_phase(KTYPE_IPV4, 1, 2);
     key_type_phase(KTYPE_IPV6, 3, 4);
     key_type_phase(KTYPE_L2, 5, 6);
@@ -747,8 +772,8 @@ class acl_directed;
                           bit use_dip = 0);
     bit [383:0] v = '0;
     bit [383:0] m = '0;
-    put(v, m, K4_SIP_LSB, 32, sip);
-    if (use_dip) put(v, m, K4_DIP_LSB, 32, dip);
+    put(v, m, K4_SIP_LSB, 32, 128'(sip));
+    if (use_dip) put(v, m, K4_DIP_LSB, 32, 128'(dip));
     return rule(rid, prof, 1'b0, prio, v, m);
   endfunction
 
@@ -763,7 +788,7 @@ class acl_directed;
   function rule_t l2_rule(int rid, int prof, int prio, bit [47:0] dmac);
     bit [383:0] v = '0;
     bit [383:0] m = '0;
-    put(v, m, KL2_DMAC_LSB, 48, dmac);
+    put(v, m, KL2_DMAC_LSB, 48, 128'(dmac));
     return rule(rid, prof, 1'b0, prio, v, m);
   endfunction
 
@@ -866,9 +891,10 @@ class acl_directed;
     unbind_pair(0);
     bind_pair(0, 5);
     reg_expect(reg_bind(0), 32'h5 | 32'h1 << BD_BOUND);
-    for (int i = 0; i < 20; i++) l2.push_back(l2_rule(500 + i, 5, 20 + i, 48'h0200_0000_0000 + i));
+    for (int i = 0; i < 20; i++)
+      l2.push_back(l2_rule(500 + i, 5, 20 + i, 48'h0200_0000_0000 + 48'(i)));
     insert_balanced(l2);
-    foreach (l2[i]) void'(look(l2_hdr(48'h0200_0000_0000 + i), 5, 500 + i, "L2 rule"));
+    foreach (l2[i]) void'(look(l2_hdr(48'h0200_0000_0000 + 48'(i)), 5, 500 + i, "L2 rule"));
     foreach (v6[i])
       void'(look(v6_hdr(addr6(i), addr6(i + 100)), 3, 400 + i, "wide rule beside L2"));
     settle();
@@ -888,72 +914,80 @@ class acl_directed;
   // rule_order: wildcard, repeats, ties and modifies
   // ============================================================================
 
-  task test_rule_order();
-    bit [31:0] a = 32'hC0A8_0001;
-    bit [31:0] b = 32'hC0A8_0102;
-    bit [31:0] c = 32'h0808_0808;
+  // IPv4 rule from case words: source and destination address, * for any
+  function rule_t case_rule(acl_case_line l, int first);
+    bit [383:0] v = '0;
+    bit [383:0] m = '0;
+    rule_t r;
+    if (!l.any(first + 3)) put(v, m, K4_SIP_LSB, 32, l.hex(first + 3));
+    if (!l.any(first + 4)) put(v, m, K4_DIP_LSB, 32, l.hex(first + 4));
+    r = rule(l.dec(first), l.dec(first + 1), 1'b0, l.dec(first + 2), v, m);
+    if (l.count() > first + 5) r.act = 64'(l.hex(first + 5));
+    return r;
+  endfunction
 
-    start_block();
-    set_profile(1, KTYPE_IPV4, 4'h0, 64'hD1, 64'hF1);
-    bind_pair(0, 1);
-    bind_pair(1, 1);
+  function hdr_t case_hdr(acl_case_line l, int first);
+    hdr_t h = hdr_random();
+    if (!l.any(first)) h.sip[31:0] = 32'(l.hex(first));
+    if (!l.any(first + 1)) h.dip[31:0] = 32'(l.hex(first + 1));
+    return h;
+  endfunction
 
-    // all-wildcard rule at the lowest priority
-    insert(1, 1, 1'b0, 0, act_of(1), '0, '0);
-    for (int i = 0; i < 8; i++) void'(look(hdr_random(), 1, 1, "all-wildcard rule"));
+  // runs the commands and lookups of one case file
+  task run_case(string name);
+    acl_case_line lines[$];
+    if (!acl_cases::read(name, lines)) env.abort($sformatf("%s not read", name));
+    foreach (lines[i]) begin
+      acl_case_line l = lines[i];
+      string op = l.word(0);
+      rule_t r;
+      case (op)
+        "profile":
+        set_profile(l.dec(1), ktype_of_word(l.word(2)), 4'h0, 64'(l.hex(3)), 64'(l.hex(4)));
+        "bind": bind_pair(l.dec(1), l.dec(2));
+        "insert": insert_rule(case_rule(l, 1));
+        "modify": begin
+          r = case_rule(l, 1);
+          modify(r.rid, r.prof, r.wide, r.prio, r.act, r.value, r.mask);
+        end
+        "action": modify_action(l.dec(1), l.dec(2), 64'(l.hex(3)));
+        "delete": delete_rule(l.dec(1));
+        "read": begin
+          r = case_rule(l, 1);
+          read_expect(r.rid, r.prof, r.wide, r.prio, r.act, r.value, r.mask);
+        end
+        "lookup": begin
+          int want = (l.word(4) == "miss") ? WANT_MISS : l.dec(4);
+          int count = (l.count() > 5) ? l.dec(5) : 1;
+          for (int k = 0; k < count; k++) void'(look(case_hdr(l, 2), l.dec(1), want, l.where()));
+        end
+        "burst": case_burst(l);
+        "settle": settle();
+        default: env.fail($sformatf("%s: unknown line %s", l.where(), l.word(0)));
+      endcase
+    end
+  endtask
 
-    // equal priorities: the earlier insert wins
-    insert_rule(v4_rule(10, 1, 100, a, 0));
-    insert_rule(v4_rule(11, 1, 100, a, b, 1));
-    insert_rule(v4_rule(12, 1, 100, a, b, 1));
-    void'(look(v4_hdr(a, b), 1, 10, "tie goes to the first insert"));
-    void'(look(v4_hdr(a, c), 1, 10, "only the source rule"));
-    void'(look(v4_hdr(c, b), 1, 1, "falls to the wildcard"));
-    settle();
-
-    // a full modify ranks as a new insert
-    modify(10, 1, 1'b0, 100, 64'h1111_0000_0000_0001, v4_rule(10, 1, 100, a, 0).value, v4_rule(
-           10, 1, 100, a, 0).mask);
-    void'(look(v4_hdr(a, b), 1, 11, "full modify moved behind its equals"));
-    void'(look(v4_hdr(a, c), 1, 10, "modified rule still matches"));
-
-    // an action-only modify keeps its place
-    modify_action(11, 1, 64'h2222_0000_0000_0001);
-    void'(look(v4_hdr(a, b), 1, 11, "action-only modify keeps its place"));
-    settle();
-    read_expect(11, 1, 1'b0, 100, 64'h2222_0000_0000_0001, v4_rule(11, 1, 100, a, b, 1).value,
-                v4_rule(11, 1, 100, a, b, 1).mask);
-
-    // higher priority wins, and a priority change re-ranks
-    insert_rule(v4_rule(13, 1, 200, a, b, 1));
-    void'(look(v4_hdr(a, b), 1, 13, "higher priority wins"));
-    settle();
-    modify(13, 1, 1'b0, 50, act_of(13), v4_rule(13, 1, 50, a, b, 1).value, v4_rule(
-           13, 1, 50, a, b, 1).mask);
-    void'(look(v4_hdr(a, b), 1, 11, "lowered rule falls behind"));
-    settle();
-
-    // the same rule on consecutive cycles
+  // lookups offered back to back; most must be accepted on consecutive cycles
+  task case_burst(acl_case_line l);
+    acl_lk_item burst[$];
+    int back_to_back = 0;
     env.set_lk_rate(100);
-    for (int i = 0; i < 200; i++) void'(look(v4_hdr(a, b), 1, 11, "same rule back to back"));
+    for (int k = 0; k < l.dec(5); k++)
+      burst.push_back(look(case_hdr(l, 2), l.dec(1), l.dec(4), l.where()));
     settle();
+    for (int k = 1; k < burst.size(); k++)
+      if (burst[k].accept == burst[k-1].accept + 1 && burst[k].result[RS_HIT] &&
+          burst[k-1].result[RS_HIT])
+        back_to_back++;
+    $display("%s: %0d hits of one rule in the cycle after another", l.where(), back_to_back);
+    env.expect_true($sformatf("%s: hits of one rule on consecutive cycles", l.where()),
+                    back_to_back >= 3 * burst.size() / 4);
+  endtask
 
-    // ties broken again after a delete and a re-insert
-    insert_rule(v4_rule(20, 1, 300, c, 0));
-    insert_rule(v4_rule(21, 1, 300, c, 0));
-    insert_rule(v4_rule(22, 1, 300, c, 0));
-    void'(look(v4_hdr(c, b), 1, 20, "first of three equal rules"));
-    settle();
-    delete_rule(20);
-    void'(look(v4_hdr(c, b), 1, 21, "second of three equal rules"));
-    settle();
-    insert_rule(v4_rule(20, 1, 300, c, 0));
-    void'(look(v4_hdr(c, b), 1, 21, "re-inserted rule ranks last"));
-
-    // wildcard gone: misses again
-    delete_rule(1);
-    void'(look(v4_hdr(32'h0101_0101, 0), 1, WANT_MISS, "miss after the wildcard is deleted"));
-    settle();
+  task test_rule_order();
+    start_block();
+    run_case("rule_order.txt");
   endtask
 
   // ============================================================================
@@ -978,6 +1012,10 @@ class acl_directed;
       if (seen.size() == 0 || seen[$] != value) seen.push_back(value);
     end
     $display("%s: answers in order %p", what, seen);
+
+    // the change must land inside the stream, or nothing was in flight
+    env.expect_true($sformatf("%s: stream starts before the change and ends after it", what),
+                    seen.size() > 0 && seen[0] == states[0] && seen[$] == states[$]);
   endtask
 
   task stream_during(hdr_t h, int prof, int count, output acl_lk_item items[$]);
@@ -997,7 +1035,7 @@ class acl_directed;
     insert(31, 1, 1'b0, 5, act_of(31), '0, '0);
 
     for (int round = 0; round < 4; round++) begin
-      env.set_lk_rate(round % 2 ? 100 : 70);
+      env.set_lk_rate((round % 2 == 1) ? 100 : 70);
 
       // delete under a stream of hits: rule 30, then the fallback
       stream_during(v4_hdr(a, 0), 1, 600, items);
@@ -1178,15 +1216,24 @@ class acl_directed;
     refused_count += 4;
     check_unchanged(r1, r2, "after binds on pairs with rules");
 
-    // equal priorities run out of gap before the table is full
+    // Equal priorities close their gap before the table is full. A build
+    // with moves places the next insert and modify, one without refuses them.
     for (int i = 0; i < equal_count; i++) insert_rule(v4_rule(40 + i, 1, 10, 32'h0C00_0000 + i, 0));
     over = v4_rule(39, 1, 10, 32'h0C00_0039, 0);
-    refuse(cmd_pack(cmd_rule(OP_INSERT, 39, 1, 1'b0, 10, over.act, over.value, over.mask)),
-           ST_MOVE_NEEDED);
-    refuse(cmd_pack(cmd_rule(OP_MODIFY, 1, 1, 1'b0, 10, r1.act, r1.value, r1.mask)),
-           ST_MOVE_NEEDED);
-    void'(look(v4_hdr(32'h0C00_0039, 0), 1, WANT_MISS, "refused rule is absent"));
-    check_unchanged(r1, r2, "after move-needed refusals");
+    if (BUILD_FEATURES[FEAT_MOVES]) begin
+      insert_rule(over);
+      modify(1, 1, 1'b0, 10, r1.act, r1.value, r1.mask);
+      void'(look(v4_hdr(32'h0C00_0039, 0), 1, 39, "rule placed by moves"));
+      check_unchanged(r1, r2, "after an insert and a modify placed by moves");
+      delete_rule(39);
+    end else begin
+      refuse(cmd_pack(cmd_rule(OP_INSERT, 39, 1, 1'b0, 10, over.act, over.value, over.mask)),
+             ST_MOVE_NEEDED);
+      refuse(cmd_pack(cmd_rule(OP_MODIFY, 1, 1, 1'b0, 10, r1.act, r1.value, r1.mask)),
+             ST_MOVE_NEEDED);
+      void'(look(v4_hdr(32'h0C00_0039, 0), 1, WANT_MISS, "refused rule is absent"));
+      check_unchanged(r1, r2, "after move-needed refusals");
+    end
     for (int i = 0; i < equal_count; i++) delete_rule(40 + i);
 
     // fill the wide profile exactly, without moves
@@ -1278,15 +1325,15 @@ class acl_directed;
       v = '0;
       m = '0;
       case (i % 3)
-        0: put(v, m, K4_SIP_LSB, 32, 32'h0A01_0000 + i);
+        0: put(v, m, K4_SIP_LSB, 32, {96'd0, 32'h0A01_0000 + 32'(i)});
         1: begin
-          put(v, m, K4_DPORT_LSB, 16, 16'(100 + i));
-          put(v, m, K4_PROTO_LSB, 8, 8'd6);
+          put(v, m, K4_DPORT_LSB, 16, {112'd0, 16'(100 + i)});
+          put(v, m, K4_PROTO_LSB, 8, 6);
         end
         default: put(v, m, K4_RANGE_LSB + (i % 32), 1, 1);
       endcase
       v4.push_back(rule(2000 + i, 1, 1'b0, 100 + i, v, m));
-      l2.push_back(l2_rule(2100 + i, 5, 100 + i, 48'h0200_0000_1000 + i));
+      l2.push_back(l2_rule(2100 + i, 5, 100 + i, 48'h0200_0000_1000 + 48'(i)));
     end
     v4.push_back(rule(2099, 1, 1'b0, 1, '0, '0));
     insert_balanced(v4);
@@ -1380,7 +1427,7 @@ class acl_directed;
     acl_cmd_item item;
     for (int i = 0; i < count; i++) begin
       int rid = 2500 + $urandom_range(15, 0);
-      if ($urandom_range(1, 0))
+      if ($urandom_range(1, 0) == 1)
         start_cmd(cmd_pack(
                   cmd_rule(
                       OP_INSERT,
@@ -1417,7 +1464,7 @@ class acl_directed;
     env.axil.read(REG_ID, data, resp, ok);
     env.axil.max_delay = 2;
     env.expect_true("read right after reset answered", ok);
-    env.expect_eq("ID right after reset", data, ID_VALUE);
+    env.expect_eq("ID right after reset", longint'(data), longint'(ID_VALUE));
     env.wait_init();
   endtask
 
@@ -1436,7 +1483,7 @@ class acl_directed;
       send_random_commands(20);
       env.idle($urandom_range(900, 300));
       quiet_restart();
-      env.expect_eq("lookups dropped by reset", env.lk.outstanding(), 0);
+      env.expect_eq("lookups dropped by reset", longint'(env.lk.outstanding()), 0);
       reg_expect(reg_bind(0), 0);
       reg_expect(reg_prof(1, REG_PROF_CTRL), 0);
       reg_expect(reg_range(0), RANGE_RESET);
@@ -1549,7 +1596,7 @@ class acl_directed;
     reg_wr(REG_INJ_ADDR, 32'(offset));
     reg_wr(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
     env.axil.write(REG_INJ_CTRL, 32'(ET_CONFIG) | 32'(two) << INJ_TWO | 32'h1 << INJ_GO, 4'hF, w);
-    env.expect_eq("injection write response", w.resp, RESP_OKAY);
+    env.expect_eq("injection write response", longint'(w.resp), longint'(RESP_OKAY));
     start = env.sys.cycle;
     do begin
       env.axil.read(REG_INJ_CTRL, data, resp, ok);
@@ -1599,22 +1646,22 @@ class acl_directed;
     sec++;
     env.idle(300);
     reg_expect(range_offset, range4);
-    reg_expect(reg_err_sec(ET_CONFIG), sec);
-    reg_expect(reg_err_ded(ET_CONFIG), 0);
+    reg_expect(reg_err_sec(int'(ET_CONFIG)), sec);
+    reg_expect(reg_err_ded(int'(ET_CONFIG)), 0);
     expect_log(0, range_offset, 1);
     reg_expect(REG_IRQ_RAW, 32'h1 << IRQ_SEC, 32'h1 << IRQ_SEC);
-    env.expect_eq("irq after a single-bit error", env.sys.irq, 1);
+    env.expect_eq("irq after a single-bit error", longint'(env.sys.irq), 1);
     reg_wr(REG_IRQ_RAW, 32'h3F);
     reg_expect(REG_IRQ_RAW, 0);
     reg_expect(REG_IRQ_PENDING, 0);
-    env.expect_eq("irq cleared", env.sys.irq, 0);
+    env.expect_eq("irq cleared", longint'(env.sys.irq), 0);
 
     queue_traffic(1500);
     inject_config(range_offset, CFG_RANGE_DATA_W + 3, 0, 0);
     sec++;
     env.idle(300);
     reg_expect(range_offset, range4);
-    reg_expect(reg_err_sec(ET_CONFIG), sec);
+    reg_expect(reg_err_sec(int'(ET_CONFIG)), sec);
     expect_log(0, range_offset, 1);
 
     queue_traffic(1500);
@@ -1622,7 +1669,7 @@ class acl_directed;
     sec++;
     env.idle(300);
     reg_expect(ctrl1, 32'(KTYPE_IPV4));
-    reg_expect(reg_err_sec(ET_CONFIG), sec);
+    reg_expect(reg_err_sec(int'(ET_CONFIG)), sec);
     expect_log(0, ctrl1, 1);
     look_both("after single-bit errors", 0, 0);
     settle();
@@ -1632,7 +1679,7 @@ class acl_directed;
     inject_config(range_offset, 1, 17, 1);
     env.idle(200);
     for (int i = 0; i < 20; i++) look_both("range checker with two flipped bits", 1, 1);
-    reg_expect(reg_err_ded(ET_CONFIG), 1);
+    reg_expect(reg_err_ded(int'(ET_CONFIG)), 1);
     expect_log(1, range_offset, 1);
     reg_expect(REG_IRQ_RAW, 32'h1 << IRQ_DED, 32'h1 << IRQ_DED);
     settle();
@@ -1647,7 +1694,7 @@ class acl_directed;
     inject_config(ctrl5, 5, 6, 1);
     env.idle(200);
     for (int i = 0; i < 20; i++) look_both("L2 profile control with two flipped bits", 0, 1);
-    reg_expect(reg_err_ded(ET_CONFIG), 2);
+    reg_expect(reg_err_ded(int'(ET_CONFIG)), 2);
     expect_log(1, ctrl5, 1);
     settle();
 
@@ -1668,8 +1715,8 @@ class acl_directed;
     // miss action word, addressed by its low offset: one bit in each half
     // and one check bit, then two bits
     sec = 0;
-    reg_wr(reg_err_sec(ET_CONFIG), 0);
-    reg_wr(reg_err_ded(ET_CONFIG), 0);
+    reg_wr(reg_err_sec(int'(ET_CONFIG)), 0);
+    reg_wr(reg_err_ded(int'(ET_CONFIG)), 0);
     foreach (miss_bits[i]) begin
       queue_traffic(800);
       inject_config(miss5, miss_bits[i], 0, 0);
@@ -1677,7 +1724,7 @@ class acl_directed;
       env.idle(200);
       reg_expect(miss5, miss5_value[31:0]);
       reg_expect(miss5 + 16'h4, miss5_value[63:32]);
-      reg_expect(reg_err_sec(ET_CONFIG), sec);
+      reg_expect(reg_err_sec(int'(ET_CONFIG)), sec);
       expect_log(0, miss5, 1);
     end
     settle();
@@ -1685,7 +1732,7 @@ class acl_directed;
     inject_config(miss5, 3, 50, 1);
     env.idle(200);
     for (int i = 0; i < 10; i++) look_both("L2 miss action with two flipped bits", 0, 1);
-    reg_expect(reg_err_ded(ET_CONFIG), 1);
+    reg_expect(reg_err_ded(int'(ET_CONFIG)), 1);
     expect_log(1, miss5, 1);
     settle();
 
@@ -1729,6 +1776,7 @@ class acl_directed;
     measure("rate_line_results_per_cycle", per_cycle, "results/cycle", LINE_MPPS / CLK_MHZ,
             per_cycle >= LINE_MPPS / CLK_MHZ);
     measure("rate_line", mpps, "Mpps", LINE_MPPS, mpps >= LINE_MPPS);
+    env.expect_eq("every lookup accepted", env.lk.count_accepted, longint'(count));
     env.expect_eq("every accepted lookup answered", env.rs.count, env.lk.count_accepted);
   endtask
 
@@ -1763,7 +1811,7 @@ class acl_directed;
     $display("latency: min %0d max %0d cycles over %0d results", env.sb.latency_min,
              env.sb.latency_max, env.sb.results_checked);
     env.expect_eq("latency is fixed (largest minus smallest)",
-                  env.sb.latency_max - env.sb.latency_min, 0);
+                  longint'(env.sb.latency_max) - longint'(env.sb.latency_min), 0);
     measure("latency", real'(env.sb.latency_max), "cycles", real'(LATENCY_LIMIT),
             env.sb.latency_max <= LATENCY_LIMIT && env.sb.latency_max == env.sb.latency_min);
   endtask

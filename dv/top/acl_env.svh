@@ -101,7 +101,7 @@ class acl_env;
     @(negedge sys.clk);
     sys.rst_n = 1'b1;
     @(posedge sys.clk);
-    logic_out_of_reset = sys.cycle + RESET_SYNC_CYCLES - 1;
+    logic_out_of_reset = sys.cycle + longint'(RESET_SYNC_CYCLES) - 1;
   endtask
 
   // waits for the lookup input to open and returns cycles from reset exit
@@ -109,7 +109,7 @@ class acl_env;
     longint start = sys.cycle;
     while (lk_vif.tready !== 1'b1) begin
       @(posedge sys.clk);
-      if (sys.cycle - start > limit) begin
+      if (sys.cycle - start > longint'(limit)) begin
         abort($sformatf("s_lk_tready still low %0d cycles after reset", limit));
         return;
       end
@@ -163,7 +163,7 @@ class acl_env;
     while (!item.sent) begin
       @(posedge sys.clk);
       if (!sys.rst_n) return;
-      if (sys.cycle - start > limit) begin
+      if (sys.cycle - start > longint'(limit)) begin
         abort($sformatf("command %0d not accepted in %0d cycles", item.seq, limit));
         return;
       end
@@ -175,7 +175,7 @@ class acl_env;
     while (!item.cpl_seen) begin
       @(posedge sys.clk);
       if (!sys.rst_n) return;
-      if (sys.cycle - start > limit) begin
+      if (sys.cycle - start > longint'(limit)) begin
         abort($sformatf("command %0d got no completion in %0d cycles", item.seq, limit));
         return;
       end
@@ -211,7 +211,7 @@ class acl_env;
     longint start = sys.cycle;
     while (!(sb.commands_settled() && sb.lookups_settled())) begin
       @(posedge sys.clk);
-      if (sys.cycle - start > limit) begin
+      if (sys.cycle - start > longint'(limit)) begin
         abort($sformatf(
               "drain: %0d lookups queued, %0d awaiting results, %0d completions outstanding",
               lk.outstanding(),

@@ -13,6 +13,7 @@ package acl_env_pkg;
   `include "acl_axil_master.svh"
   `include "acl_scoreboard.svh"
   `include "acl_env.svh"
+  `include "acl_cases.svh"
   `include "acl_directed.svh"
 
 endpackage

@@ -204,7 +204,8 @@ class acl_scoreboard;
     while (cver_lo < cmds.size() && cmds[cver_lo].cpl_seen && cmds[cver_lo].cpl_first_valid < accept)
     cver_lo++;
     cver_hi = 0;
-    while (cver_hi < cmds.size() && cmds[cver_hi].first_beat < accept + CMD_OLD_WINDOW) cver_hi++;
+    while (cver_hi < cmds.size() && cmds[cver_hi].first_beat < accept + longint'(CMD_OLD_WINDOW))
+    cver_hi++;
 
     gver_lo = 0;
     while (gver_lo < cfgs.size() && new_from(
@@ -214,7 +215,8 @@ class acl_scoreboard;
     ) < accept)
     gver_lo++;
     gver_hi = 0;
-    while (gver_hi < cfgs.size() && cfgs[gver_hi].w_handshake < accept + CFG_OLD_WINDOW) gver_hi++;
+    while (gver_hi < cfgs.size() && cfgs[gver_hi].w_handshake < accept + longint'(CFG_OLD_WINDOW))
+    gver_hi++;
   endfunction
 
   local function void take_results();

@@ -35,6 +35,9 @@ package acl_tb_pkg;
   localparam real LINE_MPPS = 297.6;
   localparam int LATENCY_LIMIT = 128;
   localparam int INIT_LIMIT = 16384;
+  localparam int UPDATE_LIMIT = 850;
+  // 1 M updates per second at 425 MHz
+  localparam int UPDATE_PERIOD = 425;
   localparam int RESET_SYNC_CYCLES = 2;
 
   // change windows: a lookup this far ahead of a change sees the old state
@@ -278,6 +281,8 @@ package acl_tb_pkg;
 
   localparam bit [31:0] ID_VALUE = 32'h4457_4143;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [31:0] BUILD_FEATURES = 32'h0000_0011;
+  localparam int FEAT_MOVES = 0;
 
   // identity and control fields
   localparam int CF_ROWS_LSB = 0;
