@@ -222,6 +222,11 @@ module tb_acl_top;
     directed.measure(name, value, unit, limit, pass);
   endfunction
 
+  function automatic void measure_count(string name, longint value, string unit, longint limit,
+                                        bit pass);
+    directed.measure_count(name, value, unit, limit, pass);
+  endfunction
+
   task automatic start_block();
     directed.start_block();
   endtask

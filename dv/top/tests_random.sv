@@ -178,7 +178,7 @@ function automatic lk_beat_t rnd_beat_for(acl_rule r, bit [7:0] ctrl, bit near =
     if (r.value[roff+i]) begin
       d[LK_HVALID_LSB+HV_L4] = 1'b1;
       if (!port_cared[side] && low <= high) begin
-        d[(side?LK_DPORT_LSB : LK_SPORT_LSB)+:16] = 16'($urandom_range(high, low));
+        d[((side==1)?LK_DPORT_LSB : LK_SPORT_LSB)+:16] = 16'($urandom_range(high, low));
         port_cared[side] = 1'b1;
       end
     end
@@ -202,6 +202,7 @@ int rnd_status_count[bit [7:0]];
 int rnd_lk_aimed = 0;
 int rnd_lk_aimed_hits = 0;
 longint rnd_upd_max = 0;
+int rnd_upd_slow = 0;
 bit rnd_stop;
 
 function automatic int rnd_pick(int n);
@@ -248,6 +249,7 @@ task automatic rnd_retire_one();
     longint took = item.cpl_first_valid - item.first_beat;
     rnd_status_count[st] = rnd_status_count.exists(st) ? rnd_status_count[st] + 1 : 1;
     if (took > rnd_upd_max) rnd_upd_max = took;
+    if (took > longint'(UPDATE_LIMIT)) rnd_upd_slow++;
   end
 endtask
 
@@ -396,7 +398,7 @@ task automatic rnd_command(int prof, int fill_target_pct);
     case ($urandom_range(
         2, 0
     ))
-      0: b[0][CMD_OP_LSB+:8] = ($urandom_range(1, 0)) ? 8'h00 : 8'($urandom_range(255, 7));
+      0: b[0][CMD_OP_LSB+:8] = ($urandom_range(1, 0) == 1) ? 8'h00 : 8'($urandom_range(255, 7));
       1: void'(b.pop_back());
       default: b.push_back(b[1]);
     endcase
@@ -466,7 +468,8 @@ task automatic rnd_register_activity();
       end
       7: reg_rd(reg_range($urandom_range(RANGES - 1, 0)), data);
       8:
-      reg_rd(reg_prof(prof, 16'(8 * $urandom_range(2, 0) + ($urandom_range(1, 0) ? 4 : 0))), data);
+      reg_rd(reg_prof(prof, 16'(8 * $urandom_range(2, 0) + (($urandom_range(1, 0) == 1) ? 4 : 0))),
+             data);
       default: reg_rd(reg_bind($urandom_range(PAIRS - 1, 0)), data);
     endcase
   end
@@ -494,10 +497,10 @@ task automatic rnd_rebind(int pair);
     if (rnd_pair_of(model.rid_rule[rid]) == pair) q.push_back(model.rid_rule[rid]);
   end
   // a bind before the deletes is refused while the pair holds rules
-  if (q.size() > 0 && $urandom_range(1, 0)) rnd_bind(pair, prof);
+  if (q.size() > 0 && $urandom_range(1, 0) == 1) rnd_bind(pair, prof);
   foreach (q[i]) rnd_issue(rnd_simple_cmd(OP_DELETE, q[i].rid));
   rnd_wait_commands();
-  if (!model.prof_bound(prof) && $urandom_range(1, 0))
+  if (!model.prof_bound(prof) && $urandom_range(1, 0) == 1)
     rnd_setup_profile(prof, 2'($urandom_range(2, 0)));
   if ($urandom_range(4, 0) == 0) rnd_issue(rnd_simple_cmd(OP_BIND, 0, 0, pair, 1'b1));
   else rnd_bind(pair, prof);
@@ -520,7 +523,7 @@ task automatic rnd_check_at_rest();
   reg_rd(REG_STATUS, data);
 endtask
 
-task automatic rnd_report(string name);
+task automatic rnd_report_status(string name);
   int total = 0;
   foreach (rnd_status_count[s]) total += rnd_status_count[s];
   foreach (rnd_status_count[s])
@@ -533,6 +536,10 @@ task automatic rnd_report(string name);
         rnd_status_count[s],
         100.0 * rnd_status_count[s] / ((total > 0) ? total : 1)
     );
+endtask
+
+task automatic rnd_report(string name);
+  rnd_report_status(name);
   foreach (rnd_aimed[i]) begin
     if (!rnd_aimed[i].done) continue;
     rnd_lk_aimed++;
@@ -583,7 +590,7 @@ task automatic rnd_mix(int phases, int cmds_per_phase, int fill_target_pct);
       default: env_set_rs_ready(60);
     endcase
     env_set_line_rate();
-    env_set_cpl_ready(($urandom_range(1, 0)) ? 100 : $urandom_range(90, 20));
+    env_set_cpl_ready(($urandom_range(1, 0) == 1) ? 100 : $urandom_range(90, 20));
     cmd.gap_pct   = cmd_gap;
     rnd_cmd_limit = $urandom_range(8, 1);
 
@@ -684,18 +691,20 @@ task automatic review_bind_order(int rounds);
 
   foreach (b_items[i]) begin
     if (!b_items[i].done) continue;
-    if (b_items[i].result[RS_HIT] && b_items[i].result[RS_RID_LSB+:RS_RID_W] == rid_r) b_hits_r++;
-    if (b_items[i].result[RS_HIT] && b_items[i].result[RS_RID_LSB+:RS_RID_W] == rid_s) b_hits_s++;
+    if (b_items[i].result[RS_HIT] && int'(b_items[i].result[RS_RID_LSB+:RS_RID_W]) == rid_r)
+      b_hits_r++;
+    if (b_items[i].result[RS_HIT] && int'(b_items[i].result[RS_RID_LSB+:RS_RID_W]) == rid_s)
+      b_hits_s++;
   end
   foreach (a_items[i])
     if (a_items[i].done && a_items[i].result[RS_HIT] &&
-      a_items[i].result[RS_RID_LSB+:RS_RID_W] == rid_s)
+      int'(a_items[i].result[RS_RID_LSB+:RS_RID_W]) == rid_s)
       a_hits_s++;
   $display("bind_after_delete: %0d B lookups, %0d returned R; %0d A lookups, %0d returned S;",
            b_items.size(), b_hits_r, a_items.size(), a_hits_s);
   $display("bind_after_delete: %0d B lookups returned B's own rule S", b_hits_s);
-  expect_eq("B lookups that returned A's deleted rule", b_hits_r, 0);
-  expect_eq("A lookups that returned B's rule", a_hits_s, 0);
+  expect_eq("B lookups that returned A's deleted rule", longint'(b_hits_r), 0);
+  expect_eq("A lookups that returned B's rule", longint'(a_hits_s), 0);
   // the stimulus must have reached the new binding, or the test shows nothing
   checks++;
   if (b_hits_s == 0) env_fail("no B lookup hit B's own rule; the bind was never exercised");
@@ -784,7 +793,7 @@ task automatic review_cfg_protect(bit ranges);
   for (int i = 0; i < RANGES; i++) rnd_range_rewrite(i);
   rnd_bind(0, prof_a);
   rnd_bind(1, prof_b);
-  for (int n = 0; n < 40; n++) rnd_command((n % 2) ? prof_b : prof_a, 60);
+  for (int n = 0; n < 40; n++) rnd_command((n % 2 == 1) ? prof_b : prof_a, 60);
   rnd_wait_commands();
   r5 = model.range_value(5);
   ctrl_a = model.prof_ctrl(prof_a);
@@ -814,16 +823,15 @@ endtask
 // ============================================================================
 
 // Fills a profile with rules of one priority, then runs delete and insert
-// pairs at that priority near 90% of the reachable fill. Reports how many
-// inserts are refused with MOVE_NEEDED; every completion is checked.
+// pairs at that priority near 90% of the table. The requirement holds only
+// when no insert with a free position in its profile is refused and every
+// command completes within the update limit.
 task automatic review_equal_prio();
   int prof = 1;
   int positions;
   int placed = 0;
-  int refused = 0;
-  int tried = 0;
   int first_refusal = -1;
-  acl_cmd_item item;
+  int move_needed;
   bit [383:0] value;
   bit [383:0] mask;
 
@@ -845,23 +853,18 @@ task automatic review_equal_prio();
 
   // one run of equal priority from an empty table
   for (int n = 0; n < positions; n++) begin
+    int held = model.rule_count(prof);
     rnd_rule_key(model.prof_ctrl(prof), value, mask);
-    env_cmd_start(rnd_rule_cmd(OP_INSERT, 1000 + n, prof, 1'b0, 16'(500), rnd_action(), value, mask
-                  ), item);
-    env_cmd_done(item);
+    rnd_issue(rnd_rule_cmd(OP_INSERT, 1000 + n, prof, 1'b0, 16'(500), rnd_action(), value, mask));
+    rnd_wait_commands();
     void'(lk.send(hdr_pack(hdr_random()), lk_user(prof, 64)));
-    if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) placed++;
+    if (model.rule_count(prof) > held) placed++;
     else if (first_refusal < 0) first_refusal = n;
-    if (item.cpl_seen && item.cpl_first_valid - item.first_beat > rnd_upd_max)
-      rnd_upd_max = item.cpl_first_valid - item.first_beat;
   end
-  $display("MEASURE equal_prio_run_fill %0.2f %% limit 90.00 %s", 100.0 * placed / positions,
-           (100 * placed >= 90 * positions) ? "PASS" : "FAIL");
   $display("equal_priority_fill: %0d of %0d equal-priority inserts placed, first refusal at %0d",
            placed, positions, first_refusal);
 
-  // a table mostly of spread priorities with one long equal run, then
-  // delete and insert pairs at the run's priority
+  // a table mostly of spread priorities with one long equal run
   begin
     int rids[$];
     foreach (model.rid_rule[rid]) rids.push_back(rid);
@@ -876,7 +879,7 @@ task automatic review_equal_prio();
                 1'b0,
                 ($urandom_range(
                     1, 0
-                )) ? 16'(500) : rnd_prio(),
+                ) == 1) ? 16'(500) : rnd_prio(),
                 rnd_action(),
                 value,
                 mask
@@ -884,29 +887,200 @@ task automatic review_equal_prio();
     end
     rnd_wait_commands();
   end
+
+  // delete and insert pairs at the run's priority
+  rnd_cmd_limit = 1;
   for (int n = 0; n < 4 * positions; n++) begin
     acl_rule r = rnd_some_rule(prof);
-    if (r != null && (100 * model.rule_count(prof) >= 90 * positions || n % 2))
-      rnd_issue(rnd_simple_cmd(OP_DELETE, r.rid));
+    if (r != null && (100 * model.rule_count(prof) >= 90 * positions || n % 2 == 1))
+      rnd_issue(rnd_simple_cmd(OP_DELETE, int'(r.rid)));
     rnd_rule_key(model.prof_ctrl(prof), value, mask);
+    rnd_issue(rnd_rule_cmd(
+              OP_INSERT, rnd_free_rid(), prof, 1'b0, 16'(500), rnd_action(), value, mask));
     rnd_wait_commands();
-    env_cmd_start(rnd_rule_cmd(
-                  OP_INSERT, rnd_free_rid(), prof, 1'b0, 16'(500), rnd_action(), value, mask),
-                  item);
-    env_cmd_done(item);
     void'(lk.send(hdr_pack(hdr_random()), lk_user(prof, 64)));
-    tried++;
-    if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_MOVE_NEEDED) refused++;
-    if (item.cpl_seen && item.cpl_first_valid - item.first_beat > rnd_upd_max)
-      rnd_upd_max = item.cpl_first_valid - item.first_beat;
   end
-  if (tried == 0) env_fail("no insert was tried at the run's priority");
-  $display("MEASURE equal_prio_move_needed %0.2f %% limit 0.00 %s", 100.0 * refused / tried,
-           (refused == 0) ? "PASS" : "FAIL");
-  $display("equal_priority_fill: %0d of %0d inserts at the run's priority refused with MOVE_NEEDED",
-           refused, tried);
-  measure("equal_prio_update_max", real'(rnd_upd_max), "cycles", 850.0, rnd_upd_max <= 850);
   env_drain();
+
+  // MOVE_NEEDED is only given while the profile has a free position
+  rnd_report_status(test_name);
+  move_needed = rnd_status_count.exists(ST_MOVE_NEEDED) ? rnd_status_count[ST_MOVE_NEEDED] : 0;
+  measure_count("equal_prio_move_needed", longint'(move_needed), "refusals", 0, move_needed == 0);
+  measure_count("equal_prio_update_max", rnd_upd_max, "cycles", longint'(UPDATE_LIMIT),
+                rnd_upd_max <= longint'(UPDATE_LIMIT));
+  $display("equal_priority_fill: %0d commands took more than %0d cycles", rnd_upd_slow,
+           UPDATE_LIMIT);
+endtask
+
+// ============================================================================
+// Update load
+// ============================================================================
+
+// Insert order for rules of distinct, falling priorities (index 0 highest):
+// every insert lands on the gap middle between rules already placed, so the
+// fill needs no move. The gap is given by the positions a and b around it.
+function automatic void rnd_fill_order(int a, int b, int first, int last, ref int order[$]);
+  int count = last - first + 1;
+  int free = b - a - 1;
+  int middle = (a + b) / 2;
+  int left_free = middle - a - 1;
+  int pick;
+  if (count <= 0) return;
+  pick = first + ((free > 1) ? ((count - 1) * left_free) / (free - 1) : 0);
+  order.push_back(pick);
+  rnd_fill_order(a, middle, first, pick - 1, order);
+  rnd_fill_order(middle, b, pick + 1, last, order);
+endfunction
+
+// Random inserts, deletes and modifies at one command per UPDATE_PERIOD
+// cycles on average, on a table kept near fill_pct full, with lookups at line
+// rate. Each command is timed from its first beat to its completion.
+task automatic update_rate(int updates, int fill_pct);
+  int                  prof = 1;
+  int                  positions;
+  int                  target;
+  int                  order           [$];
+  int                  op_count        [4];
+  acl_cmd_item         items           [$];
+  longint              next_at;
+  longint              start_cycle;
+  longint              start_accepted;
+  longint              worst = 0;
+  int                  slow = 0;
+  int                  move_needed = 0;
+  real                 mpps;
+  bit          [383:0] value;
+  bit          [383:0] mask;
+
+  void'($value$plusargs("updates=%d", updates));
+  start_block();
+  rnd_fields_init();
+  rnd_status_count.delete();
+  rnd_profiles.delete();
+  rnd_profiles.push_back(prof);
+  rnd_cmd_limit = 4;
+  rnd_setup_profile(prof, KTYPE_IPV4);
+  for (int i = 0; i < RANGES; i++) rnd_range_rewrite(i);
+  for (int q = 0; q < PAIRS; q++) rnd_bind(q, prof);
+  rnd_wait_commands();
+  positions = model.position_count(prof);
+  target = (positions * fill_pct + 99) / 100;
+
+  // fill to the target without moves
+  rnd_fill_order(-1, positions, 0, target - 1, order);
+  foreach (order[i]) begin
+    rnd_rule_key(model.prof_ctrl(prof), value, mask);
+    rnd_issue(rnd_rule_cmd(
+              OP_INSERT,
+              100 + order[i],
+              prof,
+              1'b0,
+              16'(64000 - order[i] * (60000 / target)),
+              rnd_action(),
+              value,
+              mask
+              ));
+  end
+  rnd_wait_commands();
+  env_drain();
+  if (model.rule_count(prof) != target)
+    env_fail($sformatf("fill placed %0d of %0d rules", model.rule_count(prof), target));
+  $display("update_rate: %0d of %0d positions filled, %0d updates at one per %0d cycles",
+           model.rule_count(prof), positions, updates, UPDATE_PERIOD);
+
+  // updates against line-rate lookups
+  lk.mode = LK_RATE;
+  lk.rate = 300.0 / CLK_MHZ;
+  env_set_rs_ready(100);
+  env_set_cpl_ready(100);
+  rnd_stop = 0;
+  sb.clear_latency();
+  start_cycle = sys.cycle;
+  start_accepted = lk.count_accepted;
+  next_at = sys.cycle;
+  fork
+    begin
+      for (int n = 0; n < updates; n++) begin
+        int          rules;
+        int          insert_w;
+        int          delete_w;
+        int          pick = $urandom_range(99, 0);
+        acl_rule     old;
+        acl_cmd_item item;
+
+        next_at += longint'($urandom_range(2 * UPDATE_PERIOD - 1, 1));
+        while (sys.cycle < next_at) @(posedge clk);
+
+        // the model must hold every earlier command before this one is chosen
+        while (!cmd.idle() || cmd.started.size() > 0) @(posedge clk);
+        @(posedge clk);
+
+        rules = model.rule_count(prof);
+        insert_w = (rules < target) ? 50 : (rules > target) ? 15 : 35;
+        delete_w = (rules > target) ? 50 : (rules < target) ? 15 : 35;
+        old = rnd_some_rule(prof);
+        if (old == null) pick = 0;
+        rnd_rule_key(model.prof_ctrl(prof), value, mask);
+        if (pick < insert_w) begin
+          op_count[0]++;
+          env_cmd_start(
+              rnd_rule_cmd(
+              OP_INSERT, rnd_free_rid(), prof, 1'b0, 16'($urandom()), rnd_action(), value, mask),
+              item);
+        end else if (pick < insert_w + delete_w) begin
+          op_count[1]++;
+          env_cmd_start(rnd_simple_cmd(OP_DELETE, int'(old.rid)), item);
+        end else if (pick < insert_w + delete_w + 20) begin
+          op_count[2]++;
+          env_cmd_start(
+              rnd_rule_cmd(
+              OP_MODIFY, int'(old.rid), prof, 1'b0, 16'($urandom()), rnd_action(), value, mask),
+              item);
+        end else begin
+          cmd_t c = cmd_zero();
+          op_count[3]++;
+          c.op      = OP_MODIFY;
+          c.tag     = 16'($urandom());
+          c.rid     = 12'(old.rid);
+          c.prof    = 4'(prof);
+          c.actonly = 1'b1;
+          c.act     = rnd_action();
+          env_cmd_start(cmd_pack(c), item);
+        end
+        items.push_back(item);
+      end
+      foreach (items[i]) env_cmd_done(items[i]);
+      rnd_stop = 1;
+    end
+    rnd_lookups(85);
+  join
+  mpps = real'(lk.count_accepted - start_accepted) / real'(sys.cycle - start_cycle) * CLK_MHZ;
+  env_drain();
+
+  // every completion against the update limit
+  foreach (items[i]) begin
+    longint took;
+    bit [7:0] st;
+    if (!items[i].cpl_seen) continue;
+    took = items[i].cpl_first_valid - items[i].first_beat;
+    st = items[i].cpl_beats[0][CPL_STATUS_LSB+:8];
+    rnd_status_count[st] = rnd_status_count.exists(st) ? rnd_status_count[st] + 1 : 1;
+    if (took > worst) worst = took;
+    if (took > longint'(UPDATE_LIMIT)) slow++;
+    if (st == ST_MOVE_NEEDED) move_needed++;
+  end
+  $display("update_rate: %0d inserts, %0d deletes, %0d full modifies, %0d action modifies",
+           op_count[0], op_count[1], op_count[2], op_count[3]);
+  $display("update_rate: %0d updates over the limit, table at %0d of %0d positions", slow,
+           model.rule_count(prof), positions);
+  rnd_report(test_name);
+  measure_count("update_latency_max", worst, "cycles", longint'(UPDATE_LIMIT),
+                worst <= longint'(UPDATE_LIMIT));
+  measure_count("update_move_needed", longint'(move_needed), "refusals", 0, move_needed == 0);
+  measure("update_rate_lookups", mpps, "Mpps", LINE_MPPS, mpps >= LINE_MPPS);
+  measure_count("update_rate_lookup_latency_spread",
+                longint'(sb.latency_max) - longint'(sb.latency_min), "cycles", 0,
+                sb.latency_max == sb.latency_min && sb.latency_max <= LATENCY_LIMIT);
 endtask
 
 // ============================================================================
@@ -924,6 +1098,7 @@ task automatic random_test(input string name, output bit known);
     "cfg_inject_range":    review_cfg_protect(1'b1);
     "cfg_inject_profile":  review_cfg_protect(1'b0);
     "equal_priority_fill": review_equal_prio();
+    "update_rate_small":   update_rate(1500, 90);
     default:               known = 1'b0;
   endcase
 endtask
