@@ -1507,9 +1507,11 @@ module tb_ue;
     delete_rule(rec[list[0]].rid);
     wait_idle();
     tok_ready_pct = 100;
+    tok_gap_check = 1'b1;
     cmd = cmd_count;
     issue(rule_cmd(OP_INSERT, rid_base + n, prof, 500), ST_OK, list[n-1]);
     wait_idle();
+    tok_gap_check = 1'b0;
     tok_ready_pct = 70;
     $display("worst chain: profile %0d, %0d moves, first beat to completion %0d cycles", prof,
              n - 1, cmd_latency[cmd]);
