@@ -254,8 +254,8 @@ module dw_rg_cfg (
       (ue_prof_bound[cfg_wr_prof_idx] & ~cfg_ctrl_bad & (cfg_ktype_new != cfg_ktype_cur));
 
   // A high half never commits a damaged staged low half. The write is
-  // refused and the action keeps its old value until the low half is
-  // written again.
+  // refused and the action keeps its old value until a low-half write with
+  // every byte strobe set replaces the staged half.
   assign cfg_stage_bad = cfg_word_bad[STAGE_WORD];
   assign cfg_hi_refused = (cfg_wr_is_miss_hi | cfg_wr_is_fail_hi) & cfg_stage_bad;
   assign cfg_wr_error = cfg_wr_en & ((cfg_wr_is_ctrl & cfg_ctrl_refused) | cfg_hi_refused);
