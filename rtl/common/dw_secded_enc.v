@@ -17,25 +17,33 @@ module dw_secded_enc (
   input wire [DATA_W-1:0] data;
   output wire [CHECK_W-1:0] check;
 
-  wire [HAMMING_W*DATA_W-1:0] hamming_mask;
   wire [HAMMING_W-1:0] hamming;
 
-  // Parity masks. Data bits fill the codeword positions that are not powers
-  // of two, in order, so position p holds data bit p - 1 - clog2(p + 1).
-  genvar position;
-  genvar row;
-  generate
-    for (position = 3; position <= LAST_POSITION; position = position + 1) begin : g_position
-      if ((position & (position - 1)) != 0) begin : g_data
-        localparam integer DATA_INDEX = position - 1 - $clog2(position + 1);
-        for (row = 0; row < HAMMING_W; row = row + 1) begin : g_row
-          assign hamming_mask[row*DATA_W+DATA_INDEX] = ((position >> row) & 1) != 0;
+  // Data bits fill the codeword positions that are not powers of two, in
+  // order. Hamming bit r covers every data bit whose position has bit r set.
+  function automatic [DATA_W-1:0] parity_mask;
+    input integer row;
+    integer position;
+    integer data_index;
+    begin
+      parity_mask = {DATA_W{1'b0}};
+      data_index  = 0;
+      for (position = 3; position <= LAST_POSITION; position = position + 1) begin
+        if ((position & (position - 1)) != 0) begin
+          parity_mask[data_index] = ((position >> row) & 1) != 0;
+          data_index = data_index + 1;
         end
       end
     end
+  endfunction
 
+  // Masks are constants rather than a generate block per data bit, which
+  // keeps elaboration of the 768 full-size array stages fast
+  genvar row;
+  generate
     for (row = 0; row < HAMMING_W; row = row + 1) begin : g_hamming
-      assign hamming[row] = ^(data & hamming_mask[row*DATA_W+:DATA_W]);
+      localparam [DATA_W-1:0] MASK = parity_mask(row);
+      assign hamming[row] = ^(data & MASK);
     end
   endgenerate
 
