@@ -19,9 +19,9 @@ linear scan in rule order: higher priority first, then earlier insert, with a
 full MODIFY counted as a new insert. It builds the key from the lookup beat
 and the profile as the datasheet's key tables give it, and evaluates the 32
 range checkers itself. Rule positions are kept apart from the rule list and
-are used only to predict placement, TABLE_FULL, MOVE_NEEDED, LOST_RECORD at
-the chosen slot and the POS field of completions, so a lookup result is never
-derived from a position.
+are used only to predict placement, rule moves, TABLE_FULL, LOST_RECORD at
+the chosen slot and the POS and MOVES fields of completions, so a lookup
+result is never derived from a position.
 
 Every command and every register write is a version step. For each lookup
 the scoreboard gives the model the range of command versions and register
@@ -61,16 +61,17 @@ marked *default* has no configuration define.
 =========  =======================  ==============================================
 Test       Builds                   Checks
 =========  =======================  ==============================================
-acl_model  small                    The reference model against about 690
+acl_model  small                    The reference model against about 940
                                     hand-worked values: key layouts, range
                                     bounds, ternary matching, ties, gap-middle
                                     placement including a full MODIFY onto its
-                                    own old copy, every refusal in check order,
-                                    lost records, completion fields, READ beats,
-                                    register resets, strobes, staging,
-                                    configuration injection and damaged control
-                                    rewrites. It also checks that wrong results
-                                    are refused.
+                                    own old copy, moves on either side and
+                                    blocked by lost records, every refusal in
+                                    check order, completion fields, READ beats,
+                                    register resets, strobes, the staging
+                                    register and its errors, configuration
+                                    injection and repair writes. It also checks
+                                    that wrong results are refused.
 at         default, small, proof    Action table against a slot-order model, with
                                     hit and scrub reads, write tokens and
                                     single and double errors
@@ -221,8 +222,10 @@ pair_protect          One bit, then two bits into the control registers of a
                       register must refuse KTYPE 3, and the rewrite's response
                       must wait at least 128 cycles. Injections addressed to
                       BIND and ``_HI`` offsets must count, log and change
-                      nothing, and a staged low half must survive an
-                      injection and the damage of another profile.
+                      nothing. One bit in the staging register must change
+                      nothing, and two bits must refuse every ``_HI`` write
+                      until a ``_LO`` write of every byte. A staged low half
+                      must survive the damage of another profile.
 lost_record           Double-bit injection into the shadow records of two
                       rules under traffic. READ and action-only MODIFY of a
                       lost rule must answer LOST_RECORD, a full MODIFY must
@@ -240,8 +243,8 @@ lost_rid_map          Double-bit injection into the rule ID map entries of a
 
 The cases of both design reviews are listed below with the test that covers
 each. A test marked *not written* does not exist yet, because the part it
-needs (moves, the scrubber and repair engine, counters, or injection into the
-lookup tables) is not in the current build.
+needs (the scrubber and repair engine, counters, or injection into the lookup
+tables or the rule shadow) is not in the current build.
 
 =====  ==================================================  ==========================
 Case   Failing case, short                                 Test
@@ -278,18 +281,23 @@ R3     Equal-priority inserts miss the update limit        equal_priority_fill
 R4     An insert must move a rule whose record was lost    move_past_lost_record,
                                                            not written; lost_record
                                                            covers the refusals
+                                                           and the model self-test
+                                                           the blocked chains
 R5     A bind after a delete lets a new profile see the    bind_after_delete
        deleted rule
 R6     A second rebuild clears a flag still needed         second_rebuild_flag, not
                                                            written
 =====  ==================================================  ==========================
 
-The datasheet gives the pair bindings, the action staging register and the
-free bitmaps no check bits in the current build, so ``pair_protect`` checks
-only that injections cannot reach them and that they read and act unchanged
-around damaged registers. For case R4, ``lost_record`` shows the refusals
-that a lost record causes, but no insert can be made to need a move past it
-while the build has no moves.
+For case R2, the datasheet gives check bits to the pair binding copy read by
+lookups and to the action staging register, but not to the bindings held by
+the update engine or to the free bitmaps. No injection address reaches the
+binding copy, so ``pair_protect`` checks that BIND offsets take no injection
+and that the bindings read and act unchanged around damaged registers, and
+injects the staging register at its own offset (0x0600). For case R4,
+``lost_record`` shows the refusals that a lost record causes. An insert whose
+moves must pass a lost record needs injection into the rule shadow, which the
+current build does not have.
 
 6. Cover points
 ===============
@@ -318,13 +326,16 @@ Completion stream stalled with commands queued     Random tests,
                                                    bind_after_delete
 SLVERR on a key type change                        Random tests, refusals,
                                                    pair_protect
+SLVERR on a high half while staging is damaged     pair_protect
 SEC and DED in each kind of configuration word     cfg_inject_range,
                                                    cfg_inject_profile,
                                                    pair_protect
 =================================================  =============================
 
-The following cover points have no test yet: moves of every length and
-direction, MOVE_NEEDED replaced by moves, forced maintenance bubbles, scrub
+Moves are made by the random and load tests and counted in the MOVES field,
+but the side taken and the chain length are not yet reported. The following
+cover points have no test yet: moves blocked by a lost record at the top
+level, a MOVES count that saturates, forced maintenance bubbles, scrub
 passes, rebuilds (one, two at once, a second rebuild of one row), array,
 valid and action injections, counter hits, snapshots and counter errors, the
 log overflow, and LOST_RECORD from a placement that no move can reach.
@@ -337,5 +348,5 @@ The model's choices where the datasheet is open are listed in
 feature bit governs injection into the rule shadow and the rule ID map, the
 shadow word layout, the reporting of shadow errors, recovery from a rule ID
 map error, the old slot of a lost rule, key type changes of a damaged bound
-profile, partial rewrites of damaged registers, when a single-bit
-configuration error is counted, and the damage mark hold time.
+profile, when a single-bit configuration error is counted, the damage mark
+hold time, and the unreachable pair binding copy.

@@ -243,6 +243,7 @@ endtask
 // ============================================================================
 
 localparam int RV_DAMAGE_HOLD = 128;
+localparam bit [15:0] RV_STAGING = 16'h0600;
 
 // an action as the model holds it
 function automatic bit [63:0] rv_action(int prof, bit [15:0] lo_offset);
@@ -302,9 +303,9 @@ task automatic rv_damage(string what, bit [15:0] offset, int width, int prof, bi
   env_idle(300);
 endtask
 
-// Pair bindings, _HI offsets and the staging register carry no check bits,
-// so an injection addressed to them must do nothing.
-task automatic rv_no_code_word(string what, bit [15:0] offset);
+// Injections addressed to a BIND register or a _HI offset reach no code word
+// and must count, log and change nothing.
+task automatic rv_no_effect(string what, bit [15:0] offset);
   bit [31:0] sec_before;
   bit [31:0] ded_before;
   bit [31:0] log_before;
@@ -322,6 +323,34 @@ task automatic rv_no_code_word(string what, bit [15:0] offset);
   reg_rd(REG_LOG_STATUS, data);
   expect_eq({what, ": log entries"}, longint'(data), longint'(log_before));
   for (int q = 0; q < PAIRS; q++) reg_rd(reg_bind(q), data);
+endtask
+
+// One bit, then two bits into the staging register. Two bits refuse every
+// _HI write until a _LO register is written with every byte strobe.
+task automatic rv_staging(int prof);
+  bit [31:0] data;
+  reg_wr(reg_prof(prof, REG_PROF_MISS_LO), 32'h5151_0C0C);
+  rv_inject(ET_CONFIG, {8'd0, RV_STAGING}, 6, 6, 1'b0);
+  reg_wr(reg_prof(prof, REG_PROF_MISS_HI), 32'h0000_7C7C);
+  reg_rd(reg_prof(prof, REG_PROF_MISS_LO), data);
+  expect_eq("low half staged through a single-bit error", longint'(data), longint'(32'h5151_0C0C));
+  reg_rd(REG_LOG_HEAD1, data);
+  reg_wr(REG_LOG_POP, 0);
+
+  reg_wr(reg_prof(prof, REG_PROF_FAIL_LO), 32'h6262_0D0D);
+  rv_inject(ET_CONFIG, {8'd0, RV_STAGING}, 3, 35, 1'b1);
+  reg_wr(reg_prof(prof, REG_PROF_FAIL_HI), 32'h0000_8D8D, RESP_SLVERR);
+  reg_wr(reg_prof(prof, REG_PROF_MISS_HI), 32'h0000_8D8D, RESP_SLVERR);
+  reg_wr(reg_prof(prof, REG_PROF_MISS_LO), 32'h0000_AAAA, RESP_OKAY, 4'b0011);
+  reg_wr(reg_prof(prof, REG_PROF_FAIL_HI), 32'h0000_8D8D, RESP_SLVERR);
+  reg_rd(REG_ERR_BASE + 8 * ET_CONFIG + 4, data);
+  reg_rd(REG_LOG_HEAD0, data);
+  reg_rd(REG_LOG_HEAD1, data);
+  reg_wr(REG_LOG_POP, 0);
+  env_idle(200);
+  reg_wr(reg_prof(prof, REG_PROF_FAIL_LO), 32'h7373_0E0E);
+  reg_wr(reg_prof(prof, REG_PROF_FAIL_HI), 32'h0000_9E9E);
+  env_idle(200);
 endtask
 
 task automatic review_pair_protect();
@@ -365,19 +394,23 @@ task automatic review_pair_protect();
       rv_damage("source port checker", reg_range(3), 32 + 7, 0, 1'b0, 1'b0);
       rv_damage("destination port checker", reg_range(RG_DPORT_FIRST + 1), 32 + 7, 0, 1'b0, 1'b0);
 
-      // state without check bits
-      for (int q = 0; q < PAIRS; q++) rv_no_code_word($sformatf("BIND[%0d]", q), reg_bind(q));
-      rv_no_code_word("miss action high half", reg_prof(prof_a, REG_PROF_MISS_HI));
-      rv_no_code_word("fail-safe action high half", reg_prof(prof_b, REG_PROF_FAIL_HI));
+      // injections that reach no code word
+      for (int q = 0; q < PAIRS; q++) rv_no_effect($sformatf("BIND[%0d]", q), reg_bind(q));
+      rv_no_effect("miss action high half", reg_prof(prof_a, REG_PROF_MISS_HI));
+      rv_no_effect("fail-safe action high half", reg_prof(prof_b, REG_PROF_FAIL_HI));
 
-      // A staged low half survives an injection and is taken by the next
-      // high half write, whichever profile it belongs to.
-      reg_wr(reg_prof(prof_c, REG_PROF_MISS_LO), 32'h5151_0C0C);
+      // the staging register, through the unbound profile whose miss and
+      // fail-safe actions every one of its lookups shows
+      rv_staging(prof_c);
+
+      // A staged low half survives an injection into another profile's
+      // action and is taken by the next high half write.
+      reg_wr(reg_prof(prof_c, REG_PROF_MISS_LO), 32'h5252_0C0C);
       rv_inject(ET_CONFIG, {8'd0, reg_prof(prof_a, REG_PROF_MISS_LO)}, 3, 40, 1'b1);
-      reg_wr(reg_prof(prof_c, REG_PROF_MISS_HI), 32'h0000_7C7C);
+      reg_wr(reg_prof(prof_c, REG_PROF_MISS_HI), 32'h0000_7D7D);
       reg_rd(reg_prof(prof_c, REG_PROF_MISS_LO), data);
       expect_eq("miss action of the unbound profile, low half", longint'(data),
-                longint'(32'h5151_0C0C));
+                longint'(32'h5252_0C0C));
       env_idle(300);
       set_action(prof_a, REG_PROF_MISS_LO, {$urandom(), $urandom()});
       env_idle(300);

@@ -17,10 +17,11 @@ given with each, and the tests named depend on it.
    word = (row / 2) * slots + slot for the meta record of a slot
    (`acl_model::shadow_addr`).
 3. **Reporting of shadow errors.** Section 11.2 says only the configuration
-   table reports to the error counters and the log. Section 11.3 says a
-   shadow double-bit error is logged with its row and slot and sets
-   `IRQ_RAW.SHADOW_LOST`. After a shadow injection the model compares
-   neither the log, `ERR[3]`, nor the SEC, DED and SHADOW_LOST bits.
+   registers, the staging register and the pair bindings report to the error
+   counters and the log. Section 11.3 says a shadow double-bit error is
+   logged with its row and slot and sets `IRQ_RAW.SHADOW_LOST`. After a
+   shadow injection the model compares neither the log, `ERR[3]`, nor the
+   SEC, DED and SHADOW_LOST bits.
 4. **Recovery from a rule ID map error.** Check 2 refuses INSERT, DELETE,
    MODIFY and READ of a rule ID whose map entry holds a double-bit error, so
    no command can rewrite the entry or remove the rule, which keeps answering
@@ -36,19 +37,21 @@ given with each, and the tests named depend on it.
    datasheet does not say what the pair's width and its lookups then do.
    The model accepts the write and keeps the pair's width. The tests rewrite
    the same key type.
-7. **Partial rewrites of a damaged register.** It is not stated which byte
-   strobes a rewrite needs to clear a damage mark. The model clears a range
-   checker on any strobe, a control register on strobe 0 and an action on
-   the `_HI` write. The tests always write every byte.
-8. **When a single-bit configuration error is counted.** Registers are
+7. **When a single-bit configuration error is counted.** Registers are
    "corrected on use". For a profile that no lookup uses, the datasheet does
    not say whether the error is counted and logged at injection or at first
    use. The model counts it at injection. The tests keep lookups of every
    injected profile running.
-9. **Damage mark hold time.** The mark stays set for 128 cycles after the
+8. **Damage mark hold time.** The mark stays set for 128 cycles after the
    rewrite and the write response is held until it clears. `pair_protect`
    requires at least 128 cycles from the later of the address and data
    handshakes to the first cycle of the response.
+9. **Injection into the pair binding copy.** The binding copy read by
+   lookups carries check bits, but section 13.7 says an injection at a
+   `BIND` offset does nothing and names no other address for it. Its
+   correction and its damage mark (every profile fails safe until the pair
+   is rebound) cannot be reached from the ports, so no top-level test
+   covers them.
 
 ## Failing tests
 
