@@ -80,3 +80,28 @@ Expected: LOST_RECORD for each (check 2).
 Seen: every command answers OK and changes the table. Suspected cause:
 injection into the rule ID map is absent in this build (specification
 question 1).
+
+### reset_only, latency and most small and proof tests: state used before it is written
+
+Stimulus: small build at commit eea59b1, test `reset_only` with
+`+verilator+rand+reset+1` (every flop without a reset starts at all ones).
+After reset, one write of `RANGE[3]`, then a lookup of profile 0 and a FENCE
+held until init ends. No other register or command.
+
+Expected: the lookup answers MISS with action 0. `IRQ_RAW`, `ERR[7].DED` and
+`LOG_STATUS` read 0.
+
+Seen: the lookup answers FAIL with ERR. About 800 cycles after init,
+`ERR[7].DED` reads 0x131E, `IRQ_RAW` 0x0A (DED and LOG_OVERFLOW),
+`LOG_STATUS` 0x13120010, `LOG_HEAD0` 0xFFFF and `LOG_HEAD1` 0xFFFFFF, an
+entry made of all-ones state rather than a register offset. With
+`+verilator+rand+reset+0` the same test passes. With the random initial
+values that `make test` uses, about one seed in three fails (`latency` fails
+at `+verilator+seed+3` and passes at 1 and 2), and every lookup of a bound
+profile then returns the fail-safe action. The same tests passed at commit
+39fd48d.
+
+Suspected unit: the configuration protection added since 39fd48d (the pair
+binding copy at the array entry and the action staging register, reported
+under the configuration table). Some check bits or error-report state are
+read before they are reset or written.
