@@ -22,6 +22,7 @@ import sys
 import time
 import zlib
 
+sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import run_tests  # noqa: E402
 
@@ -382,7 +383,9 @@ def draw(options):
     counts = {"control": options.count // 2, "datapath": options.count - options.count // 2}
     if options.add:
         counts = {options.kind: options.add}
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    # IDs of rows that left the table are never reused
+    gone = [int(number) for line in header for number in re.findall(r"^# removed: row (\d+)", line)]
+    next_id = max([int(row["id"]) for row in rows] + gone + [0]) + 1
     for kind, count in counts.items():
         pool = [item for item in pools[kind] if tuple(item.split(":")[:2]) not in taken]
         for item in shuf(pool, count, options.seed, kind):
@@ -552,6 +555,13 @@ def run(options):
             print(f"not run     {row['id']:>3}  {row['unit']:<6} {row['file']}:{row['line']}"
                   f"  (unit not in {ci_list})")
 
+    # A waived row is run only when asked for by its ID
+    waived = [row for row in chosen if row["status"] == "waived" and options.id is None]
+    for row in waived:
+        print(f"waived      {row['id']:>3}  {row['unit']:<6} {row['file']}:{row['line']}  "
+              f"(run it with --id {row['id']})")
+    chosen = [row for row in chosen if row not in waived]
+
     failures = 0
     missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
     for name in missing:
@@ -574,6 +584,7 @@ def run(options):
                 baseline[jobs[future]] = outcome
                 note = "" if outcome == "passed" else f" (log: {log})"
                 print(f"baseline    {jobs[future]:<10} {outcome} ({seconds:.0f} s){note}")
+                sys.stdout.flush()
                 failures += outcome != "passed"
                 continue
             row, outcome, seconds, log = future.result()
@@ -596,9 +607,11 @@ def run(options):
     summary = {}
     for outcome in results.values():
         summary[outcome] = summary.get(outcome, 0) + 1
+    if waived:
+        summary["waived"] = len(waived)
     print("mutants: " + ", ".join(f"{count} {outcome}" for outcome, count in
                                   sorted(summary.items())) +
-          f", {len(rows) - len(chosen) - len(missing)} not run")
+          f", {len(rows) - len(results) - len(waived)} not run")
     if options.record:
         for row in rows:
             if row["id"] in results and row["status"] not in ("equivalent", "waived"):
