@@ -105,3 +105,23 @@ Suspected unit: the configuration protection added since 39fd48d (the pair
 binding copy at the array entry and the action staging register, reported
 under the configuration table). Some check bits or error-report state are
 read before they are reset or written.
+
+### update_rate_small and equal_priority_fill: updates with moves over 850 cycles
+
+Stimulus: small build at commit eea59b1, `+verilator+rand+reset+0` to keep
+clear of the case above. `update_rate_small` binds both pairs to one IPv4
+profile, fills 116 of its 128 positions, then sends 1,500 random inserts,
+deletes, full modifies and action-only modifies at one command per 425
+cycles on average (gaps drawn from 1 to 849 cycles) with lookups at 300 Mpps.
+`equal_priority_fill` fills the same profile with rules of one priority and
+then runs delete and insert pairs at that priority.
+
+Expected: every completion within 850 cycles of the command's first beat
+(datasheet section 16).
+
+Seen: every completion and result matches the model, and no insert is
+refused, but in `update_rate_small` 42 of 1,500 updates take longer than 850
+cycles, the longest 2,508 cycles, with the table held between 100 and 116
+rules. In `equal_priority_fill` 452 commands take longer, the longest 3,306
+cycles. Suspected unit: the update engine, whose move chains take more cycles
+than the limit allows, so later commands also wait behind them.
