@@ -115,10 +115,10 @@ module tb_sh_occ;
       occ_wr_en = $urandom_range(0, 99) < write_rate;
       pos = $urandom_range(0, POSITIONS - 1);
       occ_wr_pos = POS_W'(pos);
-      occ_wr_value = $urandom_range(0, 1);
+      occ_wr_value = 1'($urandom_range(0, 1));
 
       if ($urandom_range(0, 999) < sec_rate) begin
-        word = $urandom_range(0, 1) ? pos / VAL_DATA_W : $urandom_range(0, OCC_WORDS - 1);
+        word = ($urandom_range(0, 1) == 1) ? pos / VAL_DATA_W : $urandom_range(0, OCC_WORDS - 1);
         if (!m_lost[word]) begin
           flip(word, $urandom_range(0, OCC_W - 1));
           m_sec_now[word] = 1'b1;
