@@ -215,5 +215,10 @@ module m13 (
 
 endmodule
 
-config m13_config; design work.m13;
-    default liblist work; instance m13.u_mutant use mutant.dw_ue_tok; endconfig
+// verilog_format: off
+config m13_config;
+  design work.m13;
+  default liblist work;
+  instance m13.u_mutant use mutant.dw_ue_tok;
+endconfig
+// verilog_format: on

@@ -429,5 +429,10 @@ module m27 (
 
 endmodule
 
-config m27_config; design work.m27;
-    default liblist work; instance m27.u_mutant use mutant.dw_ue_exec; endconfig
+// verilog_format: off
+config m27_config;
+  design work.m27;
+  default liblist work;
+  instance m27.u_mutant use mutant.dw_ue_exec;
+endconfig
+// verilog_format: on

@@ -273,5 +273,10 @@ module m28 (
 
 endmodule
 
-config m28_config; design work.m28;
-    default liblist work; instance m28.u_mutant use mutant.dw_ue_place; endconfig
+// verilog_format: off
+config m28_config;
+  design work.m28;
+  default liblist work;
+  instance m28.u_mutant use mutant.dw_ue_place;
+endconfig
+// verilog_format: on

@@ -437,5 +437,10 @@ module m29 (
 
 endmodule
 
-config m29_config; design work.m29;
-    default liblist work; instance m29.u_mutant use mutant.dw_ue_exec; endconfig
+// verilog_format: off
+config m29_config;
+  design work.m29;
+  default liblist work;
+  instance m29.u_mutant use mutant.dw_ue_exec;
+endconfig
+// verilog_format: on
