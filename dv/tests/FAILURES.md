@@ -99,7 +99,7 @@ entry made of all-ones state rather than a register offset. With
 values that `make test` uses, about one seed in three fails (`latency` fails
 at `+verilator+seed+3` and passes at 1 and 2), and every lookup of a bound
 profile then returns the fail-safe action. The same tests passed at commit
-39fd48d.
+39fd48d, and the failure is unchanged at commit b03ed1c.
 
 Suspected unit: the configuration protection added since 39fd48d (the pair
 binding copy at the array entry and the action staging register, reported
