@@ -162,6 +162,19 @@ module dw_acl_top (
   wire [SIDE_W-1:0] ss_slot_side;
   wire ss_forced_bubble;
 
+  // binding copy errors
+  wire ss_bind_bad;
+  // Lost bindings stay fail-safe until software rebinds the pair, because the
+  // update engine does not yet resend a binding on its own
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIRS-1:0] ss_bind_lost;
+  /* verilator lint_restore */
+  wire ss_bind_err_valid;
+  wire ss_bind_err_ded;
+  wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
+  wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
+
   // array to resolver
   wire [ROWS*SLOTS-1:0] bv_out_vec;
   wire [ROWS-1:0] bv_out_ded;
@@ -247,29 +260,35 @@ module dw_acl_top (
   );
 
   dw_ss u_ss (
-      .clk             (clk),
-      .rst_n           (acl_rst_n),
-      .acl_init_done   (acl_init_done),
-      .ro_credit_ok    (ro_credit_ok),
-      .ss_lk_ready     (ss_lk_ready),
-      .re_valid        (re_valid),
-      .re_key          (re_key),
-      .re_wide         (re_wide),
-      .re_prof         (re_prof),
-      .re_len          (re_len),
-      .ue_tok_valid    (ue_tok_valid),
-      .ue_tok_ready    (ue_tok_ready),
-      .ue_tok_data     (ue_tok_data),
-      .sr_tok_pri_valid(sr_tok_pri_valid),
-      .sr_tok_pri_ready(sr_tok_pri_ready),
-      .sr_tok_pri_data (sr_tok_pri_data),
-      .sr_tok_bub_valid(sr_tok_bub_valid),
-      .sr_tok_bub_ready(sr_tok_bub_ready),
-      .sr_tok_bub_data (sr_tok_bub_data),
-      .ss_slot_row_key (ss_slot_row_key),
-      .ss_slot_tok     (ss_slot_tok),
-      .ss_slot_side    (ss_slot_side),
-      .ss_forced_bubble(ss_forced_bubble)
+      .clk                 (clk),
+      .rst_n               (acl_rst_n),
+      .acl_init_done       (acl_init_done),
+      .ro_credit_ok        (ro_credit_ok),
+      .ss_lk_ready         (ss_lk_ready),
+      .re_valid            (re_valid),
+      .re_key              (re_key),
+      .re_wide             (re_wide),
+      .re_prof             (re_prof),
+      .re_len              (re_len),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready),
+      .ue_tok_data         (ue_tok_data),
+      .sr_tok_pri_valid    (sr_tok_pri_valid),
+      .sr_tok_pri_ready    (sr_tok_pri_ready),
+      .sr_tok_pri_data     (sr_tok_pri_data),
+      .sr_tok_bub_valid    (sr_tok_bub_valid),
+      .sr_tok_bub_ready    (sr_tok_bub_ready),
+      .sr_tok_bub_data     (sr_tok_bub_data),
+      .ss_slot_row_key     (ss_slot_row_key),
+      .ss_slot_tok         (ss_slot_tok),
+      .ss_slot_side        (ss_slot_side),
+      .ss_forced_bubble    (ss_forced_bubble),
+      .ss_bind_bad         (ss_bind_bad),
+      .ss_bind_lost        (ss_bind_lost),
+      .ss_bind_err_valid   (ss_bind_err_valid),
+      .ss_bind_err_ded     (ss_bind_err_ded),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome),
+      .ss_bind_err_addr    (ss_bind_err_addr)
   );
 
   // ==========================================================================
@@ -520,43 +539,48 @@ module dw_acl_top (
   // ==========================================================================
 
   dw_rg u_rg (
-      .clk             (clk),
-      .rst_n           (acl_rst_n),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .irq             (irq),
-      .acl_init_done   (acl_init_done),
-      .rg_prof_ctrl    (rg_prof_ctrl),
-      .rg_prof_miss    (rg_prof_miss),
-      .rg_prof_fail    (rg_prof_fail),
-      .rg_range        (rg_range),
-      .rg_cfg_bad      (rg_cfg_bad),
-      .ue_bind_state   (ue_bind_state),
-      .ue_prof_bound   (ue_prof_bound),
-      .ue_cpl_event    (ue_cpl_event),
-      .ue_cpl_refused  (ue_cpl_refused),
-      .ue_cpl_moves    (ue_cpl_moves),
-      .ue_cpl_latency  (ue_cpl_latency),
-      .ue_busy         (ue_busy),
-      .kb_accept       (kb_accept),
-      .ss_forced_bubble(ss_forced_bubble)
+      .clk                 (clk),
+      .rst_n               (acl_rst_n),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_awprot       (s_axil_awprot),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_arprot       (s_axil_arprot),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .irq                 (irq),
+      .acl_init_done       (acl_init_done),
+      .rg_prof_ctrl        (rg_prof_ctrl),
+      .rg_prof_miss        (rg_prof_miss),
+      .rg_prof_fail        (rg_prof_fail),
+      .rg_range            (rg_range),
+      .rg_cfg_bad          (rg_cfg_bad),
+      .ue_bind_state       (ue_bind_state),
+      .ue_prof_bound       (ue_prof_bound),
+      .ue_cpl_event        (ue_cpl_event),
+      .ue_cpl_refused      (ue_cpl_refused),
+      .ue_cpl_moves        (ue_cpl_moves),
+      .ue_cpl_latency      (ue_cpl_latency),
+      .ue_busy             (ue_busy),
+      .kb_accept           (kb_accept),
+      .ss_forced_bubble    (ss_forced_bubble),
+      .ss_bind_bad         (ss_bind_bad),
+      .ss_bind_err_valid   (ss_bind_err_valid),
+      .ss_bind_err_ded     (ss_bind_err_ded),
+      .ss_bind_err_syndrome(ss_bind_err_syndrome),
+      .ss_bind_err_addr    (ss_bind_err_addr)
   );
 
 endmodule
