@@ -7,13 +7,19 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: lint test elab format format-check clean mutants
+.PHONY: lint test test-full elab format format-check clean mutants
 
 lint:
 	scripts/lint.sh
 
 test:
 	python3 scripts/run_tests.py -j $(JOBS) --filter '$(TESTS)'
+
+# Full-size top-level build: about 10 minutes of Verilator, 27 CPU-minutes
+# of C++ and 10 GB of memory
+test-full:
+	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
+	  --build-timeout 5400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'
 
 elab:
 	scripts/elab.sh

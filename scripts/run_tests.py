@@ -33,6 +33,7 @@ TOP_BENCH = "tb_acl_top"
 TOP_TESTS = "dv/tests/top_tests.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
 BUILD_ROOT = "build/sim"
+BUILD_JOBS = 1
 
 CONFIG_DEFINES = {
     "full": [],
@@ -40,10 +41,23 @@ CONFIG_DEFINES = {
     "proof": ["+define+DW_ACL_CFG_PROOF"],
 }
 
+# At full size Verilator's gate and DFG passes pull each stage's neighbours
+# into its code, which then exists once per stage instance (768 copies, about
+# 400 MB of C++). Without them one copy of the stage code serves every row.
+CONFIG_OPTIONS = {
+    "full": ["-fno-dfg", "-fno-gate"],
+}
+
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "1",
+    "--x-assign", "unique", "--x-initial", "unique",
 ]
+
+# Unit tests run for seconds, so their C++ is compiled without optimization,
+# which halves the build time
+UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
+SKIPPED_FULL = "full-size top-level test, run by make test-full"
 
 FAILURE_TEXT = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 
@@ -70,7 +84,7 @@ class Build:
 
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
-        command = VERILATOR + ["--top-module", self.top, "-Mdir", self.directory,
+        command = VERILATOR + ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir", self.directory,
                                "-o", "sim"] + self.arguments
         try:
             with open(self.log, "w") as log:
@@ -93,6 +107,7 @@ class Test:
         self.build = build
         self.plusargs = plusargs
         self.problem = problem
+        self.skipped = None
         self.passed = False
         self.reason = ""
         self.seconds = 0.0
@@ -135,7 +150,7 @@ def unit_tests():
         if os.path.isfile(defines_file):
             defines = read_lines(defines_file)
         config = config_of(defines)
-        base = ["-f", sim_file] + defines
+        base = ["-f", sim_file] + defines + UNIT_OPTIONS
         top = f"tb_{name}"
         tests.append(Test(name, Build(name, config, top, base), []))
 
@@ -150,7 +165,7 @@ def unit_tests():
     return tests
 
 
-def top_tests():
+def top_tests(with_full):
     problems = []
     bench = os.path.join(TOP_DIR, f"{TOP_BENCH}.sv")
     sim_file = os.path.join(TOP_DIR, "sim.f")
@@ -172,8 +187,14 @@ def top_tests():
             tests.append(Test(name, None, [], problem=f"bad line in {TOP_TESTS}: {line}"))
             continue
         config, plusargs = rest[0], rest[1:]
+        if config == "full" and not with_full:
+            skipped = Test(name, None, [])
+            skipped.skipped = SKIPPED_FULL
+            tests.append(skipped)
+            continue
         if config not in builds:
-            arguments = ["-f", sim_file] + CONFIG_DEFINES[config]
+            arguments = (["-f", sim_file] + CONFIG_DEFINES[config] +
+                         CONFIG_OPTIONS.get(config, []))
             builds[config] = Build(TOP_BENCH, config, TOP_BENCH, arguments)
         tests.append(Test(name, builds[config], plusargs))
     return tests
@@ -191,6 +212,8 @@ def known_issues():
 def run_test(test, build_timeout, run_timeout):
     start = time.time()
     try:
+        if test.skipped:
+            return test
         if test.problem:
             test.reason = test.problem
             return test
@@ -248,16 +271,30 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--filter", default="*", help="glob on test names")
     parser.add_argument("--unit-only", action="store_true")
+    parser.add_argument("--full", action="store_true",
+                        help="also run the full-size top-level tests")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=1200)
+    parser.add_argument("--build-jobs", type=int, default=1,
+                        help="compiler jobs within one build")
     options = parser.parse_args()
+    global BUILD_JOBS
+    BUILD_JOBS = options.build_jobs
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
     tests = unit_tests()
     if not options.unit_only:
-        tests += top_tests()
+        tests += top_tests(options.full)
     tests = [test for test in tests if fnmatch.fnmatch(test.name, options.filter)]
     issues = known_issues()
+
+    # The full-size top build is the longest, so one of its tests goes first
+    # and the rest last, where they cannot hold every worker on its lock.
+    full = [test for test in tests if test.build and test.build.config == "full"
+            and test.build.top == TOP_BENCH]
+    if full:
+        rest = [test for test in tests if test not in full]
+        tests = full[:1] + rest + full[1:]
     if not tests:
         print(f"no test matches {options.filter}")
         print("tests: 0 passed, 1 failed")
@@ -271,7 +308,9 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             test = future.result()
             known = issues.get(test.name)
-            if test.passed and known:
+            if test.skipped:
+                print(f"SKIP        {test.name}: {test.skipped}")
+            elif test.passed and known:
                 print(f"UNEXPECTED-PASS  {test.name}  ({test.seconds:.0f} s): "
                       f"listed as known issue '{known}'; remove it from {KNOWN_ISSUES}")
             elif test.passed:
@@ -289,6 +328,8 @@ def main():
         if name not in names and options.filter == "*":
             print(f"note: known issue {name} names no test")
 
+    skipped = sum(bool(test.skipped) for test in tests)
+    tests = [test for test in tests if not test.skipped]
     passed = sum(test.passed for test in tests)
     unexpected = sum(test.passed and test.name in issues for test in tests)
     known_failed = sum(not test.passed and test.name in issues for test in tests)
@@ -296,7 +337,7 @@ def main():
     if unexpected:
         print(f"*** {unexpected} known issue(s) passed unexpectedly ***")
     print(f"known issues: {known_failed} failed as listed, {unexpected} passed")
-    print(f"tests: {passed} passed, {failed} failed")
+    print(f"tests: {passed} passed, {failed} failed, {skipped} skipped")
     return 1 if failed - known_failed else 0
 
 
