@@ -42,7 +42,7 @@ module tb_sh_occ;
   // Model
   // ==========================================================================
 
-  bit m_bits[POSITIONS];
+  logic [POSITIONS-1:0] m_bits;
   bit m_lost[OCC_WORDS];
   bit [OCC_WORDS-1:0] m_sec_now;
 
@@ -59,7 +59,7 @@ module tb_sh_occ;
   endtask
 
   function automatic void model_reset();
-    foreach (m_bits[i]) m_bits[i] = 1'b0;
+    m_bits = '0;
     foreach (m_lost[i]) m_lost[i] = 1'b0;
     m_sec_now = '0;
   endfunction
@@ -75,18 +75,14 @@ module tb_sh_occ;
       if (occ_sec[w] !== m_sec_now[w]) begin
         fail($sformatf("%s: occ_sec[%0d] = %b, expected %b", where, w, occ_sec[w], m_sec_now[w]));
       end
-      for (int b = 0; b < VAL_DATA_W; b++) begin
-        if (occ_bits[w*VAL_DATA_W+b] !== m_bits[w*VAL_DATA_W+b]) begin
-          fail($sformatf(
-               "%s: word %0d bit %0d = %b, expected %b",
-               where,
-               w,
-               b,
-               occ_bits[w*VAL_DATA_W+b],
-               m_bits[w*VAL_DATA_W+b]
-               ));
-          break;
-        end
+      if (occ_bits[w*VAL_DATA_W+:VAL_DATA_W] !== m_bits[w*VAL_DATA_W+:VAL_DATA_W]) begin
+        fail($sformatf(
+             "%s: word %0d = %0x, expected %0x",
+             where,
+             w,
+             occ_bits[w*VAL_DATA_W+:VAL_DATA_W],
+             m_bits[w*VAL_DATA_W+:VAL_DATA_W]
+             ));
       end
     end
   endtask
