@@ -541,6 +541,13 @@ chain of the chosen side holds such a rule, or the shadow record of its free
 position is damaged or still reads as valid, the other side is used. When neither side can be used,
 the command answers LOST_RECORD and changes nothing.
 
+Each move takes 21 cycles (one action write, 16 column writes, one valid swap
+and a 3-cycle record read). An insert that needs *m* moves completes about
+52 + 21 *m* cycles after its first command beat, so the update limit of
+section 16 holds for chains of up to 38 moves. This build does not yet keep a
+free position in every 16-slot block, so a chain can reach the far end of the
+profile and exceed that limit.
+
 11. Updates, errors and repair
 ==============================
 
