@@ -60,7 +60,7 @@ module dw_rg (
   // Identity values
   localparam integer CONFIG_VALUE_INT = (KEY_BITS << 24) | (STRIDE << 16) | (SLOT_W << 8) | ROWS;
   localparam [AXIL_DATA_W-1:0] CONFIG_VALUE = CONFIG_VALUE_INT[AXIL_DATA_W-1:0];
-  localparam [AXIL_DATA_W-1:0] FEATURES_VALUE = 1 << FT_ERRLOG;
+  localparam [AXIL_DATA_W-1:0] FEATURES_VALUE = (1 << FT_ERRLOG) | (1 << FT_MOVES);
 
   // Field positions
   localparam integer CTRL_SCRUB_EN = 0;

@@ -387,7 +387,7 @@ module tb_rg;
       return (ROWS << CF_ROWS_LSB) | ($clog2(
           SLOTS
       ) << CF_SLOTS_LOG_LSB) | (STRIDE << CF_STRIDE_LSB) | (KEY_BITS << CF_KEY_BITS_LSB);
-      REG_FEATURES: return 32'h0000_0010;
+      REG_FEATURES: return 32'h0000_0011;
       REG_CTRL: return {31'h0, m_scrub_en};
       REG_STATUS: begin
         bit [31:0] value = '0;
