@@ -22,40 +22,40 @@ The table below lists the findings of the first review.
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
 1      A rebuild reads a stale stride of slot 200    High      No token or shadow write for a row,    ``rebuild_during_moves`` (planned)
-       while a move writes that slot. The repair              valid row or action word under
-       write lands last and restores the stale bit            rebuild. The rebuild snapshot is
-       with good check bits, so the moved rule               taken after the engine's earlier
-       matches wrongly and unflagged.                         tokens for the row have entered.
+       while a move writes that slot. The repair               valid row or action word under
+       write lands last and restores the stale bit             rebuild. The rebuild snapshot is
+       with good check bits, so the moved rule                 taken after the engine's earlier
+       matches wrongly and unflagged.                          tokens for the row have entered.
 2      Parity on the valid matrix forced fail-safe   High      SECDED on every valid word (64 bits)   ``bv_row`` unit test (valid words),
-       answers for one upset, and two upsets in one           corrected inline, and on every         ``inject_valid_priority`` (planned)
-       group returned a deleted rule unflagged.               priority index entry.
+       answers for one upset, and two upsets in one            corrected inline, and on every         ``inject_valid_priority`` (planned)
+       group returned a deleted rule unflagged.                priority index entry.
 3      A counter clear lands after hits of the new   Medium    The valid set token sets a pending     ``counter_clear_under_hits`` (planned)
-       rule and wipes them, or a deferred clear               clear for the rule ID in its own
-       lets them read the old count.                          slot. A flagged count reads as zero.
+       rule and wipes them, or a deferred clear                clear for the rule ID in its own
+       lets them read the old count.                           slot. A flagged count reads as zero.
 4      A wide move needs 32 column tokens, and a     Medium    One column token carries new and       ``ue`` unit test (wide token contents),
-       15-move wide insert misses 850 cycles.                 flip bits for both rows of the pair.   ``update_latency`` (planned)
+       15-move wide insert misses 850 cycles.                  flip bits for both rows of the pair.   ``update_latency`` (planned)
 5      A move's valid swap overtakes its action      High      Action writes are tokens that ride     ``ue`` unit test (token order),
-       write after an output stall, so lookups get            any slot, and a valid set or swap      ``move_after_stall`` (planned)
-       the stale rule's action.                               always follows its slot's action
-                                                              and column writes.
+       write after an output stall, so lookups get             any slot, and a valid set or swap      ``move_after_stall`` (planned)
+       the stale rule's action.                                always follows its slot's action
+                                                               and column writes.
 6      One upset in a hot word is logged on every    Medium    A pending-error table merges repeats   ``single_upset_hot_word`` (planned),
-       lookup until written back and floods the               until the write-back passes, holds     ``two_ded_one_lookup`` (planned)
-       log. A DED that loses arbitration waits for            DEDs until rebuilt, and starts an
-       the scrubber.                                          array scrub pass on overflow.
+       lookup until written back and floods the                until the write-back passes, holds     ``two_ded_one_lookup`` (planned)
+       log. A DED that loses arbitration waits for             DEDs until rebuilt, and starts an
+       the scrubber.                                           array scrub pass on overflow.
 7      A rebuild that needs a lost shadow record     High      The rebuild writes the other bits      ``shadow_ded_during_repair`` (planned)
-       waits for software, and the engine refuses             and releases the engine. Delete and
-       the command that would supply the record.              full rewrite of a lost rule are
-                                                              accepted and use read-verified
-                                                              column writes.
+       waits for software, and the engine refuses              and releases the engine. Delete and
+       the command that would supply the record.               full rewrite of a lost rule are
+                                                               accepted and use read-verified
+                                                               column writes.
 8      Vacancy restoration falls behind a train of   Medium    Restoration runs after the insert      ``restoration_sequence`` (planned)
-       equal-priority inserts and a chain reaches             that emptied a block, one move at a
-       43 moves.                                              time, yielding to new commands.
+       equal-priority inserts and a chain reaches              that emptied a block, one move at a
+       43 moves.                                               time, yielding to new commands.
 9      A rebuild holding the shadow port starves a   Medium    The rebuild yields the port one        ``rebuild_update_latency`` (planned)
-       queued update past 850 cycles.                         cycle in four. The datasheet gives
-                                                              the delay a rebuild can add.
+       queued update past 850 cycles.                          cycle in four. The datasheet gives
+                                                               the delay a rebuild can add.
 10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``concurrent_ded_rebuild`` (planned)
-       repair engine.                                         pending DED in its 8 stages, and the
-                                                              two banks rebuild two rows at once.
+       repair engine.                                          pending DED in its 8 stages, and the
+                                                               two banks rebuild two rows at once.
 =====  ============================================  ========  =====================================  ==========================================
 
 2. Second review
@@ -68,30 +68,35 @@ current build.
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
 R1     A rebuild opens between the column writes of  High      The engine finishes the slot it is     ``rebuild_mid_insert`` (planned)
-       an insert. The rebuilt word either restores            writing (action, every column, valid
-       the old bit with good check bits, or a later           token and shadow record) before the
-       column write flips check bits of a bit that            rebuild takes its snapshot.
+       an insert. The rebuilt word either restores             writing (action, every column, valid
+       the old bit with good check bits, or a later            token and shadow record) before the
+       column write flips check bits of a bit that             rebuild takes its snapshot.
        did not change.
-R2     The profile table, range checkers, pair       High      Profile registers and range checkers   ``cfg_inject_range``,
-       bindings and free bitmaps have no check                carry SECDED, are corrected on use,    ``cfg_inject_profile``
-       bits. One upset moves a range bound and                and a DED makes the affected profiles
-       lookups return permit for deny, unflagged.             fail-safe until rewritten. Pair
-                                                              bindings are not yet protected (known
-                                                              issue).
-R3     Inserts into a long run of equal priorities   Medium    None yet. The tie rule of the          ``equal_priority_fill``
-       must go after the run, so each freed slot              datasheet is kept. The case is a
-       must travel to its end and updates miss 850            known issue until moves exist.
-       cycles.
-R4     An insert must move a rule whose shadow       High      A lost rule is never moved. Placement  ``move_past_lost_record`` (planned)
-       record was lost. Copying it corrupts the rule          uses a vacancy reachable without
-       unflagged, and waiting for it deadlocks the            crossing it, or the command ends
-       command port.                                          with its own status.
+R2     The profile table, range checkers, pair       High      Profile registers, range checkers,     ``cfg_inject_range``,
+       bindings and free bitmaps have no check                 the staging register, the binding      ``cfg_inject_profile``,
+       bits. One upset moves a range bound and                 copy at the array entry and the free   ``pair_protect``, ``ss``,
+       lookups return permit for deny, unflagged.              bitmaps carry SECDED, corrected on     ``rg`` and ``sh_occ`` unit
+                                                               use. A DED makes the affected          tests
+                                                               profiles fail-safe until rewritten.
+                                                               The engine's own binding table and
+                                                               the rebuild of a lost bitmap word
+                                                               are still open.
+R3     Inserts into a long run of equal priorities   Medium    The tie rule of the datasheet is       ``equal_priority_fill``,
+       must go after the run, so each freed slot               kept. Rules now move, but without      ``update_rate_small``
+       must travel to its end and updates miss 850             block restoration chains reach the     (both fail, known issue)
+       cycles.                                                 far end of the profile and the limit
+                                                               is still missed.
+R4     An insert must move a rule whose shadow       High      A lost rule is never moved. Placement  ``ue`` unit test (lost rule on
+       record was lost. Copying it corrupts the                uses the other side's vacancy, or the  either side and on both);
+       rule unflagged, and waiting for it                      command ends with LOST_RECORD and      ``lost_record`` at the top
+       deadlocks the command port.                             changes nothing.                       level fails (no shadow
+                                                                                                      injection yet)
 R5     A delete, then a bind of the pair to another  High      The bind is a token applied at array   ``bind_after_delete``
-       profile. A lookup of the new profile in an             entry. Each lookup samples its row
-       earlier slot reaches the merge after the               mask and pair modes there and
-       binding changed and returns the old rule.              carries them to the merge.
+       profile. A lookup of the new profile in an              entry. Each lookup samples its row
+       earlier slot reaches the merge after the                mask and pair modes there and
+       binding changed and returns the old rule.               carries them to the merge.
 R6     A second rebuild of a row clears the repair   High      The repair flag keeps one reason per   ``second_rebuild_flag`` (planned)
-       flag while an earlier rebuild still lacks a            open rebuild and clears only when no
-       lost record, so lookups return unflagged               reason remains. The flag token
-       answers.                                               carries the reason.
+       flag while an earlier rebuild still lacks a             open rebuild and clears only when no
+       lost record, so lookups return unflagged                reason remains. The flag token
+       answers.                                                carries the reason.
 =====  ============================================  ========  =====================================  ==========================================
