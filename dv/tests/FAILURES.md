@@ -83,6 +83,12 @@ question 1).
 
 ### reset_only, latency and most small and proof tests: state used before it is written
 
+Resolved. The register block's inputs from the binding copy were left
+unconnected at the top level, so their start values raised configuration
+errors. With them connected, every test listed here passes at the random start
+values of `make test`, and `latency`, `reset_only`, `key_types` and
+`rate_line` also pass at `+verilator+seed+3`.
+
 Stimulus: small build at commit eea59b1, test `reset_only` with
 `+verilator+rand+reset+1` (every flop without a reset starts at all ones).
 After reset, one write of `RANGE[3]`, then a lookup of profile 0 and a FENCE
