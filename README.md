@@ -40,11 +40,13 @@ SystemVerilog. The interface is specified in `doc/interface.rst`.
 - Optional VLAN, DSCP, TCP flags and ingress port fields per profile.
 - 32 port-range checkers whose hit bits are part of the key.
 - Rules ordered by priority, ties by insertion order, placed by the update
-  engine in the middle of the gap between their neighbours.
+  engine in the middle of the gap between their neighbours, with rules moved
+  one position each when the gap has no free slot.
 - Updates enter the lookup pipeline as tokens in slot order, so every lookup
   sees the table before or after each update.
 - SECDED on the array words, valid matrix, action table, rule shadow, rule ID
-  map, priority index, free bitmaps and configuration registers.
+  map, priority index, free bitmaps, configuration registers, the pair binding
+  copy at the array entry and the action staging register.
 - AXI4-Lite registers with a C header in `sw/include/dw_acl_regs.h`.
 
 ## Layout
@@ -62,41 +64,74 @@ SystemVerilog. The interface is specified in `doc/interface.rst`.
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-`.ci/run` installs what is missing and runs it.
+`.ci/run` installs what is missing and runs it with two jobs. Other targets:
+
+| Target           | What it does                                                        |
+|------------------|---------------------------------------------------------------------|
+| `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
+| `make test`      | Unit tests and the small and proof top-level tests                   |
+| `make test-full` | Top-level tests at full size (about 10 GB and 40 CPU-minutes to build) |
+| `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
+| `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
+
+`make test` leaves the full-size top-level tests out because their build alone
+would take most of the CI time on a two-core machine. It prints them as
+skipped.
 
 ## Measured results
 
-The figures below were printed by the top-level tests at the small build
-(`make test TESTS=latency`, `TESTS=rate_line`, `TESTS=reset_only`) on a tree
-taken before the update engine was connected, so those runs also failed on
-command completions. They are not yet repeated on the current tree.
+The figures below were printed by the tests and flows named in the last
+column, on the tree of this commit unless the note says otherwise.
 
-| Figure                                   | Measured     | Limit          | Test          |
-|------------------------------------------|--------------|----------------|---------------|
-| Lookup latency, accept to result         | 63 cycles    | 128 cycles     | `latency`     |
-| Results per cycle at 70% offered load    | 0.71         | 0.70           | `rate_line`   |
-| Initialization, small build              | 130 cycles   | 16,384 cycles  | `reset_only`  |
+| Figure                                          | Measured                     | Limit          | Target and test                      |
+|-------------------------------------------------|------------------------------|----------------|--------------------------------------|
+| Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
+| Lookup latency, full build                      | 63 cycles, fixed             | 128 cycles     | `make test-full TESTS=latency_full`  |
+| Sustained rate at 70% offered load, full build  | 300.02 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
+| Initialization after reset, full build          | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
+| Update completion at 1 M updates/s, 90% full, small build | 2,508 cycles worst (42 of 1,500 over) | 850 cycles | `make test TESTS=update_rate_small` (fails) |
+| Update completion, equal-priority fill, small build | 3,411 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
+| Cost of one rule move                           | 21 cycles, plus about 52 per command | none     | `make test TESTS=ue`                 |
+| One full-size row and encoder, ASAP7 slow corner, after synthesis | +748 ps setup slack at 2,353 ps, 452,058 cells, 288 macros | 0 ps | `make synth-row` |
+| RTL mutants                                     | 23 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
-Every unit test under `dv/unit` (21 builds) passed in one run of
-`scripts/run_tests.py --unit-only`. `make lint`, `make elab` and the
-top-level test list have not completed a run on the current tree.
+The row figure is taken after synthesis with ideal clocks and no placement, so
+wire delay is not in it. The update figures miss the limit because rule chains
+are not yet kept short (known issues below).
 
 ## Known issues
 
-- The scrubber and repair engine, the counters, rule moves and injection
-  into the lookup tables are not built (`FEATURES` reads 0x10). An insert
-  that needs moves answers MOVE_NEEDED, and array double-bit errors stay
-  flagged until reset.
-- The top-level tests have not passed on the integrated design. Their last
-  complete run predates the update engine's connection.
-- Pair bindings and the shared action staging register carry no ECC.
-- Inserts into a long run of equal priorities need moves, so the update
-  limit is not met for them.
-- A full-size Verilator build of the top needs about 9 GB and over 20
-  minutes, so `.ci/run` does not yet finish within its time aim.
-- The full-size row synthesis (`make synth-row`) has not produced a timing
-  figure.
-- Formal proofs, coverage and place and route have not been run.
+- The scrubber and repair engine, the per-rule counters and injection into the
+  array, rule shadow and rule ID map are not built (`FEATURES` reads 0x11,
+  rule moves and the error log). An array double-bit error therefore stays
+  flagged until reset, and the top-level tests `lost_record` and
+  `lost_rid_map` fail because they cannot damage a shadow record.
+- Vacancies are not kept in every 16-slot block, so a move chain can run to
+  the far end of a profile. Updates then take up to 2,508 cycles at the
+  required load and 3,411 cycles in an equal-priority fill, over the
+  850-cycle limit (`update_rate_small` and `equal_priority_fill` fail).
+- The update engine's own binding table has no check bits. A double-bit error
+  in the binding copy at the array entry keeps every lookup fail-safe until
+  the pair is emptied and bound again, because the engine does not resend the
+  binding.
+- Double-bit errors in the priority index, the row priority bounds and the
+  free bitmaps are detected but nothing rebuilds them, and their single and
+  double errors are neither counted nor logged. Shadow errors are not logged.
+- An injection into an array word that the next slot writes loses its data
+  flips, and the slot scheduler does not keep the slot after a bubble token
+  empty. Neither can happen yet because nothing issues injection tokens.
+- The priority index keeps every entry in flops with its own decoder, and the
+  1R1W macro wrapper adds flops around every register file, so one row
+  synthesizes to about 452,000 cells. Area has not been reduced.
+- `make test` leaves the full-size top-level tests out for time. They passed
+  under `make test-full` on this tree, where the build took 15 minutes with
+  four compiler jobs.
+- Coverage, formal proofs of the block's properties and place and route have
+  not been run. The only SymbiYosys runs are the mutant equivalence proofs.
+- `rtl/ue/dw_ue_exec.v` is about 1,160 lines and should be split, and the two
+  ASAP7 RAM wrappers repeat their tiling code.
+- Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
