@@ -2,6 +2,8 @@
 // dw_acl_defs.vh: shared sizes, field layouts and codes
 // ============================================================================
 
+// Column-aligned tables are kept as written
+// verilog_format: off
 `ifdef DW_ACL_CFG_PROOF
 `include "dw_acl_cfg_proof.vh"
 `elsif DW_ACL_CFG_SMALL
@@ -531,3 +533,4 @@ localparam integer IRQ_LOG_OVERFLOW = 3;
 localparam integer IRQ_CMD_REFUSED  = 4;
 localparam integer IRQ_COUNTER_ERR  = 5;
 localparam integer IRQ_W            = 6;
+// verilog_format: on
