@@ -164,8 +164,8 @@ module dw_acl_top (
 
   // binding copy errors
   wire ss_bind_bad;
-  // Lost bindings stay fail-safe until software rebinds the pair, because the
-  // update engine does not yet resend a binding on its own
+  // A lost binding keeps every lookup fail-safe until the pair is bound again,
+  // which needs it empty, because the engine does not resend bindings yet
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PAIRS-1:0] ss_bind_lost;
