@@ -82,6 +82,11 @@ make lint test elab mutants
 would take most of the CI time on a two-core machine. It prints them as
 skipped.
 
+One run of `.ci/run` from a fresh clone, with an empty home folder and two
+jobs, passed in 64 minutes: lint 7, test 42, elab 1 and mutants 15. The test
+run reported 53 passes, the 4 listed known issues and 6 skipped full-size
+tests.
+
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
@@ -96,7 +101,7 @@ column, on the tree of this commit unless the note says otherwise.
 | Update completion at 1 M updates/s, 90% full, small build | 2,508 cycles worst (42 of 1,500 over) | 850 cycles | `make test TESTS=update_rate_small` (fails) |
 | Update completion, equal-priority fill, small build | 3,411 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
 | Cost of one rule move                           | 21 cycles, plus about 52 per command | none     | `make test TESTS=ue`                 |
-| One full-size row and encoder, ASAP7 slow corner, after synthesis | +748 ps setup slack at 2,353 ps, 452,058 cells, 288 macros | 0 ps | `make synth-row` |
+| One full-size row and encoder, ASAP7 slow corner, after synthesis | +748 ps setup slack at 2,353 ps, 452,058 cells, 288 macros, 86,036 µm² | 0 ps | `make synth-row` |
 | RTL mutants                                     | 23 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 The row figure is taken after synthesis with ideal clocks and no placement, so
@@ -127,6 +132,8 @@ are not yet kept short (known issues below).
 - The priority index keeps every entry in flops with its own decoder, and the
   1R1W macro wrapper adds flops around every register file, so one row
   synthesizes to about 452,000 cells. Area has not been reduced.
+- CI takes about an hour, twice its 30-minute aim. Most of it is the small
+  top-level build, which a second worker waits for, and the unit builds.
 - `make test` leaves the full-size top-level tests out for time. They passed
   under `make test-full` on this tree, where the build took 15 minutes with
   four compiler jobs.
