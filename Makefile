@@ -16,7 +16,7 @@ test:
 	python3 scripts/run_tests.py -j $(JOBS) --filter '$(TESTS)'
 
 # Full-size top-level build: about 10 minutes of Verilator, 27 CPU-minutes
-# of C++ and 10 GB of memory
+# of C++ and 6 GB of memory
 test-full:
 	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
 	  --build-timeout 5400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'

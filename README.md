@@ -73,7 +73,7 @@ make lint test elab mutants
 |------------------|---------------------------------------------------------------------|
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests                   |
-| `make test-full` | Top-level tests at full size (about 10 GB and 40 CPU-minutes to build) |
+| `make test-full` | Top-level tests at full size (about 6 GB and 40 CPU-minutes to build) |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
