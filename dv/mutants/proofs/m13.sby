@@ -17,6 +17,8 @@ prep -top m13
 gold.v ../../../gold/rtl/ue/dw_ue_tok.v
 mutant.v ../../../rtl/ue/dw_ue_tok.v
 m13.sv
+ue_ports.svh
+ue_gold.svh
 ../../../rtl/ue/dw_ue.v
 ../../../rtl/ue/dw_ue_cmd.v
 ../../../rtl/ue/dw_ue_exec.v

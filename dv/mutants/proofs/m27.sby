@@ -17,6 +17,8 @@ prep -top m27
 gold.v ../../../gold/rtl/ue/dw_ue_exec.v
 mutant.v ../../../rtl/ue/dw_ue_exec.v
 m27.sv
+ue_ports.svh
+ue_gold.svh
 ../../../rtl/ue/dw_ue.v
 ../../../rtl/ue/dw_ue_cmd.v
 ../../../rtl/ue/dw_ue_tok.v

@@ -17,6 +17,8 @@ prep -top m28
 gold.v ../../../gold/rtl/ue/dw_ue_place.v
 mutant.v ../../../rtl/ue/dw_ue_place.v
 m28.sv
+ue_ports.svh
+ue_gold.svh
 ../../../rtl/ue/dw_ue.v
 ../../../rtl/ue/dw_ue_cmd.v
 ../../../rtl/ue/dw_ue_tok.v

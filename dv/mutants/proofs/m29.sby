@@ -17,6 +17,8 @@ prep -top m29
 gold.v ../../../gold/rtl/ue/dw_ue_exec.v
 mutant.v ../../../rtl/ue/dw_ue_exec.v
 m29.sv
+ue_ports.svh
+ue_gold.svh
 ../../../rtl/ue/dw_ue.v
 ../../../rtl/ue/dw_ue_cmd.v
 ../../../rtl/ue/dw_ue_tok.v
