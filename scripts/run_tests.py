@@ -32,7 +32,7 @@ TOP_DIR = "dv/top"
 TOP_BENCH = "tb_acl_top"
 TOP_TESTS = "dv/tests/top_tests.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
-BUILD_ROOT = "build/sim"
+BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/sim")
 BUILD_JOBS = 1
 
 CONFIG_DEFINES = {

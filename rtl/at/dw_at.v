@@ -14,7 +14,9 @@ module dw_at (
     pr_out_side,
     at_init_done,
     at_res_valid,
-    at_res_data
+    at_res_data,
+    at_ctr_clr_valid,
+    at_ctr_clr_rid
 );
 
   `include "dw_acl_defs.vh"
@@ -47,6 +49,9 @@ module dw_at (
   output wire at_init_done;
   output reg at_res_valid;
   output reg [RS_DATA_W-1:0] at_res_data;
+
+  output reg at_ctr_clr_valid;
+  output reg [RID_W-1:0] at_ctr_clr_rid;
 
   // ==========================================================================
   // Stage 0: late token decode
@@ -115,6 +120,7 @@ module dw_at (
   reg at_act_s1;
   reg at_secwb_s1;
   reg at_inj_s1;
+  reg at_clr_s1;
   reg [PROF_W-1:0] at_prof_s1;
   reg [LEN_W-1:0] at_len_s1;
   reg [POS_W-1:0] at_rd_addr_s1;
@@ -137,6 +143,7 @@ module dw_at (
       at_act_s1 <= 1'b0;
       at_secwb_s1 <= 1'b0;
       at_inj_s1 <= 1'b0;
+      at_clr_s1 <= 1'b0;
     end else begin
       at_lk_s1 <= at_lk;
       at_hit_s1 <= pr_out_hit;
@@ -146,6 +153,7 @@ module dw_at (
       at_act_s1 <= at_tok_act;
       at_secwb_s1 <= at_tok_secwb;
       at_inj_s1 <= at_tok_inj;
+      at_clr_s1 <= (at_kind == TK_VALID) && at_ltok[TV_CTR_CLR];
     end
   end
 
@@ -268,6 +276,8 @@ module dw_at (
   reg at_hit_s2;
   reg at_fail_s2;
   reg at_scrub_s2;
+  reg at_clr_s2;
+  reg [RID_W-1:0] at_clr_rid_s2;
   reg [PROF_W-1:0] at_prof_s2;
   reg [LEN_W-1:0] at_len_s2;
   reg [AT_CW_W-1:0] at_word_s2;
@@ -280,16 +290,19 @@ module dw_at (
       at_hit_s2 <= 1'b0;
       at_fail_s2 <= 1'b0;
       at_scrub_s2 <= 1'b0;
+      at_clr_s2 <= 1'b0;
     end else begin
       at_lk_s2 <= at_lk_s1;
       at_hit_s2 <= at_hit_s1;
       at_fail_s2 <= at_ded_s1 | at_flagged_s1 | rg_cfg_bad[at_prof_s1];
       at_scrub_s2 <= at_scrub_s1;
+      at_clr_s2 <= at_clr_s1;
     end
   end
 
   always @(posedge clk) begin
     at_prof_s2 <= at_prof_s1;
+    at_clr_rid_s2 <= at_ltok_s1[TV_RID+:RID_W];
     at_len_s2 <= at_len_s1;
     at_word_s2 <= at_word_s1;
     at_miss_act_s2 <= rg_prof_miss[at_prof_s1*ACT_W+:ACT_W];
@@ -350,16 +363,21 @@ module dw_at (
     at_res_next[RS_LEN_LSB+:LEN_W] = at_len_s2;
   end
 
+  // Counter clears leave beside the result of their own slot, which is
+  // counted first
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       at_res_valid <= 1'b0;
+      at_ctr_clr_valid <= 1'b0;
     end else begin
       at_res_valid <= at_lk_s2;
+      at_ctr_clr_valid <= at_clr_s2;
     end
   end
 
   always @(posedge clk) begin
     at_res_data <= at_res_next;
+    at_ctr_clr_rid <= at_clr_rid_s2;
   end
 
 endmodule

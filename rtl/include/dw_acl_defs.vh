@@ -252,6 +252,9 @@ localparam integer CPL_POS_W        = 16;
 localparam integer CPL_PRIO_LSB     = 80;
 localparam integer CPL_PROF_LSB     = 96;
 localparam integer CPL_WIDE         = 100;
+localparam integer CPL_PRED_LSB     = 112;
+localparam integer CPL_PRED_W       = 12;
+localparam integer CPL_PRED_VALID   = 127;
 localparam integer CPL_ACT_LSB      = 128;
 
 localparam [7:0] ST_OK              = 8'h00;
