@@ -44,34 +44,63 @@ module dw_rg (
     ss_bind_err_valid,
     ss_bind_err_ded,
     ss_bind_err_syndrome,
-    ss_bind_err_addr
+    ss_bind_err_addr,
+    ue_cpl_restore,
+    rg_scrub_en,
+    rg_scrub_ivl,
+    rg_inj_go,
+    rg_inj_table,
+    rg_inj_addr,
+    rg_inj_bit0,
+    rg_inj_bit1,
+    rg_inj_two,
+    sr_inj_done,
+    ct_inj_done,
+    sr_err_valid,
+    sr_err_ded,
+    sr_err_table,
+    sr_err_syndrome,
+    sr_err_addr,
+    sr_shadow_lost,
+    sr_scrub_pass,
+    sr_rbd_done,
+    sr_rbd_cycles,
+    sr_repair_open,
+    ct_err_valid,
+    ct_err_ded,
+    ct_err_syndrome,
+    ct_err_addr,
+    ct_ctr_err,
+    rg_snap_go,
+    rg_snap_rid,
+    rg_snap_clear,
+    ct_snap_done,
+    ct_snap_pkt,
+    ct_snap_byte,
+    ct_snap_err
 );
 
   // Each module uses a part of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "dw_acl_defs.vh"
+  `include "dw_rg_regs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer STRB_W = AXIL_DATA_W / 8;
-  localparam integer INJ_BIT_W = 16;
+  localparam integer CT_WORD_W = 64;
+  localparam integer RBD_CYCLES_W = 16;
   localparam integer BIND_REGION_LSB = 2 + ((PAIRS > 1) ? $clog2(PAIRS) : 0);
   localparam [AXIL_ADDR_W-1:0] BIND_REGION = REG_BIND_BASE >> BIND_REGION_LSB;
 
   // Identity values
   localparam integer CONFIG_VALUE_INT = (KEY_BITS << 24) | (STRIDE << 16) | (SLOT_W << 8) | ROWS;
   localparam [AXIL_DATA_W-1:0] CONFIG_VALUE = CONFIG_VALUE_INT[AXIL_DATA_W-1:0];
-  localparam [AXIL_DATA_W-1:0] FEATURES_VALUE = (1 << FT_ERRLOG) | (1 << FT_MOVES);
+  localparam [AXIL_DATA_W-1:0] FEATURES_VALUE = RG_FEATURES;
+  localparam HAS_SCRUB = RG_FEATURES[FT_SCRUB];
+  localparam HAS_COUNTERS = RG_FEATURES[FT_COUNTERS];
+  localparam HAS_INJECT = RG_FEATURES[FT_INJECT];
 
   // Field positions
-  localparam integer CTRL_SCRUB_EN = 0;
-  localparam integer CTRL_STATS_CLEAR = 1;
-  localparam integer STATUS_INIT_DONE = 0;
-  localparam integer STATUS_BUSY = 1;
-  localparam integer STATUS_REPAIR = 2;
-  localparam integer STATUS_LOG = 3;
-  localparam integer INJ_TABLE_LSB = 0;
-  localparam integer INJ_TWO = 4;
-  localparam integer INJ_GO = 31;
   localparam integer BIND_PROF_LSB = 0;
   localparam integer BIND_BOUND = 8;
   localparam integer BIND_WIDE = 9;
@@ -125,6 +154,45 @@ module dw_rg (
   input wire ss_bind_err_ded;
   input wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
   input wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  input wire ue_cpl_restore;
+
+  // scrubber and injection requests
+  output wire rg_scrub_en;
+  output wire [AXIL_DATA_W-1:0] rg_scrub_ivl;
+  output wire rg_inj_go;
+  output wire [ERR_TABLE_W-1:0] rg_inj_table;
+  output wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  output wire [INJ_BIT_W-1:0] rg_inj_bit0;
+  output wire [INJ_BIT_W-1:0] rg_inj_bit1;
+  output wire rg_inj_two;
+  input wire sr_inj_done;
+  input wire ct_inj_done;
+
+  // scrubber and repair events
+  input wire sr_err_valid;
+  input wire sr_err_ded;
+  input wire [ERR_TABLE_W-1:0] sr_err_table;
+  input wire [LOG_SYN_W-1:0] sr_err_syndrome;
+  input wire [LOG_ADDR_W-1:0] sr_err_addr;
+  input wire sr_shadow_lost;
+  input wire sr_scrub_pass;
+  input wire sr_rbd_done;
+  input wire [RBD_CYCLES_W-1:0] sr_rbd_cycles;
+  input wire sr_repair_open;
+
+  // counters
+  input wire ct_err_valid;
+  input wire ct_err_ded;
+  input wire [LOG_SYN_W-1:0] ct_err_syndrome;
+  input wire [LOG_ADDR_W-1:0] ct_err_addr;
+  input wire ct_ctr_err;
+  output wire rg_snap_go;
+  output wire [RID_W-1:0] rg_snap_rid;
+  output wire rg_snap_clear;
+  input wire ct_snap_done;
+  input wire [CT_WORD_W-1:0] ct_snap_pkt;
+  input wire [CT_WORD_W-1:0] ct_snap_byte;
+  input wire ct_snap_err;
 
   function automatic [AXIL_DATA_W-1:0] rg_merge;
     input [AXIL_DATA_W-1:0] old_value;
@@ -193,18 +261,25 @@ module dw_rg (
   wire rg_wr_inj_ctrl;
   wire rg_wr_inj_addr;
   wire rg_wr_inj_bits;
+  wire rg_wr_scrub_ivl;
   wire rg_stats_clear;
   wire [AXIL_DATA_W-1:0] rg_wr_mask;
   wire [AXIL_DATA_W-1:0] rg_inj_ctrl_merged;
+  wire [ERR_TABLE_W-1:0] rg_inj_new_table;
+  reg rg_inj_present;
+  wire rg_inj_idle;
   wire rg_inj_start;
+  wire rg_inj_done;
 
   reg rg_scrub_en_q;
+  reg [AXIL_DATA_W-1:0] rg_scrub_ivl_q;
   reg [IRQ_W-1:0] rg_irq_raw_q;
   reg [IRQ_W-1:0] rg_irq_enable_q;
   reg rg_irq_q;
   reg [ERR_TABLE_W-1:0] rg_inj_table_q;
   reg rg_inj_two_q;
   reg rg_inj_go_q;
+  reg rg_inj_busy_q;
   reg [LOG_ADDR_W-1:0] rg_inj_addr_q;
   reg [2*INJ_BIT_W-1:0] rg_inj_bits_q;
 
@@ -219,16 +294,16 @@ module dw_rg (
   assign rg_wr_ctrl = rg_wr_en & (rg_wr_word == REG_CTRL[AXIL_ADDR_W-1:2]);
   assign rg_wr_irq_raw = rg_wr_en & (rg_wr_word == REG_IRQ_RAW[AXIL_ADDR_W-1:2]);
   assign rg_wr_irq_enable = rg_wr_en & (rg_wr_word == REG_IRQ_ENABLE[AXIL_ADDR_W-1:2]);
-  assign rg_wr_inj_ctrl = rg_wr_en & (rg_wr_word == REG_INJ_CTRL[AXIL_ADDR_W-1:2]);
-  assign rg_wr_inj_addr = rg_wr_en & (rg_wr_word == REG_INJ_ADDR[AXIL_ADDR_W-1:2]);
-  assign rg_wr_inj_bits = rg_wr_en & (rg_wr_word == REG_INJ_BITS[AXIL_ADDR_W-1:2]);
+  assign rg_wr_inj_ctrl = rg_wr_en & (rg_wr_word == REG_INJ_CTRL[AXIL_ADDR_W-1:2]) & rg_inj_idle;
+  assign rg_wr_inj_addr = rg_wr_en & (rg_wr_word == REG_INJ_ADDR[AXIL_ADDR_W-1:2]) & rg_inj_idle;
+  assign rg_wr_inj_bits = rg_wr_en & (rg_wr_word == REG_INJ_BITS[AXIL_ADDR_W-1:2]) & rg_inj_idle;
+  assign rg_wr_scrub_ivl = rg_wr_en & (rg_wr_word == REG_SCRUB_IVL[AXIL_ADDR_W-1:2]) & HAS_SCRUB;
 
   assign rg_wr_mask = rg_merge({AXIL_DATA_W{1'b0}}, {AXIL_DATA_W{1'b1}}, rg_wr_strb);
   assign rg_stats_clear = rg_wr_ctrl & rg_wr_strb[CTRL_STATS_CLEAR/8] &
       rg_wr_data[CTRL_STATS_CLEAR];
 
-  // Only the configuration registers take injections in this build, so GO on
-  // any other table completes at once without effect.
+  // Injection request
   assign rg_inj_ctrl_merged = rg_merge(
       {
         {(AXIL_DATA_W - INJ_TWO - 1) {1'b0}}, rg_inj_two_q, 1'b0, rg_inj_table_q
@@ -236,16 +311,39 @@ module dw_rg (
       rg_wr_data,
       rg_wr_strb
   );
-  assign rg_inj_start = rg_wr_inj_ctrl & rg_wr_strb[INJ_GO/8] & rg_wr_data[INJ_GO] &
-      (rg_inj_ctrl_merged[INJ_TABLE_LSB+:ERR_TABLE_W] == ET_CONFIG);
+  assign rg_inj_new_table = rg_inj_ctrl_merged[INJ_TABLE_LSB+:ERR_TABLE_W];
+
+  always @(*) begin
+    case (rg_inj_new_table)
+      ET_ARRAY, ET_VALID, ET_ACTION: rg_inj_present = HAS_INJECT;
+      ET_SHADOW, ET_RIDMAP, ET_PRIO: rg_inj_present = HAS_SCRUB;
+      ET_COUNTER:                    rg_inj_present = HAS_COUNTERS;
+      default:                       rg_inj_present = 1'b1;
+    endcase
+  end
+
+  // The fields are held while GO reads 1, so writes to them are dropped then
+  assign rg_inj_idle = ~rg_inj_go_q & ~rg_inj_busy_q;
+  assign rg_inj_start = rg_wr_inj_ctrl & rg_wr_strb[INJ_GO/8] & rg_wr_data[INJ_GO] & rg_inj_present;
+  assign rg_inj_done = (rg_inj_table_q == ET_COUNTER) ? ct_inj_done : sr_inj_done;
+
+  assign rg_inj_go = rg_inj_go_q & (rg_inj_table_q != ET_CONFIG);
+  assign rg_inj_table = rg_inj_table_q;
+  assign rg_inj_addr = rg_inj_addr_q;
+  assign rg_inj_bit0 = rg_inj_bits_q[0+:INJ_BIT_W];
+  assign rg_inj_bit1 = rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W];
+  assign rg_inj_two = rg_inj_two_q;
+
+  assign rg_scrub_en = rg_scrub_en_q;
+  assign rg_scrub_ivl = rg_scrub_ivl_q;
 
   // Interrupt events
   assign rg_irq_events[IRQ_SEC] = rg_err_irq_sec;
   assign rg_irq_events[IRQ_DED] = rg_err_irq_ded;
-  assign rg_irq_events[IRQ_SHADOW_LOST] = 1'b0;
+  assign rg_irq_events[IRQ_SHADOW_LOST] = sr_shadow_lost;
   assign rg_irq_events[IRQ_LOG_OVERFLOW] = rg_err_irq_overflow;
   assign rg_irq_events[IRQ_CMD_REFUSED] = ue_cpl_event & ue_cpl_refused;
-  assign rg_irq_events[IRQ_COUNTER_ERR] = 1'b0;
+  assign rg_irq_events[IRQ_COUNTER_ERR] = ct_ctr_err;
 
   assign rg_irq_clear = rg_wr_irq_raw ? (rg_wr_data[IRQ_W-1:0] & rg_wr_mask[IRQ_W-1:0]) :
       {IRQ_W{1'b0}};
@@ -254,16 +352,20 @@ module dw_rg (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_scrub_en_q <= 1'b1;
+      rg_scrub_ivl_q <= SCRUB_IVL_RESET;
       rg_irq_raw_q <= {IRQ_W{1'b0}};
       rg_irq_enable_q <= {IRQ_W{1'b0}};
       rg_irq_q <= 1'b0;
       rg_inj_table_q <= {ERR_TABLE_W{1'b0}};
       rg_inj_two_q <= 1'b0;
       rg_inj_go_q <= 1'b0;
+      rg_inj_busy_q <= 1'b0;
       rg_inj_addr_q <= {LOG_ADDR_W{1'b0}};
       rg_inj_bits_q <= {(2 * INJ_BIT_W) {1'b0}};
     end else begin
       if (rg_wr_ctrl && rg_wr_strb[CTRL_SCRUB_EN/8]) rg_scrub_en_q <= rg_wr_data[CTRL_SCRUB_EN];
+      if (rg_wr_scrub_ivl)
+        rg_scrub_ivl_q <= (rg_scrub_ivl_q & ~rg_wr_mask) | (rg_wr_data & rg_wr_mask);
 
       // A new event wins over a clear of the same bit
       rg_irq_raw_q <= (rg_irq_raw_q & ~rg_irq_clear) | rg_irq_events;
@@ -272,11 +374,15 @@ module dw_rg (
             (rg_wr_data[IRQ_W-1:0] & rg_wr_mask[IRQ_W-1:0]);
       rg_irq_q <= |rg_irq_pending;
 
+      // GO on the configuration table is done in the cycle after the write.
+      // Every other table holds GO until its unit reports the injection done.
       if (rg_wr_inj_ctrl) begin
-        rg_inj_table_q <= rg_inj_ctrl_merged[INJ_TABLE_LSB+:ERR_TABLE_W];
+        rg_inj_table_q <= rg_inj_new_table;
         rg_inj_two_q   <= rg_inj_ctrl_merged[INJ_TWO];
       end
       rg_inj_go_q <= rg_inj_start;
+      if (rg_inj_go_q && (rg_inj_table_q != ET_CONFIG)) rg_inj_busy_q <= 1'b1;
+      else if (rg_inj_done) rg_inj_busy_q <= 1'b0;
       if (rg_wr_inj_addr)
         rg_inj_addr_q <= (rg_inj_addr_q & ~rg_wr_mask[LOG_ADDR_W-1:0]) |
             (rg_wr_data[LOG_ADDR_W-1:0] & rg_wr_mask[LOG_ADDR_W-1:0]);
@@ -309,7 +415,7 @@ module dw_rg (
       .cfg_wr_hold    (rg_wr_hold),
       .cfg_rd_addr    (rg_rd_addr),
       .cfg_rd_data    (rg_cfg_rd_data),
-      .cfg_inj_en     (rg_inj_go_q),
+      .cfg_inj_en     (rg_inj_go_q & (rg_inj_table_q == ET_CONFIG)),
       .cfg_inj_addr   (rg_inj_addr_q),
       .cfg_inj_bit0   (rg_inj_bits_q[0+:INJ_BIT_W]),
       .cfg_inj_bit1   (rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W]),
@@ -355,8 +461,8 @@ module dw_rg (
   // Error counters and log
   // ==========================================================================
 
-  // Only the configuration table reports errors in this build. The event
-  // ports of the other tables are tied off until their sources are connected.
+  // Each table has one source. The scrubber reports the tables it sweeps,
+  // one new error per cycle, and the counters report their own words.
   wire [ERR_TABLES-1:0] rg_err_valid;
   wire [ERR_TABLES-1:0] rg_err_ded;
   wire [ERR_TABLES*LOG_SYN_W-1:0] rg_err_syndrome;
@@ -376,11 +482,16 @@ module dw_rg (
             rg_bind_ev_syndrome_q[LOG_SYN_W+:LOG_SYN_W] : rg_cfg_ev_syndrome;
         assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = bind_turn ?
             rg_bind_ev_addr_q[LOG_ADDR_W+:LOG_ADDR_W] : rg_cfg_ev_addr;
-      end else begin : g_tied
-        assign rg_err_valid[table_index] = 1'b0;
-        assign rg_err_ded[table_index] = 1'b0;
-        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = {LOG_SYN_W{1'b0}};
-        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = {LOG_ADDR_W{1'b0}};
+      end else if (table_index == ET_COUNTER) begin : g_counter
+        assign rg_err_valid[table_index] = ct_err_valid;
+        assign rg_err_ded[table_index] = ct_err_ded;
+        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = ct_err_syndrome;
+        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = ct_err_addr;
+      end else begin : g_scrub
+        assign rg_err_valid[table_index] = sr_err_valid & (sr_err_table == table_index);
+        assign rg_err_ded[table_index] = sr_err_ded;
+        assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = sr_err_syndrome;
+        assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = sr_err_addr;
       end
     end
   endgenerate
@@ -418,8 +529,36 @@ module dw_rg (
       .ue_cpl_latency  (ue_cpl_latency),
       .kb_accept       (kb_accept),
       .ss_forced_bubble(ss_forced_bubble),
+      .ue_cpl_restore  (ue_cpl_restore),
+      .sr_rbd_done     (sr_rbd_done),
+      .sr_rbd_cycles   (sr_rbd_cycles),
+      .sr_scrub_pass   (sr_scrub_pass),
       .stat_rd_addr    (rg_rd_addr),
       .stat_rd_data    (rg_stat_rd_data)
+  );
+
+  // ==========================================================================
+  // Counter snapshot
+  // ==========================================================================
+
+  wire [AXIL_DATA_W-1:0] rg_snap_rd_data;
+
+  dw_rg_snap u_snap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .snap_wr_en   (rg_wr_en),
+      .snap_wr_word (rg_wr_word),
+      .snap_wr_data (rg_wr_data),
+      .snap_wr_strb (rg_wr_strb),
+      .snap_rd_word (rg_rd_addr[AXIL_ADDR_W-1:2]),
+      .snap_rd_data (rg_snap_rd_data),
+      .rg_snap_go   (rg_snap_go),
+      .rg_snap_rid  (rg_snap_rid),
+      .rg_snap_clear(rg_snap_clear),
+      .ct_snap_done (ct_snap_done),
+      .ct_snap_pkt  (ct_snap_pkt),
+      .ct_snap_byte (ct_snap_byte),
+      .ct_snap_err  (ct_snap_err)
   );
 
   // ==========================================================================
@@ -453,7 +592,7 @@ module dw_rg (
       REG_STATUS[AXIL_ADDR_W-1:2]: begin
         rg_local_rd_data[STATUS_INIT_DONE] = acl_init_done;
         rg_local_rd_data[STATUS_BUSY] = ue_busy;
-        rg_local_rd_data[STATUS_REPAIR] = 1'b0;
+        rg_local_rd_data[STATUS_REPAIR] = sr_repair_open;
         rg_local_rd_data[STATUS_LOG] = rg_log_nonempty;
       end
       REG_IRQ_RAW[AXIL_ADDR_W-1:2]:     rg_local_rd_data[IRQ_W-1:0] = rg_irq_raw_q;
@@ -462,10 +601,11 @@ module dw_rg (
       REG_INJ_CTRL[AXIL_ADDR_W-1:2]: begin
         rg_local_rd_data[INJ_TABLE_LSB+:ERR_TABLE_W] = rg_inj_table_q;
         rg_local_rd_data[INJ_TWO] = rg_inj_two_q;
-        rg_local_rd_data[INJ_GO] = rg_inj_go_q;
+        rg_local_rd_data[INJ_GO] = rg_inj_go_q | rg_inj_busy_q;
       end
       REG_INJ_ADDR[AXIL_ADDR_W-1:2]:    rg_local_rd_data[LOG_ADDR_W-1:0] = rg_inj_addr_q;
       REG_INJ_BITS[AXIL_ADDR_W-1:2]:    rg_local_rd_data = rg_inj_bits_q;
+      REG_SCRUB_IVL[AXIL_ADDR_W-1:2]:   rg_local_rd_data = HAS_SCRUB ? rg_scrub_ivl_q : 32'd0;
       default:                          rg_local_rd_data = {AXIL_DATA_W{1'b0}};
     endcase
 
@@ -476,6 +616,7 @@ module dw_rg (
     end
   end
 
-  assign rg_rd_data = rg_local_rd_data | rg_cfg_rd_data | rg_err_rd_data | rg_stat_rd_data;
+  assign rg_rd_data = rg_local_rd_data | rg_cfg_rd_data | rg_err_rd_data | rg_stat_rd_data |
+      rg_snap_rd_data;
 
 endmodule

@@ -50,6 +50,7 @@
 #define DW_ACL_REG_STAT_RBD_MAX   0x0954u
 #define DW_ACL_REG_STAT_BUBBLES   0x0958u
 #define DW_ACL_REG_STAT_LOOKUPS   0x095Cu
+#define DW_ACL_REG_STAT_RESTORE   0x0960u
 #define DW_ACL_REG_SNAP_CTRL      0x0A00u
 #define DW_ACL_REG_SNAP_STATUS    0x0A04u
 #define DW_ACL_REG_SNAP_PKT_LO    0x0A08u
@@ -183,6 +184,10 @@ enum dw_acl_err_table {
 #define DW_ACL_INJ_BITS_BIT0_MASK       0x0000FFFFu
 #define DW_ACL_INJ_BITS_BIT1_SHIFT      16u
 #define DW_ACL_INJ_BITS_BIT1_MASK       0xFFFF0000u
+#define DW_ACL_CT_ADDR_WORD_BYTES       (1u << 12)
+
+/* Scrub interval: 1 ms at 425 MHz */
+#define DW_ACL_SCRUB_IVL_RESET          425000u
 
 /* Counter snapshot */
 #define DW_ACL_SNAP_CTRL_RID_SHIFT      0u

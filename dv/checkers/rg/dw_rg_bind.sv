@@ -32,16 +32,24 @@ bind dw_rg dw_rg_chk #(
     .IRQ_W   (IRQ_W),
     .PROFILES(PROFILES)
 ) u_rg_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .irq       (irq),
-    .irq_raw   (rg_irq_raw_q),
-    .irq_enable(rg_irq_enable_q),
-    .wr_en     (rg_wr_en),
-    .inj_go    (rg_inj_go_q),
-    .cfg_bad   (rg_cfg_bad),
-    .cfg_ev    (rg_cfg_ev_valid),
-    .bind_ev   (rg_bind_ev_valid_q[1])
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .irq        (irq),
+    .irq_raw    (rg_irq_raw_q),
+    .irq_enable (rg_irq_enable_q),
+    .wr_en      (rg_wr_en),
+    .inj_go     (rg_inj_go_q),
+    .cfg_bad    (rg_cfg_bad),
+    .cfg_ev     (rg_cfg_ev_valid),
+    .bind_ev    (rg_bind_ev_valid_q[1]),
+    .unit_inj_go(rg_inj_go),
+    .inj_busy   (rg_inj_busy_q),
+    .inj_done   (rg_inj_done),
+    .inj_fields ({rg_inj_table_q, rg_inj_two_q, rg_inj_addr_q, rg_inj_bits_q}),
+    .snap_go    (rg_snap_go),
+    .snap_busy  (u_snap.snap_busy_q),
+    .snap_done  (ct_snap_done),
+    .snap_fields({rg_snap_clear, u_snap.snap_rid_q})
 );
 
 bind dw_rg_cfg dw_rg_cfg_chk #(

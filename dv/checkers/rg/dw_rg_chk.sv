@@ -15,7 +15,15 @@ module dw_rg_chk #(
     input logic                inj_go,
     input logic [PROFILES-1:0] cfg_bad,
     input logic                cfg_ev,
-    input logic                bind_ev
+    input logic                bind_ev,
+    input logic                unit_inj_go,
+    input logic                inj_busy,
+    input logic                inj_done,
+    input logic [        59:0] inj_fields,
+    input logic                snap_go,
+    input logic                snap_busy,
+    input logic                snap_done,
+    input logic [        12:0] snap_fields
 );
 
   a_irq_level :
@@ -41,6 +49,42 @@ module dw_rg_chk #(
   a_one_config_event :
   assert property (@(posedge clk) disable iff (!rst_n) !(cfg_ev && bind_ev))
   else $error("register and binding errors reported in one cycle");
+
+  a_unit_inj_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_inj_go |=> !unit_inj_go)
+  else $error("unit injection request held for two cycles");
+
+  a_unit_inj_held :
+  assert property (@(posedge clk) disable iff (!rst_n) unit_inj_go |=> inj_busy)
+  else $error("GO not held after a unit injection request");
+
+  a_inj_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_busy |=> $stable(inj_fields))
+  else $error("injection fields changed while GO reads 1");
+
+  a_inj_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_busy && inj_done |=> !inj_busy)
+  else $error("GO still set after the injection was done");
+
+  a_snap_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_go |=> !snap_go)
+  else $error("snapshot request held for two cycles");
+
+  a_snap_go_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_go |-> snap_busy)
+  else $error("snapshot request without GO set");
+
+  a_snap_fields_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_busy && $past(
+      snap_busy
+  ) |-> $stable(
+      snap_fields
+  ))
+  else $error("snapshot fields changed while GO reads 1");
+
+  a_snap_done_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_busy && snap_done |=> !snap_busy)
+  else $error("snapshot GO still set after its values arrived");
 
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));

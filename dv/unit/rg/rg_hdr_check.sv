@@ -7,6 +7,7 @@ module rg_hdr_check (
 );
 
   `include "dw_acl_defs.vh"
+  `include "dw_rg_regs.vh"
 
   import "DPI-C" function int rg_regs_count();
   import "DPI-C" function int unsigned rg_regs_value(input int index);
@@ -49,6 +50,7 @@ module rg_hdr_check (
       REG_STAT_RBD_MAX,
       REG_STAT_BUBBLES,
       REG_STAT_LOOKUPS,
+      REG_STAT_RESTORE,
       REG_SNAP_CTRL,
       REG_SNAP_STATUS,
       REG_SNAP_PKT_LO,
@@ -124,7 +126,24 @@ module rg_hdr_check (
       RANGE_HIGH_LSB,
       32'h0000_FFFF,
       RANGES,
-      PROFILES
+      PROFILES,
+      // counters, snapshot and scrub
+      1 <<
+      CT_ADDR_WORD,
+      SCRUB_IVL_RESET,
+      ((1 << SNAP_RID_W) - 1) << SNAP_RID_LSB,
+      1 << SNAP_CLEAR,
+      1 << SNAP_GO,
+      1 << SNAP_DONE,
+      1 << SNAP_ERR,
+      1 << CTRL_SCRUB_EN,
+      1 << CTRL_STATS_CLEAR,
+      1 << STATUS_INIT_DONE,
+      1 << STATUS_BUSY,
+      1 << STATUS_REPAIR,
+      1 << STATUS_LOG,
+      1 << INJ_TWO,
+      1 << INJ_GO
   };
   /* verilator lint_on WIDTHEXPAND */
 

@@ -47,6 +47,7 @@ static const unsigned int rg_regs_table[] = {
     DW_ACL_REG_STAT_RBD_MAX,
     DW_ACL_REG_STAT_BUBBLES,
     DW_ACL_REG_STAT_LOOKUPS,
+    DW_ACL_REG_STAT_RESTORE,
     DW_ACL_REG_SNAP_CTRL,
     DW_ACL_REG_SNAP_STATUS,
     DW_ACL_REG_SNAP_PKT_LO,
@@ -117,7 +118,23 @@ static const unsigned int rg_regs_table[] = {
     DW_ACL_RANGE_HIGH_SHIFT,
     DW_ACL_RANGE_RESET,
     DW_ACL_RANGES,
-    DW_ACL_PROFILES};
+    DW_ACL_PROFILES,
+    /* counters, snapshot and scrub */
+    DW_ACL_CT_ADDR_WORD_BYTES,
+    DW_ACL_SCRUB_IVL_RESET,
+    DW_ACL_SNAP_CTRL_RID_MASK,
+    DW_ACL_SNAP_CTRL_CLEAR,
+    DW_ACL_SNAP_CTRL_GO,
+    DW_ACL_SNAP_STATUS_DONE,
+    DW_ACL_SNAP_STATUS_COUNTER_ERR,
+    DW_ACL_CTRL_SCRUB_EN,
+    DW_ACL_CTRL_STATS_CLEAR,
+    DW_ACL_STATUS_INIT_DONE,
+    DW_ACL_STATUS_ENGINE_BUSY,
+    DW_ACL_STATUS_REPAIR,
+    DW_ACL_STATUS_LOG_NONEMPTY,
+    DW_ACL_INJ_CTRL_TWO,
+    DW_ACL_INJ_CTRL_GO};
 
 int rg_regs_count(void);
 unsigned int rg_regs_value(int index);

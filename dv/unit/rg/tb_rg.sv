@@ -27,6 +27,18 @@ module tb_rg;
   // The shared action staging register is logged and injected at this offset
   localparam bit [15:0] STAGE_REG = 16'h0600;
 
+  // Datasheet values of this build: features present, restoration move count
+  // and scrub interval reset
+  localparam bit [31:0] FEATURES_VALUE = 32'h0000_001F;
+  localparam bit HAS_SCRUB = FEATURES_VALUE[1];
+  localparam bit HAS_COUNTERS = FEATURES_VALUE[2];
+  localparam bit HAS_INJECT = FEATURES_VALUE[3];
+  localparam bit [15:0] REG_STAT_RESTORE = 16'h0960;
+  localparam bit [31:0] SCRUB_IVL_RESET = 32'd425000;
+  localparam int SNAP_CLEAR = 16;
+  localparam int SNAP_GO = 31;
+  localparam int SOURCE_CYCLES = 400;
+
   // ==========================================================================
   // Clock, reset and ports
   // ==========================================================================
@@ -82,6 +94,39 @@ module tb_rg;
   logic ss_bind_err_ded = 1'b0;
   logic [11:0] ss_bind_err_syndrome = '0;
   logic [23:0] ss_bind_err_addr = '0;
+  logic ue_cpl_restore = 1'b0;
+  logic rg_scrub_en;
+  logic [31:0] rg_scrub_ivl;
+  logic rg_inj_go;
+  logic [2:0] rg_inj_table;
+  logic [23:0] rg_inj_addr;
+  logic [15:0] rg_inj_bit0;
+  logic [15:0] rg_inj_bit1;
+  logic rg_inj_two;
+  logic sr_inj_done = 1'b0;
+  logic ct_inj_done = 1'b0;
+  logic sr_err_valid = 1'b0;
+  logic sr_err_ded = 1'b0;
+  logic [2:0] sr_err_table = '0;
+  logic [11:0] sr_err_syndrome = '0;
+  logic [23:0] sr_err_addr = '0;
+  logic sr_shadow_lost = 1'b0;
+  logic sr_scrub_pass = 1'b0;
+  logic sr_rbd_done = 1'b0;
+  logic [15:0] sr_rbd_cycles = '0;
+  logic sr_repair_open = 1'b0;
+  logic ct_err_valid = 1'b0;
+  logic ct_err_ded = 1'b0;
+  logic [11:0] ct_err_syndrome = '0;
+  logic [23:0] ct_err_addr = '0;
+  logic ct_ctr_err = 1'b0;
+  logic rg_snap_go;
+  logic [$clog2(RULE_IDS)-1:0] rg_snap_rid;
+  logic rg_snap_clear;
+  logic ct_snap_done = 1'b0;
+  logic [63:0] ct_snap_pkt = '0;
+  logic [63:0] ct_snap_byte = '0;
+  logic ct_snap_err = 1'b0;
 
   dw_rg u_dut (
       .clk                 (clk),
@@ -125,7 +170,40 @@ module tb_rg;
       .ss_bind_err_valid   (ss_bind_err_valid),
       .ss_bind_err_ded     (ss_bind_err_ded),
       .ss_bind_err_syndrome(ss_bind_err_syndrome),
-      .ss_bind_err_addr    (ss_bind_err_addr)
+      .ss_bind_err_addr    (ss_bind_err_addr),
+      .ue_cpl_restore      (ue_cpl_restore),
+      .rg_scrub_en         (rg_scrub_en),
+      .rg_scrub_ivl        (rg_scrub_ivl),
+      .rg_inj_go           (rg_inj_go),
+      .rg_inj_table        (rg_inj_table),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .sr_inj_done         (sr_inj_done),
+      .ct_inj_done         (ct_inj_done),
+      .sr_err_valid        (sr_err_valid),
+      .sr_err_ded          (sr_err_ded),
+      .sr_err_table        (sr_err_table),
+      .sr_err_syndrome     (sr_err_syndrome),
+      .sr_err_addr         (sr_err_addr),
+      .sr_shadow_lost      (sr_shadow_lost),
+      .sr_scrub_pass       (sr_scrub_pass),
+      .sr_rbd_done         (sr_rbd_done),
+      .sr_rbd_cycles       (sr_rbd_cycles),
+      .sr_repair_open      (sr_repair_open),
+      .ct_err_valid        (ct_err_valid),
+      .ct_err_ded          (ct_err_ded),
+      .ct_err_syndrome     (ct_err_syndrome),
+      .ct_err_addr         (ct_err_addr),
+      .ct_ctr_err          (ct_ctr_err),
+      .rg_snap_go          (rg_snap_go),
+      .rg_snap_rid         (rg_snap_rid),
+      .rg_snap_clear       (rg_snap_clear),
+      .ct_snap_done        (ct_snap_done),
+      .ct_snap_pkt         (ct_snap_pkt),
+      .ct_snap_byte        (ct_snap_byte),
+      .ct_snap_err         (ct_snap_err)
   );
 
   int errors = 0;
@@ -189,6 +267,19 @@ module tb_rg;
   int unsigned m_stat_upd_max;
   int unsigned m_stat_bubbles;
   int unsigned m_stat_lookups;
+  int unsigned m_stat_restore;
+  int unsigned m_stat_rebuilds;
+  int unsigned m_stat_rbd_max;
+  int unsigned m_scrub_passes;
+  bit [31:0] m_scrub_ivl;
+  bit m_inj_busy;
+  bit [11:0] m_snap_rid;
+  bit m_snap_clear;
+  bit m_snap_busy;
+  bit m_snap_done;
+  bit m_snap_err;
+  bit [63:0] m_snap_pkt;
+  bit [63:0] m_snap_byte;
   bit [PROFILES-1:0] m_damaged;
 
   // Damage marks of the configuration registers
@@ -220,6 +311,15 @@ module tb_rg;
     foreach (m_err_ded[i]) m_err_ded[i] = 0;
     m_log.delete();
     m_dropped = 0;
+    m_scrub_ivl = SCRUB_IVL_RESET;
+    m_inj_busy = 1'b0;
+    m_snap_rid = '0;
+    m_snap_clear = 1'b0;
+    m_snap_busy = 1'b0;
+    m_snap_done = 1'b0;
+    m_snap_err = 1'b0;
+    m_snap_pkt = '0;
+    m_snap_byte = '0;
     model_stats_clear();
     range_damaged = '0;
     ctrl_damaged  = '0;
@@ -236,6 +336,20 @@ module tb_rg;
     m_stat_upd_max = 0;
     m_stat_bubbles = 0;
     m_stat_lookups = 0;
+    m_stat_restore = 0;
+    m_stat_rebuilds = 0;
+    m_stat_rbd_max = 0;
+    m_scrub_passes = 0;
+  endfunction
+
+  // Injection into a table whose feature is present
+  function automatic bit inj_present(bit [2:0] table_id);
+    case (table_id)
+      ET_ARRAY, ET_VALID, ET_ACTION: return HAS_INJECT;
+      ET_SHADOW, ET_RIDMAP, ET_PRIO: return HAS_SCRUB;
+      ET_COUNTER: return HAS_COUNTERS;
+      default: return 1'b1;
+    endcase
   endfunction
 
   function automatic bit [31:0] merge(bit [31:0] old_value, bit [31:0] new_value, bit [3:0] strb);
@@ -336,14 +450,30 @@ module tb_rg;
       REG_LOG_POP: if (m_log.size() > 0) void'(m_log.pop_front());
       REG_INJ_CTRL: begin
         bit [31:0] next = merge({27'h0, m_inj_two, 1'b0, m_inj_table}, data, strb);
-        m_inj_table = next[2:0];
-        m_inj_two   = next[INJ_TWO];
+        if (!m_inj_busy) begin
+          m_inj_table = next[2:0];
+          m_inj_two   = next[INJ_TWO];
+          if (strb[3] && data[INJ_GO] && inj_present(next[2:0]) && next[2:0] != ET_CONFIG)
+            m_inj_busy = 1'b1;
+        end
       end
       REG_INJ_ADDR: begin
         bit [31:0] next = merge({8'h0, m_inj_addr}, data, strb);
-        m_inj_addr = next[23:0];
+        if (!m_inj_busy) m_inj_addr = next[23:0];
       end
-      REG_INJ_BITS: m_inj_bits = merge(m_inj_bits, data, strb);
+      REG_INJ_BITS: if (!m_inj_busy) m_inj_bits = merge(m_inj_bits, data, strb);
+      REG_SCRUB_IVL: if (HAS_SCRUB) m_scrub_ivl = merge(m_scrub_ivl, data, strb);
+      REG_SNAP_CTRL: begin
+        if (HAS_COUNTERS && !m_snap_busy) begin
+          bit [31:0] next = merge({15'h0, m_snap_clear, 4'h0, m_snap_rid}, data, strb);
+          m_snap_rid   = next[11:0];
+          m_snap_clear = next[SNAP_CLEAR];
+          if (strb[3] && data[SNAP_GO]) begin
+            m_snap_busy = 1'b1;
+            m_snap_done = 1'b0;
+          end
+        end
+      end
       default: ;
     endcase
     return RESP_OKAY;
@@ -387,13 +517,14 @@ module tb_rg;
       return (ROWS << CF_ROWS_LSB) | ($clog2(
           SLOTS
       ) << CF_SLOTS_LOG_LSB) | (STRIDE << CF_STRIDE_LSB) | (KEY_BITS << CF_KEY_BITS_LSB);
-      REG_FEATURES: return 32'h0000_0011;
+      REG_FEATURES: return FEATURES_VALUE;
       REG_CTRL: return {31'h0, m_scrub_en};
       REG_STATUS: begin
         bit [31:0] value = '0;
         value[STATUS_INIT_DONE] = acl_init_done;
         value[STATUS_ENGINE_BUSY] = ue_busy;
         value[STATUS_LOG_NONEMPTY] = m_log.size() > 0;
+        value[STATUS_REPAIR] = sr_repair_open;
         return value;
       end
       REG_IRQ_RAW: return {26'h0, m_irq_raw};
@@ -406,7 +537,7 @@ module tb_rg;
             (m_log[0].table_id << LH0_TABLE_LSB);
       end
       REG_LOG_HEAD1: return (m_log.size() == 0) ? '0 : {8'h0, m_log[0].addr};
-      REG_INJ_CTRL: return {27'h0, m_inj_two, 1'b0, m_inj_table};
+      REG_INJ_CTRL: return {m_inj_busy, 26'h0, m_inj_two, 1'b0, m_inj_table};
       REG_INJ_ADDR: return {8'h0, m_inj_addr};
       REG_INJ_BITS: return m_inj_bits;
       REG_STAT_CMDS: return m_stat_cmds;
@@ -415,25 +546,37 @@ module tb_rg;
       REG_STAT_UPD_MAX: return m_stat_upd_max;
       REG_STAT_BUBBLES: return m_stat_bubbles;
       REG_STAT_LOOKUPS: return m_stat_lookups;
+      REG_STAT_RESTORE: return m_stat_restore;
+      REG_STAT_REBUILDS: return HAS_SCRUB ? m_stat_rebuilds : 0;
+      REG_STAT_RBD_MAX: return HAS_SCRUB ? m_stat_rbd_max : 0;
+      REG_SCRUB_PASSES: return HAS_SCRUB ? m_scrub_passes : 0;
+      REG_SCRUB_IVL: return HAS_SCRUB ? m_scrub_ivl : 0;
+      REG_SNAP_CTRL: return HAS_COUNTERS ? {m_snap_busy, 14'h0, m_snap_clear, 4'h0, m_snap_rid} : 0;
+      REG_SNAP_STATUS: return HAS_COUNTERS ? {30'h0, m_snap_err, m_snap_done} : 0;
+      REG_SNAP_PKT_LO: return HAS_COUNTERS ? m_snap_pkt[31:0] : 0;
+      REG_SNAP_PKT_HI: return HAS_COUNTERS ? m_snap_pkt[63:32] : 0;
+      REG_SNAP_BYTE_LO: return HAS_COUNTERS ? m_snap_byte[31:0] : 0;
+      REG_SNAP_BYTE_HI: return HAS_COUNTERS ? m_snap_byte[63:32] : 0;
       default: return '0;
     endcase
   endfunction
 
   // Error event seen by the register block
-  function automatic void model_error(bit ded, bit [11:0] syndrome, bit [23:0] addr);
+  function automatic void model_error(bit ded, bit [11:0] syndrome, bit [23:0] addr,
+                                      bit [2:0] table_id = ET_CONFIG, bit log_it = 1'b1);
     log_entry_t entry;
-    entry.table_id = ET_CONFIG;
+    entry.table_id = table_id;
     entry.ded = ded;
     entry.syndrome = syndrome;
     entry.addr = addr;
     if (ded) begin
-      if (m_err_ded[ET_CONFIG] != 32'hFFFF_FFFF) m_err_ded[ET_CONFIG]++;
+      if (m_err_ded[table_id] != 32'hFFFF_FFFF) m_err_ded[table_id]++;
       m_irq_raw[IRQ_DED] = 1'b1;
     end else begin
-      if (m_err_sec[ET_CONFIG] != 32'hFFFF_FFFF) m_err_sec[ET_CONFIG]++;
+      if (m_err_sec[table_id] != 32'hFFFF_FFFF) m_err_sec[table_id]++;
       m_irq_raw[IRQ_SEC] = 1'b1;
     end
-    if (m_log.size() < LOG_DEPTH) begin
+    if (log_it && m_log.size() < LOG_DEPTH) begin
       m_log.push_back(entry);
     end else begin
       if (m_dropped != 16'hFFFF) m_dropped++;
@@ -695,7 +838,43 @@ module tb_rg;
     end
     if (rg_cfg_bad !== m_damaged)
       fail($sformatf("%s: rg_cfg_bad = %b, expected %b", where, rg_cfg_bad, m_damaged));
+    if (rg_scrub_en !== m_scrub_en)
+      fail($sformatf("%s: rg_scrub_en = %b, expected %b", where, rg_scrub_en, m_scrub_en));
+    if (rg_scrub_ivl !== m_scrub_ivl)
+      fail($sformatf("%s: rg_scrub_ivl = %0d, expected %0d", where, rg_scrub_ivl, m_scrub_ivl));
   endtask
+
+  // Injection and snapshot requests leave only for present features, one
+  // at a time, with the fields of the register
+  int inj_requests = 0;
+  int snap_requests = 0;
+  bit inj_open = 1'b0;
+  bit snap_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && rg_inj_go) begin
+      inj_requests++;
+      if (!inj_present(rg_inj_table) || rg_inj_table == ET_CONFIG)
+        fail($sformatf("injection request for table %0d", rg_inj_table));
+      if (inj_open) fail("injection request while one is open");
+      if (rg_inj_table !== m_inj_table || rg_inj_addr !== m_inj_addr ||
+          {rg_inj_bit1, rg_inj_bit0} !== m_inj_bits || rg_inj_two !== m_inj_two)
+        fail("injection request fields differ from the registers");
+      inj_open <= 1'b1;
+    end
+    if (rst_n && rg_snap_go) begin
+      snap_requests++;
+      if (!HAS_COUNTERS) fail("snapshot request with the counters absent");
+      if (snap_open) fail("snapshot request while one is open");
+      if (rg_snap_rid !== m_snap_rid[$bits(rg_snap_rid)-1:0] || rg_snap_clear !== m_snap_clear)
+        fail("snapshot request fields differ from the registers");
+      snap_open <= 1'b1;
+    end
+    if (!rst_n) begin
+      inj_open  <= 1'b0;
+      snap_open <= 1'b0;
+    end
+  end
 
   // Configuration outputs must not move while only single-bit errors occur,
   // and while a double-bit error shows, the affected profiles must be marked.
@@ -851,6 +1030,7 @@ module tb_rg;
         REG_STAT_RBD_MAX,
         REG_STAT_BUBBLES,
         REG_STAT_LOOKUPS,
+        REG_STAT_RESTORE,
         REG_SNAP_CTRL,
         REG_SNAP_STATUS,
         REG_SNAP_PKT_LO,
@@ -927,11 +1107,9 @@ module tb_rg;
       else addr = 16'(rnd());
       addr = addr | 16'(rnd_below(4));
 
-      // Injections are driven by their own tests
-      if ((addr & 16'hFFFC) == REG_INJ_CTRL) begin
-        bit [31:0] merged = merge({29'h0, m_inj_table}, data, strb);
-        if (merged[2:0] == ET_CONFIG) data[INJ_GO] = 1'b0;
-      end
+      // Injections and snapshots are driven by their own tests
+      if ((addr & 16'hFFFC) == REG_INJ_CTRL) data[INJ_GO] = 1'b0;
+      if ((addr & 16'hFFFC) == REG_SNAP_CTRL) data[SNAP_GO] = 1'b0;
 
       reg_write(addr, data, strb);
       check_outputs($sformatf("random write %0d", n));
@@ -986,7 +1164,21 @@ module tb_rg;
       bit [15:0] latency_now = 16'(rnd());
       bit lookup_now = rnd_below(4) != 0;
       bit bubble_now = rnd_below(9) == 0;
+      bit restore_now = rnd_below(6) == 0;
+      bit rebuild_now = rnd_below(11) == 0;
+      bit [15:0] rbd_cycles_now = 16'(rnd());
+      bit pass_now = rnd_below(13) == 0;
       @(negedge clk);
+      ue_cpl_restore = restore_now;
+      sr_rbd_done = rebuild_now;
+      sr_rbd_cycles = rbd_cycles_now;
+      sr_scrub_pass = pass_now;
+      if (restore_now) m_stat_restore++;
+      if (rebuild_now) begin
+        m_stat_rebuilds++;
+        if (rbd_cycles_now > m_stat_rbd_max) m_stat_rbd_max = rbd_cycles_now;
+      end
+      if (pass_now) m_scrub_passes++;
       ue_cpl_event = event_now;
       ue_cpl_refused = refused_now;
       ue_cpl_moves = moves_now;
@@ -1009,13 +1201,18 @@ module tb_rg;
     ue_cpl_event = 1'b0;
     kb_accept = 1'b0;
     ss_forced_bubble = 1'b0;
+    ue_cpl_restore = 1'b0;
+    sr_rbd_done = 1'b0;
+    sr_scrub_pass = 1'b0;
     repeat (EVENT_SETTLE) @(posedge clk);
     if (m_stat_refused == refused_before) fail("stat test drove no refused completion");
-    for (int a = REG_STAT_CMDS; a <= REG_STAT_LOOKUPS; a += 4) reg_check(16'(a));
+    for (int a = REG_STAT_CMDS; a <= REG_STAT_RESTORE; a += 4) reg_check(16'(a));
+    reg_check(REG_SCRUB_PASSES);
     reg_check(REG_IRQ_RAW);
 
     reg_write(REG_CTRL, 32'h0000_0003);
-    for (int a = REG_STAT_CMDS; a <= REG_STAT_LOOKUPS; a += 4) reg_check(16'(a));
+    for (int a = REG_STAT_CMDS; a <= REG_STAT_RESTORE; a += 4) reg_check(16'(a));
+    reg_check(REG_SCRUB_PASSES);
     reg_check(REG_CTRL);
 
     // Clear bit without its byte strobe does nothing
@@ -1412,6 +1609,156 @@ module tb_rg;
   endtask
 
   // Reset while a write and a read are in flight
+  // Error events of the scrubber and the counters, alone and colliding
+  task automatic test_sources();
+    drain_log();
+    reg_write(REG_IRQ_RAW, '1);
+    for (int t = 0; t < 8; t++) begin
+      reg_write(REG_ERR_BASE + 16'(ERR_STRIDE * t), 0);
+      reg_write(REG_ERR_BASE + 16'(ERR_STRIDE * t + 4), 0);
+    end
+    for (int n = 0; n < SOURCE_CYCLES; n++) begin
+      bit sr_now = rnd_below(3) == 0;
+      bit ct_now = rnd_below(4) == 0;
+      bit [2:0] sr_table = 3'(rnd_below(6));
+      bit sr_ded = rnd_below(2) == 1;
+      bit ct_ded = rnd_below(3) == 0;
+      bit [11:0] sr_syn = 12'(rnd());
+      bit [11:0] ct_syn = 12'(rnd());
+      bit [23:0] sr_addr = 24'(rnd());
+      bit [23:0] ct_addr = 24'(rnd_below(2 * RULE_IDS));
+      bit lost_now = rnd_below(40) == 0;
+      bit ctr_err_now = ct_now && ct_ded;
+      // Drain the log now and then so that both full and free cases occur
+      if (n % 50 == 49) begin
+        @(negedge clk);
+        sr_err_valid = 1'b0;
+        ct_err_valid = 1'b0;
+        sr_shadow_lost = 1'b0;
+        ct_ctr_err = 1'b0;
+        check_log();
+        continue;
+      end
+      @(negedge clk);
+      sr_err_valid = sr_now;
+      sr_err_ded = sr_ded;
+      sr_err_table = sr_table;
+      sr_err_syndrome = sr_syn;
+      sr_err_addr = sr_addr;
+      ct_err_valid = ct_now;
+      ct_err_ded = ct_ded;
+      ct_err_syndrome = ct_syn;
+      ct_err_addr = ct_addr;
+      sr_shadow_lost = lost_now;
+      ct_ctr_err = ctr_err_now;
+      sr_repair_open = rnd_below(2) == 1;
+      if (sr_now) model_error(sr_ded, sr_syn, sr_addr, sr_table);
+      if (ct_now) begin
+        // The lower-numbered table takes the log, the other is dropped
+        if (sr_now) begin
+          model_error(ct_ded, ct_syn, ct_addr, ET_COUNTER, 1'b0);
+        end else begin
+          model_error(ct_ded, ct_syn, ct_addr, ET_COUNTER);
+        end
+      end
+      if (lost_now) m_irq_raw[IRQ_SHADOW_LOST] = 1'b1;
+      if (ctr_err_now) m_irq_raw[IRQ_COUNTER_ERR] = 1'b1;
+    end
+    @(negedge clk);
+    sr_err_valid = 1'b0;
+    ct_err_valid = 1'b0;
+    sr_shadow_lost = 1'b0;
+    ct_ctr_err = 1'b0;
+    repeat (EVENT_SETTLE) @(posedge clk);
+    for (int t = 0; t < 8; t++) begin
+      reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * t));
+      reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * t + 4));
+    end
+    reg_check(REG_IRQ_RAW);
+    reg_check(REG_STATUS);
+    @(negedge clk);
+    sr_repair_open = 1'b1;
+    reg_check(REG_STATUS);
+    @(negedge clk);
+    sr_repair_open = 1'b0;
+    reg_check(REG_STATUS);
+    check_log();
+    reg_write(REG_IRQ_RAW, '1);
+    reg_check(REG_IRQ_RAW);
+  endtask
+
+  // Answer an open injection or snapshot after a delay
+  task automatic answer_injection(input int wait_cycles);
+    repeat (wait_cycles) @(negedge clk);
+    if (m_inj_table == ET_COUNTER) ct_inj_done = 1'b1;
+    else sr_inj_done = 1'b1;
+    m_inj_busy = 1'b0;
+    inj_open   = 1'b0;
+    @(negedge clk);
+    ct_inj_done = 1'b0;
+    sr_inj_done = 1'b0;
+  endtask
+
+  // GO is held until the unit answers, and the fields hold meanwhile. A table
+  // whose feature is absent is not asked and GO reads 0 at once.
+  task automatic test_injection_requests();
+    for (int t = 0; t < 7; t++) begin
+      int requests_before = inj_requests;
+      reg_write(REG_INJ_ADDR, 24'(rnd()));
+      reg_write(REG_INJ_BITS, rnd());
+      reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (rnd_below(2) << INJ_TWO) | t);
+      repeat (EVENT_SETTLE) @(posedge clk);
+      if (inj_present(3'(t))) begin
+        if (inj_requests != requests_before + 1)
+          fail($sformatf("no injection request for table %0d", t));
+        reg_check(REG_INJ_CTRL);
+        reg_write(REG_INJ_ADDR, 32'h00AB_CDEF);
+        reg_write(REG_INJ_CTRL, (1 << INJ_GO) | ET_CONFIG);
+        reg_check(REG_INJ_ADDR);
+        reg_check(REG_INJ_CTRL);
+        answer_injection(1 + rnd_below(20));
+        repeat (2) @(posedge clk);
+        reg_check(REG_INJ_CTRL);
+      end else begin
+        if (inj_requests != requests_before)
+          fail($sformatf("injection request for absent table %0d", t));
+        reg_check(REG_INJ_CTRL);
+      end
+    end
+  endtask
+
+  // Snapshot registers: present, a request and its answer; absent, zeros
+  task automatic test_snapshot();
+    for (int n = 0; n < 8; n++) begin
+      bit [31:0] ctrl = (1 << SNAP_GO) | (rnd_below(2) << SNAP_CLEAR) | rnd_below(4096);
+      int requests_before = snap_requests;
+      reg_write(REG_SNAP_CTRL, ctrl);
+      repeat (EVENT_SETTLE) @(posedge clk);
+      if (!HAS_COUNTERS) begin
+        if (snap_requests != requests_before) fail("snapshot request with the counters absent");
+      end else begin
+        if (snap_requests != requests_before + 1) fail("no snapshot request");
+        reg_check(REG_SNAP_CTRL);
+        reg_check(REG_SNAP_STATUS);
+        repeat (1 + rnd_below(30)) @(negedge clk);
+        ct_snap_done = 1'b1;
+        ct_snap_pkt = {rnd(), rnd()};
+        ct_snap_byte = {rnd(), rnd()};
+        ct_snap_err = rnd_below(2) == 1;
+        m_snap_pkt = ct_snap_pkt;
+        m_snap_byte = ct_snap_byte;
+        m_snap_err = ct_snap_err;
+        m_snap_busy = 1'b0;
+        m_snap_done = 1'b1;
+        snap_open = 1'b0;
+        @(negedge clk);
+        ct_snap_done = 1'b0;
+        repeat (2) @(posedge clk);
+      end
+      for (int a = REG_SNAP_CTRL; a <= REG_SNAP_BYTE_HI; a += 4) reg_check(16'(a));
+    end
+  endtask
+
   task automatic test_reset_midtraffic();
     int hold = 1 + rnd_below(3);
     reg_write(REG_IRQ_ENABLE, '1);
@@ -1474,6 +1821,12 @@ module tb_rg;
     test_bind_errors();
     $display("[%0d] test_bind_collision", cycle);
     test_bind_collision();
+    $display("[%0d] test_sources", cycle);
+    test_sources();
+    $display("[%0d] test_injection_requests", cycle);
+    test_injection_requests();
+    $display("[%0d] test_snapshot", cycle);
+    test_snapshot();
     max_delay_mode = 1'b0;
     $display("[%0d] test_random_access", cycle);
     test_random_access();

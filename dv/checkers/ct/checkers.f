@@ -1,0 +1,2 @@
+dv/checkers/ct/dw_ct_chk.sv
+dv/checkers/ct/dw_ct_bind.sv

@@ -1,0 +1,119 @@
+// ============================================================================
+// dw_ct_chk.sv: counter pipeline handshakes and invariants
+// ============================================================================
+
+module dw_ct_chk #(
+    parameter int RID_W     = 12,
+    parameter int RULE_IDS  = 4096,
+    parameter int FWD       = 4,
+    parameter int CLR_CNT_W = 3
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 ct_init_done,
+    input logic                 hit,
+    input logic                 clr,
+    input logic [    RID_W-1:0] clr_rid,
+    input logic                 rg_snap_go,
+    input logic                 snap_pend,
+    input logic                 ct_snap_done,
+    input logic                 inj_req,
+    input logic                 ct_inj_done,
+    input logic                 v_s0,
+    input logic                 inc_s0,
+    input logic                 v_s2,
+    input logic [      FWD-1:0] fsel_s2,
+    input logic                 v_s5,
+    input logic [CLR_CNT_W-1:0] cnt_s5,
+    input logic [ RULE_IDS-1:0] pend,
+    input logic                 wr_en,
+    input logic [    RID_W-1:0] wr_rid,
+    input logic                 ct_err_valid,
+    input logic                 ct_err_ded,
+    input logic [         11:0] ct_err_syndrome,
+    input logic [         23:0] ct_err_addr
+);
+
+  // Snapshot and injection requests
+  logic snap_open;
+  logic inj_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_open <= 1'b0;
+      inj_open  <= 1'b0;
+    end else begin
+      if (rg_snap_go) snap_open <= 1'b1;
+      else if (ct_snap_done) snap_open <= 1'b0;
+      if (inj_req) inj_open <= 1'b1;
+      else if (ct_inj_done) inj_open <= 1'b0;
+    end
+  end
+
+  a_snap_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_snap_go |-> !snap_open)
+  else $error("snapshot requested while one is open");
+
+  a_snap_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_snap_done |-> snap_open)
+  else $error("snapshot done without a request");
+
+  a_inj_one :
+  assert property (@(posedge clk) disable iff (!rst_n) inj_req |-> !inj_open)
+  else $error("counter injection requested while one is open");
+
+  a_inj_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_inj_done |-> inj_open)
+  else $error("injection done without a request");
+
+  // Pipeline
+  a_no_hit_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !ct_init_done |-> !hit)
+  else $error("counted hit during initialization");
+
+  a_hit_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) hit |=> v_s0 && inc_s0)
+  else $error("counted hit not issued in the next cycle");
+
+  a_no_op_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !ct_init_done |=> !v_s0 || $past(
+      ct_init_done
+  ))
+  else $error("operation issued during initialization");
+
+  a_fsel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) v_s2 |-> $onehot0(fsel_s2))
+  else $error("forwarding select not one-hot");
+
+  a_cnt_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) v_s5 |-> cnt_s5 <= 5)
+  else $error("clear count past the pipeline depth");
+
+  a_clear_sets_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) clr |=> pend[$past(clr_rid)])
+  else $error("counter clear did not set its pending bit");
+
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_rid))
+  else $error("counter write address unknown");
+
+  a_err_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_err_valid |-> !$isunknown(
+      {ct_err_ded, ct_err_syndrome, ct_err_addr}
+  ))
+  else $error("counter error event fields unknown");
+
+  a_snap_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_pend && !hit && ct_init_done |=> !snap_pend || $past(
+      rg_snap_go
+  ))
+  else $error("snapshot not issued in a free cycle");
+
+  c_fwd1 :
+  cover property (@(posedge clk) disable iff (!rst_n) v_s2 && fsel_s2[0]);
+  c_fwd4 :
+  cover property (@(posedge clk) disable iff (!rst_n) v_s2 && fsel_s2[FWD-1]);
+  c_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clr);
+
+endmodule

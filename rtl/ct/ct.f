@@ -1,0 +1,1 @@
+rtl/ct/dw_ct.v
