@@ -10,7 +10,7 @@ SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o 
 .PHONY: lint test test-full elab format format-check clean mutants
 
 lint:
-	scripts/lint.sh
+	LINT_JOBS=$(JOBS) scripts/lint.sh
 
 test:
 	python3 scripts/run_tests.py -j $(JOBS) --filter '$(TESTS)'
@@ -40,7 +40,10 @@ clean:
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)
 
-.PHONY: synth-row
+.PHONY: synth synth-row
+
+synth:
+	syn/top/run.sh
 
 synth-row:
 	syn/row/run.sh

@@ -82,7 +82,8 @@ module dw_bv_row (
   // ==========================================================================
 
   // The sender holds the word until its token has left the array, so one
-  // register here is early enough for every stage.
+  // register here serves every stage, each of which writes the word to its
+  // macros one cycle after the token.
   reg [ARR_CW_W-1:0] bv_rep_q;
 
   always @(posedge clk) begin

@@ -134,10 +134,14 @@ module dw_bv_stage (
   wire bv_inj_op_s1;
   wire [ARR_CW_W-1:0] bv_inj_flip_s1;
   wire bv_inj_wr_s1;
+  wire bv_inj_en0_s1;
+  wire bv_inj_en1_s1;
   wire bv_wr_en;
   wire [WORD_W-1:0] bv_wr_addr;
-  wire [SLOTS-1:0] bv_wr_mask;
-  wire [SLOTS-1:0] bv_wr_data;
+  wire [SLOT_W-1:0] bv_wr_index0;
+  wire bv_wr_en0;
+  wire bv_wr_value0;
+  wire bv_wr_en1;
 
   assign bv_wr_bit_s0 = bv_col_op_s0 | bv_colrv_op_s0 |
       (bv_secwb_op_s0 & (|bv_bit0_hot_s0[SLOTS-1:0]));
@@ -153,28 +157,102 @@ module dw_bv_stage (
   assign bv_inj_wr_s1 = bv_inj_op_s1 & (|bv_inj_flip_s1[SLOTS-1:0]) &
       ~(bv_wr_bit_s0 | bv_wr_word_s0);
 
+  // Data bits of the flip, two equal bits cancelling
+  localparam [WB_BIT_W-1:0] BV_FIRST_CHECK_BIT = SLOTS[WB_BIT_W-1:0];
+
+  assign bv_inj_en0_s1 = (bv_bit0_s1 < BV_FIRST_CHECK_BIT) &
+      ~(bv_flag_s1 & (bv_bit1_s1 == bv_bit0_s1));
+  assign bv_inj_en1_s1 = bv_flag_s1 & (bv_bit1_s1 < BV_FIRST_CHECK_BIT) &
+      (bv_bit1_s1 != bv_bit0_s1);
+
   assign bv_wr_en = bv_wr_bit_s0 | bv_wr_word_s0 | bv_inj_wr_s1;
   assign bv_wr_addr = bv_inj_wr_s1 ? bv_word_s1 : bv_word_s0;
-  assign bv_wr_mask = bv_wr_word_s0 ? {SLOTS{1'b1}} :
-      bv_wr_bit_s0 ? bv_bit0_hot_s0[SLOTS-1:0] : bv_inj_flip_s1[SLOTS-1:0];
-  assign bv_wr_data = bv_rep_op_s0 ? bv_rep_data[SLOTS-1:0] :
-      bv_init_op_s0 ? {SLOTS{1'b0}} :
-      bv_wr_bit_s0 ? {SLOTS{bv_bit_value_s0}} : ~bv_raw_s1;
+  assign bv_wr_index0 = bv_inj_wr_s1 ? bv_bit0_s1[SLOT_W-1:0] : bv_bit0_s0[SLOT_W-1:0];
+  assign bv_wr_en0 = bv_inj_wr_s1 ? bv_inj_en0_s1 : bv_wr_bit_s0;
+  assign bv_wr_value0 = bv_inj_wr_s1 ? ~bv_raw_s1[bv_bit0_s1[SLOT_W-1:0]] : bv_bit_value_s0;
+  assign bv_wr_en1 = bv_inj_wr_s1 & bv_inj_en1_s1;
+
+  // Compact write registers. A whole-word write takes the repair word, which
+  // the sender still holds, or zero.
+  reg bv_wr_en_q;
+  reg [WORD_W-1:0] bv_wr_addr_q;
+  reg bv_wr_all_q;
+  reg bv_wr_rep_q;
+  reg [SLOT_W-1:0] bv_wr_index0_q;
+  reg bv_wr_en0_q;
+  reg bv_wr_value0_q;
+  reg [SLOT_W-1:0] bv_wr_index1_q;
+  reg bv_wr_en1_q;
+  reg bv_wr_value1_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bv_wr_en_q <= 1'b0;
+    else bv_wr_en_q <= bv_wr_en;
+  end
+
+  always @(posedge clk) begin
+    bv_wr_addr_q   <= bv_wr_addr;
+    bv_wr_all_q    <= bv_wr_word_s0;
+    bv_wr_rep_q    <= bv_rep_op_s0;
+    bv_wr_index0_q <= bv_wr_index0;
+    bv_wr_en0_q    <= bv_wr_en0;
+    bv_wr_value0_q <= bv_wr_value0;
+    bv_wr_index1_q <= bv_bit1_s1[SLOT_W-1:0];
+    bv_wr_en1_q    <= bv_wr_en1;
+    bv_wr_value1_q <= ~bv_raw_s1[bv_bit1_s1[SLOT_W-1:0]];
+  end
+
+  // Mask and data expansion on the macro side, from predecoded index halves
+  localparam integer BV_LOW_W = (SLOT_W + 1) / 2;
+  localparam integer BV_HIGH_W = SLOT_W - BV_LOW_W;
+  localparam integer BV_LOW_N = 1 << BV_LOW_W;
+  localparam integer BV_HIGH_N = 1 << BV_HIGH_W;
+  localparam [BV_LOW_N-1:0] BV_LOW_ONE = 1;
+  localparam [BV_HIGH_N-1:0] BV_HIGH_ONE = 1;
+
+  wire [BV_LOW_N-1:0] bv_low0_hot;
+  wire [BV_HIGH_N-1:0] bv_high0_hot;
+  wire [BV_LOW_N-1:0] bv_low1_hot;
+  wire [BV_HIGH_N-1:0] bv_high1_hot;
+  wire [SLOTS-1:0] bv_wr_mask;
+  wire [SLOTS-1:0] bv_wr_data;
+
+  assign bv_low0_hot = BV_LOW_ONE << bv_wr_index0_q[BV_LOW_W-1:0];
+  assign bv_high0_hot = {BV_HIGH_N{bv_wr_en0_q}} &
+      (BV_HIGH_ONE << bv_wr_index0_q[SLOT_W-1:BV_LOW_W]);
+  assign bv_low1_hot = BV_LOW_ONE << bv_wr_index1_q[BV_LOW_W-1:0];
+  assign bv_high1_hot = {BV_HIGH_N{bv_wr_en1_q}} &
+      (BV_HIGH_ONE << bv_wr_index1_q[SLOT_W-1:BV_LOW_W]);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_wr_bit
+      wire bv_hit0;
+      wire bv_hit1;
+
+      assign bv_hit0 = bv_low0_hot[slot%BV_LOW_N] & bv_high0_hot[slot/BV_LOW_N];
+      assign bv_hit1 = bv_low1_hot[slot%BV_LOW_N] & bv_high1_hot[slot/BV_LOW_N];
+      assign bv_wr_mask[slot] = bv_wr_all_q | bv_hit0 | bv_hit1;
+      assign bv_wr_data[slot] = (bv_wr_rep_q & bv_rep_data[slot]) |
+          (bv_hit0 & bv_wr_value0_q) | (bv_hit1 & bv_wr_value1_q);
+    end
+  endgenerate
 
   // Stage words go to register-file macros in the macro build even though
   // one stage holds only 4,096 bits, under the wrapper's default threshold.
   dw_ram_1r1w #(
       .DEPTH         (WORDS),
       .WIDTH         (SLOTS),
-      .MACRO_MIN_BITS(1)
+      .MACRO_MIN_BITS(1),
+      .WR_REGISTERED (1)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
       .rd_en  (bv_rd_en_s0),
       .rd_addr(bv_rd_addr_s0),
       .rd_data(bv_raw_s1),
-      .wr_en  (bv_wr_en),
-      .wr_addr(bv_wr_addr),
+      .wr_en  (bv_wr_en_q),
+      .wr_addr(bv_wr_addr_q),
       .wr_data(bv_wr_data),
       .wr_mask(bv_wr_mask)
   );

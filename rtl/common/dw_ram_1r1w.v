@@ -18,6 +18,9 @@ module dw_ram_1r1w (
   parameter WIDTH = 32;
   // Smallest size in bits that goes to macros in the macro-mapped build
   parameter MACRO_MIN_BITS = 4097;
+  // 1 when the caller drives the write port from its own registers. The
+  // write then lands before the next read, which sees the new word.
+  parameter WR_REGISTERED = 0;
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 `ifdef DW_ASAP7_MACROS
@@ -40,8 +43,9 @@ module dw_ram_1r1w (
     if (USE_MACRO != 0) begin : g_macro
 `ifdef DW_ASAP7_MACROS
       dw_ram_1r1w_asap7 #(
-          .DEPTH(DEPTH),
-          .WIDTH(WIDTH)
+          .DEPTH        (DEPTH),
+          .WIDTH        (WIDTH),
+          .WR_REGISTERED(WR_REGISTERED)
       ) u_asap7 (
           .clk    (clk),
           .rst_n  (rst_n),
@@ -57,11 +61,20 @@ module dw_ram_1r1w (
     end else begin : g_model
       reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rd_data_q;
+      reg [WIDTH-1:0] ram_rd_word;
       integer bit_index;
 
-      // Nonblocking read and write give the old word on a same-address hit
+      // A registered write is forwarded to a same-address read
+      always @(*) begin
+        ram_rd_word = ram_mem[rd_addr];
+        if ((WR_REGISTERED != 0) && wr_en && (wr_addr == rd_addr))
+          ram_rd_word = (ram_rd_word & ~wr_mask) | (wr_data & wr_mask);
+      end
+
+      // Otherwise nonblocking read and write give the old word on a
+      // same-address hit
       always @(posedge clk) begin
-        if (rd_en) ram_rd_data_q <= ram_mem[rd_addr];
+        if (rd_en) ram_rd_data_q <= ram_rd_word;
         if (wr_en) begin
           for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
             if (wr_mask[bit_index]) ram_mem[wr_addr][bit_index] <= wr_data[bit_index];

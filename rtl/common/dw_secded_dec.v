@@ -18,6 +18,12 @@ module dw_secded_dec (
   localparam integer LAST_INDEX = DATA_W + HAMMING_W;
   localparam [HAMMING_W-1:0] LAST_POSITION = LAST_INDEX[HAMMING_W-1:0];
 
+  // Syndrome halves of the predecoders
+  localparam integer LOW_W = (HAMMING_W + 1) / 2;
+  localparam integer HIGH_W = HAMMING_W - LOW_W;
+  localparam integer LOW_N = 1 << LOW_W;
+  localparam integer HIGH_N = 1 << HIGH_W;
+
   input wire [DATA_W-1:0] data_in;
   input wire [CHECK_W-1:0] check_in;
   output wire [DATA_W-1:0] data_out;
@@ -55,15 +61,33 @@ module dw_secded_dec (
   assign single_error = ecc_parity_syn & ecc_position_valid;
   assign double_error = ecc_parity_syn ? !ecc_position_valid : (ecc_hamming_syn != {HAMMING_W{1'b0}});
 
+  // Syndrome predecode
+  wire [ LOW_N-1:0] ecc_low_hot;
+  wire [HIGH_N-1:0] ecc_high_hot;
+
+  genvar line;
+  generate
+    for (line = 0; line < LOW_N; line = line + 1) begin : g_low
+      localparam [LOW_W-1:0] LOW_VALUE = line;
+      assign ecc_low_hot[line] = ecc_parity_syn & (ecc_hamming_syn[LOW_W-1:0] == LOW_VALUE);
+    end
+
+    for (line = 0; line < HIGH_N; line = line + 1) begin : g_high
+      localparam [HIGH_W-1:0] HIGH_VALUE = line;
+      assign ecc_high_hot[line] = (ecc_hamming_syn[HAMMING_W-1:LOW_W] == HIGH_VALUE);
+    end
+  endgenerate
+
   // Correction
   genvar position;
   generate
     for (position = 3; position <= LAST_INDEX; position = position + 1) begin : g_correct
       if ((position & (position - 1)) != 0) begin : g_data
         localparam integer DATA_INDEX = position - 1 - $clog2(position + 1);
-        localparam [HAMMING_W-1:0] POSITION = position;
+        localparam integer LOW_LINE = position % LOW_N;
+        localparam integer HIGH_LINE = position / LOW_N;
         assign data_out[DATA_INDEX] = data_in[DATA_INDEX] ^
-            (ecc_parity_syn & (ecc_hamming_syn == POSITION));
+            (ecc_low_hot[LOW_LINE] & ecc_high_hot[HIGH_LINE]);
       end
     end
   endgenerate

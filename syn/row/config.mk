@@ -25,7 +25,7 @@ export VERILOG_FILES = \
     $(ROW_REPO)/rtl/pr/dw_pr.v \
     $(ROW_REPO)/syn/row/dw_syn_row.v
 
-export VERILOG_INCLUDE_DIRS = $(ROW_REPO)/rtl/include $(ROW_REPO)/rtl/bv
+export VERILOG_INCLUDE_DIRS = $(ROW_REPO)/rtl/include $(ROW_REPO)/rtl/bv $(ROW_REPO)/rtl/common/asap7
 export VERILOG_DEFINES      = -DDW_ASAP7_MACROS
 export SDC_FILE             = $(ROW_REPO)/syn/row/constraint.sdc
 

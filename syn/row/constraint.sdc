@@ -4,15 +4,29 @@
 
 current_design dw_syn_row
 
-set clk_name     clk
-set clk_period   2353
-set clk_io_pct   0.2
+set clk_period      2353
+set in_delay_max    [expr {$clk_period * 0.20}]
+set in_delay_min    [expr {$clk_period * 0.05}]
+set out_delay_max   [expr {$clk_period * 0.20}]
+set out_delay_min   [expr {$clk_period * 0.05}]
 
-create_clock -name $clk_name -period $clk_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Stage register files are written on the inverted clock, so the path from
+# the compact write registers through the mask decode to the macro pins has
+# half a cycle. The clock is declared on the inverter outputs so that the
+# path group clk_wr shows it.
+set wr_clk_nets    [get_nets -of_objects [get_pins -hierarchical */wclk]]
+set wr_clk_drivers [get_pins -of_objects $wr_clk_nets -filter "direction == output"]
+create_generated_clock -name clk_wr -source [get_ports clk] -divide_by 1 -invert $wr_clk_drivers
 
 # Port timing
-set_input_delay  [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_inputs -no_clocks]
-set_output_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_outputs]
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $in_delay_max  -clock clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_output_delay -max $out_delay_max -clock clk [all_outputs]
+set_output_delay -min $out_delay_min -clock clk [all_outputs]
 
 # The reset net has no buffer tree before placement, so its recovery and
 # removal checks are left to the placed design and only data pins are timed.

@@ -7,7 +7,7 @@ set -eu -o pipefail
 cd "$(dirname "$0")/../.."
 
 repo=$(pwd)
-work=$repo/build/synth
+work=$repo/build/syn/row
 orfs=(make -C "$FLOW_HOME" --no-print-directory
   DESIGN_CONFIG="$repo/syn/row/config.mk" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
 summary=$work/reports/asap7/row/base/row_summary.txt

@@ -1,27 +1,40 @@
 # ============================================================================
-# timing.tcl: slow-corner setup report of the synthesized row
+# timing.tcl: setup and hold reports of the synthesized row
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-set corner WC
 set report_file $::env(REPORTS_DIR)/row_setup.rpt
+set hold_file $::env(REPORTS_DIR)/row_hold.rpt
 set summary_file $::env(REPORTS_DIR)/row_summary.txt
 
-# Full report of the worst paths
-report_checks -path_delay max -corner $corner -group_path_count 5 \
-  -format full_clock_expanded -fields {slew cap fanout} -digits 1 > $report_file
-
-# Worst path
-set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1]
-if { [llength $paths] == 0 } {
-  error "no constrained setup path at corner $corner"
+proc worst_path {corner delay args} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
+    -sort_by_slack {*}$args]
+  if { [llength $paths] == 0 } {
+    error "no constrained $delay path at corner $corner"
+  }
+  return [lindex $paths 0]
 }
-set path [lindex $paths 0]
-set slack [get_property $path slack]
-set start [get_full_name [get_property $path startpoint]]
-set end [get_full_name [get_property $path endpoint]]
+
+proc path_line {summary label path} {
+  puts $summary [format "%-28s %.1f ps" $label [get_property $path slack]]
+  puts $summary [format "%-28s %s" "  from" [get_full_name [get_property $path startpoint]]]
+  puts $summary [format "%-28s %s" "  to" [get_full_name [get_property $path endpoint]]]
+}
+
+# Full reports of the worst paths
+report_checks -path_delay max -corner WC -group_path_count 5 \
+  -format full_clock_expanded -fields {slew cap fanout} -digits 1 > $report_file
+report_checks -path_delay min -corner BC -group_path_count 5 \
+  -format full_clock_expanded -fields {slew cap fanout} -digits 1 > $hold_file
+
+# The write clock must reach the register files
+set write_clock [get_clocks -quiet clk_wr]
+if { [llength $write_clock] == 0 || [llength [get_property $write_clock sources]] == 0 } {
+  error "the inverted write clock clk_wr has no source pins"
+}
 
 # Cell count
 set cells 0
@@ -33,12 +46,20 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
 }
 
+# Area from the synthesis statistics
+set area ""
+set stat [open $::env(REPORTS_DIR)/synth_stat.txt r]
+while { [gets $stat line] >= 0 } {
+  regexp {Chip area for top module .*: ([0-9.]+)} $line -> area
+}
+close $stat
+
 set summary [open $summary_file w]
-puts $summary [format "%-20s %s" "corner" $corner]
-puts $summary [format "%-20s %.1f ps" "clock period" [get_property [get_clocks clk] period]]
-puts $summary [format "%-20s %.1f ps" "worst setup slack" $slack]
-puts $summary [format "%-20s %s" "startpoint" $start]
-puts $summary [format "%-20s %s" "endpoint" $end]
-puts $summary [format "%-20s %d" "cells" $cells]
-puts $summary [format "%-20s %d" "macros" $macros]
+puts $summary [format "%-28s %.1f ps" "clock period" [get_property [get_clocks clk] period]]
+path_line $summary "setup slack, WC" [worst_path WC max]
+path_line $summary "write half-cycle slack, WC" [worst_path WC max -to $write_clock]
+path_line $summary "hold slack, BC" [worst_path BC min]
+puts $summary [format "%-28s %d" "cells" $cells]
+puts $summary [format "%-28s %d" "macros" $macros]
+puts $summary [format "%-28s %.0f um^2" "area" $area]
 close $summary

@@ -461,7 +461,10 @@ module tb_bv_stage;
   // Random traffic
   // ==========================================================================
 
+  // The row holds a repair word until its token has left the array, and the
+  // stage writes it one cycle after its slot, so repairs are never adjacent
   task automatic random_traffic(int count);
+    bit after_repair = 0;
     for (int n = 0; n < count; n++) begin
       slot_t s = empty_slot();
       int pick = $urandom_range(99);
@@ -483,7 +486,7 @@ module tb_bv_stage;
             $urandom_range(
                 1)
         );
-      end else if (pick < 36) begin
+      end else if (pick < 36 && !after_repair) begin
         s = repair_slot(s, $urandom_range(WORDS - 1), random_word(SLOTS));
         if ($urandom_range(1) != 0) s.rep = golden[s.word];
         s.rep_check = encode(s.rep, SLOTS);
@@ -513,6 +516,7 @@ module tb_bv_stage;
       end
       drive_slot(s);
       if (s.op == BV_OP_INJ) drive_slot(empty_slot());
+      after_repair = (s.op == BV_OP_REPAIR);
     end
     drain();
   endtask

@@ -16,6 +16,7 @@ module dw_ram_1r1w_asap7 (
 
   parameter DEPTH = 16;
   parameter WIDTH = 256;
+  parameter WR_REGISTERED = 0;
 
   // Register file kinds
   localparam KIND_32X46 = 0;
@@ -56,34 +57,7 @@ module dw_ram_1r1w_asap7 (
     end
   endfunction
 
-  function integer tiled_area;
-    input integer kind;
-    begin
-      tiled_area = ((DEPTH + kind_words(kind) - 1) / kind_words(kind)) *
-          ((WIDTH + kind_bits(kind) - 1) / kind_bits(kind)) * kind_area(kind);
-    end
-  endfunction
-
-  function integer best_kind;
-    input integer unused;
-    integer kind;
-    begin
-      best_kind = 0;
-      for (kind = 1; kind < KIND_COUNT; kind = kind + 1) begin
-        if (tiled_area(kind) < tiled_area(best_kind)) best_kind = kind;
-      end
-    end
-  endfunction
-
-  localparam KIND = best_kind(0);
-  localparam TILE_WORDS = kind_words(KIND);
-  localparam TILE_BITS = kind_bits(KIND);
-  localparam TILE_ADDR_W = $clog2(TILE_WORDS);
-  localparam COLUMNS = (WIDTH + TILE_BITS - 1) / TILE_BITS;
-  localparam BANKS = (DEPTH + TILE_WORDS - 1) / TILE_WORDS;
-  localparam BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam PAD_W = COLUMNS * TILE_BITS;
-  localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  `include "dw_asap7_tiling.vh"
 
   input wire clk;
   input wire rst_n;
@@ -114,24 +88,36 @@ module dw_ram_1r1w_asap7 (
   // Write port
   // --------------------------------------------------------------------------
 
-  // The write is registered here and the macros take it on the falling edge,
-  // half a cycle after the read of the same edge. A same-address read therefore
-  // always returns the old word, whatever the macro does on a collision. The
-  // half-cycle path is only flop to macro pin.
+  // The write is registered and the macros take it on the falling edge, half
+  // a cycle after the read of the same edge. A same-address read therefore
+  // always returns the old word, whatever the macro does on a collision. With
+  // WR_REGISTERED the flops of the caller stand in for these registers, and
+  // its decode between them and the macro pins gets half a cycle.
   assign ram_wr_clk = ~clk;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ram_wr_en_q <= 1'b0;
-    else ram_wr_en_q <= wr_en;
-  end
+  generate
+    if (WR_REGISTERED == 0) begin : g_wr_regs
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) ram_wr_en_q <= 1'b0;
+        else ram_wr_en_q <= wr_en;
+      end
 
-  always @(posedge clk) begin
-    if (wr_en) begin
-      ram_wr_addr_q <= wr_addr;
-      ram_wr_data_q <= wr_data;
-      ram_wr_mask_q <= wr_mask;
+      always @(posedge clk) begin
+        if (wr_en) begin
+          ram_wr_addr_q <= wr_addr;
+          ram_wr_data_q <= wr_data;
+          ram_wr_mask_q <= wr_mask;
+        end
+      end
+    end else begin : g_wr_caller
+      always @(*) begin
+        ram_wr_en_q   = wr_en;
+        ram_wr_addr_q = wr_addr;
+        ram_wr_data_q = wr_data;
+        ram_wr_mask_q = wr_mask;
+      end
     end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Address split
