@@ -26,6 +26,12 @@ module dw_ue (
     ue_cpl_moves,
     ue_cpl_latency,
     ue_busy,
+    ue_cpl_restore,
+    sr_lock_req,
+    ue_lock_ack,
+    ue_lost_fixed_valid,
+    ue_lost_fixed_row,
+    ss_bind_lost,
     sh_init_done,
     ue_sh_rec_en,
     ue_sh_rec_key_we,
@@ -101,6 +107,13 @@ module dw_ue (
   output wire [CPL_MOVES_W-1:0] ue_cpl_moves;
   output wire [15:0] ue_cpl_latency;
   output wire ue_busy;
+  output wire ue_cpl_restore;
+
+  input wire [ROWS-1:0] sr_lock_req;
+  output wire [ROWS-1:0] ue_lock_ack;
+  output wire ue_lost_fixed_valid;
+  output wire [ROW_W-1:0] ue_lost_fixed_row;
+  input wire [PAIRS-1:0] ss_bind_lost;
 
   input wire sh_init_done;
   output wire [1:0] ue_sh_rec_en;
@@ -201,8 +214,34 @@ module dw_ue (
   wire tk_idle;
   wire tk_free;
 
+  // predecessor search
+  wire pd_start;
+  wire [ROW_W-1:0] pd_row;
+  wire [SLOT_W-1:0] pd_slot;
+  wire pd_done;
+  wire pd_found;
+  wire [ROW_W-1:0] pd_found_row;
+  wire [SLOT_W-1:0] pd_found_slot;
+
+  // restoration
+  wire rs_idle;
+  wire rs_clear;
+  wire rs_req;
+  wire rs_want;
+  wire rs_take;
+  wire rs_done;
+  wire rs_fail;
+  wire [PROF_W-1:0] rs_prof;
+  wire rs_wide;
+  wire rs_side;
+  wire [ROW_W-1:0] rs_dst_row;
+  wire [SLOT_W-1:0] rs_dst_slot;
+  wire [ROW_W-1:0] rs_src_row;
+  wire [SLOT_W-1:0] rs_src_slot;
+
   // completion
   wire cp_load;
+  wire cp_resend;
   wire [NTOK_W-1:0] cp_ntok;
   wire cp_move;
   wire [CPL_MOVES_W-1:0] cp_moves;
@@ -218,11 +257,20 @@ module dw_ue (
   wire [2:0] cp_beats;
   wire [DATA_BEATS*BEAT_W-1:0] cp_data;
   wire [15:0] cp_age;
+  wire [CPL_PRED_W-1:0] cp_pred;
+  wire cp_predv;
   wire cp_free;
   wire cp_busy;
   wire ex_busy;
 
   assign ue_init_done = sh_init_done;
+  assign rs_idle = ~ex_busy;
+  assign rs_clear = cm_take;
+
+  // Lost records are not rewritten by read-verified column writes in this
+  // build, so no rebuild is ever waiting on the engine
+  assign ue_lost_fixed_valid = 1'b0;
+  assign ue_lost_fixed_row = {ROW_W{1'b0}};
   assign ue_busy = cm_busy | ex_busy | ~tk_idle | cp_busy;
 
   // ==========================================================================
@@ -322,7 +370,32 @@ module dw_ue (
       .tk_bind_prof      (tk_bind_prof),
       .tk_bind_wide      (tk_bind_wide),
       .tk_free           (tk_free),
+      .tk_idle           (tk_idle),
+      .pd_start          (pd_start),
+      .pd_row            (pd_row),
+      .pd_slot           (pd_slot),
+      .pd_done           (pd_done),
+      .pd_found          (pd_found),
+      .pd_found_row      (pd_found_row),
+      .pd_found_slot     (pd_found_slot),
+      .rs_req            (rs_req),
+      .rs_want           (rs_want),
+      .rs_take           (rs_take),
+      .rs_done           (rs_done),
+      .rs_fail           (rs_fail),
+      .rs_prof           (rs_prof),
+      .rs_wide           (rs_wide),
+      .rs_side           (rs_side),
+      .rs_dst_row        (rs_dst_row),
+      .rs_dst_slot       (rs_dst_slot),
+      .rs_src_row        (rs_src_row),
+      .rs_src_slot       (rs_src_slot),
+      .sr_lock_req       (sr_lock_req),
+      .ue_lock_ack       (ue_lock_ack),
+      .ue_cpl_restore    (ue_cpl_restore),
+      .ss_bind_lost      (ss_bind_lost),
       .cp_load           (cp_load),
+      .cp_resend         (cp_resend),
       .cp_ntok           (cp_ntok),
       .cp_move           (cp_move),
       .cp_moves          (cp_moves),
@@ -338,6 +411,8 @@ module dw_ue (
       .cp_beats          (cp_beats),
       .cp_data           (cp_data),
       .cp_age            (cp_age),
+      .cp_pred           (cp_pred),
+      .cp_predv          (cp_predv),
       .cp_free           (cp_free),
       .ue_bind_state     (ue_bind_state),
       .ue_prof_bound     (ue_prof_bound),
@@ -379,6 +454,44 @@ module dw_ue (
       .ue_sh_pb_wr_low (ue_sh_pb_wr_low)
   );
 
+  dw_ue_pred u_pred (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pd_start     (pd_start),
+      .pd_rows      (pl_rows),
+      .pd_row       (pd_row),
+      .pd_slot      (pd_slot),
+      .pd_excl_en   (pl_excl_en),
+      .pd_excl_row  (pl_excl_row),
+      .pd_excl_slot (pl_excl_slot),
+      .sh_occ_bits  (sh_occ_bits),
+      .pd_done      (pd_done),
+      .pd_found     (pd_found),
+      .pd_found_row (pd_found_row),
+      .pd_found_slot(pd_found_slot)
+  );
+
+  dw_ue_rst u_rst (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ue_bind_state(ue_bind_state),
+      .sh_occ_bits  (sh_occ_bits),
+      .rs_idle      (rs_idle),
+      .rs_clear     (rs_clear),
+      .rs_req       (rs_req),
+      .rs_want      (rs_want),
+      .rs_take      (rs_take),
+      .rs_done      (rs_done),
+      .rs_fail      (rs_fail),
+      .rs_prof      (rs_prof),
+      .rs_wide      (rs_wide),
+      .rs_side      (rs_side),
+      .rs_dst_row   (rs_dst_row),
+      .rs_dst_slot  (rs_dst_slot),
+      .rs_src_row   (rs_src_row),
+      .rs_src_slot  (rs_src_slot)
+  );
+
   dw_ue_tok u_tok (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -412,6 +525,7 @@ module dw_ue (
       .clk           (clk),
       .rst_n         (rst_n),
       .cp_load       (cp_load),
+      .cp_resend     (cp_resend),
       .cp_ntok       (cp_ntok),
       .cp_move       (cp_move),
       .cp_moves      (cp_moves),
@@ -427,6 +541,8 @@ module dw_ue (
       .cp_beats      (cp_beats),
       .cp_data       (cp_data),
       .cp_age        (cp_age),
+      .cp_pred       (cp_pred),
+      .cp_predv      (cp_predv),
       .cp_free       (cp_free),
       .cp_busy       (cp_busy),
       .ue_tok_valid  (ue_tok_valid),

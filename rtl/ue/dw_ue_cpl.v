@@ -6,6 +6,7 @@ module dw_ue_cpl (
     clk,
     rst_n,
     cp_load,
+    cp_resend,
     cp_ntok,
     cp_move,
     cp_moves,
@@ -21,6 +22,8 @@ module dw_ue_cpl (
     cp_beats,
     cp_data,
     cp_age,
+    cp_pred,
+    cp_predv,
     cp_free,
     cp_busy,
     ue_tok_valid,
@@ -54,6 +57,7 @@ module dw_ue_cpl (
   input wire rst_n;
 
   input wire cp_load;
+  input wire cp_resend;
   input wire [NTOK_W-1:0] cp_ntok;
   input wire cp_move;
   input wire [CPL_MOVES_W-1:0] cp_moves;
@@ -69,6 +73,8 @@ module dw_ue_cpl (
   input wire [2:0] cp_beats;
   input wire [DATA_BEATS*BEAT_W-1:0] cp_data;
   input wire [15:0] cp_age;
+  input wire [CPL_PRED_W-1:0] cp_pred;
+  input wire cp_predv;
   output wire cp_free;
   output wire cp_busy;
 
@@ -104,6 +110,7 @@ module dw_ue_cpl (
     end else begin
       if (cp_load) cp_queued_q <= cp_queued_q + {{(SEQ_W - NTOK_W) {1'b0}}, cp_ntok};
       else if (cp_move) cp_queued_q <= cp_queued_q + NTOK_MOVE;
+      else if (cp_resend) cp_queued_q <= cp_queued_q + 1'b1;
       cp_entry_pipe_q <= {cp_entry_pipe_q[TOK_ENTRY_CYCLES-2:0], cp_tok_hs};
       if (cp_entry_pipe_q[TOK_ENTRY_CYCLES-1]) cp_entered_q <= cp_entered_q + 1'b1;
     end
@@ -169,6 +176,8 @@ module dw_ue_cpl (
         cp_header_q[CPL_PROF_LSB+:PROF_W] <= cp_prof;
         cp_header_q[CPL_WIDE] <= cp_wide;
         cp_header_q[CPL_ACT_LSB+:ACT_W] <= cp_act;
+        cp_header_q[CPL_PRED_LSB+:CPL_PRED_W] <= cp_pred;
+        cp_header_q[CPL_PRED_VALID] <= cp_predv;
         cp_data_q <= cp_data;
         cp_beats_q <= cp_beats;
         cp_beat_q <= 3'd0;

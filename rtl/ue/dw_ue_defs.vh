@@ -18,4 +18,13 @@ localparam [1:0] PL_OK = 2'd0;
 localparam [1:0] PL_FULL = 2'd1;
 localparam [1:0] PL_MOVE = 2'd2;
 
+// Restoration blocks: aligned groups of 16 slots, or the whole row when shorter
+localparam integer BLOCK = (SLOTS < 16) ? SLOTS : 16;
+localparam integer BLOCK_SH = $clog2(BLOCK);
+localparam integer BLOCK_SH_W = (BLOCK_SH > 0) ? BLOCK_SH : 1;
+localparam integer BPR = SLOTS / BLOCK;
+localparam integer BPR_SH = $clog2(BPR);
+localparam integer NBLK = ROWS * BPR;
+localparam integer BLK_W = (NBLK > 1) ? $clog2(NBLK) : 1;
+
 /* verilator lint_restore */

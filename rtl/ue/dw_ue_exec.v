@@ -78,7 +78,32 @@ module dw_ue_exec (
     tk_bind_prof,
     tk_bind_wide,
     tk_free,
+    tk_idle,
+    pd_start,
+    pd_row,
+    pd_slot,
+    pd_done,
+    pd_found,
+    pd_found_row,
+    pd_found_slot,
+    rs_req,
+    rs_want,
+    rs_take,
+    rs_done,
+    rs_fail,
+    rs_prof,
+    rs_wide,
+    rs_side,
+    rs_dst_row,
+    rs_dst_slot,
+    rs_src_row,
+    rs_src_slot,
+    sr_lock_req,
+    ue_lock_ack,
+    ue_cpl_restore,
+    ss_bind_lost,
     cp_load,
+    cp_resend,
     cp_ntok,
     cp_move,
     cp_moves,
@@ -94,6 +119,8 @@ module dw_ue_exec (
     cp_beats,
     cp_data,
     cp_age,
+    cp_pred,
+    cp_predv,
     cp_free,
     ue_bind_state,
     ue_prof_bound,
@@ -109,30 +136,34 @@ module dw_ue_exec (
   localparam integer NTOK_RULE_COUNT = WORDS + 2;
   localparam [NTOK_W-1:0] NTOK_RULE = NTOK_RULE_COUNT[NTOK_W-1:0];
   localparam [NTOK_W-1:0] NTOK_ONE = 1;
-  localparam [CMD_RID_W:0] RID_LIMIT = RULE_IDS[CMD_RID_W:0];
-  localparam [CMD_PAIR_W:0] PAIR_LIMIT = PAIRS[CMD_PAIR_W:0];
 
-  localparam [3:0] EX_IDLE = 4'd0;
-  localparam [3:0] EX_DECODE = 4'd1;
-  localparam [3:0] EX_MAP = 4'd2;
-  localparam [3:0] EX_REC = 4'd3;
-  localparam [3:0] EX_PLACE = 4'd4;
-  localparam [3:0] EX_TARGET = 4'd5;
-  localparam [3:0] EX_BIND = 4'd6;
-  localparam [3:0] EX_ISSUE = 4'd7;
-  localparam [3:0] EX_WRITE = 4'd8;
-  localparam [3:0] EX_RETIRE = 4'd9;
-  localparam [3:0] EX_BOUND = 4'd10;
-  localparam [3:0] EX_SCAN = 4'd11;
-  localparam [3:0] EX_MV_SRC = 4'd12;
-  localparam [3:0] EX_MV_ISSUE = 4'd13;
-  localparam [3:0] EX_MV_DST = 4'd14;
-  localparam [3:0] EX_MV_OLD = 4'd15;
+  localparam [4:0] EX_IDLE = 5'd0;
+  localparam [4:0] EX_DECODE = 5'd1;
+  localparam [4:0] EX_MAP = 5'd2;
+  localparam [4:0] EX_REC = 5'd3;
+  localparam [4:0] EX_PLACE = 5'd4;
+  localparam [4:0] EX_TARGET = 5'd5;
+  localparam [4:0] EX_BIND = 5'd6;
+  localparam [4:0] EX_ISSUE = 5'd7;
+  localparam [4:0] EX_WRITE = 5'd8;
+  localparam [4:0] EX_RETIRE = 5'd9;
+  localparam [4:0] EX_BOUND = 5'd10;
+  localparam [4:0] EX_SCAN = 5'd11;
+  localparam [4:0] EX_MV_SRC = 5'd12;
+  localparam [4:0] EX_MV_ISSUE = 5'd13;
+  localparam [4:0] EX_MV_DST = 5'd14;
+  localparam [4:0] EX_MV_OLD = 5'd15;
+  localparam [4:0] EX_PRED = 5'd16;
+  localparam [4:0] EX_PRED_REC = 5'd17;
+  localparam [4:0] EX_RS_VAC = 5'd18;
+  localparam [4:0] EX_RESEND = 5'd19;
 
-  localparam integer LAST_SLOT_INDEX = SLOTS - 1;
-  localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[SLOT_W-1:0];
   localparam [POS_W-1:0] POS_ONE = 1;
   localparam [CPL_MOVES_W-1:0] MOVES_MAX = {CPL_MOVES_W{1'b1}};
+
+  // Restoration moves owed after each command
+  localparam integer RS_SHARE_W = 2;
+  localparam [RS_SHARE_W-1:0] RS_SHARE = 2'd2;
 
   // ==========================================================================
   // Ports
@@ -220,8 +251,36 @@ module dw_ue_exec (
   output wire [PROF_W-1:0] tk_bind_prof;
   output wire tk_bind_wide;
   input wire tk_free;
+  input wire tk_idle;
+
+  output wire pd_start;
+  output wire [ROW_W-1:0] pd_row;
+  output wire [SLOT_W-1:0] pd_slot;
+  input wire pd_done;
+  input wire pd_found;
+  input wire [ROW_W-1:0] pd_found_row;
+  input wire [SLOT_W-1:0] pd_found_slot;
+
+  input wire rs_req;
+  input wire rs_want;
+  output wire rs_take;
+  output wire rs_done;
+  output wire rs_fail;
+  input wire [PROF_W-1:0] rs_prof;
+  input wire rs_wide;
+  input wire rs_side;
+  input wire [ROW_W-1:0] rs_dst_row;
+  input wire [SLOT_W-1:0] rs_dst_slot;
+  input wire [ROW_W-1:0] rs_src_row;
+  input wire [SLOT_W-1:0] rs_src_slot;
+
+  input wire [ROWS-1:0] sr_lock_req;
+  output reg [ROWS-1:0] ue_lock_ack;
+  output wire ue_cpl_restore;
+  input wire [PAIRS-1:0] ss_bind_lost;
 
   output wire cp_load;
+  output wire cp_resend;
   output reg [NTOK_W-1:0] cp_ntok;
   output wire cp_move;
   output wire [CPL_MOVES_W-1:0] cp_moves;
@@ -237,109 +296,94 @@ module dw_ue_exec (
   output wire [2:0] cp_beats;
   output reg [DATA_BEATS*BEAT_W-1:0] cp_data;
   output wire [15:0] cp_age;
+  output reg [CPL_PRED_W-1:0] cp_pred;
+  output wire cp_predv;
   input wire cp_free;
 
-  output reg [PAIRS*BIND_W-1:0] ue_bind_state;
-  output reg [PROFILES-1:0] ue_prof_bound;
+  output wire [PAIRS*BIND_W-1:0] ue_bind_state;
+  output wire [PROFILES-1:0] ue_prof_bound;
   output wire ex_busy;
 
   // ==========================================================================
   // Command fields
   // ==========================================================================
 
-  reg [3:0] ex_state_q;
+  reg [4:0] ex_state_q;
   reg ex_first_q;
-  reg [CMD_OP_W-1:0] ex_op_q;
-  reg [CMD_TAG_W-1:0] ex_tag_q;
-  reg [CMD_RID_W-1:0] ex_rid_q;
-  reg [PROF_W-1:0] ex_prof_q;
-  reg ex_wide_q;
-  reg ex_actonly_q;
-  reg ex_unbind_q;
-  reg [CMD_PAIR_W-1:0] ex_pair_q;
-  reg [PRIO_W-1:0] ex_prio_q;
-  reg [ACT_W-1:0] ex_act_q;
-  reg [2:0] ex_beats_q;
-  // Rows store the low KEY_BITS of each beat
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [DATA_BEATS*BEAT_W-1:0] ex_data_q;
-  /* verilator lint_restore */
-  reg [15:0] ex_age_q;
-
+  wire [CMD_OP_W-1:0] ex_op_q;
+  wire [CMD_TAG_W-1:0] ex_tag_q;
+  wire [CMD_RID_W-1:0] ex_rid_q;
+  wire [PROF_W-1:0] ex_prof_q;
+  wire ex_wide_q;
+  wire ex_actonly_q;
+  wire ex_unbind_q;
+  wire [PRIO_W-1:0] ex_prio_q;
+  wire [ACT_W-1:0] ex_act_q;
+  wire [15:0] ex_age_q;
   wire ex_is_insert;
   wire ex_is_delete;
   wire ex_is_modify;
   wire ex_is_read;
   wire ex_is_bind;
   wire ex_is_fence;
-  wire ex_full_modify;
-  reg [2:0] ex_beats_expected;
   wire ex_malformed;
   wire [RID_W-1:0] ex_rid;
   wire [PAIR_W-1:0] ex_pair;
-  wire [PC_KTYPE_W-1:0] ex_ktype;
   wire ex_prof_wide;
+  wire [ROWS-1:0] ex_rows;
+  wire [ROWS-1:0] ex_step_rows;
+  wire [2*KEY_BITS-1:0] ex_new_value;
+  wire [2*KEY_BITS-1:0] ex_new_mask;
+  wire [SH_META_W-1:0] ex_new_meta;
 
-  assign ex_is_insert = (ex_op_q == OP_INSERT);
-  assign ex_is_delete = (ex_op_q == OP_DELETE);
-  assign ex_is_modify = (ex_op_q == OP_MODIFY);
-  assign ex_is_read = (ex_op_q == OP_READ);
-  assign ex_is_bind = (ex_op_q == OP_BIND);
-  assign ex_is_fence = (ex_op_q == OP_FENCE);
-  assign ex_full_modify = ex_is_modify & ~ex_actonly_q;
+  dw_ue_dec u_dec (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rg_prof_ctrl (rg_prof_ctrl),
+      .sh_occ_bits  (sh_occ_bits),
+      .cm_take      (cm_take),
+      .cm_header    (cm_header),
+      .cm_beats     (cm_beats),
+      .cm_data      (cm_data),
+      .cm_age       (cm_age),
+      .rs_take      (rs_take),
+      .rs_prof      (rs_prof),
+      .rs_wide      (rs_wide),
+      .bd_take      (bd_take),
+      .bd_pair      (ex_lost_pair),
+      .dc_age_run   (ex_state_q != EX_IDLE),
+      .dc_bind_we   (ex_bind_we),
+      .dc_tgt_odd   (ex_tgt_row_q[0]),
+      .ex_op_q      (ex_op_q),
+      .ex_tag_q     (ex_tag_q),
+      .ex_rid_q     (ex_rid_q),
+      .ex_prof_q    (ex_prof_q),
+      .ex_wide_q    (ex_wide_q),
+      .ex_actonly_q (ex_actonly_q),
+      .ex_unbind_q  (ex_unbind_q),
+      .ex_prio_q    (ex_prio_q),
+      .ex_act_q     (ex_act_q),
+      .ex_age_q     (ex_age_q),
+      .ex_is_insert (ex_is_insert),
+      .ex_is_delete (ex_is_delete),
+      .ex_is_modify (ex_is_modify),
+      .ex_is_read   (ex_is_read),
+      .ex_is_bind   (ex_is_bind),
+      .ex_is_fence  (ex_is_fence),
+      .ex_malformed (ex_malformed),
+      .ex_rid       (ex_rid),
+      .ex_pair      (ex_pair),
+      .ex_prof_wide (ex_prof_wide),
+      .ex_rows      (ex_rows),
+      .ex_step_rows (ex_step_rows),
+      .ex_new_value (ex_new_value),
+      .ex_new_mask  (ex_new_mask),
+      .ex_new_meta  (ex_new_meta),
+      .ue_bind_state(ue_bind_state),
+      .ue_prof_bound(ue_prof_bound)
+  );
 
-  always @(*) begin
-    if (ex_is_insert || ex_full_modify) ex_beats_expected = ex_wide_q ? 3'd5 : 3'd3;
-    else ex_beats_expected = 3'd1;
-  end
-
-  assign ex_malformed = ~(ex_is_insert | ex_is_delete | ex_is_modify | ex_is_read | ex_is_bind |
-                          ex_is_fence) | (ex_beats_q != ex_beats_expected) |
-      (~ex_is_bind & ~ex_is_fence & ({1'b0, ex_rid_q} >= RID_LIMIT)) |
-      (ex_is_bind & ({1'b0, ex_pair_q} >= PAIR_LIMIT));
-
-  assign ex_rid = ex_rid_q[RID_W-1:0];
-  assign ex_pair = ex_pair_q[PAIR_W-1:0];
-  assign ex_ktype = rg_prof_ctrl[ex_prof_q*PROF_CTRL_W+PC_KTYPE_LSB+:PC_KTYPE_W];
-  assign ex_prof_wide = (ex_ktype == KTYPE_IPV6);
-
-  // Rule key per row bank: narrow value and mask beats, or the two halves
-  wire [KEY_BITS-1:0] ex_beat0;
-  wire [KEY_BITS-1:0] ex_beat1;
-  wire [KEY_BITS-1:0] ex_beat2;
-  wire [KEY_BITS-1:0] ex_beat3;
-
-  assign ex_beat0 = ex_data_q[0*BEAT_W+:KEY_BITS];
-  assign ex_beat1 = ex_data_q[1*BEAT_W+:KEY_BITS];
-  assign ex_beat2 = ex_data_q[2*BEAT_W+:KEY_BITS];
-  assign ex_beat3 = ex_data_q[3*BEAT_W+:KEY_BITS];
-
-  // ==========================================================================
-  // Pair bindings
-  // ==========================================================================
-
-  reg [ROWS-1:0] ex_rows;
-  integer bind_pair;
-  integer bind_prof;
-
-  always @(*) begin
-    ex_rows = {ROWS{1'b0}};
-    ue_prof_bound = {PROFILES{1'b0}};
-    for (bind_pair = 0; bind_pair < PAIRS; bind_pair = bind_pair + 1) begin
-      if (ue_bind_state[bind_pair*BIND_W+BD_BOUND] &&
-          (ue_bind_state[bind_pair*BIND_W+BD_PROF_LSB+:PROF_W] == ex_prof_q)) begin
-        ex_rows[2*bind_pair]   = 1'b1;
-        ex_rows[2*bind_pair+1] = ~ue_bind_state[bind_pair*BIND_W+BD_WIDE];
-      end
-      for (bind_prof = 0; bind_prof < PROFILES; bind_prof = bind_prof + 1) begin
-        if (ue_bind_state[bind_pair*BIND_W+BD_BOUND] &&
-            (ue_bind_state[bind_pair*BIND_W+BD_PROF_LSB+:PROF_W] == bind_prof[PROF_W-1:0]))
-          ue_prof_bound[bind_prof] = 1'b1;
-      end
-    end
-    pl_rows = ex_rows;
-  end
+  always @(*) pl_rows = ex_rows;
 
   // ==========================================================================
   // Existing rule: position, record and pair
@@ -417,9 +461,7 @@ module dw_ue_exec (
   wire [1:0] ex_tgt_banks;
   wire [3:0] ex_rd_state;
   wire ex_tgt_bad;
-  reg [2*KEY_BITS-1:0] ex_new_value;
-  reg [2*KEY_BITS-1:0] ex_new_mask;
-  reg [SH_META_W-1:0] ex_new_meta;
+
 
   assign ex_tgt_banks = ex_wide_q ? 2'b11 : (ex_tgt_row_q[0] ? 2'b10 : 2'b01);
   assign ex_rd_state = {
@@ -430,29 +472,6 @@ module dw_ue_exec (
   // its old column bits would be unknown or in use
   assign ex_tgt_bad = |(ex_tgt_banks & (sh_rec_rd_ded |
                                         {ex_rd_state[3:2] == SH_VALID, ex_rd_state[1:0] == SH_VALID}));
-
-  always @(*) begin
-    ex_new_value = {(2 * KEY_BITS) {1'b0}};
-    ex_new_mask  = {(2 * KEY_BITS) {1'b0}};
-    if (ex_wide_q) begin
-      ex_new_value = {ex_beat1, ex_beat0};
-      ex_new_mask  = {ex_beat3, ex_beat2};
-    end else if (ex_tgt_row_q[0]) begin
-      ex_new_value[KEY_BITS+:KEY_BITS] = ex_beat0;
-      ex_new_mask[KEY_BITS+:KEY_BITS]  = ex_beat1;
-    end else begin
-      ex_new_value[0+:KEY_BITS] = ex_beat0;
-      ex_new_mask[0+:KEY_BITS]  = ex_beat1;
-    end
-
-    ex_new_meta = {SH_META_W{1'b0}};
-    ex_new_meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
-    ex_new_meta[SH_WIDE] = ex_wide_q;
-    ex_new_meta[SH_PROF_LSB+:PROF_W] = ex_prof_q;
-    ex_new_meta[SH_PRIO_LSB+:PRIO_W] = ex_prio_q;
-    ex_new_meta[SH_RID_LSB+:RID_W] = ex_rid;
-    ex_new_meta[SH_ACT_LSB+:ACT_W] = ex_act_q;
-  end
 
   // ==========================================================================
   // Result of the checks
@@ -487,93 +506,66 @@ module dw_ue_exec (
   reg [2*KEY_BITS-1:0] mv_mask_q;
   reg [2*SH_META_W-1:0] mv_meta_q;
   reg [ROWS-1:0] ex_bnd_rows_q;
+  reg ex_restore_q;
+  reg [ROW_W-1:0] mv_rs_row_q;
+  reg [SLOT_W-1:0] mv_rs_slot_q;
 
-  // Next profile position along the chain
-  function automatic [ROW_W+SLOT_W-1:0] step_of;
-    input down;
-    input [ROW_W-1:0] row;
-    input [SLOT_W-1:0] slot;
-    reg [ROW_W-1:0] step_row;
-    reg found;
-    integer step_index;
-    begin
-      step_row = row;
-      found = 1'b0;
-      if (!down) begin
-        for (step_index = 0; step_index < ROWS; step_index = step_index + 1) begin
-          if (ex_rows[step_index] && (step_index[ROW_W-1:0] > row) && !found) begin
-            step_row = step_index[ROW_W-1:0];
-            found = 1'b1;
-          end
-        end
-        step_of = (slot == LAST_SLOT) ? {step_row, {SLOT_W{1'b0}}} : {row, slot + 1'b1};
-      end else begin
-        for (step_index = 0; step_index < ROWS; step_index = step_index + 1) begin
-          if (ex_rows[step_index] && (step_index[ROW_W-1:0] < row))
-            step_row = step_index[ROW_W-1:0];
-        end
-        step_of = (slot == {SLOT_W{1'b0}}) ? {step_row, LAST_SLOT} : {row, slot - 1'b1};
-      end
-    end
-  endfunction
-
-  function automatic [1:0] banks_of;
-    input odd_row;
-    begin
-      banks_of = ex_wide_q ? 2'b11 : (odd_row ? 2'b10 : 2'b01);
-    end
-  endfunction
+  // Predecessor of the new rule
+  reg ex_chain_q;
+  reg ex_predv_q;
+  reg [RID_W-1:0] ex_pred_q;
+  reg [ROW_W-1:0] ex_pred_row_q;
+  reg [SLOT_W-1:0] ex_pred_slot_q;
 
   wire [ROW_W-1:0] mv_src_row;
   wire [SLOT_W-1:0] mv_src_slot;
   wire [1:0] mv_cur_banks;
   wire [1:0] mv_src_banks;
-  wire mv_src_bank;
-  wire [1:0] mv_rd_valid_banks;
   wire mv_rd_live;
   wire mv_rd_free;
+  wire mv_src_live;
+  wire ex_pred_live;
+  wire [RID_W-1:0] ex_rd_rid;
+  wire [RID_W-1:0] ex_pred_rid;
   wire [SH_META_W-1:0] mv_meta;
-  wire [KEY_BITS-1:0] mv_key_value;
-  wire [KEY_BITS-1:0] mv_key_mask;
-  reg [2*KEY_BITS-1:0] mv_new_value;
-  reg [2*KEY_BITS-1:0] mv_new_mask;
+  wire [2*KEY_BITS-1:0] mv_new_value;
+  wire [2*KEY_BITS-1:0] mv_new_mask;
   wire mv_issue;
   wire mv_pick_down;
 
-  assign {mv_src_row, mv_src_slot} = step_of(mv_side_q, mv_cur_row_q, mv_cur_slot_q);
-  assign mv_cur_banks = banks_of(mv_cur_row_q[0]);
-  assign mv_src_banks = banks_of(mv_src_row[0]);
-  assign mv_src_bank = ~ex_wide_q & mv_src_row[0];
-
-  // A chain record must read as a valid rule and a vacancy as a non-valid
-  // slot, both without a double-bit error, or the chain is not used
-  assign mv_rd_valid_banks = {ex_rd_state[3:2] == SH_VALID, ex_rd_state[1:0] == SH_VALID};
-  assign mv_rd_live = ((mv_rd_valid_banks & ~sh_rec_rd_ded & mv_cur_banks) == mv_cur_banks);
-  assign mv_rd_free = ((~mv_rd_valid_banks & ~sh_rec_rd_ded & mv_cur_banks) == mv_cur_banks);
-
-  // The moved rule, taken from its own row of the pair
-  assign mv_meta = mv_meta_q[mv_src_bank*SH_META_W+:SH_META_W];
-  assign mv_key_value = mv_value_q[mv_src_bank*KEY_BITS+:KEY_BITS];
-  assign mv_key_mask = mv_mask_q[mv_src_bank*KEY_BITS+:KEY_BITS];
-
-  always @(*) begin
-    mv_new_value = {(2 * KEY_BITS) {1'b0}};
-    mv_new_mask  = {(2 * KEY_BITS) {1'b0}};
-    if (ex_wide_q) begin
-      mv_new_value = mv_value_q;
-      mv_new_mask  = mv_mask_q;
-    end else if (mv_cur_row_q[0]) begin
-      mv_new_value[KEY_BITS+:KEY_BITS] = mv_key_value;
-      mv_new_mask[KEY_BITS+:KEY_BITS]  = mv_key_mask;
-    end else begin
-      mv_new_value[0+:KEY_BITS] = mv_key_value;
-      mv_new_mask[0+:KEY_BITS]  = mv_key_mask;
-    end
-  end
+  dw_ue_move u_move (
+      .ex_wide_q     (ex_wide_q),
+      .ex_restore_q  (ex_restore_q),
+      .ex_step_rows  (ex_step_rows),
+      .mv_side_q     (mv_side_q),
+      .mv_cur_row_q  (mv_cur_row_q),
+      .mv_cur_slot_q (mv_cur_slot_q),
+      .mv_rs_row_q   (mv_rs_row_q),
+      .mv_rs_slot_q  (mv_rs_slot_q),
+      .mv_value_q    (mv_value_q),
+      .mv_mask_q     (mv_mask_q),
+      .mv_meta_q     (mv_meta_q),
+      .ex_pred_odd   (ex_pred_row_q[0]),
+      .sh_rec_rd_meta(sh_rec_rd_meta),
+      .sh_rec_rd_ded (sh_rec_rd_ded),
+      .mv_src_row    (mv_src_row),
+      .mv_src_slot   (mv_src_slot),
+      .mv_cur_banks  (mv_cur_banks),
+      .mv_src_banks  (mv_src_banks),
+      .mv_rd_live    (mv_rd_live),
+      .mv_rd_free    (mv_rd_free),
+      .mv_src_live   (mv_src_live),
+      .ex_pred_live  (ex_pred_live),
+      .ex_rd_rid     (ex_rd_rid),
+      .ex_pred_rid   (ex_pred_rid),
+      .mv_meta       (mv_meta),
+      .mv_new_value  (mv_new_value),
+      .mv_new_mask   (mv_new_mask)
+  );
 
   // Nearer vacancy first, the one before the boundary on a tie
   assign mv_pick_down = pl_down_ok & (~pl_up_ok | (pl_down_moves <= pl_up_moves));
-  assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free;
+  assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free & ~lk_hold;
 
   // Lowest row whose bounds are still to refresh
   integer bnd_index;
@@ -585,32 +577,81 @@ module dw_ue_exec (
   end
 
   // ==========================================================================
+  // Rebuild lock
+  // ==========================================================================
+
+  // A request holds back every new token program, so a grant waits only for
+  // the program in flight, its valid token and its shadow writes
+  wire lk_hold;
+  wire lk_quiet;
+
+  assign lk_hold = (|sr_lock_req) | (|ue_lock_ack);
+  assign lk_quiet = tk_idle & (ex_state_q != EX_WRITE) & (ex_state_q != EX_RETIRE) &
+      (ex_state_q != EX_MV_DST) & (ex_state_q != EX_MV_OLD);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ue_lock_ack <= {ROWS{1'b0}};
+    else ue_lock_ack <= sr_lock_req & (ue_lock_ack | {ROWS{lk_quiet}});
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
   wire ex_issue;
 
-  assign cm_take  = (ex_state_q == EX_IDLE) & cm_valid;
-  assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_free;
-  assign ex_busy  = (ex_state_q != EX_IDLE);
+  // A binding lost at the array entry is sent again from the engine's copy,
+  // once per loss
+  reg [PAIRS-1:0] ex_resent_q;
+  reg ex_resend_q;
+  reg [PAIRS-1:0] ex_lost_pick;
+  reg [PAIR_W-1:0] ex_lost_pair;
+  wire bd_take;
+  wire bd_issue;
+  integer lost_index;
+
+  always @(*) begin
+    ex_lost_pick = ss_bind_lost & ~ex_resent_q;
+    ex_lost_pair = {PAIR_W{1'b0}};
+    for (lost_index = PAIRS - 1; lost_index >= 0; lost_index = lost_index - 1)
+    if (ex_lost_pick[lost_index]) ex_lost_pair = lost_index[PAIR_W-1:0];
+  end
+
+  assign bd_take   = (ex_state_q == EX_IDLE) & (|ex_lost_pick);
+  assign bd_issue  = (ex_state_q == EX_RESEND) & tk_free;
+  assign cp_resend = bd_issue;
+
+  reg [PAIRS-1:0] ex_resent_set;
+
+  always @(*) begin
+    for (lost_index = 0; lost_index < PAIRS; lost_index = lost_index + 1)
+    ex_resent_set[lost_index] = bd_issue & (ex_pair == lost_index[PAIR_W-1:0]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_resent_q <= {PAIRS{1'b0}};
+    else ex_resent_q <= (ex_resent_q | ex_resent_set) & ss_bind_lost;
+  end
+
+  // Restoration takes the engine between commands while idle, and ahead of
+  // a waiting command while it is owed moves
+  reg [RS_SHARE_W-1:0] rs_owed_q;
+
+  assign rs_take = (ex_state_q == EX_IDLE) & ~bd_take & rs_req &
+      (~cm_valid | (rs_owed_q != {RS_SHARE_W{1'b0}}));
+  assign cm_take = (ex_state_q == EX_IDLE) & cm_valid & ~bd_take & ~rs_take &
+      ~(rs_want & (rs_owed_q != {RS_SHARE_W{1'b0}}));
+  assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_free & ~lk_hold;
+  assign ex_busy = (ex_state_q != EX_IDLE) & ~ex_restore_q;
+  assign rs_done = (ex_state_q == EX_MV_OLD) & ex_restore_q;
+  assign rs_fail  = ex_restore_q & sh_rec_rd_valid &
+      (((ex_state_q == EX_RS_VAC) & ~mv_rd_free) | ((ex_state_q == EX_MV_SRC) & ~mv_src_live));
+  assign ue_cpl_restore = rs_done;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ex_state_q <= EX_IDLE;
       ex_first_q <= 1'b0;
-      ex_op_q <= {CMD_OP_W{1'b0}};
-      ex_tag_q <= {CMD_TAG_W{1'b0}};
-      ex_rid_q <= {CMD_RID_W{1'b0}};
-      ex_prof_q <= {PROF_W{1'b0}};
-      ex_wide_q <= 1'b0;
-      ex_actonly_q <= 1'b0;
-      ex_unbind_q <= 1'b0;
-      ex_pair_q <= {CMD_PAIR_W{1'b0}};
-      ex_prio_q <= {PRIO_W{1'b0}};
-      ex_act_q <= {ACT_W{1'b0}};
-      ex_beats_q <= 3'd0;
-      ex_data_q <= {(DATA_BEATS * BEAT_W) {1'b0}};
-      ex_age_q <= 16'd0;
       ex_status_q <= ST_OK;
       ex_prog_q <= PRG_NONE;
       ex_pos_q <= {POS_W{1'b0}};
@@ -623,7 +664,6 @@ module dw_ue_exec (
       ex_tgt_value_q <= {(2 * KEY_BITS) {1'b0}};
       ex_tgt_mask_q <= {(2 * KEY_BITS) {1'b0}};
       ex_tgt_state_q <= 4'd0;
-      ue_bind_state <= {(PAIRS * BIND_W) {1'b0}};
       mv_side_q <= 1'b0;
       mv_alt_ok_q <= 1'b0;
       mv_vac_row_q <= {ROW_W{1'b0}};
@@ -641,26 +681,48 @@ module dw_ue_exec (
       mv_mask_q <= {(2 * KEY_BITS) {1'b0}};
       mv_meta_q <= {(2 * SH_META_W) {1'b0}};
       ex_bnd_rows_q <= {ROWS{1'b0}};
+      ex_restore_q <= 1'b0;
+      mv_rs_row_q <= {ROW_W{1'b0}};
+      mv_rs_slot_q <= {SLOT_W{1'b0}};
+      ex_chain_q <= 1'b0;
+      ex_predv_q <= 1'b0;
+      ex_pred_q <= {RID_W{1'b0}};
+      ex_pred_row_q <= {ROW_W{1'b0}};
+      ex_pred_slot_q <= {SLOT_W{1'b0}};
+      rs_owed_q <= {RS_SHARE_W{1'b0}};
+      ex_resend_q <= 1'b0;
     end else begin
       ex_first_q <= 1'b0;
-      if ((ex_state_q != EX_IDLE) && (ex_age_q != 16'hFFFF)) ex_age_q <= ex_age_q + 16'd1;
 
       case (ex_state_q)
+        // A restoration move runs as a one-move chain with no completion
         EX_IDLE: begin
-          if (cm_valid) begin
-            ex_op_q <= cm_header[CMD_OP_LSB+:CMD_OP_W];
-            ex_tag_q <= cm_header[CMD_TAG_LSB+:CMD_TAG_W];
-            ex_rid_q <= cm_header[CMD_RID_LSB+:CMD_RID_W];
-            ex_prof_q <= cm_header[CMD_PROF_LSB+:PROF_W];
-            ex_wide_q <= cm_header[CMD_WIDE];
-            ex_actonly_q <= cm_header[CMD_ACTONLY];
-            ex_unbind_q <= cm_header[CMD_UNBIND];
-            ex_pair_q <= cm_header[CMD_PAIR_LSB+:CMD_PAIR_W];
-            ex_prio_q <= cm_header[CMD_PRIO_LSB+:PRIO_W];
-            ex_act_q <= cm_header[CMD_ACT_LSB+:ACT_W];
-            ex_beats_q <= cm_beats;
-            ex_data_q <= cm_data;
-            ex_age_q <= (cm_age == 16'hFFFF) ? cm_age : cm_age + 16'd1;
+          if (bd_take) begin
+            ex_resend_q <= 1'b1;
+            ex_restore_q <= 1'b0;
+            ex_prog_q <= PRG_BIND;
+            ex_state_q <= EX_RESEND;
+          end else if (rs_take) begin
+            ex_resend_q <= 1'b0;
+            ex_restore_q <= 1'b1;
+            ex_prog_q <= PRG_NONE;
+            mv_side_q <= rs_side;
+            mv_cur_row_q <= rs_dst_row;
+            mv_cur_slot_q <= rs_dst_slot;
+            mv_rs_row_q <= rs_src_row;
+            mv_rs_slot_q <= rs_src_slot;
+            mv_left_q <= POS_ONE;
+            ex_bnd_rows_q <= {ROWS{1'b0}};
+            if (rs_owed_q != {RS_SHARE_W{1'b0}}) rs_owed_q <= rs_owed_q - 1'b1;
+            ex_state_q <= EX_RS_VAC;
+            ex_first_q <= 1'b1;
+          end else if (cm_take) begin
+            ex_resend_q <= 1'b0;
+            ex_restore_q <= 1'b0;
+            ex_chain_q <= 1'b0;
+            ex_predv_q <= 1'b0;
+            ex_pred_q <= {RID_W{1'b0}};
+            rs_owed_q <= RS_SHARE;
             ex_status_q <= ST_OK;
             ex_prog_q <= PRG_NONE;
             mv_done_q <= {CPL_MOVES_W{1'b0}};
@@ -752,7 +814,7 @@ module dw_ue_exec (
               ex_status_q <= ST_TABLE_FULL;
               ex_state_q  <= EX_ISSUE;
             end else if ((pl_status == PL_MOVE) && !pl_down_ok && !pl_up_ok) begin
-              ex_status_q <= ST_MOVE_NEEDED;
+              ex_status_q <= ST_TABLE_FULL;
               ex_state_q  <= EX_ISSUE;
             end else if (pl_status == PL_MOVE) begin
               mv_side_q <= ~mv_pick_down;
@@ -780,9 +842,65 @@ module dw_ue_exec (
             ex_tgt_value_q <= sh_rec_rd_value;
             ex_tgt_mask_q <= sh_rec_rd_mask;
             ex_tgt_state_q <= ex_rd_state;
-            if (ex_tgt_bad) ex_status_q <= ST_LOST_RECORD;
-            else ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
-            ex_state_q <= EX_ISSUE;
+            ex_pred_row_q <= ex_tgt_row_q;
+            ex_pred_slot_q <= ex_tgt_slot_q;
+            if (ex_tgt_bad) begin
+              ex_status_q <= ST_LOST_RECORD;
+              ex_state_q  <= EX_ISSUE;
+            end else begin
+              ex_prog_q  <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
+              ex_state_q <= EX_PRED;
+            end
+          end
+        end
+
+        // Last valid rule ahead of the new one. The chain toward higher
+        // positions ends at rule A, which is that rule and was read by the scan.
+        EX_PRED: begin
+          if (pd_done) begin
+            ex_first_q <= 1'b1;
+            ex_predv_q <= 1'b0;
+            ex_pred_row_q <= pd_found_row;
+            ex_pred_slot_q <= pd_found_slot;
+            if (pd_found) ex_state_q <= EX_PRED_REC;
+            else if (ex_chain_q) ex_state_q <= EX_MV_SRC;
+            else ex_state_q <= EX_ISSUE;
+          end
+        end
+
+        EX_PRED_REC: begin
+          if (sh_rec_rd_valid) begin
+            ex_first_q <= 1'b1;
+            ex_pred_q  <= ex_pred_rid;
+            ex_predv_q <= 1'b1;
+            if (!ex_pred_live) begin
+              ex_status_q <= ST_LOST_RECORD;
+              ex_prog_q   <= PRG_NONE;
+              ex_state_q  <= EX_ISSUE;
+            end else if (ex_chain_q) begin
+              ex_state_q <= EX_MV_SRC;
+            end else begin
+              ex_state_q <= EX_ISSUE;
+            end
+          end
+        end
+
+        EX_RESEND: begin
+          if (bd_issue) begin
+            ex_prog_q  <= PRG_NONE;
+            ex_state_q <= EX_IDLE;
+          end
+        end
+
+        // Vacancy of a restoration move, whose record gives the old bits
+        EX_RS_VAC: begin
+          if (sh_rec_rd_valid) begin
+            ex_first_q <= 1'b1;
+            ex_tgt_value_q <= sh_rec_rd_value;
+            ex_tgt_mask_q <= sh_rec_rd_mask;
+            ex_tgt_state_q <= ex_rd_state;
+            if (!mv_rd_free) ex_state_q <= EX_IDLE;
+            else ex_state_q <= EX_MV_SRC;
           end
         end
 
@@ -815,7 +933,13 @@ module dw_ue_exec (
               mv_cur_row_q <= mv_vac_row_q;
               mv_cur_slot_q <= mv_vac_slot_q;
               mv_left_q <= mv_moves_q;
-              ex_state_q <= EX_MV_SRC;
+              ex_chain_q <= 1'b1;
+              ex_pred_q <= ex_rd_rid;
+              ex_predv_q <= 1'b1;
+              ex_pred_row_q <= mv_cur_row_q;
+              ex_pred_slot_q <= mv_cur_slot_q;
+              if (mv_side_q) ex_state_q <= EX_PRED;
+              else ex_state_q <= EX_MV_SRC;
             end else begin
               mv_cur_row_q <= mv_src_row;
               mv_cur_slot_q <= mv_src_slot;
@@ -833,7 +957,8 @@ module dw_ue_exec (
             mv_value_q <= sh_rec_rd_value;
             mv_mask_q  <= sh_rec_rd_mask;
             mv_meta_q  <= sh_rec_rd_meta;
-            ex_state_q <= EX_MV_ISSUE;
+            if (ex_restore_q && !mv_src_live) ex_state_q <= EX_IDLE;
+            else ex_state_q <= EX_MV_ISSUE;
           end
         end
 
@@ -864,7 +989,9 @@ module dw_ue_exec (
           mv_cur_row_q <= mv_src_row;
           mv_cur_slot_q <= mv_src_slot;
           mv_left_q <= mv_left_q - POS_ONE;
-          if (mv_left_q == POS_ONE) begin
+          if (ex_restore_q) begin
+            ex_state_q <= EX_BOUND;
+          end else if (mv_left_q == POS_ONE) begin
             ex_tgt_row_q <= mv_src_row;
             ex_tgt_slot_q <= mv_src_slot;
             ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
@@ -894,8 +1021,6 @@ module dw_ue_exec (
         EX_WRITE: begin
           ex_first_q <= 1'b1;
           if (ex_prog_q == PRG_BIND) begin
-            ue_bind_state[ex_pair*BIND_W+:BIND_W] <= ex_unbind_q ? {BIND_W{1'b0}} :
-                {ex_prof_wide, 1'b1, ex_prof_q};
             ex_state_q <= EX_IDLE;
           end else if (ex_prog_q == PRG_MODIFY) begin
             ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
@@ -938,6 +1063,9 @@ module dw_ue_exec (
   // ==========================================================================
 
   wire ex_write_rule;
+  wire ex_bind_we;
+
+  assign ex_bind_we = (ex_state_q == EX_WRITE) & (ex_prog_q == PRG_BIND) & ~ex_resend_q;
 
   assign ex_write_rule = (ex_prog_q == PRG_INSERT) | (ex_prog_q == PRG_MODIFY);
 
@@ -970,9 +1098,14 @@ module dw_ue_exec (
         ue_sh_rec_addr = addr_of(ex_tgt_row_q, ex_tgt_slot_q);
       end
 
-      EX_SCAN: begin
+      EX_SCAN, EX_RS_VAC: begin
         ue_sh_rec_en   = {2{ex_first_q}};
         ue_sh_rec_addr = addr_of(mv_cur_row_q, mv_cur_slot_q);
+      end
+
+      EX_PRED_REC: begin
+        ue_sh_rec_en   = {2{ex_first_q}};
+        ue_sh_rec_addr = addr_of(ex_pred_row_q, ex_pred_slot_q);
       end
 
       EX_MV_SRC: begin
@@ -1079,6 +1212,9 @@ module dw_ue_exec (
   assign pl_excl_en = ex_is_modify;
   assign pl_excl_row = ex_pos_row;
   assign pl_excl_slot = ex_pos_slot;
+  assign pd_start = ex_first_q & (ex_state_q == EX_PRED);
+  assign pd_row = ex_pred_row_q;
+  assign pd_slot = ex_pred_slot_q;
 
   // ==========================================================================
   // Token program
@@ -1086,7 +1222,7 @@ module dw_ue_exec (
 
   // A move writes the rule at the current chain position and clears it at
   // the next one
-  assign tk_start = ex_issue | mv_issue;
+  assign tk_start = ex_issue | mv_issue | bd_issue;
   assign tk_prog = mv_issue ? PRG_MOVE : ex_prog_q;
   assign tk_row = mv_issue ? mv_cur_row_q : ((ex_prog_q == PRG_ACTION) ? ex_pos_row : ex_tgt_row_q);
   assign tk_slot = mv_issue ? mv_cur_slot_q :
@@ -1103,9 +1239,11 @@ module dw_ue_exec (
   assign tk_old_value = ex_tgt_value_q;
   assign tk_old_mask = ex_tgt_mask_q;
   assign tk_bind_pair = ex_pair;
-  assign tk_bind_bound = ~ex_unbind_q;
-  assign tk_bind_prof = ex_unbind_q ? {PROF_W{1'b0}} : ex_prof_q;
-  assign tk_bind_wide = ~ex_unbind_q & ex_prof_wide;
+  assign tk_bind_bound = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_BOUND] : ~ex_unbind_q;
+  assign tk_bind_prof = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_PROF_LSB+:PROF_W] :
+      (ex_unbind_q ? {PROF_W{1'b0}} : ex_prof_q);
+  assign tk_bind_wide = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_WIDE] :
+      (~ex_unbind_q & ex_prof_wide);
 
   // ==========================================================================
   // Completion
@@ -1127,6 +1265,7 @@ module dw_ue_exec (
   assign cp_act = ex_read_ok ? ex_pos_act : {ACT_W{1'b0}};
   assign cp_beats = ex_read_ok ? (ex_pos_wide ? 3'd5 : 3'd3) : 3'd1;
   assign cp_age = ex_age_q;
+  assign cp_predv = ex_write_rule & ex_predv_q & (ex_status_q == ST_OK);
 
   always @(*) begin
     case (ex_prog_q)
@@ -1134,6 +1273,9 @@ module dw_ue_exec (
       PRG_NONE: cp_ntok = {NTOK_W{1'b0}};
       default: cp_ntok = NTOK_ONE;
     endcase
+
+    cp_pred = {CPL_PRED_W{1'b0}};
+    if (cp_predv) cp_pred[RID_W-1:0] = ex_pred_q;
 
     cp_pos = {CPL_POS_W{1'b0}};
     if (ex_write_rule) cp_pos[POS_W-1:0] = {ex_tgt_row_q, ex_tgt_slot_q};

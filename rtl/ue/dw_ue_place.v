@@ -1,5 +1,5 @@
 // ============================================================================
-// dw_ue_place.v: placement boundary search and row bound refresh
+// dw_ue_place.v: placement gap search and row bound refresh
 // ============================================================================
 
 module dw_ue_place (
@@ -55,16 +55,20 @@ module dw_ue_place (
   localparam [4:0] ST_A_ENC = 5'd7;
   localparam [4:0] ST_INDEX = 5'd8;
   localparam [4:0] ST_PICK = 5'd9;
-  localparam [4:0] ST_MID = 5'd14;
   localparam [4:0] ST_B_LOAD = 5'd10;
   localparam [4:0] ST_B_CMP = 5'd11;
   localparam [4:0] ST_B_ENC = 5'd12;
   localparam [4:0] ST_B_WRITE = 5'd13;
+  localparam [4:0] ST_MID = 5'd14;
   localparam [4:0] ST_F_MASK = 5'd15;
   localparam [4:0] ST_F_ROW = 5'd16;
   localparam [4:0] ST_F_LOAD = 5'd17;
   localparam [4:0] ST_F_ENC = 5'd18;
   localparam [4:0] ST_F_COUNT = 5'd19;
+  localparam [4:0] ST_K_LOAD = 5'd20;
+  localparam [4:0] ST_K_CMP = 5'd21;
+  localparam [4:0] ST_K_ENC = 5'd22;
+  localparam [4:0] ST_F_PICK = 5'd23;
 
   // ==========================================================================
   // Ports
@@ -147,51 +151,54 @@ module dw_ue_place (
     end
   endfunction
 
+  // A pair with no valid rule takes no rule from a move chain
+  reg [ROWS-1:0] pl_live_row;
+  integer live_row;
+
+  always @(*) begin
+    for (live_row = 0; live_row < ROWS; live_row = live_row + 1)
+    pl_live_row[live_row] = |sh_occ_bits[(live_row/2)*2*SLOTS+:2*SLOTS];
+  end
+
   // ==========================================================================
   // Row compare
   // ==========================================================================
 
   reg [SLOTS-1:0] pl_occ_q;
   reg [SLOTS-1:0] pl_occ_b_q;
-  reg [SLOTS-1:0] pl_ge_q;
+  reg [SLOTS-1:0] pl_gt_q;
   reg [SLOTS-1:0] pl_lt_q;
-  reg [SLOTS-1:0] pl_ge_s;
+  reg [SLOTS-1:0] pl_gt_s;
   reg [SLOTS-1:0] pl_lt_s;
   integer cmp_slot;
 
   always @(*) begin
     for (cmp_slot = 0; cmp_slot < SLOTS; cmp_slot = cmp_slot + 1) begin
-      pl_ge_s[cmp_slot] = pl_occ_q[cmp_slot] & (sh_pi_row_prio[cmp_slot*PRIO_W+:PRIO_W] >= pl_prio_q);
+      pl_gt_s[cmp_slot] = pl_occ_q[cmp_slot] & (sh_pi_row_prio[cmp_slot*PRIO_W+:PRIO_W] > pl_prio_q);
       pl_lt_s[cmp_slot] = pl_occ_q[cmp_slot] & (sh_pi_row_prio[cmp_slot*PRIO_W+:PRIO_W] < pl_prio_q);
     end
   end
 
-  // Highest rule at or above the priority, lowest below it, first of row B.
-  // Row B always holds a rule below the priority, so its any flag is unused.
-  wire [SLOTS-1:0] pl_ge_rev;
-  wire pl_ge_any;
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire pl_b_any;
-  /* verilator lint_restore */
-  wire [SLOT_W-1:0] pl_ge_rev_index;
+  // Last rule above the priority, first rule below it
+  wire [SLOTS-1:0] pl_gt_rev;
+  wire pl_gt_any;
+  wire [SLOT_W-1:0] pl_gt_rev_index;
   wire pl_lt_any;
   wire [SLOT_W-1:0] pl_lt_index;
-  wire [SLOT_W-1:0] pl_b_index;
 
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < SLOTS; bit_index = bit_index + 1) begin : g_rev
-      assign pl_ge_rev[bit_index] = pl_ge_q[SLOTS-1-bit_index];
+      assign pl_gt_rev[bit_index] = pl_gt_q[SLOTS-1-bit_index];
     end
   endgenerate
 
   dw_ue_penc #(
       .WIDTH(SLOTS)
-  ) u_enc_ge (
-      .bits (pl_ge_rev),
-      .any  (pl_ge_any),
-      .index(pl_ge_rev_index)
+  ) u_enc_gt (
+      .bits (pl_gt_rev),
+      .any  (pl_gt_any),
+      .index(pl_gt_rev_index)
   );
 
   dw_ue_penc #(
@@ -202,34 +209,26 @@ module dw_ue_place (
       .index(pl_lt_index)
   );
 
-  dw_ue_penc #(
-      .WIDTH(SLOTS)
-  ) u_enc_b (
-      .bits (pl_occ_b_q),
-      .any  (pl_b_any),
-      .index(pl_b_index)
-  );
-
   // ==========================================================================
   // Row selection from the per-row bounds
   // ==========================================================================
 
   reg pl_gx_q;
   reg pl_lx_q;
-  reg [ROWS-1:0] pl_ge_row;
+  reg [ROWS-1:0] pl_gt_row;
   reg [ROWS-1:0] pl_lt_row;
   reg [ROWS-1:0] pl_free_row;
-  wire [ROWS-1:0] pl_ge_row_rev;
+  wire [ROWS-1:0] pl_gt_row_rev;
   integer sel_row;
 
   always @(*) begin
     for (sel_row = 0; sel_row < ROWS; sel_row = sel_row + 1) begin
       if (pl_excl_en_q && (pl_excl_row_q == sel_row[ROW_W-1:0])) begin
-        pl_ge_row[sel_row] = pl_rows_q[sel_row] & pl_gx_q;
+        pl_gt_row[sel_row] = pl_rows_q[sel_row] & pl_gx_q;
         pl_lt_row[sel_row] = pl_rows_q[sel_row] & pl_lx_q;
       end else begin
-        pl_ge_row[sel_row] = pl_rows_q[sel_row] & (|sh_occ_bits[sel_row*SLOTS+:SLOTS]) &
-            (sh_pb_high[sel_row*PRIO_W+:PRIO_W] >= pl_prio_q);
+        pl_gt_row[sel_row] = pl_rows_q[sel_row] & (|sh_occ_bits[sel_row*SLOTS+:SLOTS]) &
+            (sh_pb_high[sel_row*PRIO_W+:PRIO_W] > pl_prio_q);
         pl_lt_row[sel_row] = pl_rows_q[sel_row] & (|sh_occ_bits[sel_row*SLOTS+:SLOTS]) &
             (sh_pb_low[sel_row*PRIO_W+:PRIO_W] < pl_prio_q);
       end
@@ -239,7 +238,7 @@ module dw_ue_place (
 
   generate
     for (bit_index = 0; bit_index < ROWS; bit_index = bit_index + 1) begin : g_row_rev
-      assign pl_ge_row_rev[bit_index] = pl_ge_row[ROWS-1-bit_index];
+      assign pl_gt_row_rev[bit_index] = pl_gt_row[ROWS-1-bit_index];
     end
   endgenerate
 
@@ -251,7 +250,7 @@ module dw_ue_place (
   dw_ue_penc #(
       .WIDTH(ROWS)
   ) u_enc_ka (
-      .bits (pl_ge_row_rev),
+      .bits (pl_gt_row_rev),
       .any  (pl_ka_any),
       .index(pl_ka_rev)
   );
@@ -271,7 +270,7 @@ module dw_ue_place (
   reg [ROW_W-1:0] pl_kb_q;
 
   // ==========================================================================
-  // Boundary indices and the middle of the gap
+  // Gap ends and its middle
   // ==========================================================================
 
   localparam integer LAST_ROW_INDEX = ROWS - 1;
@@ -279,15 +278,12 @@ module dw_ue_place (
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
   localparam [SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[SLOT_W-1:0];
   localparam [IDX_W-1:0] IDX_ONE = 1;
-  localparam [IDX_W-1:0] IDX_TWO = 2;
 
   reg [SLOT_W-1:0] pl_a_slot_q;
   reg [SLOT_W-1:0] pl_b_slot_q;
   reg [IDX_W-1:0] pl_a1_q;
   reg [IDX_W-1:0] pl_b1_q;
-  reg [IDX_W-1:0] pl_mid_q;
-  reg [IDX_W-1:0] pl_o_idx_q;
-  reg pl_gap_q;
+  reg [IDX_W-1:0] pl_mid1_q;
 
   wire [IDX_W-1:0] pl_a1;
   wire [IDX_W-1:0] pl_b1;
@@ -296,7 +292,6 @@ module dw_ue_place (
   /* verilator lint_off UNUSEDSIGNAL */
   reg [IDX_W:0] pl_sum;
   /* verilator lint_restore */
-  wire [IDX_W-1:0] pl_o_idx;
 
   function automatic [IDX_W-1:0] index_of;
     input [RANK_W-1:0] rank;
@@ -315,38 +310,32 @@ module dw_ue_place (
       pl_row_count, {SLOT_W{1'b0}}
   ) + IDX_ONE;
   always @(*) pl_sum = {1'b0, pl_a1_q} + {1'b0, pl_b1_q};
-  assign pl_o_idx = index_of(pl_rank[pl_excl_row_q*RANK_W+:RANK_W], pl_excl_slot_q);
 
-  // Target pick. The old copy of a modified rule can sit in the gap; when
-  // the middle lands on it, the free neighbour above it is taken, else the one
-  // below.
-  reg [IDX_W-1:0] pl_target;
-  reg pl_target_ok;
-  reg [ROW_W-1:0] pl_target_row;
+  // The search pivot is the middle position of the gap. With the gap empty
+  // and no rule above it (A = -1, B = 0) there is none, and every vacancy
+  // lies above.
+  reg pl_piv_ok_q;
+  reg [ROW_W-1:0] pl_piv_row_q;
+  reg [SLOT_W-1:0] pl_piv_slot_q;
+  wire [IDX_W-1:0] pl_piv;
+  reg [ROW_W-1:0] pl_piv_row;
   integer pick_row;
 
-  always @(*) begin
-    pl_target = pl_mid_q;
-    pl_target_ok = pl_gap_q;
-    if (pl_excl_en_q && pl_gap_q && (pl_mid_q == pl_o_idx_q)) begin
-      if (pl_o_idx_q + IDX_TWO < pl_b1_q) pl_target = pl_o_idx_q + IDX_ONE;
-      else if (pl_o_idx_q > pl_a1_q) pl_target = pl_o_idx_q - IDX_ONE;
-      else pl_target_ok = 1'b0;
-    end
+  assign pl_piv = pl_mid1_q - IDX_ONE;
 
-    pl_target_row = {ROW_W{1'b0}};
+  always @(*) begin
+    pl_piv_row = {ROW_W{1'b0}};
     for (pick_row = 0; pick_row < ROWS; pick_row = pick_row + 1) begin
-      if (pl_rows_q[pick_row] && (pl_rank[pick_row*RANK_W+:RANK_W] == pl_target[IDX_W-1:SLOT_W]))
-        pl_target_row = pick_row[ROW_W-1:0];
+      if (pl_rows_q[pick_row] && (pl_rank[pick_row*RANK_W+:RANK_W] == pl_piv[IDX_W-1:SLOT_W]))
+        pl_piv_row = pick_row[ROW_W-1:0];
     end
   end
 
   // ==========================================================================
-  // Nearest vacancies below and above the boundary
+  // Nearest vacancies at or below the pivot and above it
   // ==========================================================================
 
-  // Free means not valid, so the old copy of a modified rule is never free.
-  // With no rule at or above the priority, every vacancy lies above.
+  // Free means not valid, so the old copy of a modified rule is never free
   reg [SLOTS-1:0] pl_lo_same;
   reg [SLOTS-1:0] pl_hi_same;
   reg [ROWS-1:0] pl_lo_rows;
@@ -356,14 +345,16 @@ module dw_ue_place (
 
   always @(*) begin
     for (far_slot = 0; far_slot < SLOTS; far_slot = far_slot + 1) begin
-      pl_lo_same[far_slot] = pl_has_a_q & ~sh_occ_bits[pl_ka_q*SLOTS+far_slot] &
-          (far_slot[SLOT_W-1:0] < pl_a_slot_q);
-      pl_hi_same[far_slot] = pl_has_a_q & ~sh_occ_bits[pl_ka_q*SLOTS+far_slot] &
-          (far_slot[SLOT_W-1:0] > pl_a_slot_q);
+      pl_lo_same[far_slot] = pl_piv_ok_q & ~sh_occ_bits[pl_piv_row_q*SLOTS+far_slot] &
+          (far_slot[SLOT_W-1:0] <= pl_piv_slot_q);
+      pl_hi_same[far_slot] = pl_piv_ok_q & ~sh_occ_bits[pl_piv_row_q*SLOTS+far_slot] &
+          (far_slot[SLOT_W-1:0] > pl_piv_slot_q);
     end
     for (far_row = 0; far_row < ROWS; far_row = far_row + 1) begin
-      pl_lo_rows[far_row] = pl_has_a_q & pl_free_row[far_row] & (far_row[ROW_W-1:0] < pl_ka_q);
-      pl_hi_rows[far_row] = pl_free_row[far_row] & (~pl_has_a_q | (far_row[ROW_W-1:0] > pl_ka_q));
+      pl_lo_rows[far_row] = pl_piv_ok_q & pl_free_row[far_row] &
+          (far_row[ROW_W-1:0] < pl_piv_row_q);
+      pl_hi_rows[far_row] = pl_free_row[far_row] &
+          (~pl_piv_ok_q | (far_row[ROW_W-1:0] > pl_piv_row_q));
     end
   end
 
@@ -406,18 +397,25 @@ module dw_ue_place (
   reg pl_hi_row_any_q;
   reg [ROW_W-1:0] pl_hi_row_q;
 
-  // Moves on each side: A - F below, F - A - 1 above. Counts stay below the
-  // position count, so the index carry bits drop out.
+  // Vacancy indices plus one, and the choice between them. A vacancy inside
+  // the gap takes the rule with no move, the one nearer the middle first.
+  // Otherwise the chain below moves A - D rules and the one above U - B.
+  reg [IDX_W-1:0] pl_d1_q;
+  reg [IDX_W-1:0] pl_u1_q;
+  wire pl_d_in;
+  wire pl_u_in;
+  wire pl_d_near;
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   wire [IDX_W-1:0] pl_down_count;
   wire [IDX_W-1:0] pl_up_count;
   /* verilator lint_restore */
 
-  assign pl_down_count = pl_a1_q - IDX_ONE - index_of(
-      pl_rank[pl_down_row*RANK_W+:RANK_W], pl_down_slot
-  );
-  assign pl_up_count = index_of(pl_rank[pl_up_row*RANK_W+:RANK_W], pl_up_slot) - pl_a1_q;
+  assign pl_d_in = pl_down_ok & (pl_d1_q > pl_a1_q);
+  assign pl_u_in = pl_up_ok & (pl_u1_q < pl_b1_q);
+  assign pl_d_near = pl_d_in & (~pl_u_in | ((pl_mid1_q - pl_d1_q) <= (pl_u1_q - pl_mid1_q)));
+  assign pl_down_count = pl_a1_q - pl_d1_q;
+  assign pl_up_count = pl_u1_q - pl_b1_q;
 
   // ==========================================================================
   // Sequence
@@ -425,12 +423,13 @@ module dw_ue_place (
 
   // Index row load, seen by the compare in the next cycle
   assign ue_sh_pi_ld_en = (pl_state_q == ST_X_LOAD) | (pl_state_q == ST_A_LOAD) |
-      (pl_state_q == ST_B_LOAD);
+      (pl_state_q == ST_K_LOAD) | (pl_state_q == ST_B_LOAD);
 
   always @(*) begin
     case (pl_state_q)
       ST_X_LOAD: ue_sh_pi_ld_row = pl_excl_row_q;
       ST_A_LOAD: ue_sh_pi_ld_row = pl_ka_q;
+      ST_K_LOAD: ue_sh_pi_ld_row = pl_kb_q;
       default:   ue_sh_pi_ld_row = pl_bnd_row_q;
     endcase
   end
@@ -446,7 +445,7 @@ module dw_ue_place (
       pl_bnd_row_q <= {ROW_W{1'b0}};
       pl_occ_q <= {SLOTS{1'b0}};
       pl_occ_b_q <= {SLOTS{1'b0}};
-      pl_ge_q <= {SLOTS{1'b0}};
+      pl_gt_q <= {SLOTS{1'b0}};
       pl_lt_q <= {SLOTS{1'b0}};
       pl_gx_q <= 1'b0;
       pl_lx_q <= 1'b0;
@@ -459,9 +458,12 @@ module dw_ue_place (
       pl_b_slot_q <= {SLOT_W{1'b0}};
       pl_a1_q <= {IDX_W{1'b0}};
       pl_b1_q <= {IDX_W{1'b0}};
-      pl_mid_q <= {IDX_W{1'b0}};
-      pl_o_idx_q <= {IDX_W{1'b0}};
-      pl_gap_q <= 1'b0;
+      pl_mid1_q <= {IDX_W{1'b0}};
+      pl_piv_ok_q <= 1'b0;
+      pl_piv_row_q <= {ROW_W{1'b0}};
+      pl_piv_slot_q <= {SLOT_W{1'b0}};
+      pl_d1_q <= {IDX_W{1'b0}};
+      pl_u1_q <= {IDX_W{1'b0}};
       pl_done <= 1'b0;
       pl_status <= PL_OK;
       pl_row <= {ROW_W{1'b0}};
@@ -514,13 +516,13 @@ module dw_ue_place (
         end
 
         ST_X_CMP: begin
-          pl_ge_q <= pl_ge_s;
+          pl_gt_q <= pl_gt_s;
           pl_lt_q <= pl_lt_s;
           pl_state_q <= ST_X_ANY;
         end
 
         ST_X_ANY: begin
-          pl_gx_q <= |pl_ge_q;
+          pl_gx_q <= |pl_gt_q;
           pl_lx_q <= |pl_lt_q;
           pl_state_q <= ST_ROWS;
         end
@@ -541,48 +543,62 @@ module dw_ue_place (
         end
 
         ST_A_CMP: begin
-          pl_ge_q <= pl_ge_s;
+          pl_gt_q <= pl_gt_s;
           pl_lt_q <= pl_lt_s;
           pl_state_q <= ST_A_ENC;
         end
 
-        // Row B is row A when row A holds lower priorities, else B is the
-        // first rule of row B
+        // Rules of equal priority can fill the rows between A and B, so the
+        // first lower rule of row B needs its own compare unless B is in row A
         ST_A_ENC: begin
-          pl_a_slot_q <= LAST_SLOT - pl_ge_rev_index;
-          if (pl_has_a_q && (pl_kb_q == pl_ka_q)) pl_b_slot_q <= pl_lt_index;
-          else pl_b_slot_q <= pl_b_index;
-          pl_state_q <= ST_INDEX;
+          pl_a_slot_q <= LAST_SLOT - pl_gt_rev_index;
+          pl_b_slot_q <= pl_lt_index;
+          if (pl_has_b_q && !(pl_has_a_q && (pl_kb_q == pl_ka_q))) pl_state_q <= ST_K_LOAD;
+          else pl_state_q <= ST_INDEX;
+        end
+
+        ST_K_LOAD: begin
+          pl_occ_q   <= pl_occ_b_q;
+          pl_state_q <= ST_K_CMP;
+        end
+
+        ST_K_CMP: begin
+          pl_lt_q <= pl_lt_s;
+          pl_state_q <= ST_K_ENC;
+        end
+
+        ST_K_ENC: begin
+          pl_b_slot_q <= pl_lt_index;
+          pl_state_q  <= ST_INDEX;
         end
 
         ST_INDEX: begin
           pl_a1_q <= pl_a1;
           pl_b1_q <= pl_b1;
-          pl_o_idx_q <= pl_o_idx;
           pl_state_q <= ST_MID;
         end
 
         ST_MID: begin
-          pl_mid_q   <= pl_sum[IDX_W:1] - IDX_ONE;
-          pl_gap_q   <= (pl_b1_q - pl_a1_q) >= IDX_TWO;
+          pl_mid1_q  <= pl_sum[IDX_W:1];
           pl_state_q <= ST_PICK;
         end
 
         ST_PICK: begin
-          pl_row  <= pl_target_row;
-          pl_slot <= pl_target[SLOT_W-1:0];
-          if (pl_free_q && !pl_target_ok) begin
+          pl_piv_ok_q   <= (pl_mid1_q != {IDX_W{1'b0}});
+          pl_piv_row_q  <= pl_piv_row;
+          pl_piv_slot_q <= pl_piv[SLOT_W-1:0];
+          if (pl_free_q) begin
             pl_state_q <= ST_F_MASK;
           end else begin
             pl_done <= 1'b1;
-            pl_status <= pl_free_q ? PL_OK : PL_FULL;
+            pl_status <= PL_FULL;
             pl_state_q <= ST_IDLE;
           end
         end
 
-        // Vacancy search, the same row first, then the nearest row with one
+        // Vacancy search, the pivot row first, then the nearest row with one
         ST_F_MASK: begin
-          pl_ge_q <= pl_lo_same;
+          pl_gt_q <= pl_lo_same;
           pl_lt_q <= pl_hi_same;
           pl_lo_rows_q <= pl_lo_rows;
           pl_hi_rows_q <= pl_hi_rows;
@@ -590,8 +606,8 @@ module dw_ue_place (
         end
 
         ST_F_ROW: begin
-          pl_lo_any_q <= pl_ge_any;
-          pl_lo_slot_q <= LAST_SLOT - pl_ge_rev_index;
+          pl_lo_any_q <= pl_gt_any;
+          pl_lo_slot_q <= LAST_SLOT - pl_gt_rev_index;
           pl_hi_any_q <= pl_lt_any;
           pl_hi_slot_q <= pl_lt_index;
           pl_lo_row_any_q <= pl_lo_row_any;
@@ -602,27 +618,42 @@ module dw_ue_place (
         end
 
         ST_F_LOAD: begin
-          pl_ge_q <= ~sh_occ_bits[pl_lo_row_q*SLOTS+:SLOTS];
+          pl_gt_q <= ~sh_occ_bits[pl_lo_row_q*SLOTS+:SLOTS];
           pl_lt_q <= ~sh_occ_bits[pl_hi_row_q*SLOTS+:SLOTS];
           pl_state_q <= ST_F_ENC;
         end
 
         ST_F_ENC: begin
           pl_down_ok <= pl_lo_any_q | pl_lo_row_any_q;
-          pl_down_row <= pl_lo_any_q ? pl_ka_q : pl_lo_row_q;
-          pl_down_slot <= pl_lo_any_q ? pl_lo_slot_q : LAST_SLOT - pl_ge_rev_index;
+          pl_down_row <= pl_lo_any_q ? pl_piv_row_q : pl_lo_row_q;
+          pl_down_slot <= pl_lo_any_q ? pl_lo_slot_q : LAST_SLOT - pl_gt_rev_index;
           pl_up_ok <= pl_hi_any_q | pl_hi_row_any_q;
-          pl_up_row <= pl_hi_any_q ? pl_ka_q : pl_hi_row_q;
+          pl_up_row <= pl_hi_any_q ? pl_piv_row_q : pl_hi_row_q;
           pl_up_slot <= pl_hi_any_q ? pl_hi_slot_q : pl_lt_index;
           pl_state_q <= ST_F_COUNT;
         end
 
         ST_F_COUNT: begin
-          pl_down_moves <= pl_down_count[POS_W-1:0];
-          pl_up_moves <= pl_up_count[POS_W-1:0];
+          pl_d1_q <= index_of(pl_rank[pl_down_row*RANK_W+:RANK_W], pl_down_slot) + IDX_ONE;
+          pl_u1_q <= index_of(pl_rank[pl_up_row*RANK_W+:RANK_W], pl_up_slot) + IDX_ONE;
+          pl_state_q <= ST_F_PICK;
+        end
+
+        // A chain never ends in a pair that holds no valid rule
+        ST_F_PICK: begin
           pl_done <= 1'b1;
-          pl_status <= PL_MOVE;
           pl_state_q <= ST_IDLE;
+          if (pl_d_in || pl_u_in) begin
+            pl_status <= PL_OK;
+            pl_row <= pl_d_near ? pl_down_row : pl_up_row;
+            pl_slot <= pl_d_near ? pl_down_slot : pl_up_slot;
+          end else begin
+            pl_status <= PL_MOVE;
+            pl_down_ok <= pl_down_ok & pl_live_row[pl_down_row];
+            pl_up_ok <= pl_up_ok & pl_live_row[pl_up_row];
+            pl_down_moves <= pl_down_count[POS_W-1:0];
+            pl_up_moves <= pl_up_count[POS_W-1:0];
+          end
         end
 
         // Bounds refresh: first and last valid rule of one row
@@ -632,13 +663,13 @@ module dw_ue_place (
         end
 
         ST_B_CMP: begin
-          pl_ge_q <= pl_occ_q;
+          pl_gt_q <= pl_occ_q;
           pl_lt_q <= pl_occ_q;
           pl_state_q <= ST_B_ENC;
         end
 
         ST_B_ENC: begin
-          pl_a_slot_q <= LAST_SLOT - pl_ge_rev_index;
+          pl_a_slot_q <= LAST_SLOT - pl_gt_rev_index;
           pl_b_slot_q <= pl_lt_index;
           pl_has_a_q  <= pl_lt_any;
           pl_state_q  <= ST_B_WRITE;

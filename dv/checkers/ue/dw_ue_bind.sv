@@ -31,3 +31,28 @@ bind dw_ue dw_ue_move_chk #(
     .ue_tok_ready(ue_tok_ready),
     .ue_tok_data (ue_tok_data)
 );
+
+bind dw_ue dw_ue_lock_chk #(
+    .Rows (ROWS),
+    .TokW (TOK_W),
+    .CmdW (CMD_DATA_W),
+    .AddrW(SH_ADDR_W),
+    .SlotW(SLOT_W)
+) u_lock_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sr_lock_req      (sr_lock_req),
+    .ue_lock_ack      (ue_lock_ack),
+    .ue_cpl_restore   (ue_cpl_restore),
+    .ue_tok_valid     (ue_tok_valid),
+    .ue_tok_ready     (ue_tok_ready),
+    .ue_tok_data      (ue_tok_data),
+    .ue_sh_rec_en     (ue_sh_rec_en),
+    .ue_sh_rec_key_we (ue_sh_rec_key_we),
+    .ue_sh_rec_meta_we(ue_sh_rec_meta_we),
+    .ue_sh_rec_addr   (ue_sh_rec_addr),
+    .m_cpl_tvalid     (m_cpl_tvalid),
+    .m_cpl_tready     (m_cpl_tready),
+    .m_cpl_tdata      (m_cpl_tdata),
+    .m_cpl_tlast      (m_cpl_tlast)
+);

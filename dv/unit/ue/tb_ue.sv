@@ -47,6 +47,12 @@ module tb_ue;
   logic [CPL_MOVES_W-1:0] ue_cpl_moves;
   logic [15:0] ue_cpl_latency;
   logic ue_busy;
+  logic ue_cpl_restore;
+  logic [ROWS-1:0] sr_lock_req;
+  logic [ROWS-1:0] ue_lock_ack;
+  logic ue_lost_fixed_valid;
+  logic [ROW_W-1:0] ue_lost_fixed_row;
+  logic [PAIRS-1:0] ss_bind_lost;
 
   logic sh_init_done;
   logic [1:0] ue_sh_rec_en;
@@ -96,65 +102,71 @@ module tb_ue;
   assign acl_init_done = ue_init_done;
 
   dw_ue u_ue (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .acl_init_done     (acl_init_done),
-      .rg_prof_ctrl      (rg_prof_ctrl),
-      .s_cmd_tvalid      (s_cmd_tvalid),
-      .s_cmd_tready      (s_cmd_tready),
-      .s_cmd_tdata       (s_cmd_tdata),
-      .s_cmd_tlast       (s_cmd_tlast),
-      .m_cpl_tvalid      (m_cpl_tvalid),
-      .m_cpl_tready      (m_cpl_tready),
-      .m_cpl_tdata       (m_cpl_tdata),
-      .m_cpl_tlast       (m_cpl_tlast),
-      .ue_tok_valid      (ue_tok_valid),
-      .ue_tok_ready      (ue_tok_ready),
-      .ue_tok_data       (ue_tok_data),
-      .ue_init_done      (ue_init_done),
-      .ue_bind_state     (ue_bind_state),
-      .ue_prof_bound     (ue_prof_bound),
-      .ue_cpl_event      (ue_cpl_event),
-      .ue_cpl_refused    (ue_cpl_refused),
-      .ue_cpl_moves      (ue_cpl_moves),
-      .ue_cpl_latency    (ue_cpl_latency),
-      .ue_busy           (ue_busy),
-      .sh_init_done      (sh_init_done),
-      .ue_sh_rec_en      (ue_sh_rec_en),
-      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
-      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
-      .ue_sh_rec_addr    (ue_sh_rec_addr),
-      .ue_sh_rec_value   (ue_sh_rec_value),
-      .ue_sh_rec_mask    (ue_sh_rec_mask),
-      .ue_sh_rec_meta    (ue_sh_rec_meta),
-      .sh_rec_rd_valid   (sh_rec_rd_valid),
-      .sh_rec_rd_value   (sh_rec_rd_value),
-      .sh_rec_rd_mask    (sh_rec_rd_mask),
-      .sh_rec_rd_meta    (sh_rec_rd_meta),
-      .sh_rec_rd_ded     (sh_rec_rd_ded),
-      .ue_sh_map_en      (ue_sh_map_en),
-      .ue_sh_map_we      (ue_sh_map_we),
-      .ue_sh_map_rid     (ue_sh_map_rid),
-      .ue_sh_map_data    (ue_sh_map_data),
-      .sh_map_rd_valid   (sh_map_rd_valid),
-      .sh_map_rd_data    (sh_map_rd_data),
-      .sh_map_rd_ded     (sh_map_rd_ded),
-      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
-      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
-      .ue_sh_pi_ld_en    (ue_sh_pi_ld_en),
-      .ue_sh_pi_ld_row   (ue_sh_pi_ld_row),
-      .sh_pi_row_prio    (sh_pi_row_prio),
-      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
-      .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
-      .sh_pb_high        (sh_pb_high),
-      .sh_pb_low         (sh_pb_low),
-      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
-      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
-      .sh_occ_bits       (sh_occ_bits)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .acl_init_done      (acl_init_done),
+      .rg_prof_ctrl       (rg_prof_ctrl),
+      .s_cmd_tvalid       (s_cmd_tvalid),
+      .s_cmd_tready       (s_cmd_tready),
+      .s_cmd_tdata        (s_cmd_tdata),
+      .s_cmd_tlast        (s_cmd_tlast),
+      .m_cpl_tvalid       (m_cpl_tvalid),
+      .m_cpl_tready       (m_cpl_tready),
+      .m_cpl_tdata        (m_cpl_tdata),
+      .m_cpl_tlast        (m_cpl_tlast),
+      .ue_tok_valid       (ue_tok_valid),
+      .ue_tok_ready       (ue_tok_ready),
+      .ue_tok_data        (ue_tok_data),
+      .ue_init_done       (ue_init_done),
+      .ue_bind_state      (ue_bind_state),
+      .ue_prof_bound      (ue_prof_bound),
+      .ue_cpl_event       (ue_cpl_event),
+      .ue_cpl_refused     (ue_cpl_refused),
+      .ue_cpl_moves       (ue_cpl_moves),
+      .ue_cpl_latency     (ue_cpl_latency),
+      .ue_busy            (ue_busy),
+      .ue_cpl_restore     (ue_cpl_restore),
+      .sr_lock_req        (sr_lock_req),
+      .ue_lock_ack        (ue_lock_ack),
+      .ue_lost_fixed_valid(ue_lost_fixed_valid),
+      .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_lost       (ss_bind_lost),
+      .sh_init_done       (sh_init_done),
+      .ue_sh_rec_en       (ue_sh_rec_en),
+      .ue_sh_rec_key_we   (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we  (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr     (ue_sh_rec_addr),
+      .ue_sh_rec_value    (ue_sh_rec_value),
+      .ue_sh_rec_mask     (ue_sh_rec_mask),
+      .ue_sh_rec_meta     (ue_sh_rec_meta),
+      .sh_rec_rd_valid    (sh_rec_rd_valid),
+      .sh_rec_rd_value    (sh_rec_rd_value),
+      .sh_rec_rd_mask     (sh_rec_rd_mask),
+      .sh_rec_rd_meta     (sh_rec_rd_meta),
+      .sh_rec_rd_ded      (sh_rec_rd_ded),
+      .ue_sh_map_en       (ue_sh_map_en),
+      .ue_sh_map_we       (ue_sh_map_we),
+      .ue_sh_map_rid      (ue_sh_map_rid),
+      .ue_sh_map_data     (ue_sh_map_data),
+      .sh_map_rd_valid    (sh_map_rd_valid),
+      .sh_map_rd_data     (sh_map_rd_data),
+      .sh_map_rd_ded      (sh_map_rd_ded),
+      .ue_sh_pi_wr_en     (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos    (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio   (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en     (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row    (ue_sh_pi_ld_row),
+      .sh_pi_row_prio     (sh_pi_row_prio),
+      .ue_sh_pb_wr_en     (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row    (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high   (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low    (ue_sh_pb_wr_low),
+      .sh_pb_high         (sh_pb_high),
+      .sh_pb_low          (sh_pb_low),
+      .ue_sh_occ_wr_en    (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos   (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value (ue_sh_occ_wr_value),
+      .sh_occ_bits        (sh_occ_bits)
   );
 
   dw_sh u_sh (
@@ -231,6 +243,9 @@ module tb_ue;
   // Reference model
   // ==========================================================================
 
+  // The engine chooses a rule's place among equal priorities and moves rules
+  // on its own, so the model follows the positions the tokens name and checks
+  // that each is legal. Statuses come from the commands sent so far.
   typedef struct {
     int state;
     bit lost;
@@ -239,19 +254,7 @@ module tb_ue;
     int prio;
     int rid;
     logic [ACT_W-1:0] act;
-    int seq;
   } rec_t;
-
-  // Rule list of a profile as the specification orders it, kept apart from
-  // the positions: higher priority first, then the earlier insert
-  typedef struct {
-    int rid;
-    int prio;
-    int seq;
-    logic [KEY_BITS-1:0] value[2];
-    logic [KEY_BITS-1:0] mask[2];
-    logic [ACT_W-1:0] act;
-  } rule_t;
 
   typedef struct {
     int op;
@@ -268,24 +271,71 @@ module tb_ue;
     int beats;
   } cmd_t;
 
+  // Program a command still owes: none, a placed rule, a valid clear, an
+  // action write or a binding
+  localparam int PrgNone = 0;
+  localparam int PrgPlace = 1;
+  localparam int PrgDelete = 2;
+  localparam int PrgAction = 3;
+  localparam int PrgBind = 4;
+
+  typedef struct {
+    cmd_t c;
+    int   status;
+    bit   either;
+    int   prog;
+    int   prof;
+    int   old_pos;
+    int   hist_from;
+    bit   started;
+    bit   done;
+    int   pos;
+    int   moves;
+    int   pred;
+    int   want_pos;
+    bit   pair_busy;
+  } cmd_rec_t;
+
   rec_t rec[POSITIONS];
-  rule_t plist[PROFILES][$];
-  int insert_seq = 0;
-  int moves_total = 0;
-  int moves_max = 0;
-  int move_refusals = 0;
-  int moves_cross_row = 0;
-  int moves_cross_pair = 0;
+
+  // Tables as the tokens have built them
+  int tok_ready_pct = 70;
+  bit tok_gap_check = 1'b0;
+  longint tok_prev_hs = -10;
+  int tok_left = 0;
+  bit arr[ROWS][STAGES][WORDS][SLOTS];
+  bit tb_valid[POSITIONS];
+  int tb_rid[POSITIONS];
+  logic [ACT_W-1:0] tb_act[POSITIONS];
+  bit tb_bound[PAIRS];
+  int tb_bprof[PAIRS];
+  bit tb_bwide[PAIRS];
+  bit bind_lost_seen[PAIRS];
+  bit bind_resent[PAIRS];
+  int restore_used = 0;
+
   bit rid_used[RULE_IDS];
+  int rid_prof[RULE_IDS];
   int rid_pos[RULE_IDS];
+  int rid_hist[RULE_IDS][$];
+  int prof_rules[PROFILES];
   bit bind_bound[PAIRS];
   int bind_prof[PAIRS];
   bit bind_wide[PAIRS];
+  cmd_rec_t cmds[int];
+  int pend[$];
+  int moves_total = 0;
+  int moves_max = 0;
+  int moves_chain = 0;
+  int moves_restore = 0;
+  int moves_cross_row = 0;
+  int moves_cross_pair = 0;
+  int restore_pulses = 0;
+  int either_refused = 0;
 
-  // Expected tokens and completions, in order
+  // Expected tokens of the program in flight and the completions, in order
   logic [TOK_W-1:0] exp_tok[$];
   int exp_tok_cmd[$];
-  logic [CMD_DATA_W-1:0] exp_cpl[$][$];
   int exp_cpl_cmd[$];
   int cmd_count = 0;
   longint cmd_first_hs[int];
@@ -301,18 +351,20 @@ module tb_ue;
       rec[p].prio  = 0;
       rec[p].rid   = 0;
       rec[p].act   = '0;
-      rec[p].seq   = 0;
     end
-    for (int p = 0; p < PROFILES; p++) plist[p].delete();
     for (int r = 0; r < RULE_IDS; r++) begin
       rid_used[r] = 1'b0;
+      rid_prof[r] = 0;
       rid_pos[r]  = 0;
+      rid_hist[r].delete();
     end
+    for (int p = 0; p < PROFILES; p++) prof_rules[p] = 0;
     for (int p = 0; p < PAIRS; p++) begin
       bind_bound[p] = 1'b0;
       bind_prof[p]  = 0;
       bind_wide[p]  = 1'b0;
     end
+    pend.delete();
   endfunction
 
   function automatic bit stride_match(logic [KEY_BITS-1:0] value, logic [KEY_BITS-1:0] mask,
@@ -322,150 +374,51 @@ module tb_ue;
   endfunction
 
   // Profile positions in order: bound pairs by number; a narrow pair gives
-  // its even row then its odd row, a wide pair its even row
+  // its even row then its odd row, a wide pair its even row. The binding is
+  // the one the tokens have set.
   function automatic void profile_positions(int prof, ref int list[$]);
     list.delete();
     for (int p = 0; p < PAIRS; p++) begin
-      if (bind_bound[p] && bind_prof[p] == prof) begin
+      if (tb_bound[p] && tb_bprof[p] == prof) begin
         for (int s = 0; s < SLOTS; s++) list.push_back((2 * p) * SLOTS + s);
-        if (!bind_wide[p]) for (int s = 0; s < SLOTS; s++) list.push_back((2 * p + 1) * SLOTS + s);
+        if (!tb_bwide[p]) for (int s = 0; s < SLOTS; s++) list.push_back((2 * p + 1) * SLOTS + s);
       end
     end
   endfunction
 
-  // Placement: returns status, and the position when OK
-  function automatic int model_place(int prof, int prio, bit excl, int excl_pos, output int pos);
+  function automatic int sent_positions(int prof);
+    int n = 0;
+    for (int p = 0; p < PAIRS; p++)
+    if (bind_bound[p] && bind_prof[p] == prof) n += bind_wide[p] ? SLOTS : 2 * SLOTS;
+    return n;
+  endfunction
+
+  function automatic bit pair_has_rule(int pair);
+    for (int s = 0; s < 2 * SLOTS; s++) if (rec[2*pair*SLOTS+s].state == SH_VALID) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit profile_has_lost(int prof);
     int list[$];
-    int a = -1;
-    int b;
-    int mid;
-    int o_idx = -1;
-    bit any_free = 1'b0;
     profile_positions(prof, list);
-    b   = list.size();
-    pos = 0;
-    foreach (list[i]) begin
-      bit valid = (rec[list[i]].state == SH_VALID) && !(excl && list[i] == excl_pos);
-      if (rec[list[i]].state != SH_VALID) any_free = 1'b1;
-      if (excl && list[i] == excl_pos) o_idx = i;
-      if (valid && rec[list[i]].prio >= prio) a = i;
-      if (valid && rec[list[i]].prio < prio && b == list.size()) b = i;
-    end
-    if (!any_free) return ST_TABLE_FULL;
-    if (b - a < 2) return ST_MOVE_NEEDED;
-    mid = (a + b) / 2;
-    if (excl && mid == o_idx) begin
-      if (o_idx + 1 < b) mid = o_idx + 1;
-      else if (o_idx - 1 > a) mid = o_idx - 1;
-      else return ST_MOVE_NEEDED;
-    end
-    pos = list[mid];
-    return ST_OK;
+    foreach (list[i]) if (rec[list[i]].lost || rec[list[i]+SLOTS].lost) return 1'b1;
+    return 1'b0;
   endfunction
 
-  function automatic bit pos_lost(int pos, bit wide);
-    return rec[pos].lost || (wide && rec[pos+SLOTS].lost);
+  function automatic bit profile_has_empty_pair(int prof);
+    for (int p = 0; p < PAIRS; p++)
+    if (bind_bound[p] && bind_prof[p] == prof && !pair_has_rule(p)) return 1'b1;
+    return 1'b0;
   endfunction
 
-  // True when no record from list[first] to list[last] was lost
-  function automatic bit chain_clear(ref int list[$], input int first, input int last,
-                                     input bit wide);
-    for (int i = first; i <= last; i++) if (pos_lost(list[i], wide)) return 1'b0;
-    return 1'b1;
-  endfunction
-
-  // Column tokens and records of one move; the old bits at dst are whatever
-  // the model holds there, empty or a stale rule
-  function automatic void model_move_one(int src, int dst, bit wide, int cmd);
-    logic [KEY_BITS-1:0] value[2];
-    logic [KEY_BITS-1:0] mask[2];
-    int rid = rec[src].rid;
-    int dst_row = dst / SLOTS;
-    value[0] = '0;
-    value[1] = '0;
-    mask[0]  = '0;
-    mask[1]  = '0;
-    if (wide) begin
-      value[0] = rec[src].value;
-      mask[0]  = rec[src].mask;
-      value[1] = rec[src+SLOTS].value;
-      mask[1]  = rec[src+SLOTS].mask;
-    end else begin
-      value[dst_row%2] = rec[src].value;
-      mask[dst_row%2]  = rec[src].mask;
-    end
-    exp_tok.push_back(tok_act(dst, rec[src].act, rid));
-    exp_tok_cmd.push_back(cmd);
-    push_columns(dst, wide, value, mask, cmd);
-    exp_tok.push_back(tok_valid(1'b1, dst, 1'b1, src, wide, 1'b0, rid));
-    exp_tok_cmd.push_back(cmd);
-    for (int q = 0; q < (wide ? 2 : 1); q++) begin
-      rec[dst+q*SLOTS] = rec[src+q*SLOTS];
-      rec[dst+q*SLOTS].state = SH_VALID;
-      rec[src+q*SLOTS].state = SH_STALE;
-    end
-    rid_pos[rid] = dst;
-    if (src / SLOTS != dst / SLOTS) moves_cross_row++;
-    if (src / SLOTS / 2 != dst / SLOTS / 2) moves_cross_pair++;
-  endfunction
-
-  // Moves toward the nearer vacancy (the one before the boundary on a tie),
-  // skipping a side whose chain holds a lost record. Returns OK with the
-  // target and move count, or LOST_RECORD with nothing changed.
-  function automatic int model_moves(int prof, int prio, bit excl, int excl_pos, bit wide, int cmd,
-                                     output int tgt, output int moves);
-    int list[$];
-    int a = -1;
-    int lo = -1;
-    int hi = -1;
-    bit down_ok;
-    bit up_ok;
-    bit pick_down;
-    bit use_down;
-    profile_positions(prof, list);
-    tgt   = 0;
-    moves = 0;
-    foreach (list[i]) begin
-      bit valid = (rec[list[i]].state == SH_VALID) && !(excl && list[i] == excl_pos);
-      if (valid && rec[list[i]].prio >= prio) a = i;
-    end
-    for (int i = a - 1; i >= 0 && lo < 0; i--) if (rec[list[i]].state != SH_VALID) lo = i;
-    for (int i = a + 1; i < list.size() && hi < 0; i++) if (rec[list[i]].state != SH_VALID) hi = i;
-    down_ok = (lo >= 0);
-    up_ok = (hi >= 0);
-    pick_down = down_ok && (!up_ok || (a - lo) <= (hi - a - 1));
-    if (pick_down && chain_clear(list, lo, a, wide)) use_down = 1'b1;
-    else if (!pick_down && up_ok && chain_clear(list, a + 1, hi, wide)) use_down = 1'b0;
-    else if (pick_down && up_ok && chain_clear(list, a + 1, hi, wide)) use_down = 1'b0;
-    else if (!pick_down && down_ok && chain_clear(list, lo, a, wide)) use_down = 1'b1;
-    else begin
-      move_refusals++;
-      return ST_LOST_RECORD;
-    end
-    if (use_down) begin
-      for (int i = lo + 1; i <= a; i++) model_move_one(list[i], list[i-1], wide, cmd);
-      tgt   = list[a];
-      moves = a - lo;
-    end else begin
-      for (int i = hi - 1; i > a; i--) model_move_one(list[i], list[i+1], wide, cmd);
-      tgt   = list[a+1];
-      moves = hi - a - 1;
-    end
-    moves_total += moves;
-    if (moves > moves_max) moves_max = moves;
-    return ST_OK;
-  endfunction
-
-  // Valid rules of a profile in position order must follow the rule order
+  // Rules of a profile in position order must not rise in priority
   function automatic void model_order_check(int prof);
     int list[$];
     int last = -1;
     profile_positions(prof, list);
     foreach (list[i]) begin
       if (rec[list[i]].state == SH_VALID) begin
-        if (last >= 0 && (rec[list[i]].prio > rec[last].prio ||
-                          (rec[list[i]].prio == rec[last].prio && rec[list[i]].seq < rec[last].seq)))
-        begin
+        if (last >= 0 && rec[list[i]].prio > rec[last].prio) begin
           $display("ERROR: ", "profile %0d rule order broken at position %0d", prof, list[i]);
           errors++;
         end
@@ -474,8 +427,14 @@ module tb_ue;
     end
   endfunction
 
+  // Index of a position in its profile's order, or -1
+  function automatic int index_in(ref int list[$], input int pos);
+    foreach (list[i]) if (list[i] == pos) return i;
+    return -1;
+  endfunction
+
   // ==========================================================================
-  // Lookup answers from the rule list
+  // Lookup answers from the model positions
   // ==========================================================================
 
   typedef struct {logic [KEY_BITS-1:0] half[2];} key_t;
@@ -493,46 +452,58 @@ module tb_ue;
   int cmd_prof[int];
   int answer_checks = 0;
 
-  function automatic bit rule_match(rule_t r, key_t k);
-    return (((k.half[0] ^ r.value[0]) & r.mask[0]) == '0) &&
-        (((k.half[1] ^ r.value[1]) & r.mask[1]) == '0);
+  function automatic bit rec_match(int pos, bit wide, key_t k);
+    if (wide)
+      return (((k.half[0] ^ rec[pos].value) & rec[pos].mask) == '0) &&
+          (((k.half[1] ^ rec[pos+SLOTS].value) & rec[pos+SLOTS].mask) == '0);
+    return ((k.half[0] ^ rec[pos].value) & rec[pos].mask) == '0;
   endfunction
 
   function automatic answer_t list_answer(int prof, key_t k);
     answer_t best;
-    int best_prio = -1;
-    int best_seq = 0;
+    int list[$];
     best.rid = -1;
     best.act = '0;
-    foreach (plist[prof][i]) begin
-      rule_t r = plist[prof][i];
-      if (rule_match(
-              r, k
-          ) && (r.prio > best_prio || (r.prio == best_prio && r.seq < best_seq))) begin
-        best.rid  = r.rid;
-        best.act  = r.act;
-        best_prio = r.prio;
-        best_seq  = r.seq;
+    profile_positions(prof, list);
+    foreach (list[i]) begin
+      int pos = list[i];
+      bit wide = tb_bwide[pos/SLOTS/2];
+      if (rec[pos].state == SH_VALID && rec_match(pos, wide, k)) begin
+        best.rid = rec[pos].rid;
+        best.act = rec[pos].act;
+        return best;
       end
     end
     return best;
   endfunction
 
   // Keys for a command: each hits a random rule of the profile where it can,
-  // with the wildcard bits random
-  function automatic void pick_keys(int cmd, int prof, rule_t extra);
+  // with the wildcard bits random. A narrow key of an odd row is matched by
+  // its own half.
+  function automatic void pick_keys(int cmd, int prof, cmd_t c);
+    int list[$];
+    int live[$];
+    profile_positions(prof, list);
+    foreach (list[i]) if (rec[list[i]].state == SH_VALID) live.push_back(list[i]);
     cmd_keys[cmd] = {};
     for (int i = 0; i < CheckKeys; i++) begin
-      key_t  k;
-      rule_t r;
+      key_t k;
       k.half[0] = KEY_BITS'(rand_beat());
       k.half[1] = KEY_BITS'(rand_beat());
-      if (i == 0) r = extra;
-      else if (plist[prof].size() != 0 && i != CheckKeys - 1)
-        r = plist[prof][$urandom_range(0, plist[prof].size()-1)];
-      else r.rid = -1;
-      if (r.rid >= 0) begin
-        for (int q = 0; q < 2; q++) k.half[q] = (r.value[q] & r.mask[q]) | (k.half[q] & ~r.mask[q]);
+      if (i == 0 && (c.op == OP_INSERT || c.op == OP_MODIFY) && !c.actonly) begin
+        logic [KEY_BITS-1:0] m0 = c.data[c.wide?2 : 1][KEY_BITS-1:0];
+        k.half[0] = (c.data[0][KEY_BITS-1:0] & m0) | (k.half[0] & ~m0);
+        if (c.wide) begin
+          logic [KEY_BITS-1:0] m1 = c.data[3][KEY_BITS-1:0];
+          k.half[1] = (c.data[1][KEY_BITS-1:0] & m1) | (k.half[1] & ~m1);
+        end
+      end else if (live.size() != 0 && i != CheckKeys - 1) begin
+        int pos = live[$urandom_range(0, live.size()-1)];
+        bit wide = tb_bwide[pos/SLOTS/2];
+        k.half[0] = (rec[pos].value & rec[pos].mask) | (k.half[0] & ~rec[pos].mask);
+        if (wide)
+          k.half[1] = (rec[pos+SLOTS].value & rec[pos+SLOTS].mask) |
+              (k.half[1] & ~rec[pos+SLOTS].mask);
       end
       if (!prof_wide(prof)) k.half[1] = '0;
       cmd_keys[cmd].push_back(k);
@@ -549,10 +520,9 @@ module tb_ue;
     end
   endfunction
 
-  function automatic int plist_find(int prof, int rid);
-    foreach (plist[prof][i]) if (plist[prof][i].rid == rid) return i;
-    return -1;
-  endfunction
+  // ==========================================================================
+  // Expected tokens
+  // ==========================================================================
 
   function automatic logic [TOK_W-1:0] tok_act(int pos, logic [ACT_W-1:0] act, int rid);
     logic [TOK_W-1:0] t = '0;
@@ -581,6 +551,16 @@ module tb_ue;
     end
     t[TV_CTR_CLR] = ctr_clr;
     t[TV_RID+:RID_W] = RID_W'(rid);
+    return t;
+  endfunction
+
+  function automatic logic [TOK_W-1:0] tok_bind(int pair, bit bound, int prof, bit wide);
+    logic [TOK_W-1:0] t = '0;
+    t[TOK_KIND_W-1:0] = TK_BIND;
+    t[TB_PAIR+:PAIR_W] = PAIR_W'(pair);
+    t[TB_BOUND] = bound;
+    t[TB_PROF+:PROF_W] = PROF_W'(prof);
+    t[TB_WIDE] = wide;
     return t;
   endfunction
 
@@ -619,207 +599,384 @@ module tb_ue;
     end
   endfunction
 
-  function automatic logic [CMD_DATA_W-1:0] cpl_header(cmd_t c, int status);
-    logic [CMD_DATA_W-1:0] h = '0;
-    h[CPL_OP_LSB+:8] = c.op[7:0];
-    h[CPL_STATUS_LSB+:8] = status[7:0];
-    h[CPL_TAG_LSB+:16] = c.tag[15:0];
-    h[CPL_RID_LSB+:12] = c.rid[11:0];
-    return h;
+  // Position next to pos in its profile's order toward higher (up) or lower
+  // positions, passing over pairs that hold no valid rule; -1 at the end
+  function automatic int step_pos(int prof, int pos, bit up);
+    int list[$];
+    int live[$];
+    profile_positions(prof, list);
+    foreach (list[i])
+    if (pair_has_rule(list[i] / SLOTS / 2) || list[i] == pos) live.push_back(list[i]);
+    foreach (live[i]) begin
+      if (live[i] == pos) begin
+        if (up) return (i + 1 < live.size()) ? live[i+1] : -1;
+        return (i > 0) ? live[i-1] : -1;
+      end
+    end
+    return -1;
   endfunction
 
-  // Applies one command to the model, queues its tokens and completion, and
-  // returns the status
-  function automatic int model_cmd(cmd_t c, int cmd, output int out_pos);
-    logic [CMD_DATA_W-1:0] beats[$];
-    logic [CMD_DATA_W-1:0] h;
+  // A move of rule rid into dst, from the engine's own choice: dst must be a
+  // free, undamaged position next to the rule in its profile's order, in a
+  // pair that holds a valid rule. Its tokens are then expected in full.
+  function automatic bit model_move(int rid, int dst, int cmd);
+    logic [KEY_BITS-1:0] value[2];
+    logic [KEY_BITS-1:0] mask[2];
+    int src = rid_pos[rid];
+    int prof = rid_prof[rid];
+    bit wide = tb_bwide[src/SLOTS/2];
+    int dst_row = dst / SLOTS;
+    if (rec[src].state != SH_VALID || rec[src].rid != rid) begin
+      $display("ERROR: ", "move of rule %0d, which the model does not hold at %0d", rid, src);
+      errors++;
+      return 1'b0;
+    end
+    if (rec[dst].state == SH_VALID || (wide && rec[dst+SLOTS].state == SH_VALID) ||
+        rec[dst].lost || (wide && rec[dst+SLOTS].lost) || rec[src].lost ||
+        (wide && rec[src+SLOTS].lost)) begin
+      $display("ERROR: ", "move of rule %0d from %0d to %0d uses a valid or lost record", rid, src,
+               dst);
+      errors++;
+    end
+    if (step_pos(prof, src, 1'b0) != dst && step_pos(prof, src, 1'b1) != dst) begin
+      $display("ERROR: ", "move of rule %0d from %0d to %0d is not to a neighbour", rid, src, dst);
+      errors++;
+    end
+    if (!pair_has_rule(dst_row / 2)) begin
+      $display("ERROR: ", "move of rule %0d into pair %0d, which holds no rule", rid, dst_row / 2);
+      errors++;
+    end
+    value[0] = '0;
+    value[1] = '0;
+    mask[0]  = '0;
+    mask[1]  = '0;
+    if (wide) begin
+      value[0] = rec[src].value;
+      mask[0]  = rec[src].mask;
+      value[1] = rec[src+SLOTS].value;
+      mask[1]  = rec[src+SLOTS].mask;
+    end else begin
+      value[dst_row%2] = rec[src].value;
+      mask[dst_row%2]  = rec[src].mask;
+    end
+    exp_tok.push_back(tok_act(dst, rec[src].act, rid));
+    exp_tok_cmd.push_back(cmd);
+    push_columns(dst, wide, value, mask, cmd);
+    exp_tok.push_back(tok_valid(1'b1, dst, 1'b1, src, wide, 1'b0, rid));
+    exp_tok_cmd.push_back(cmd);
+    for (int q = 0; q < (wide ? 2 : 1); q++) begin
+      rec[dst+q*SLOTS] = rec[src+q*SLOTS];
+      rec[dst+q*SLOTS].state = SH_VALID;
+      rec[src+q*SLOTS].state = SH_STALE;
+    end
+    rid_pos[rid] = dst;
+    rid_hist[rid].push_back(dst);
+    moves_total++;
+    if (src / SLOTS != dst / SLOTS) moves_cross_row++;
+    if (src / SLOTS / 2 != dst / SLOTS / 2) moves_cross_pair++;
+    model_order_check(prof);
+    return 1'b1;
+  endfunction
+
+  // New copy of an INSERT or full MODIFY at the position the engine chose:
+  // free and undamaged, inside the gap of its priority. The predecessor is
+  // the last valid rule before it, the old copy left out.
+  function automatic void model_place(int cmd, int tgt);
+    cmd_rec_t r = cmds[cmd];
+    cmd_t c = r.c;
+    int list[$];
+    int idx;
+    int row = tgt / SLOTS;
+    logic [KEY_BITS-1:0] value[2];
+    logic [KEY_BITS-1:0] mask[2];
+    int old_pos = (c.op == OP_MODIFY) ? rid_pos[c.rid] : -1;
+    profile_positions(c.prof, list);
+    idx = index_in(list, tgt);
+    if (idx < 0 || rec[tgt].state == SH_VALID || (c.wide && rec[tgt+SLOTS].state == SH_VALID)) begin
+      $display("ERROR: ", "command %0d places rule %0d at %0d, not a free position of profile %0d",
+               cmd, c.rid, tgt, c.prof);
+      errors++;
+    end
+    r.pred = -1;
+    foreach (list[i]) begin
+      int p = list[i];
+      if (rec[p].state == SH_VALID && p != old_pos) begin
+        if (i < idx) begin
+          r.pred = rec[p].rid;
+          if (rec[p].prio < c.prio) begin
+            $display("ERROR: ", "command %0d places priority %0d after rule %0d of priority %0d",
+                     cmd, c.prio, rec[p].rid, rec[p].prio);
+            errors++;
+          end
+        end else if (rec[p].prio > c.prio) begin
+          $display("ERROR: ", "command %0d places priority %0d before rule %0d of priority %0d",
+                   cmd, c.prio, rec[p].rid, rec[p].prio);
+          errors++;
+        end
+      end
+    end
+    if (r.want_pos != -2 && tgt != r.want_pos) begin
+      $display("ERROR: ", "command %0d placed rule %0d at %0d, directed test wants %0d", cmd,
+               c.rid, tgt, r.want_pos);
+      errors++;
+    end
+
+    value[0] = '0;
+    value[1] = '0;
+    mask[0]  = '0;
+    mask[1]  = '0;
+    if (c.wide) begin
+      value[0] = c.data[0][KEY_BITS-1:0];
+      value[1] = c.data[1][KEY_BITS-1:0];
+      mask[0]  = c.data[2][KEY_BITS-1:0];
+      mask[1]  = c.data[3][KEY_BITS-1:0];
+    end else begin
+      value[row%2] = c.data[0][KEY_BITS-1:0];
+      mask[row%2]  = c.data[1][KEY_BITS-1:0];
+    end
+    exp_tok.push_back(tok_act(tgt, c.act, c.rid));
+    exp_tok_cmd.push_back(cmd);
+    push_columns(tgt, c.wide, value, mask, cmd);
+    if (c.op == OP_INSERT) exp_tok.push_back(tok_valid(1'b1, tgt, 1'b0, 0, c.wide, 1'b1, c.rid));
+    else exp_tok.push_back(tok_valid(1'b1, tgt, 1'b1, old_pos, c.wide, 1'b0, c.rid));
+    exp_tok_cmd.push_back(cmd);
+
+    if (c.op == OP_MODIFY) begin
+      rec[old_pos].state = SH_STALE;
+      if (c.wide) rec[old_pos+SLOTS].state = SH_STALE;
+    end
+    for (int q = 0; q < 2; q++) begin
+      int p = (2 * (row / 2) + q) * SLOTS + tgt % SLOTS;
+      if (c.wide || (row % 2 == q)) begin
+        rec[p].state = SH_VALID;
+        rec[p].value = value[q];
+        rec[p].mask  = mask[q];
+        rec[p].prio  = c.prio;
+        rec[p].rid   = c.rid;
+        rec[p].act   = c.act;
+      end
+    end
+    rid_pos[c.rid] = tgt;
+    rid_hist[c.rid].push_back(tgt);
+    r.pos = tgt;
+    r.done = 1'b1;
+    cmds[cmd] = r;
+    if (r.moves > moves_max) moves_max = r.moves;
+    model_order_check(c.prof);
+  endfunction
+
+  // Program of the command at the head when its first token arrives
+  function automatic void model_program(int cmd, logic [TOK_W-1:0] t);
+    cmd_rec_t r = cmds[cmd];
+    cmd_t c = r.c;
+    int pos = rid_pos[c.rid];
+    case (r.prog)
+      PrgDelete: begin
+        bit wide = tb_bwide[pos/SLOTS/2];
+        exp_tok.push_back(tok_valid(1'b0, 0, 1'b1, pos, wide, 1'b0, c.rid));
+        exp_tok_cmd.push_back(cmd);
+        rec[pos].state = SH_STALE;
+        if (wide) rec[pos+SLOTS].state = SH_STALE;
+        r.pos = pos;
+      end
+      PrgAction: begin
+        exp_tok.push_back(tok_act(pos, c.act, c.rid));
+        exp_tok_cmd.push_back(cmd);
+        rec[pos].act = c.act;
+        if (tb_bwide[pos/SLOTS/2]) rec[pos+SLOTS].act = c.act;
+        r.pos = pos;
+      end
+      PrgBind: begin
+        exp_tok.push_back(
+            tok_bind(c.pair, !c.unbind, c.unbind ? 0 : c.prof, !c.unbind && prof_wide(c.prof)));
+        exp_tok_cmd.push_back(cmd);
+        if (pair_has_rule(c.pair)) begin
+          $display("ERROR: ", "command %0d binds pair %0d, which holds a rule", cmd, c.pair);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
+    r.done = 1'b1;
+    cmds[cmd] = r;
+  endfunction
+
+  // Read-back contents of every version of a rule, and the command state
+  // when each command was sent
+  typedef struct {logic [CMD_DATA_W-1:0] beat[5];} read_t;
+
+  read_t rid_ver[RULE_IDS][$];
+  int cmd_ver_from[int];
+  int cmd_hist_from[int];
+
+  function automatic read_t read_of(int pos);
+    read_t v;
+    bit wide = tb_bwide[pos/SLOTS/2];
+    foreach (v.beat[i]) v.beat[i] = '0;
+    v.beat[0][CPL_PRIO_LSB+:16] = 16'(rec[pos].prio);
+    v.beat[0][CPL_PROF_LSB+:4] = 4'(tb_bprof[pos/SLOTS/2]);
+    v.beat[0][CPL_WIDE] = wide;
+    v.beat[0][CPL_ACT_LSB+:64] = rec[pos].act;
+    if (wide) begin
+      v.beat[1] = CMD_DATA_W'(rec[pos].value & rec[pos].mask);
+      v.beat[2] = CMD_DATA_W'(rec[pos+SLOTS].value & rec[pos+SLOTS].mask);
+      v.beat[3] = CMD_DATA_W'(rec[pos].mask);
+      v.beat[4] = CMD_DATA_W'(rec[pos+SLOTS].mask);
+    end else begin
+      v.beat[1] = CMD_DATA_W'(rec[pos].value & rec[pos].mask);
+      v.beat[2] = CMD_DATA_W'(rec[pos].mask);
+    end
+    return v;
+  endfunction
+
+  function automatic void add_version(int rid);
+    rid_ver[rid].push_back(read_of(rid_pos[rid]));
+  endfunction
+
+  // Status of a command from the commands sent before it. An INSERT or full
+  // MODIFY into a profile with a lost record or a bound pair without rules
+  // may also be refused, and a BIND of a pair that holds rules may find it
+  // emptied by restoration, so those are settled at their completion.
+  function automatic int model_cmd(cmd_t c, int cmd, int want_pos);
+    cmd_rec_t r;
     int status = ST_OK;
     int expected_beats;
-    int pos = 0;
-    int tgt = 0;
-    int moves = 0;
-    int prof = c.prof;
-    rule_t new_rule;
     bit is_rule = (c.op == OP_INSERT) || (c.op == OP_MODIFY && !c.actonly);
-    out_pos = -1;
-
-    // The rule as the list holds it, and the keys checked at every token
-    new_rule.rid = c.rid;
-    new_rule.prio = c.prio;
-    new_rule.seq = insert_seq;
-    new_rule.act = c.act;
-    new_rule.value[0] = c.data[0][KEY_BITS-1:0];
-    new_rule.mask[0] = c.data[c.wide?2 : 1][KEY_BITS-1:0];
-    new_rule.value[1] = c.wide ? c.data[1][KEY_BITS-1:0] : '0;
-    new_rule.mask[1] = c.wide ? c.data[3][KEY_BITS-1:0] : '0;
+    int prof = c.prof;
+    r.c = c;
+    r.either = 1'b0;
+    r.prog = PrgNone;
+    r.old_pos = -1;
+    r.hist_from = 0;
+    r.started = 1'b0;
+    r.done = 1'b0;
+    r.pos = -1;
+    r.moves = 0;
+    r.pred = -1;
+    r.want_pos = want_pos;
+    r.pair_busy = 1'b0;
     if (c.op != OP_INSERT && c.op != OP_BIND && c.op != OP_FENCE && c.rid < RULE_IDS &&
         rid_used[c.rid])
-      prof = bind_prof[rid_pos[c.rid]/SLOTS/2];
+      prof = rid_prof[c.rid];
     if (prof < 0 || prof >= PROFILES) prof = 0;
+    r.prof = prof;
     cmd_prof[cmd] = prof;
-    pick_keys(cmd, prof, is_rule ? new_rule : plist[prof].size() != 0 ? plist[prof][0] : new_rule);
-    record_answers(cmd, 1'b0);
+    pick_keys(cmd, prof, c);
 
     expected_beats = is_rule ? (c.wide ? 5 : 3) : 1;
     if (c.op < 1 || c.op > 6 || c.beats != expected_beats ||
         (c.op <= OP_READ && c.rid >= RULE_IDS) || (c.op == OP_BIND && c.pair >= PAIRS))
       status = ST_MALFORMED;
     else if (c.op == OP_BIND) begin
-      bit busy = 1'b0;
-      for (int s = 0; s < 2 * SLOTS; s++) if (rec[2*c.pair*SLOTS+s].state == SH_VALID) busy = 1'b1;
-      if (busy) status = ST_PAIR_NOT_EMPTY;
+      r.pair_busy = pair_has_rule(c.pair);
+      r.either = r.pair_busy;
+      if (r.pair_busy) status = ST_PAIR_NOT_EMPTY;
       else begin
-        logic [TOK_W-1:0] t = '0;
         bind_bound[c.pair] = !c.unbind;
-        bind_prof[c.pair] = c.unbind ? 0 : c.prof;
-        bind_wide[c.pair] = !c.unbind && prof_wide(c.prof);
-        t[TOK_KIND_W-1:0] = TK_BIND;
-        t[TB_PAIR+:PAIR_W] = PAIR_W'(c.pair);
-        t[TB_BOUND] = bind_bound[c.pair];
-        t[TB_PROF+:PROF_W] = PROF_W'(bind_prof[c.pair]);
-        t[TB_WIDE] = bind_wide[c.pair];
-        exp_tok.push_back(t);
-        exp_tok_cmd.push_back(cmd);
+        bind_prof[c.pair]  = c.unbind ? 0 : c.prof;
+        bind_wide[c.pair]  = !c.unbind && prof_wide(c.prof);
       end
+      r.prog = PrgBind;
     end else if (c.op == OP_INSERT) begin
       if (rid_used[c.rid]) status = ST_RID_IN_USE;
       else if (c.wide != prof_wide(c.prof)) status = ST_WRONG_WIDTH;
-      else status = model_place(c.prof, c.prio, 1'b0, 0, tgt);
-      if (status == ST_MOVE_NEEDED)
-        status = model_moves(c.prof, c.prio, 1'b0, 0, c.wide, cmd, tgt, moves);
-    end else if (c.op != OP_FENCE) begin
-      if (!rid_used[c.rid]) status = ST_RID_UNKNOWN;
+      else if (prof_rules[c.prof] >= sent_positions(c.prof)) status = ST_TABLE_FULL;
       else begin
-        pos = rid_pos[c.rid];
-        if (c.op == OP_MODIFY && c.prof != bind_prof[pos/SLOTS/2]) status = ST_MALFORMED;
-        else if ((c.op == OP_READ || (c.op == OP_MODIFY && c.actonly)) && rec[pos].lost)
-          status = ST_LOST_RECORD;
-        else if (c.op == OP_MODIFY && !c.actonly && c.wide != prof_wide(c.prof))
-          status = ST_WRONG_WIDTH;
-        else if (c.op == OP_MODIFY && !c.actonly) begin
-          status = model_place(c.prof, c.prio, 1'b1, pos, tgt);
-          if (status == ST_MOVE_NEEDED) begin
-            status = model_moves(c.prof, c.prio, 1'b1, pos, c.wide, cmd, tgt, moves);
-            pos = rid_pos[c.rid];
-          end
-        end
+        r.prog = PrgPlace;
+        r.either = profile_has_lost(c.prof) || profile_has_empty_pair(c.prof);
+        rid_used[c.rid] = 1'b1;
+        rid_prof[c.rid] = c.prof;
+        prof_rules[c.prof]++;
+      end
+    end else if (c.op != OP_FENCE) begin
+      int pos = rid_pos[c.rid];
+      bit lost = rec[pos].lost || (tb_bwide[pos/SLOTS/2] && rec[pos+SLOTS].lost);
+      if (!rid_used[c.rid]) status = ST_RID_UNKNOWN;
+      else if (c.op == OP_MODIFY && c.prof != rid_prof[c.rid]) status = ST_MALFORMED;
+      else if ((c.op == OP_READ || (c.op == OP_MODIFY && c.actonly)) && lost)
+        status = ST_LOST_RECORD;
+      else if (is_rule && c.wide != prof_wide(c.prof)) status = ST_WRONG_WIDTH;
+      else if (is_rule && prof_rules[c.prof] >= sent_positions(c.prof)) status = ST_TABLE_FULL;
+      else if (is_rule) begin
+        r.prog   = PrgPlace;
+        r.either = profile_has_lost(c.prof) || profile_has_empty_pair(c.prof);
+      end else if (c.op == OP_DELETE) begin
+        r.prog = PrgDelete;
+        rid_used[c.rid] = 1'b0;
+        prof_rules[prof]--;
+      end else if (c.op == OP_MODIFY) begin
+        r.prog = PrgAction;
       end
     end
-
-    // A target whose record was lost is refused
-    if (status == ST_OK && is_rule) begin
-      bit wide_t = c.wide;
-      if (rec[tgt].lost || (wide_t && rec[tgt+SLOTS].lost)) status = ST_LOST_RECORD;
-    end
-
-    h = cpl_header(c, status);
-    if (status == ST_OK) begin
-      case (c.op)
-        OP_INSERT, OP_MODIFY: begin
-          if (is_rule) begin
-            logic [KEY_BITS-1:0] value[2];
-            logic [KEY_BITS-1:0] mask[2];
-            int row = tgt / SLOTS;
-            int old_wide = c.wide;
-            value[0] = '0;
-            value[1] = '0;
-            mask[0]  = '0;
-            mask[1]  = '0;
-            if (c.wide) begin
-              value[0] = c.data[0][KEY_BITS-1:0];
-              value[1] = c.data[1][KEY_BITS-1:0];
-              mask[0]  = c.data[2][KEY_BITS-1:0];
-              mask[1]  = c.data[3][KEY_BITS-1:0];
-            end else begin
-              value[row%2] = c.data[0][KEY_BITS-1:0];
-              mask[row%2]  = c.data[1][KEY_BITS-1:0];
-            end
-            exp_tok.push_back(tok_act(tgt, c.act, c.rid));
-            exp_tok_cmd.push_back(cmd);
-            push_columns(tgt, c.wide, value, mask, cmd);
-            if (c.op == OP_INSERT)
-              exp_tok.push_back(tok_valid(1'b1, tgt, 1'b0, 0, c.wide, 1'b1, c.rid));
-            else exp_tok.push_back(tok_valid(1'b1, tgt, 1'b1, pos, c.wide, 1'b0, c.rid));
-            exp_tok_cmd.push_back(cmd);
-
-            // Old copy goes stale, new records become valid
-            if (c.op == OP_MODIFY) begin
-              rec[pos].state = SH_STALE;
-              if (old_wide) rec[pos+SLOTS].state = SH_STALE;
-            end
-            for (int q = 0; q < 2; q++) begin
-              int p = (2 * (row / 2) + q) * SLOTS + tgt % SLOTS;
-              if (c.wide || (row % 2 == q)) begin
-                rec[p].state = SH_VALID;
-                rec[p].value = value[q];
-                rec[p].mask  = mask[q];
-                rec[p].prio  = c.prio;
-                rec[p].rid   = c.rid;
-                rec[p].act   = c.act;
-              end
-            end
-            for (int q = 0; q < 2; q++) begin
-              int p = (2 * (row / 2) + q) * SLOTS + tgt % SLOTS;
-              if (c.wide || (row % 2 == q)) rec[p].seq = insert_seq;
-            end
-            if (c.op == OP_MODIFY) plist[c.prof].delete(plist_find(c.prof, c.rid));
-            plist[c.prof].push_back(new_rule);
-            insert_seq++;
-            rid_used[c.rid] = 1'b1;
-            rid_pos[c.rid] = tgt;
-            h[CPL_POS_LSB+:16] = 16'(tgt);
-            h[CPL_MOVES_LSB+:8] = (moves > 255) ? 8'd255 : 8'(moves);
-            out_pos = tgt;
-          end else begin
-            exp_tok.push_back(tok_act(pos, c.act, c.rid));
-            exp_tok_cmd.push_back(cmd);
-            rec[pos].act = c.act;
-            if (bind_wide[pos/SLOTS/2]) rec[pos+SLOTS].act = c.act;
-            plist[prof][plist_find(prof, c.rid)].act = c.act;
-            h[CPL_POS_LSB+:16] = 16'(pos);
-            out_pos = pos;
-          end
-        end
-
-        OP_DELETE: begin
-          bit wide_r = bind_wide[pos/SLOTS/2];
-          exp_tok.push_back(tok_valid(1'b0, 0, 1'b1, pos, wide_r, 1'b0, c.rid));
-          exp_tok_cmd.push_back(cmd);
-          rec[pos].state = SH_STALE;
-          if (wide_r) rec[pos+SLOTS].state = SH_STALE;
-          rid_used[c.rid] = 1'b0;
-          plist[prof].delete(plist_find(prof, c.rid));
-        end
-
-        OP_READ: begin
-          bit wide_r = bind_wide[pos/SLOTS/2];
-          h[CPL_POS_LSB+:16] = 16'(pos);
-          h[CPL_PRIO_LSB+:16] = 16'(rec[pos].prio);
-          h[CPL_PROF_LSB+:4] = 4'(bind_prof[pos/SLOTS/2]);
-          h[CPL_WIDE] = wide_r;
-          h[CPL_ACT_LSB+:64] = rec[pos].act;
-          beats.push_back(h);
-          if (wide_r) begin
-            beats.push_back(CMD_DATA_W'(rec[pos].value & rec[pos].mask));
-            beats.push_back(CMD_DATA_W'(rec[pos+SLOTS].value & rec[pos+SLOTS].mask));
-            beats.push_back(CMD_DATA_W'(rec[pos].mask));
-            beats.push_back(CMD_DATA_W'(rec[pos+SLOTS].mask));
-          end else begin
-            beats.push_back(CMD_DATA_W'(rec[pos].value & rec[pos].mask));
-            beats.push_back(CMD_DATA_W'(rec[pos].mask));
-          end
-          out_pos = pos;
-        end
-
-        default: ;
-      endcase
-    end
-    if (beats.size() == 0) beats.push_back(h);
-    record_answers(cmd, 1'b1);
-    if (status == ST_OK && c.op != OP_BIND && c.op != OP_FENCE) model_order_check(prof);
-    exp_cpl.push_back(beats);
+    if (status != ST_OK && !(c.op == OP_BIND && r.either)) r.prog = PrgNone;
+    r.status = status;
+    cmds[cmd] = r;
+    cmd_ver_from[cmd] = (c.rid < RULE_IDS && rid_ver[c.rid].size() != 0) ?
+        rid_ver[c.rid].size() - 1 : 0;
+    cmd_hist_from[cmd] = (c.rid < RULE_IDS && rid_hist[c.rid].size() != 0) ?
+        rid_hist[c.rid].size() - 1 : 0;
+    if (r.prog != PrgNone) pend.push_back(cmd);
     exp_cpl_cmd.push_back(cmd);
     return status;
+  endfunction
+
+  // Programs start when their first token arrives, from the model state of
+  // that moment: the head command's own program or a move of a valid rule
+  function automatic void model_token(logic [TOK_W-1:0] t);
+    int head = (pend.size() != 0) ? pend[0] : -1;
+    int tag = (head >= 0) ? head : cmd_count;
+    cmd_rec_t r;
+    if (head >= 0) r = cmds[head];
+    case (t[TOK_KIND_W-1:0])
+      TK_ACT: begin
+        int rid = int'(t[TA_RID+:RID_W]);
+        int pos = int'(t[TA_POS+:POS_W]);
+        logic [ACT_W-1:0] act = t[TA_ACT+:ACT_W];
+        bit held = (rec[rid_pos[rid]].state == SH_VALID) && (rec[rid_pos[rid]].rid == rid);
+        if (head >= 0 && r.prog == PrgPlace && rid == r.c.rid &&
+            (r.c.op == OP_INSERT || (act == r.c.act && pos != rid_pos[rid]))) begin
+          record_answers(head, 1'b0);
+          model_place(head, pos);
+          record_answers(head, 1'b1);
+          add_version(rid);
+          void'(pend.pop_front());
+        end else if (head >= 0 && r.prog == PrgAction && rid == r.c.rid && pos == rid_pos[rid])
+        begin
+          record_answers(head, 1'b0);
+          model_program(head, t);
+          record_answers(head, 1'b1);
+          add_version(rid);
+          void'(pend.pop_front());
+        end else if (held && pos != rid_pos[rid]) begin
+          void'(model_move(rid, pos, tag));
+        end
+      end
+
+      TK_VALID: begin
+        if (head >= 0 && r.prog == PrgDelete && !t[TV_SET_EN]) begin
+          record_answers(head, 1'b0);
+          model_program(head, t);
+          record_answers(head, 1'b1);
+          void'(pend.pop_front());
+        end
+      end
+
+      TK_BIND: begin
+        int pair = int'(t[TB_PAIR+:PAIR_W]);
+        if (head >= 0 && r.prog == PrgBind && pair == r.c.pair && !bind_lost_seen[pair]) begin
+          record_answers(head, 1'b0);
+          model_program(head, t);
+          record_answers(head, 1'b1);
+          void'(pend.pop_front());
+        end else if (bind_lost_seen[pair]) begin
+          exp_tok.push_back(tok_bind(pair, tb_bound[pair], tb_bprof[pair], tb_bwide[pair]));
+          exp_tok_cmd.push_back(tag);
+          bind_resent[pair] = 1'b1;
+        end
+      end
+
+      default: ;
+    endcase
   endfunction
 
   // ==========================================================================
@@ -864,14 +1021,17 @@ module tb_ue;
   endtask
 
   // One driver process models and sends every command, so the model and the
-  // bus functional code have a single call site each
+  // bus functional code have a single call site each. A command whose status
+  // is settled at its completion is waited for before the next is modelled,
+  // and a BIND waits for every earlier command and then for itself.
   cmd_t cmd_q[$];
   int want_status_q[$];
   int want_pos_q[$];
   int cmds_queued = 0;
   int cmds_modelled = 0;
+  int cpl_count = 0;
   int last_status;
-  int last_pos;
+  int last_cmd;
   bit driver_sending = 1'b0;
   int outcome[7][9];
 
@@ -882,33 +1042,28 @@ module tb_ue;
       int   want_status;
       int   want_pos;
       int   status;
-      int   pos;
       while (cmd_q.size() == 0) @(negedge clk);
       c = cmd_q.pop_front();
       want_status = want_status_q.pop_front();
       want_pos = want_pos_q.pop_front();
+      if (c.op == OP_BIND) while (exp_cpl_cmd.size() != 0 || pend.size() != 0) @(negedge clk);
       cmd = cmd_count;
       cmd_count++;
       cmd_rid[cmd] = c.rid;
       c.tag = $urandom_range(0, 65535);
-      status = model_cmd(c, cmd, pos);
-      if (want_status >= 0 && status != want_status) begin
+      status = model_cmd(c, cmd, want_pos);
+      if (want_status >= 0 && status != want_status && !cmds[cmd].either) begin
         $display("ERROR: ", "model gives status %0d for op %0d rid %0d, directed test wants %0d",
                  status, c.op, c.rid, want_status);
         errors++;
       end
-      if (want_pos != -2 && pos != want_pos) begin
-        $display("ERROR: ", "model places rid %0d at %0d, directed test wants %0d", c.rid, pos,
-                 want_pos);
-        errors++;
-      end
-      if (c.op >= 1 && c.op <= 6 && status >= 0 && status <= 8) outcome[c.op][status]++;
-      last_status = status;
-      last_pos = pos;
+      cmds[cmd].want_pos = want_pos;
+      last_cmd = cmd;
       cmds_modelled++;
       driver_sending = 1'b1;
       send_cmd(c, cmd);
       driver_sending = 1'b0;
+      if (cmds[cmd].either || c.op == OP_BIND) while (cpl_count <= cmd) @(negedge clk);
     end
   end
 
@@ -972,17 +1127,27 @@ module tb_ue;
     issue(c, want_status, want_pos);
   endtask
 
+  // Every command completed and every program seen, then restoration left to
+  // settle while no command runs
   task automatic wait_idle();
     int guard = 0;
-    while (cmds_modelled != cmds_queued) @(negedge clk);
-    while ((exp_cpl.size() != 0 || exp_tok.size() != 0) && guard < 100000) begin
+    while (cmds_modelled != cmds_queued || driver_sending) @(negedge clk);
+    while ((exp_cpl_cmd.size() != 0 || exp_tok.size() != 0 || pend.size() != 0 || ue_busy) &&
+           guard < 200000) begin
       @(posedge clk);
       guard++;
     end
     repeat (4) @(posedge clk);
-    if (exp_cpl.size() != 0 || exp_tok.size() != 0) begin
-      $display("ERROR: ", "engine did not finish: %0d completions and %0d tokens outstanding",
-               exp_cpl.size(), exp_tok.size());
+
+    // A restoration move can start once the commands are done
+    while (exp_tok.size() != 0 && guard < 200000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (exp_cpl_cmd.size() != 0 || exp_tok.size() != 0 || pend.size() != 0) begin
+      $display("ERROR: ", "engine did not finish: %0d completions, %0d tokens, %0d programs",
+               exp_cpl_cmd.size(), exp_tok.size(), pend.size());
+      if (exp_tok.size() != 0) $display("  next token wanted %h", exp_tok[0]);
       errors++;
     end
   endtask
@@ -990,18 +1155,6 @@ module tb_ue;
   // ==========================================================================
   // Token sink and checks
   // ==========================================================================
-
-  int tok_ready_pct = 70;
-  bit tok_gap_check = 1'b0;
-  longint tok_prev_hs = -10;
-  int tok_prev_cmd = -1;
-  bit arr[ROWS][STAGES][WORDS][SLOTS];
-  bit tb_valid[POSITIONS];
-  int tb_rid[POSITIONS];
-  logic [ACT_W-1:0] tb_act[POSITIONS];
-  bit tb_bound[PAIRS];
-  int tb_bprof[PAIRS];
-  bit tb_bwide[PAIRS];
 
   function automatic void array_reset();
     foreach (arr[r, j, w, s]) arr[r][j][w][s] = 1'b0;
@@ -1014,6 +1167,8 @@ module tb_ue;
       tb_bound[p] = 1'b0;
       tb_bprof[p] = 0;
       tb_bwide[p] = 1'b0;
+      bind_lost_seen[p] = 1'b0;
+      bind_resent[p] = 1'b0;
     end
   endfunction
 
@@ -1054,6 +1209,7 @@ module tb_ue;
   function automatic void check_answers(int cmd, bit last);
     bit as_before = 1'b1;
     bit as_after = 1'b1;
+    if (!ans_after.exists(cmd)) return;
     answer_checks++;
     foreach (cmd_keys[cmd][i]) begin
       answer_t a = array_answer(cmd_prof[cmd], cmd_keys[cmd][i]);
@@ -1093,36 +1249,60 @@ module tb_ue;
     end
   endfunction
 
+  // A move's swap token settles whose move it was: a restoration move has
+  // asserted ue_cpl_restore by then, a chain move of the head command has not
+  function automatic void classify_move(int tag);
+    if (restore_pulses > restore_used) begin
+      restore_used++;
+      moves_restore++;
+    end else if (pend.size() != 0 && pend[0] == tag && cmds[tag].prog == PrgPlace) begin
+      cmds[tag].moves++;
+      moves_chain++;
+    end else begin
+      $display("ERROR: ", "move outside a placement without a restoration event");
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk) if (rst_n && ue_cpl_restore) restore_pulses++;
+
   always @(posedge clk) ue_tok_ready <= ($urandom_range(0, 99) < tok_ready_pct);
 
   always @(posedge clk) begin
     if (rst_n && ue_tok_valid && ue_tok_ready) begin
+      if (exp_tok.size() == 0) begin
+        model_token(ue_tok_data);
+        tok_left = exp_tok.size();
+      end else if (tok_gap_check && cycle != tok_prev_hs + 1) begin
+        $display("ERROR: ", "program tokens not on consecutive cycles (%0d, %0d)", tok_prev_hs,
+                 cycle);
+        errors++;
+      end
       if (exp_tok.size() == 0) begin
         $display("ERROR: ", "unexpected token %h", ue_tok_data);
         errors++;
       end else begin
         logic [TOK_W-1:0] want;
         int cmd;
+        bit swap;
         want = exp_tok.pop_front();
         cmd  = exp_tok_cmd.pop_front();
         if (ue_tok_data !== want) begin
           $display("ERROR: ", "command %0d (rid %0d) token\n  got  %h\n  want %h", cmd,
-                   cmd_rid[cmd], ue_tok_data, want);
-          errors++;
-        end
-        if (tok_gap_check && cmd == tok_prev_cmd && cycle != tok_prev_hs + 1) begin
-          $display("ERROR: ", "command %0d tokens not on consecutive cycles (%0d, %0d)", cmd,
-                   tok_prev_hs, cycle);
+                   cmd_rid.exists(cmd) ? cmd_rid[cmd] : -1, ue_tok_data, want);
           errors++;
         end
         tok_prev_hs = cycle;
-        tok_prev_cmd = cmd;
         tok_last_hs[cmd] = cycle;
+        swap = (want[TOK_KIND_W-1:0] == TK_VALID) && want[TV_SET_EN] && want[TV_CLR_EN] &&
+            (!cmd_rid.exists(cmd) || int'(want[TV_RID+:RID_W]) != cmd_rid[cmd] ||
+            (pend.size() != 0 && pend[0] == cmd));
+        if (swap) classify_move(cmd);
 
         // Answers at every token that can change one
         apply_late(ue_tok_data);
         if (ue_tok_data[TOK_KIND_W-1:0] == TK_VALID || ue_tok_data[TOK_KIND_W-1:0] == TK_ACT)
-          check_answers(cmd, exp_tok_cmd.size() == 0 || exp_tok_cmd[0] != cmd);
+          check_answers(cmd, exp_tok.size() == 0);
       end
 
       // Flips against the array contents the tokens have built
@@ -1166,11 +1346,113 @@ module tb_ue;
   bit exp_refused[$];
   int exp_moves[$];
   longint cmd_latency[int];
-  int cpl_count = 0;
   longint lat_sum[7];
   longint lat_max[7];
   int lat_count[7];
   int event_count = 0;
+
+  // Expected completion of a command, with a READ checked against every
+  // version and position its rule had since the command was sent
+  function automatic void check_cpl(int cmd, ref logic [CMD_DATA_W-1:0] got[$]);
+    cmd_rec_t r = cmds[cmd];
+    cmd_t c = r.c;
+    logic [CMD_DATA_W-1:0] h = '0;
+    int status = r.status;
+    int got_status = int'(got[0][CPL_STATUS_LSB+:8]);
+    int nbeats = 1;
+    read_t v;
+    bit ok;
+
+    // Statuses settled here
+    if (r.either) begin
+      bit refused_ok = (c.op == OP_BIND) ? (got_status == ST_PAIR_NOT_EMPTY) :
+          (got_status == ST_LOST_RECORD || got_status == ST_TABLE_FULL);
+      if (got_status == ST_OK && r.done) status = ST_OK;
+      else if (got_status != ST_OK && !r.done && refused_ok) begin
+        status = got_status;
+        either_refused++;
+        if (pend.size() != 0 && pend[0] == cmd) void'(pend.pop_front());
+        if (c.op == OP_INSERT) begin
+          rid_used[c.rid] = 1'b0;
+          prof_rules[c.prof]--;
+        end
+      end else begin
+        $display("ERROR: ", "command %0d status %0d with its program %s", cmd, got_status,
+                 r.done ? "sent" : "not sent");
+        errors++;
+      end
+      if (c.op == OP_BIND && status == ST_OK) begin
+        bind_bound[c.pair] = !c.unbind;
+        bind_prof[c.pair]  = c.unbind ? 0 : c.prof;
+        bind_wide[c.pair]  = !c.unbind && prof_wide(c.prof);
+      end
+    end else if (r.prog != PrgNone && !r.done) begin
+      $display("ERROR: ", "command %0d completed before its program", cmd);
+      errors++;
+    end
+    if (c.op >= 1 && c.op <= 6 && status >= 0 && status <= 8) outcome[c.op][status]++;
+    last_status = status;
+
+    h[CPL_OP_LSB+:8] = c.op[7:0];
+    h[CPL_STATUS_LSB+:8] = status[7:0];
+    h[CPL_TAG_LSB+:16] = c.tag[15:0];
+    h[CPL_RID_LSB+:12] = c.rid[11:0];
+    if (status == ST_OK) begin
+      if (r.prog == PrgPlace) begin
+        h[CPL_POS_LSB+:16]  = 16'(r.pos);
+        h[CPL_MOVES_LSB+:8] = (r.moves > 255) ? 8'd255 : 8'(r.moves);
+        if (r.pred >= 0) begin
+          h[CPL_PRED_VALID] = 1'b1;
+          h[CPL_PRED_LSB+:CPL_PRED_W] = CPL_PRED_W'(r.pred);
+        end
+      end else if (r.prog == PrgAction) begin
+        h[CPL_POS_LSB+:16] = 16'(r.pos);
+      end else if (c.op == OP_READ) begin
+        int pos = int'(got[0][CPL_POS_LSB+:16]);
+        ok = 1'b0;
+        for (int i = cmd_hist_from[cmd]; i < rid_hist[c.rid].size(); i++)
+        if (rid_hist[c.rid][i] == pos) ok = 1'b1;
+        if (!ok) begin
+          $display("ERROR: ", "command %0d reads rule %0d at %0d, where it never was", cmd, c.rid,
+                   pos);
+          errors++;
+        end
+        ok = 1'b0;
+        for (int i = cmd_ver_from[cmd]; i < rid_ver[c.rid].size() && !ok; i++) begin
+          logic [CMD_DATA_W-1:0] hh;
+          v = rid_ver[c.rid][i];
+          hh = v.beat[0];
+          hh[CPL_OP_LSB+:8] = c.op[7:0];
+          hh[CPL_TAG_LSB+:16] = c.tag[15:0];
+          hh[CPL_RID_LSB+:12] = c.rid[11:0];
+          hh[CPL_POS_LSB+:16] = 16'(pos);
+          nbeats = v.beat[0][CPL_WIDE] ? 5 : 3;
+          if (got.size() == nbeats && got[0] === hh) begin
+            ok = 1'b1;
+            for (int b = 1; b < nbeats; b++) if (got[b] !== v.beat[b]) ok = 1'b0;
+          end
+        end
+        if (!ok) begin
+          $display("ERROR: ", "command %0d read of rule %0d matches no version of it", cmd, c.rid);
+          errors++;
+        end
+        h = got[0];
+        nbeats = got.size();
+      end
+    end
+    if (!(c.op == OP_READ && status == ST_OK)) begin
+      if (got.size() != 1) begin
+        $display("ERROR: ", "command %0d completion has %0d beats, want 1", cmd, got.size());
+        errors++;
+      end
+    end
+    if (got[0] !== h) begin
+      $display("ERROR: ", "command %0d completion\n  got  %h\n  want %h", cmd, got[0], h);
+      errors++;
+    end
+    exp_refused.push_back(status != ST_OK);
+    exp_moves.push_back((status == ST_OK && r.prog == PrgPlace) ? r.moves : 0);
+  endfunction
 
   always @(posedge clk) m_cpl_tready <= ($urandom_range(0, 99) < cpl_ready_pct);
 
@@ -1186,30 +1468,16 @@ module tb_ue;
         longint first_valid;
         first_valid = cpl_seen_valid ? cpl_first_valid : cycle;
         cpl_seen_valid <= 1'b0;
-        if (exp_cpl.size() == 0) begin
+        if (exp_cpl_cmd.size() == 0) begin
           $display("ERROR: ", "unexpected completion %h", cpl_beats[0]);
           errors++;
         end else begin
-          logic [CMD_DATA_W-1:0] want[$];
           int cmd;
           int op;
-          want = exp_cpl.pop_front();
-          cmd  = exp_cpl_cmd.pop_front();
-          if (cpl_beats.size() != want.size()) begin
-            $display("ERROR: ", "command %0d completion has %0d beats, want %0d", cmd,
-                     cpl_beats.size(), want.size());
-            errors++;
-          end else begin
-            foreach (want[i]) begin
-              if (cpl_beats[i] !== want[i]) begin
-                $display("ERROR: ", "command %0d completion beat %0d\n  got  %h\n  want %h", cmd,
-                         i, cpl_beats[i], want[i]);
-                errors++;
-              end
-            end
-          end
+          cmd = exp_cpl_cmd.pop_front();
+          check_cpl(cmd, cpl_beats);
 
-          // Every token up to this command must have entered the slot stream
+          // Every token of this command must have entered the slot stream
           if (exp_tok_cmd.size() != 0 && exp_tok_cmd[0] <= cmd) begin
             $display("ERROR: ", "command %0d completed before its tokens were sent", cmd);
             errors++;
@@ -1223,15 +1491,13 @@ module tb_ue;
           end
           exp_latency.push_back(first_valid - cmd_first_hs[cmd]);
           cmd_latency[cmd] = first_valid - cmd_first_hs[cmd];
-          op = int'(want[0][CPL_OP_LSB+:8]);
+          op = cmds[cmd].c.op;
           if (op >= 1 && op <= 6) begin
             lat_sum[op] += first_valid - cmd_first_hs[cmd];
             lat_count[op]++;
             if (first_valid - cmd_first_hs[cmd] > lat_max[op])
               lat_max[op] = first_valid - cmd_first_hs[cmd];
           end
-          exp_refused.push_back(want[0][CPL_STATUS_LSB+:8] != ST_OK);
-          exp_moves.push_back(int'(want[0][CPL_MOVES_LSB+:8]));
           cpl_count++;
         end
         cpl_beats.delete();
@@ -1266,7 +1532,6 @@ module tb_ue;
 
   bit test_done = 1'b0;
 
-
   // A failed concurrent assertion stops the simulation before the summary
   final if (!test_done) $display("TEST FAILED");
 
@@ -1283,6 +1548,71 @@ module tb_ue;
   end
 
   // ==========================================================================
+  // Rebuild lock requests and lost bindings
+  // ==========================================================================
+
+  // One row at a time is locked for a while, as a rebuild would. The grant
+  // must come within one program of the engine.
+  bit lock_run = 1'b0;
+  int lock_grants = 0;
+  localparam int LockWaitMax = 400;
+
+  initial begin
+    sr_lock_req = '0;
+    forever begin
+      @(posedge clk);
+      if (lock_run && rst_n && $urandom_range(0, 299) == 0) begin
+        int row;
+        int waited;
+        row = $urandom_range(0, ROWS - 1);
+        waited = 0;
+        sr_lock_req[row] <= 1'b1;
+        @(posedge clk);
+        while (!ue_lock_ack[row] && waited < LockWaitMax && rst_n) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= LockWaitMax) begin
+          $display("ERROR: ", "lock of row %0d not granted in %0d cycles (request %b, grant %b)",
+                   row, LockWaitMax, sr_lock_req, ue_lock_ack);
+          errors++;
+        end else if (rst_n) lock_grants++;
+        repeat ($urandom_range(5, 60)) @(posedge clk);
+        sr_lock_req[row] <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        if (ue_lock_ack[row] && rst_n) begin
+          $display("ERROR: ", "lock of row %0d held after its request fell", row);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // A binding lost at the array entry is sent again from the engine's copy
+  int resends = 0;
+
+  task automatic lose_binding(int pair);
+    int waited = 0;
+    wait_idle();
+    bind_resent[pair] = 1'b0;
+    bind_lost_seen[pair] = 1'b1;
+    ss_bind_lost[pair] = 1'b1;
+    while (!bind_resent[pair] && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (3) @(posedge clk);
+    ss_bind_lost[pair]   = 1'b0;
+    bind_lost_seen[pair] = 1'b0;
+    if (!bind_resent[pair]) begin
+      $display("ERROR: ", "binding of pair %0d not sent again", pair);
+      errors++;
+    end else resends++;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // ==========================================================================
   // Sequences
   // ==========================================================================
 
@@ -1297,11 +1627,12 @@ module tb_ue;
     array_reset();
     exp_tok.delete();
     exp_tok_cmd.delete();
-    exp_cpl.delete();
     exp_cpl_cmd.delete();
     exp_latency.delete();
     exp_refused.delete();
     exp_moves.delete();
+    restore_used = restore_pulses;
+    ss_bind_lost = '0;
     rst_n <= 1'b1;
     start = cycle;
     while (!ue_init_done) @(posedge clk);
@@ -1317,6 +1648,7 @@ module tb_ue;
     c.pair = pair;
     c.prof = prof;
     expect_status(c, want);
+    wait_idle();
   endtask
 
   task automatic check_bindings();
@@ -1333,14 +1665,15 @@ module tb_ue;
     end
   endtask
 
-  // Placement order in an empty narrow profile of two rows (N = 2*SLOTS)
+  // Distinct priorities in an empty narrow profile of two rows (N = 2*SLOTS)
+  // land in the middle of their gaps. The last insert shares a priority, so
+  // any free position between its neighbours of other priorities will do.
   task automatic directed_placement();
     int n = 2 * SLOTS;
     expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK, (n - 1) / 2);
     expect_status(rule_cmd(OP_INSERT, 11, 0, 200), ST_OK, ((n - 1) / 2 - 1) / 2);
     expect_status(rule_cmd(OP_INSERT, 12, 0, 50), ST_OK, ((n - 1) / 2 + n) / 2);
-    expect_status(rule_cmd(OP_INSERT, 13, 0, 100), ST_OK,
-                  ((n - 1) / 2 + ((n - 1) / 2 + n) / 2) / 2);
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 100), ST_OK);
     wait_idle();
   endtask
 
@@ -1404,11 +1737,14 @@ module tb_ue;
   // written back, so a second flip in the same words is corrected again
   task automatic directed_sec();
     cmd_t c;
-    int   pos = rid_pos[10];
-    int   row = pos / SLOTS;
-    int   addr = (row / 2) * SLOTS + pos % SLOTS;
     for (int round = 0; round < 2; round++) begin
+      int pos;
+      int row;
+      int addr;
       wait_idle();
+      pos  = rid_pos[10];
+      row  = pos / SLOTS;
+      addr = (row / 2) * SLOTS + pos % SLOTS;
       if (row % 2 == 0) begin
         u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
         u_sh.u_rec.g_bank[0].u_key_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
@@ -1427,14 +1763,16 @@ module tb_ue;
     wait_idle();
   endtask
 
-  // Equal priorities always go after the last one, so the gap closes and
-  // later inserts move rules until the profile is full
+  // Falling priorities always go after every rule, so the tail gap closes
+  // and later inserts move rules until the profile is full
   task automatic directed_gap(int prof, int rid_base);
-    int moves_before = moves_total;
+    int moves_before = moves_chain;
     last_status = ST_OK;
-    for (int i = 0; i <= POSITIONS && last_status == ST_OK; i++)
-      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 77));
-    if (last_status != ST_TABLE_FULL || moves_total == moves_before) begin
+    for (int i = 0; i <= POSITIONS && last_status == ST_OK; i++) begin
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 30000 - i));
+      while (cpl_count < cmd_count) @(negedge clk);
+    end
+    if (last_status != ST_TABLE_FULL || moves_chain == moves_before) begin
       $display("ERROR: ", "gap never closed, or no insert moved a rule");
       errors++;
     end
@@ -1462,66 +1800,65 @@ module tb_ue;
     expect_status(c, want);
   endtask
 
-  // Moves on a full profile whose priorities fall along the position order:
-  // a lost rule blocks one side, a farther vacancy on the other side is used,
-  // a vacancy with a lost record blocks its side too, and a full modify moves
-  // its own old copy
+  // Moves around a lost record: a lost rule is never moved and a lost
+  // vacancy never filled, so an insert either finds a clean chain or is
+  // refused with nothing changed. The record stays lost after its rule is
+  // deleted, because nothing rewrites it.
   task automatic directed_moves(int prof, int rid_base);
     int list[$];
     int n;
     int lost_rid;
-    cmd_t c;
     profile_positions(prof, list);
     n = list.size();
     if (n < 12) return;
-    lost_rid = rec[list[3]].rid;
+    lost_rid = rec[list[n/2]].rid;
     delete_rule(rec[list[1]].rid);
-    lose_record(list[3]);
-    expect_status(rule_cmd(OP_INSERT, rid_base, prof, rec[list[6]].prio), ST_LOST_RECORD);
-    c = new_cmd(OP_READ);
-    c.rid = rec[list[6]].rid;
-    expect_status(c, ST_OK, list[6]);
     delete_rule(rec[list[n-2]].rid);
-    expect_status(rule_cmd(OP_INSERT, rid_base, prof, rec[list[6]].prio), ST_OK, list[7]);
+    lose_record(list[n/2]);
+    for (int i = 0; i < 4; i++) begin
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, rec[list[n/2-2+i]].prio));
+      while (cpl_count < cmd_count) @(negedge clk);
+    end
     delete_rule(lost_rid);
-    expect_status(rule_cmd(OP_INSERT, rid_base + 1, prof, rec[list[8]].prio), ST_LOST_RECORD);
-
-    // Old copy inside the chain: it moves, and the swap clears it where it went
-    delete_rule(rec[list[n-1]].rid);
-    expect_status(rule_cmd(OP_MODIFY, rec[list[n-6]].rid, prof, rec[list[n-9]].prio), ST_OK,
-                  list[n-8]);
-    c = new_cmd(OP_READ);
-    c.rid = rec[list[n-3]].rid;
-    expect_status(c, ST_OK, list[n-3]);
+    wait_idle();
+    for (int i = 4; i < 8; i++) begin
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, $urandom_range(0, 70000)));
+      while (cpl_count < cmd_count) @(negedge clk);
+    end
     wait_idle();
   endtask
 
-  // Worst chain of a profile: its only vacancy at the far end
+  // Worst chain of a profile: its only vacancy at the far end from the gap
   task automatic worst_chain(int prof, int rid_base);
     int list[$];
     int n;
     int cmd;
     profile_positions(prof, list);
     n = list.size();
-    for (int i = 0; i < n; i++) issue(rule_cmd(OP_INSERT, rid_base + i, prof, 500), ST_OK);
+    for (int i = 0; i < n; i++) issue(rule_cmd(OP_INSERT, rid_base + i, prof, 20000 - i), ST_OK);
+    wait_idle();
     delete_rule(rec[list[0]].rid);
     wait_idle();
     tok_ready_pct = 100;
     tok_gap_check = 1'b1;
     cmd = cmd_count;
-    issue(rule_cmd(OP_INSERT, rid_base + n, prof, 500), ST_OK, list[n-1]);
+    issue(rule_cmd(OP_INSERT, rid_base + n, prof, 1), ST_OK, list[n-1]);
     wait_idle();
     tok_gap_check = 1'b0;
     tok_ready_pct = 70;
     $display("worst chain: profile %0d, %0d moves, first beat to completion %0d cycles", prof,
-             n - 1, cmd_latency[cmd]);
+             cmds[cmd].moves, cmd_latency[cmd]);
+    if (cmds[cmd].moves != n - 1) begin
+      $display("ERROR: ", "worst chain made %0d moves, want %0d", cmds[cmd].moves, n - 1);
+      errors++;
+    end
     for (int i = 0; i <= n; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
     wait_idle();
   endtask
 
   // Fills an empty profile by inserting each gap's middle first, with
-  // priorities falling along the position order, so every insert lands at
-  // the middle of its gap; then one more insert finds the table full.
+  // priorities falling along the position order; then one more insert finds
+  // the table full
   task automatic directed_full(int prof, int rid_base);
     int lo[$];
     int hi[$];
@@ -1538,7 +1875,7 @@ module tb_ue;
       int b = hi.pop_front();
       int mid = (a + b) / 2;
       if (b - a < 2) continue;
-      expect_status(rule_cmd(OP_INSERT, rid, prof, 1000 + n - mid), ST_OK, list[mid]);
+      expect_status(rule_cmd(OP_INSERT, rid, prof, 1000 + n - mid), ST_OK);
       rid++;
       lo.push_back(a);
       hi.push_back(mid);
@@ -1548,10 +1885,12 @@ module tb_ue;
     expect_status(rule_cmd(OP_INSERT, rid, prof, 5), ST_TABLE_FULL);
     expect_status(rule_cmd(OP_MODIFY, rid_base, prof, 5), ST_TABLE_FULL);
 
-    // One free position far from the boundary needs moves
+    // One free position far from the boundary needs moves, and the rule goes
+    // first
     c = new_cmd(OP_DELETE);
     c.rid = rid_base + 1;
     expect_status(c, ST_OK);
+    wait_idle();
     expect_status(rule_cmd(OP_INSERT, rid + 1, prof, 60000), ST_OK, list[0]);
     expect_status(rule_cmd(OP_INSERT, rid + 2, prof, 9), ST_TABLE_FULL);
     wait_idle();
@@ -1598,18 +1937,8 @@ module tb_ue;
   // A double-bit error in the meta word of a record loses the rule
   task automatic directed_lost();
     cmd_t c;
-    int   pos = rid_pos[12];
-    int   row = pos / SLOTS;
-    int   addr = (row / 2) * SLOTS + pos % SLOTS;
     wait_idle();
-    if (row % 2 == 0) begin
-      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
-      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
-    end else begin
-      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
-      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
-    end
-    rec[pos].lost = 1'b1;
+    lose_record(rid_pos[12]);
     c = new_cmd(OP_READ);
     c.rid = 12;
     expect_status(c, ST_LOST_RECORD);
@@ -1626,6 +1955,43 @@ module tb_ue;
     c = new_cmd(OP_READ);
     c.rid = 12;
     expect_status(c, ST_RID_UNKNOWN);
+    wait_idle();
+  endtask
+
+  // Restoration: once the commands stop, no block of the profile is full
+  // while another block of it holds two or more vacancies
+  function automatic void check_restored(int prof);
+    int list[$];
+    int full = 0;
+    int spare = 0;
+    profile_positions(prof, list);
+    for (int b = 0; b < list.size(); b += (SLOTS < 16 ? SLOTS : 16)) begin
+      int free = 0;
+      bit live = pair_has_rule(list[b] / SLOTS / 2);
+      for (int i = b; i < b + (SLOTS < 16 ? SLOTS : 16); i++)
+      if (rec[list[i]].state != SH_VALID) free++;
+      if (live && free == 0) full++;
+      if (live && free >= 2) spare++;
+    end
+    if (full != 0 && spare != 0) begin
+      $display("ERROR: ", "profile %0d: %0d full blocks left beside %0d with spare vacancies",
+               prof, full, spare);
+      errors++;
+    end
+  endfunction
+
+  // Inserts at one priority into one place, then a pause for restoration
+  task automatic directed_restore(int prof, int rid_base);
+    int list[$];
+    int n;
+    profile_positions(prof, list);
+    n = list.size();
+    for (int i = 0; i < (n * 3) / 4; i++)
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, (i % 2 == 0) ? 700 : $urandom_range(0, 1400)));
+    wait_idle();
+    repeat (40 * n) @(posedge clk);
+    check_restored(prof);
+    for (int i = 0; i < (n * 3) / 4; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
     wait_idle();
   endtask
 
@@ -1658,7 +2024,7 @@ module tb_ue;
         c = new_cmd(OP_DELETE);
         c.rid = rid;
       end else if (pick < 80) begin
-        c = rule_cmd(OP_MODIFY, rid, rid_used[rid] ? bind_prof[rid_pos[rid]/SLOTS/2] : prof, prio);
+        c = rule_cmd(OP_MODIFY, rid, rid_used[rid] ? rid_prof[rid] : prof, prio);
         if ($urandom_range(0, 2) == 0) begin
           c.actonly = 1'b1;
           c.beats   = 1;
@@ -1678,6 +2044,7 @@ module tb_ue;
       if (i % 500 == 499) begin
         wait_idle();
         check_bindings();
+        lose_binding($urandom_range(0, PAIRS - 1));
       end
     end
     wait_idle();
@@ -1711,6 +2078,7 @@ module tb_ue;
     tok_ready_pct = 70;
     directed_sec();
     directed_lost();
+    lose_binding(0);
     directed_gap(1, 300);
 
     reset_dut();
@@ -1732,19 +2100,22 @@ module tb_ue;
     bind_pair(0, 0);
     bind_pair(1, 0);
     worst_chain(0, 3000);
+    directed_restore(0, 3300);
     directed_gap(0, 3400);
     reset_dut();
     bind_pair(0, 1);
     bind_pair(1, 1);
     directed_gap(1, 3600);
 
-    // Reset in the middle of traffic, then random commands
+    // Reset in the middle of traffic, then random commands under rebuild locks
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
     repeat (12) @(posedge clk);
     reset_dut();
     bind_pair(0, 0);
     bind_pair(1, 1);
+    lock_run = 1'b1;
     random_mix(RandomCmds);
+    lock_run = 1'b0;
   endtask
 
   // One pair and few rule IDs: the pair is narrow, then wide
@@ -1765,15 +2136,18 @@ module tb_ue;
     directed_full(1, 0);
     delete_all();
     worst_chain(1, 0);
+    lock_run = 1'b1;
     random_mix(RandomCmds / 2);
     delete_all();
     bind_pair(0, 0);
     random_mix(RandomCmds / 2);
+    lock_run = 1'b0;
   endtask
 
   initial begin
     model_reset();
     array_reset();
+    ss_bind_lost = '0;
     void'($urandom(32'h5eed_0ace));
 
     // Reset starts with a falling edge so that the asynchronous reset acts
@@ -1816,16 +2190,21 @@ module tb_ue;
         errors++;
       end
     end
-    $display(
-        "%0d moves, longest chain %0d, %0d inserts refused for lost records, %0d answer checks",
-        moves_total, moves_max, move_refusals, answer_checks);
-    $display("%0d moves changed row, %0d changed pair", moves_cross_row, moves_cross_pair);
+    $display("%0d moves (%0d in chains, %0d restoring), longest chain %0d, %0d answer checks",
+             moves_total, moves_chain, moves_restore, moves_max, answer_checks);
+    $display("%0d moves changed row, %0d changed pair, %0d refusals settled at completion",
+             moves_cross_row, moves_cross_pair, either_refused);
+    $display("%0d lock grants, %0d bindings sent again", lock_grants, resends);
     if (PAIRS > 1 && moves_cross_pair == 0) begin
       $display("ERROR: ", "no move crossed from one pair to the next");
       errors++;
     end
-    if (moves_total == 0 || answer_checks == 0) begin
-      $display("ERROR: ", "no move or no answer check was made");
+    if (moves_chain == 0 || answer_checks == 0 || lock_grants == 0 || resends == 0) begin
+      $display("ERROR: ", "no chain move, answer check, lock grant or binding resend was made");
+      errors++;
+    end
+    if (PAIRS > 1 && moves_restore == 0) begin
+      $display("ERROR: ", "no restoration move was made");
       errors++;
     end
     $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
