@@ -16,7 +16,13 @@ module dw_at (
     at_res_valid,
     at_res_data,
     at_ctr_clr_valid,
-    at_ctr_clr_rid
+    at_ctr_clr_rid,
+    at_err_valid,
+    at_err_ded,
+    at_err_pos,
+    at_err_syndrome,
+    at_err_bit,
+    at_err_value
 );
 
   `include "dw_acl_defs.vh"
@@ -52,6 +58,13 @@ module dw_at (
 
   output reg at_ctr_clr_valid;
   output reg [RID_W-1:0] at_ctr_clr_rid;
+
+  output reg at_err_valid;
+  output reg at_err_ded;
+  output reg [POS_W-1:0] at_err_pos;
+  output reg [AT_CHK_W-1:0] at_err_syndrome;
+  output reg [WB_BIT_W-1:0] at_err_bit;
+  output reg at_err_value;
 
   // ==========================================================================
   // Stage 0: late token decode
@@ -315,19 +328,13 @@ module dw_at (
 
   wire [AT_DATA_W-1:0] at_dec_data;
   wire at_dec_ded;
+  wire at_dec_sec;
+  wire [AT_CHK_W-1:0] at_dec_syndrome;
+  wire at_read_s2;
   wire at_failsafe;
   wire at_hit_ok;
   reg [RS_DATA_W-1:0] at_res_next;
-
-  // The single-bit flag, the syndrome and the position stay unread until the
-  // error log takes action table events.
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire at_dec_sec;
-  wire [AT_CHK_W-1:0] at_dec_syndrome;
-  wire at_err_valid;
   reg [POS_W-1:0] at_pos_s2;
-  /* verilator lint_restore */
 
   always @(posedge clk) begin
     at_pos_s2 <= at_rd_addr_s1;
@@ -344,10 +351,10 @@ module dw_at (
       .double_error(at_dec_ded)
   );
 
-  assign at_err_valid = (at_lk_s2 & at_hit_s2) | at_scrub_s2;
+  assign at_read_s2  = (at_lk_s2 & at_hit_s2) | at_scrub_s2;
 
   assign at_failsafe = at_fail_s2 | (at_hit_s2 & at_dec_ded);
-  assign at_hit_ok = at_hit_s2 & ~at_failsafe;
+  assign at_hit_ok   = at_hit_s2 & ~at_failsafe;
 
   always @(*) begin
     at_res_next = {RS_DATA_W{1'b0}};
@@ -362,6 +369,55 @@ module dw_at (
     at_res_next[RS_ERROR] = at_failsafe;
     at_res_next[RS_LEN_LSB+:LEN_W] = at_len_s2;
   end
+
+  // ==========================================================================
+  // Stage 3: error event
+  // ==========================================================================
+
+  localparam integer AT_HAMMING_W = AT_CHK_W - 1;
+  localparam [AT_HAMMING_W-1:0] AT_HAMMING_ONE = 1;
+
+  // Code word bit of a corrected error: data bits first, then the Hamming
+  // check bits, then the overall parity bit
+  function automatic [WB_BIT_W-1:0] code_bit;
+    input [AT_HAMMING_W-1:0] hamming;
+    integer index;
+    integer msb;
+    integer position;
+    begin
+      msb = 0;
+      for (index = 0; index < AT_HAMMING_W; index = index + 1) if (hamming[index]) msb = index;
+      position = 0;
+      position[AT_HAMMING_W-1:0] = hamming;
+      if (hamming == {AT_HAMMING_W{1'b0}}) position = AT_DATA_W + AT_HAMMING_W;
+      else if ((hamming & (hamming - AT_HAMMING_ONE)) == {AT_HAMMING_W{1'b0}})
+        position = AT_DATA_W + msb;
+      else position = position - 2 - msb;
+      code_bit = position[WB_BIT_W-1:0];
+    end
+  endfunction
+
+  wire [WB_BIT_W-1:0] at_sec_bit;
+
+  assign at_sec_bit = code_bit(at_dec_syndrome[AT_HAMMING_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) at_err_valid <= 1'b0;
+    else at_err_valid <= at_read_s2 & (at_dec_sec | at_dec_ded);
+  end
+
+  // The corrected value of a single flipped bit is the inverse of the bit read
+  always @(posedge clk) begin
+    at_err_ded      <= at_dec_ded;
+    at_err_pos      <= at_pos_s2;
+    at_err_syndrome <= at_dec_syndrome;
+    at_err_bit      <= at_dec_ded ? {WB_BIT_W{1'b0}} : at_sec_bit;
+    at_err_value    <= ~at_dec_ded & ~|(at_word_s2 & (AT_CW_ONE << at_sec_bit));
+  end
+
+  // ==========================================================================
+  // Stage 3: result
+  // ==========================================================================
 
   // Counter clears leave beside the result of their own slot, which is
   // counted first

@@ -5,10 +5,14 @@
 module dw_at_chk (
     clk,
     rst_n,
+    pr_out_hit,
     pr_out_side,
     at_init_done,
     at_res_valid,
-    at_res_data
+    at_res_data,
+    at_err_valid,
+    at_err_ded,
+    at_err_bit
 );
 
   `include "dw_acl_defs.vh"
@@ -18,10 +22,14 @@ module dw_at_chk (
 
   input logic clk;
   input logic rst_n;
+  input logic pr_out_hit;
   input logic [SIDE_W-1:0] pr_out_side;
   input logic at_init_done;
   input logic at_res_valid;
   input logic [RS_DATA_W-1:0] at_res_data;
+  input logic at_err_valid;
+  input logic at_err_ded;
+  input logic [WB_BIT_W-1:0] at_err_bit;
 
   logic [TOK_KIND_W-1:0] chk_kind;
   logic chk_needs_bubble;
@@ -82,9 +90,21 @@ module dw_at_chk (
       at_res_valid |-> at_res_data[RS_DATA_W-1:RES_USED_W] == '0)
   else $error("reserved result bits set");
 
+  // Error events come from hit and scrub reads only, beside the result
+  a_err_read :
+  assert property (@(posedge clk) disable iff (!rst_n) chk_primed && at_err_valid |-> $past(
+      (pr_out_side[SD_LK] && pr_out_hit) || chk_kind == TK_ASCRUB, AT_LATENCY
+  ))
+  else $error("action table error event with no read %0d cycles before", AT_LATENCY);
+
+  a_err_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_err_valid && !at_err_ded |-> at_err_bit < AT_CW_W)
+  else $error("corrected bit %0d past the code word", at_err_bit);
+
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {at_init_done, at_res_valid}
+      {at_init_done, at_res_valid, at_err_valid}
   ) && (at_res_valid -> !$isunknown(
       at_res_data
   )))

@@ -29,10 +29,13 @@ module tb_at;
   } result_t;
 
   typedef struct {
-    int   due;
-    int   pos;
+    int due;
+    int pos;
     logic sec;
     logic ded;
+    logic [AT_CHK_W-1:0] syndrome;
+    int bit_index;
+    logic value;
   } event_t;
 
   // ==========================================================================
@@ -51,20 +54,36 @@ module tb_at;
   logic at_init_done;
   logic at_res_valid;
   logic [RS_DATA_W-1:0] at_res_data;
+  logic at_ctr_clr_valid;
+  logic [RID_W-1:0] at_ctr_clr_rid;
+  logic at_err_valid;
+  logic at_err_ded;
+  logic [POS_W-1:0] at_err_pos;
+  logic [AT_CHK_W-1:0] at_err_syndrome;
+  logic [WB_BIT_W-1:0] at_err_bit;
+  logic at_err_value;
 
   dw_at u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rg_prof_miss(rg_prof_miss),
-      .rg_prof_fail(rg_prof_fail),
-      .rg_cfg_bad  (rg_cfg_bad),
-      .pr_out_hit  (pr_out_hit),
-      .pr_out_pos  (pr_out_pos),
-      .pr_out_ded  (pr_out_ded),
-      .pr_out_side (pr_out_side),
-      .at_init_done(at_init_done),
-      .at_res_valid(at_res_valid),
-      .at_res_data (at_res_data)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rg_prof_miss    (rg_prof_miss),
+      .rg_prof_fail    (rg_prof_fail),
+      .rg_cfg_bad      (rg_cfg_bad),
+      .pr_out_hit      (pr_out_hit),
+      .pr_out_pos      (pr_out_pos),
+      .pr_out_ded      (pr_out_ded),
+      .pr_out_side     (pr_out_side),
+      .at_init_done    (at_init_done),
+      .at_res_valid    (at_res_valid),
+      .at_res_data     (at_res_data),
+      .at_ctr_clr_valid(at_ctr_clr_valid),
+      .at_ctr_clr_rid  (at_ctr_clr_rid),
+      .at_err_valid    (at_err_valid),
+      .at_err_ded      (at_err_ded),
+      .at_err_pos      (at_err_pos),
+      .at_err_syndrome (at_err_syndrome),
+      .at_err_bit      (at_err_bit),
+      .at_err_value    (at_err_value)
   );
 
   initial clk = 1'b0;
@@ -116,6 +135,29 @@ module tb_at;
     end
   endfunction
 
+  // Syndrome, flipped bit and its correct value of a word with one error
+  function automatic void locate(input word_t word, output logic [AT_CHK_W-1:0] syndrome,
+                                 output int bit_index, output logic value);
+    data_t data;
+    logic  sec;
+    logic  ded;
+    word_t clean;
+    clean = encode(word[AT_DATA_W-1:0]);
+    syndrome = {^word, clean[AT_DATA_W+:HAMMING_W] ^ word[AT_DATA_W+:HAMMING_W]};
+    decode(word, data, sec, ded);
+    clean = encode(data);
+    bit_index = 0;
+    value = 1'b0;
+    if (sec) begin
+      for (int b = 0; b < AT_CW_W; b++) begin
+        if (clean[b] != word[b]) begin
+          bit_index = b;
+          value = clean[b];
+        end
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Table model
   // ==========================================================================
@@ -156,6 +198,8 @@ module tb_at;
   int n_after_inj;
   int n_after_secwb;
   int n_scrub;
+  int n_sec_event;
+  int n_ded_event;
 
   int last_write_pos[3];
   logic last_write_inj[3];
@@ -195,29 +239,34 @@ module tb_at;
         $display("ERROR cycle %0d: unexpected result", cycle);
       end
 
-      // Decoder flags of hit and scrub reads, one cycle ahead of the result
+      // Error events of hit and scrub reads, beside the result
       if (event_q.size() != 0 && event_q[0].due == cycle) begin
         event_t e;
         e = event_q.pop_front();
         event_checks++;
-        if (u_dut.at_err_valid !== 1'b1 || u_dut.at_dec_sec !== e.sec ||
-            u_dut.at_dec_ded !== e.ded || int'(u_dut.at_pos_s2) != e.pos) begin
+        if (at_err_valid !== 1'b1 || at_err_ded !== e.ded || int'(at_err_pos) != e.pos ||
+            at_err_syndrome !== e.syndrome ||
+            (e.sec && (int'(at_err_bit) != e.bit_index || at_err_value !== e.value))) begin
           errors++;
           if (errors < 20)
             $display(
-                "ERROR cycle %0d: read event pos %0d sec %b ded %b, expected %0d %b %b",
+                "ERROR cycle %0d: event pos %0d ded %b syn %h bit %0d value %b, expected %0d %b %h %0d %b",
                 cycle,
-                u_dut.at_pos_s2,
-                u_dut.at_dec_sec,
-                u_dut.at_dec_ded,
+                at_err_pos,
+                at_err_ded,
+                at_err_syndrome,
+                at_err_bit,
+                at_err_value,
                 e.pos,
-                e.sec,
-                e.ded
+                e.ded,
+                e.syndrome,
+                e.bit_index,
+                e.value
             );
         end
-      end else if (u_dut.at_err_valid === 1'b1) begin
+      end else if (at_err_valid !== 1'b0) begin
         errors++;
-        $display("ERROR cycle %0d: unexpected read event", cycle);
+        $display("ERROR cycle %0d: unexpected error event", cycle);
       end
     end
   end
@@ -303,11 +352,12 @@ module tb_at;
         (ltok[3:0] == TK_INJ && ltok[TI_TABLE+:ERR_TABLE_W] == ET_ACTION)) begin
       e.pos = lk ? pos : int'(ltok[TAS_POS+:POS_W]);
       decode(model_word[e.pos], data, e.sec, e.ded);
-      e.due = cycle + LATENCY - 1;
-      if (!lk && ltok[3:0] == TK_ASCRUB) begin
-        n_scrub++;
-        event_q.push_back(e);
-      end else if (lk) begin
+      locate(model_word[e.pos], e.syndrome, e.bit_index, e.value);
+      e.due = cycle + LATENCY;
+      if (!lk && ltok[3:0] == TK_ASCRUB) n_scrub++;
+      if ((lk || ltok[3:0] == TK_ASCRUB) && (e.sec || e.ded)) begin
+        if (e.sec) n_sec_event++;
+        else n_ded_event++;
         event_q.push_back(e);
       end
     end
@@ -636,7 +686,8 @@ module tb_at;
     drain();
 
     // Summary
-    $display("results %0d, read events %0d", result_checks, event_checks);
+    $display("results %0d, error events %0d (single %0d, double %0d)", result_checks, event_checks,
+             n_sec_event, n_ded_event);
     $display("hit %0d (corrected %0d), miss %0d", n_hit, n_sec_hit, n_miss);
     $display("fail-safe: array DED %0d, flag %0d, config %0d, action word %0d", n_fail_ded,
              n_fail_flag, n_fail_cfg, n_fail_word);
@@ -645,7 +696,8 @@ module tb_at;
         n_same_slot, n_next_slot, n_after_inj, n_after_secwb, n_scrub);
     if (n_hit == 0 || n_miss == 0 || n_fail_ded == 0 || n_fail_flag == 0 || n_fail_cfg == 0 ||
         n_fail_word == 0 || n_sec_hit == 0 || n_same_slot == 0 || n_next_slot == 0 ||
-        n_after_inj == 0 || n_after_secwb == 0 || n_scrub == 0) begin
+        n_after_inj == 0 || n_after_secwb == 0 || n_scrub == 0 || n_sec_event == 0 ||
+        n_ded_event == 0) begin
       errors++;
       $display("ERROR: a case was never reached");
     end

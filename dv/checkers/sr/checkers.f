@@ -1,0 +1,2 @@
+dv/checkers/sr/dw_sr_chk.sv
+dv/checkers/sr/dw_sr_bind.sv

@@ -1,0 +1,32 @@
+// ============================================================================
+// dw_sr_bind.sv: binds the scrubber checker
+// ============================================================================
+
+bind dw_sr_core dw_sr_chk u_sr_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .acl_init_done   (acl_init_done),
+    .kb_valid        (kb_valid),
+    .pd_entry_state  (pd_entry_state),
+    .pd_entry_key    (pd_entry_key),
+    .pd_wb_valid     (pd_wb_valid),
+    .pd_ded_valid    (pd_ded_valid),
+    .pd_ded_ready    (pd_ded_ready),
+    .pd_ded_table    (pd_ded_table),
+    .pd_ded_row      (pd_ded_row),
+    .pd_ded_stage    (pd_ded_stage),
+    .pd_ded_word     (pd_ded_word),
+    .pd_ded_pos      (pd_ded_pos),
+    .sr_err_valid    (sr_err_valid),
+    .sr_err_table    (sr_err_table),
+    .sr_err_addr     (sr_err_addr),
+    .sr_scrub_pass   (sr_scrub_pass),
+    .sr_tok_pri_valid(sr_tok_pri_valid),
+    .sr_tok_pri_data (sr_tok_pri_data),
+    .sr_tok_bub_valid(sr_tok_bub_valid),
+    .sr_tok_bub_data (sr_tok_bub_data),
+    .in_tok_valid    (in_tok_valid),
+    .in_tok_ready    (in_tok_ready),
+    .in_tok_gap      (in_tok_gap),
+    .in_wait_q       (u_inj.in_wait_q)
+);

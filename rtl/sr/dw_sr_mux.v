@@ -1,0 +1,87 @@
+// ============================================================================
+// dw_sr_mux.v: repair and bubble token ports
+// ============================================================================
+
+module dw_sr_mux (
+    clk,
+    rst_n,
+    rb_tok_valid,
+    rb_tok_ready,
+    rb_tok_data,
+    pd_wb_valid,
+    pd_wb_ready,
+    pd_wb_data,
+    in_tok_valid,
+    in_tok_ready,
+    in_tok_data,
+    in_tok_gap,
+    sc_tok_valid,
+    sc_tok_ready,
+    sc_tok_data,
+    sr_tok_pri_valid,
+    sr_tok_pri_ready,
+    sr_tok_pri_data,
+    sr_tok_bub_valid,
+    sr_tok_bub_ready,
+    sr_tok_bub_data
+);
+
+  `include "dw_acl_defs.vh"
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire rb_tok_valid;
+  output wire rb_tok_ready;
+  input wire [TOK_W-1:0] rb_tok_data;
+  input wire pd_wb_valid;
+  output wire pd_wb_ready;
+  input wire [TOK_W-1:0] pd_wb_data;
+
+  input wire in_tok_valid;
+  output wire in_tok_ready;
+  input wire [TOK_W-1:0] in_tok_data;
+  input wire in_tok_gap;
+  input wire sc_tok_valid;
+  output wire sc_tok_ready;
+  input wire [TOK_W-1:0] sc_tok_data;
+
+  output wire sr_tok_pri_valid;
+  input wire sr_tok_pri_ready;
+  output wire [TOK_W-1:0] sr_tok_pri_data;
+  output wire sr_tok_bub_valid;
+  input wire sr_tok_bub_ready;
+  output wire [TOK_W-1:0] sr_tok_bub_data;
+
+  // ==========================================================================
+  // Priority port
+  // ==========================================================================
+
+  // Rebuild tokens go ahead of write-backs. No repair token goes in the slot
+  // after an array injection, whose stage write uses that slot's write cycle.
+  reg mx_gap_q;
+
+  assign sr_tok_pri_valid = ~mx_gap_q & (rb_tok_valid | pd_wb_valid);
+  assign sr_tok_pri_data = rb_tok_valid ? rb_tok_data : pd_wb_data;
+  assign rb_tok_ready = sr_tok_pri_ready & ~mx_gap_q;
+  assign pd_wb_ready = sr_tok_pri_ready & ~mx_gap_q & ~rb_tok_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mx_gap_q <= 1'b0;
+    else mx_gap_q <= in_tok_valid & in_tok_ready & in_tok_gap;
+  end
+
+  // ==========================================================================
+  // Bubble port
+  // ==========================================================================
+
+  assign sr_tok_bub_valid = in_tok_valid | sc_tok_valid;
+  assign sr_tok_bub_data = in_tok_valid ? in_tok_data : sc_tok_data;
+  assign in_tok_ready = sr_tok_bub_ready & in_tok_valid;
+  assign sc_tok_ready = sr_tok_bub_ready & ~in_tok_valid;
+
+endmodule

@@ -1,0 +1,9 @@
++incdir+rtl/include
++incdir+rtl/sr
+rtl/sr/dw_sr_pend.v
+rtl/sr/dw_sr_scrub.v
+rtl/sr/dw_sr_inj.v
+rtl/sr/dw_sr_mux.v
+rtl/sr/dw_sr_core.v
+rtl/sr/dw_sr_rbd.v
+rtl/sr/dw_sr.v
