@@ -48,7 +48,30 @@ module dw_sh (
     ue_sh_occ_wr_value,
     sh_occ_bits,
     sh_occ_sec,
-    sh_occ_ded
+    sh_occ_ded,
+    sr_sh_rd_req,
+    sr_sh_rd_addr,
+    sh_sr_rd_gnt,
+    sh_sr_rd_valid,
+    sh_sr_rd_value,
+    sh_sr_rd_mask,
+    sh_sr_rd_meta,
+    sh_sr_rd_ded,
+    sh_err_valid,
+    sh_err_ded,
+    sh_err_table,
+    sh_err_syndrome,
+    sh_err_addr,
+    sh_shadow_lost,
+    sr_sh_scrub_go,
+    sh_scrub_done,
+    sr_sh_inj_go,
+    sr_sh_inj_table,
+    sr_sh_inj_addr,
+    sr_sh_inj_bit0,
+    sr_sh_inj_bit1,
+    sr_sh_inj_two,
+    sh_inj_done
 );
 
   `include "dw_acl_defs.vh"
@@ -58,6 +81,16 @@ module dw_sh (
   localparam integer INIT_LAST_STEP = INIT_STEPS - 1;
   localparam [INIT_W-1:0] INIT_LAST = INIT_LAST_STEP[INIT_W-1:0];
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
+  localparam integer OCC_W = VAL_DATA_W + VAL_CHK_W;
+  localparam integer BANKS = 2;
+  localparam integer META_CW = SH_META_W + SH_META_CHK_W;
+  localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
+  localparam integer MAP_W = RM_DATA_W + RM_CHK_W;
+  localparam integer PI_W = PRIO_W + PI_CHK_W;
+  localparam integer PB_CHK_W = dw_chk_w(2 * PRIO_W);
+  localparam integer PB_W = 2 * PRIO_W + PB_CHK_W;
+  localparam integer INJ_BIT_W = 16;
 
   // ==========================================================================
   // Ports
@@ -115,6 +148,32 @@ module dw_sh (
   output wire [OCC_WORDS-1:0] sh_occ_sec;
   output wire [OCC_WORDS-1:0] sh_occ_ded;
 
+  input wire [BANKS-1:0] sr_sh_rd_req;
+  input wire [BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr;
+  output wire [BANKS-1:0] sh_sr_rd_gnt;
+  output wire [BANKS-1:0] sh_sr_rd_valid;
+  output wire [BANKS*KEY_BITS-1:0] sh_sr_rd_value;
+  output wire [BANKS*KEY_BITS-1:0] sh_sr_rd_mask;
+  output wire [BANKS*SH_META_W-1:0] sh_sr_rd_meta;
+  output wire [BANKS-1:0] sh_sr_rd_ded;
+
+  output wire sh_err_valid;
+  output wire sh_err_ded;
+  output wire [ERR_TABLE_W-1:0] sh_err_table;
+  output wire [LOG_SYN_W-1:0] sh_err_syndrome;
+  output wire [LOG_ADDR_W-1:0] sh_err_addr;
+  output wire sh_shadow_lost;
+
+  input wire sr_sh_scrub_go;
+  output wire sh_scrub_done;
+  input wire sr_sh_inj_go;
+  input wire [ERR_TABLE_W-1:0] sr_sh_inj_table;
+  input wire [LOG_ADDR_W-1:0] sr_sh_inj_addr;
+  input wire [INJ_BIT_W-1:0] sr_sh_inj_bit0;
+  input wire [INJ_BIT_W-1:0] sr_sh_inj_bit1;
+  input wire sr_sh_inj_two;
+  output wire sh_inj_done;
+
   // ==========================================================================
   // Init sequencer
   // ==========================================================================
@@ -137,64 +196,250 @@ module dw_sh (
   end
 
   // ==========================================================================
+  // Record port sharing
+  // ==========================================================================
+
+  wire [BANKS-1:0] pt_en;
+  wire [BANKS-1:0] pt_key_we;
+  wire [BANKS-1:0] pt_meta_we;
+  wire [BANKS-1:0] pt_raw_we;
+  wire [BANKS*SH_ADDR_W-1:0] pt_addr;
+  wire [BANKS*KEY_BITS-1:0] pt_value;
+  wire [BANKS*KEY_BITS-1:0] pt_mask;
+  wire [BANKS*SH_META_W-1:0] pt_meta;
+  wire [BANKS*SH_KEY_W-1:0] pt_raw_key;
+  wire [BANKS*META_CW-1:0] pt_raw_meta;
+
+
+  wire [BANKS-1:0] pt_wr;
+
+  wire [BANKS-1:0] pt_mt_gnt;
+  wire [BANKS-1:0] pt_mt_rd_valid;
+  wire [BANKS-1:0] mt_req;
+  wire [BANKS-1:0] mt_raw_we;
+  wire [BANKS*SH_ADDR_W-1:0] mt_addr;
+  wire [BANKS*SH_KEY_W-1:0] mt_raw_key;
+  wire [BANKS*META_CW-1:0] mt_raw_meta;
+
+  wire [BANKS-1:0] rec_rd_valid;
+  wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
+  wire [BANKS*KEY_BITS-1:0] rec_rd_value;
+  wire [BANKS*KEY_BITS-1:0] rec_rd_mask;
+  wire [BANKS*SH_META_W-1:0] rec_rd_meta;
+  wire [BANKS*SH_KEY_W-1:0] rec_rd_raw_key;
+  wire [BANKS*META_CW-1:0] rec_rd_raw_meta;
+  wire [BANKS-1:0] rec_rd_sec;
+  wire [BANKS-1:0] rec_rd_ded;
+  wire [BANKS-1:0] rec_ev_valid;
+  wire [BANKS-1:0] rec_ev_ded;
+  wire [BANKS*3-1:0] rec_ev_word;
+  wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
+
+  assign pt_wr = pt_en & (pt_key_we | pt_meta_we | pt_raw_we);
+
+  dw_sh_port u_port (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_en        (sh_init_en),
+      .ue_rec_en      (ue_sh_rec_en),
+      .ue_rec_key_we  (ue_sh_rec_key_we),
+      .ue_rec_meta_we (ue_sh_rec_meta_we),
+      .ue_rec_addr    (ue_sh_rec_addr),
+      .ue_rec_value   (ue_sh_rec_value),
+      .ue_rec_mask    (ue_sh_rec_mask),
+      .ue_rec_meta    (ue_sh_rec_meta),
+      .pt_eng_rd_valid(sh_rec_rd_valid),
+
+      .rb_rd_req     (sr_sh_rd_req),
+      .rb_rd_addr    (sr_sh_rd_addr),
+      .pt_rb_gnt     (sh_sr_rd_gnt),
+      .pt_rb_rd_valid(sh_sr_rd_valid),
+      .mt_req        (mt_req),
+      .mt_raw_we     (mt_raw_we),
+      .mt_addr       (mt_addr),
+      .mt_raw_key    (mt_raw_key),
+      .mt_raw_meta   (mt_raw_meta),
+      .pt_mt_gnt     (pt_mt_gnt),
+      .pt_mt_rd_valid(pt_mt_rd_valid),
+
+      .pt_en      (pt_en),
+      .pt_key_we  (pt_key_we),
+      .pt_meta_we (pt_meta_we),
+      .pt_raw_we  (pt_raw_we),
+      .pt_addr    (pt_addr),
+      .pt_value   (pt_value),
+      .pt_mask    (pt_mask),
+      .pt_meta    (pt_meta),
+      .pt_raw_key (pt_raw_key),
+      .pt_raw_meta(pt_raw_meta),
+
+      .rec_rd_valid(rec_rd_valid),
+      .rec_rd_addr (rec_rd_addr),
+      .rec_rd_value(rec_rd_value),
+      .rec_rd_mask (rec_rd_mask),
+      .rec_rd_meta (rec_rd_meta),
+      .rec_rd_sec  (rec_rd_sec),
+      .rec_rd_ded  (rec_rd_ded)
+  );
+
+  // ==========================================================================
   // Tables
   // ==========================================================================
 
   dw_sh_rec u_rec (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_en     (sh_init_en),
-      .init_addr   (sh_init_count_q[SH_ADDR_W-1:0]),
-      .rec_en      (ue_sh_rec_en),
-      .rec_key_we  (ue_sh_rec_key_we),
-      .rec_meta_we (ue_sh_rec_meta_we),
-      .rec_addr    (ue_sh_rec_addr),
-      .rec_wr_value(ue_sh_rec_value),
-      .rec_wr_mask (ue_sh_rec_mask),
-      .rec_wr_meta (ue_sh_rec_meta),
-      .rec_rd_valid(sh_rec_rd_valid),
-      .rec_rd_value(sh_rec_rd_value),
-      .rec_rd_mask (sh_rec_rd_mask),
-      .rec_rd_meta (sh_rec_rd_meta),
-      .rec_rd_sec  (sh_rec_rd_sec),
-      .rec_rd_ded  (sh_rec_rd_ded)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_en        (sh_init_en),
+      .init_addr      (sh_init_count_q[SH_ADDR_W-1:0]),
+      .rec_en         (pt_en),
+      .rec_key_we     (pt_key_we),
+      .rec_meta_we    (pt_meta_we),
+      .rec_raw_we     (pt_raw_we),
+      .rec_addr       (pt_addr),
+      .rec_wr_value   (pt_value),
+      .rec_wr_mask    (pt_mask),
+      .rec_wr_meta    (pt_meta),
+      .rec_wr_raw_key (pt_raw_key),
+      .rec_wr_raw_meta(pt_raw_meta),
+      .rec_rd_valid   (rec_rd_valid),
+      .rec_rd_addr    (rec_rd_addr),
+      .rec_rd_value   (rec_rd_value),
+      .rec_rd_mask    (rec_rd_mask),
+      .rec_rd_meta    (rec_rd_meta),
+      .rec_rd_raw_key (rec_rd_raw_key),
+      .rec_rd_raw_meta(rec_rd_raw_meta),
+      .rec_rd_sec     (rec_rd_sec),
+      .rec_rd_ded     (rec_rd_ded),
+      .rec_ev_valid   (rec_ev_valid),
+      .rec_ev_ded     (rec_ev_ded),
+      .rec_ev_word    (rec_ev_word),
+      .rec_ev_syndrome(rec_ev_syndrome)
   );
+
+  assign sh_rec_rd_value = rec_rd_value;
+  assign sh_rec_rd_mask = rec_rd_mask;
+  assign sh_rec_rd_meta = rec_rd_meta;
+  assign sh_rec_rd_sec = rec_rd_sec;
+  assign sh_rec_rd_ded = rec_rd_ded;
+  assign sh_sr_rd_value = rec_rd_value;
+  assign sh_sr_rd_mask = rec_rd_mask;
+  assign sh_sr_rd_meta = rec_rd_meta;
+  assign sh_sr_rd_ded = rec_rd_ded;
+
+  wire mt_map_req;
+  wire mt_map_we;
+  wire mt_map_raw_we;
+  wire [RID_W-1:0] mt_map_rid;
+  wire [RM_DATA_W-1:0] mt_map_data;
+  wire [MAP_W-1:0] mt_map_raw;
+  wire map_mt_gnt;
+  wire map_mt_rd_valid;
+  wire [MAP_W-1:0] map_rd_raw;
+  wire map_ev_valid;
+  wire map_ev_ded;
+  wire [RID_W-1:0] map_ev_rid;
+  wire [RM_CHK_W-1:0] map_ev_syndrome;
 
   dw_sh_map u_map (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_en     (sh_init_en),
-      .init_rid    (sh_init_count_q[RID_W-1:0]),
-      .map_en      (ue_sh_map_en),
-      .map_we      (ue_sh_map_we),
-      .map_rid     (ue_sh_map_rid),
-      .map_wr_data (ue_sh_map_data),
-      .map_rd_valid(sh_map_rd_valid),
-      .map_rd_data (sh_map_rd_data),
-      .map_rd_sec  (sh_map_rd_sec),
-      .map_rd_ded  (sh_map_rd_ded)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_en        (sh_init_en),
+      .init_rid       (sh_init_count_q[RID_W-1:0]),
+      .map_en         (ue_sh_map_en),
+      .map_we         (ue_sh_map_we),
+      .map_rid        (ue_sh_map_rid),
+      .map_wr_data    (ue_sh_map_data),
+      .map_rd_valid   (sh_map_rd_valid),
+      .map_rd_data    (sh_map_rd_data),
+      .map_rd_sec     (sh_map_rd_sec),
+      .map_rd_ded     (sh_map_rd_ded),
+      .mt_map_req     (mt_map_req),
+      .mt_map_we      (mt_map_we),
+      .mt_map_raw_we  (mt_map_raw_we),
+      .mt_map_rid     (mt_map_rid),
+      .mt_map_data    (mt_map_data),
+      .mt_map_raw     (mt_map_raw),
+      .map_mt_gnt     (map_mt_gnt),
+      .map_mt_rd_valid(map_mt_rd_valid),
+      .map_rd_raw     (map_rd_raw),
+      .map_ev_valid   (map_ev_valid),
+      .map_ev_ded     (map_ev_ded),
+      .map_ev_rid     (map_ev_rid),
+      .map_ev_syndrome(map_ev_syndrome)
   );
 
+  wire pi_fx_en;
+  wire [POS_W-1:0] pi_fx_pos;
+  wire [PRIO_W-1:0] pi_fx_prio;
+  wire pi_inj_en;
+  wire [POS_W-1:0] pi_inj_pos;
+  wire [PI_W-1:0] pi_inj_flip;
+  wire [POS_W-1:0] pi_sc_pos;
+  wire [PRIO_W-1:0] pi_sc_prio;
+  wire pi_sc_sec;
+  wire pi_sc_ded;
+  wire [PI_CHK_W-1:0] pi_sc_syndrome;
+  wire [SLOTS*PI_CHK_W-1:0] pi_row_syndrome;
+  wire pb_fx_en;
+  wire [ROW_W-1:0] pb_fx_row;
+  wire [PRIO_W-1:0] pb_fx_high;
+  wire [PRIO_W-1:0] pb_fx_low;
+  wire pb_inj_en;
+  wire [ROW_W-1:0] pb_inj_row;
+  wire [PB_W-1:0] pb_inj_flip;
+  wire [ROWS-1:0] pb_wb;
+  wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
+
   dw_sh_prio u_prio (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .pi_wr_en   (ue_sh_pi_wr_en),
-      .pi_wr_pos  (ue_sh_pi_wr_pos),
-      .pi_wr_prio (ue_sh_pi_wr_prio),
-      .pi_ld_en   (ue_sh_pi_ld_en),
-      .pi_ld_row  (ue_sh_pi_ld_row),
-      .pi_row_prio(sh_pi_row_prio),
-      .pi_row_sec (sh_pi_row_sec),
-      .pi_row_ded (sh_pi_row_ded),
-      .pb_wr_en   (ue_sh_pb_wr_en),
-      .pb_wr_row  (ue_sh_pb_wr_row),
-      .pb_wr_high (ue_sh_pb_wr_high),
-      .pb_wr_low  (ue_sh_pb_wr_low),
-      .pb_high    (sh_pb_high),
-      .pb_low     (sh_pb_low),
-      .pb_sec     (sh_pb_sec),
-      .pb_ded     (sh_pb_ded)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pi_wr_en       (ue_sh_pi_wr_en),
+      .pi_wr_pos      (ue_sh_pi_wr_pos),
+      .pi_wr_prio     (ue_sh_pi_wr_prio),
+      .pi_ld_en       (ue_sh_pi_ld_en),
+      .pi_ld_row      (ue_sh_pi_ld_row),
+      .pi_row_prio    (sh_pi_row_prio),
+      .pi_row_sec     (sh_pi_row_sec),
+      .pi_row_ded     (sh_pi_row_ded),
+      .pb_wr_en       (ue_sh_pb_wr_en),
+      .pb_wr_row      (ue_sh_pb_wr_row),
+      .pb_wr_high     (ue_sh_pb_wr_high),
+      .pb_wr_low      (ue_sh_pb_wr_low),
+      .pb_high        (sh_pb_high),
+      .pb_low         (sh_pb_low),
+      .pb_sec         (sh_pb_sec),
+      .pb_ded         (sh_pb_ded),
+      .pi_fx_en       (pi_fx_en),
+      .pi_fx_pos      (pi_fx_pos),
+      .pi_fx_prio     (pi_fx_prio),
+      .pi_inj_en      (pi_inj_en),
+      .pi_inj_pos     (pi_inj_pos),
+      .pi_inj_flip    (pi_inj_flip),
+      .pi_sc_pos      (pi_sc_pos),
+      .pi_sc_prio     (pi_sc_prio),
+      .pi_sc_sec      (pi_sc_sec),
+      .pi_sc_ded      (pi_sc_ded),
+      .pi_sc_syndrome (pi_sc_syndrome),
+      .pi_row_syndrome(pi_row_syndrome),
+      .pb_fx_en       (pb_fx_en),
+      .pb_fx_row      (pb_fx_row),
+      .pb_fx_high     (pb_fx_high),
+      .pb_fx_low      (pb_fx_low),
+      .pb_inj_en      (pb_inj_en),
+      .pb_inj_row     (pb_inj_row),
+      .pb_inj_flip    (pb_inj_flip),
+      .pb_wb          (pb_wb),
+      .pb_syndrome    (pb_syndrome)
   );
+
+  wire occ_fx_en;
+  wire [OCC_WORD_W-1:0] occ_fx_word;
+  wire [VAL_DATA_W-1:0] occ_fx_data;
+  wire occ_inj_en;
+  wire [OCC_WORD_W-1:0] occ_inj_word;
+  wire [OCC_W-1:0] occ_inj_flip;
+  wire [OCC_WORDS-1:0] occ_wb;
+  wire [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
 
   dw_sh_occ u_occ (
       .clk         (clk),
@@ -204,7 +449,145 @@ module dw_sh (
       .occ_wr_value(ue_sh_occ_wr_value),
       .occ_bits    (sh_occ_bits),
       .occ_sec     (sh_occ_sec),
-      .occ_ded     (sh_occ_ded)
+      .occ_ded     (sh_occ_ded),
+      .occ_fx_en   (occ_fx_en),
+      .occ_fx_word (occ_fx_word),
+      .occ_fx_data (occ_fx_data),
+      .occ_inj_en  (occ_inj_en),
+      .occ_inj_word(occ_inj_word),
+      .occ_inj_flip(occ_inj_flip),
+      .occ_wb      (occ_wb),
+      .occ_syndrome(occ_syndrome)
+  );
+
+  // ==========================================================================
+  // Scrub, rebuild, injection and error reports
+  // ==========================================================================
+
+  wire [ROWS-1:0] pb_new;
+  wire [OCC_WORDS-1:0] occ_new;
+  wire pi_ev_valid;
+  wire pi_ev_ded;
+  wire [POS_W-1:0] pi_ev_pos;
+  wire [PI_CHK_W-1:0] pi_ev_syndrome;
+
+  dw_sh_mnt u_mnt (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mt_active       (sh_init_done),
+      .sr_sh_scrub_go  (sr_sh_scrub_go),
+      .sh_scrub_done   (sh_scrub_done),
+      .sr_sh_inj_go    (sr_sh_inj_go),
+      .sr_sh_inj_table (sr_sh_inj_table),
+      .sr_sh_inj_addr  (sr_sh_inj_addr),
+      .sr_sh_inj_bit0  (sr_sh_inj_bit0),
+      .sr_sh_inj_bit1  (sr_sh_inj_bit1),
+      .sr_sh_inj_two   (sr_sh_inj_two),
+      .sh_inj_done     (sh_inj_done),
+      .mt_req          (mt_req),
+      .mt_raw_we       (mt_raw_we),
+      .mt_addr         (mt_addr),
+      .mt_raw_key      (mt_raw_key),
+      .mt_raw_meta     (mt_raw_meta),
+      .pt_mt_gnt       (pt_mt_gnt),
+      .pt_mt_rd_valid  (pt_mt_rd_valid),
+      .pt_wr           (pt_wr),
+      .pt_addr         (pt_addr),
+      .rec_rd_addr     (rec_rd_addr),
+      .rec_rd_meta     (rec_rd_meta),
+      .rec_rd_ded      (rec_rd_ded),
+      .rec_rd_raw_key  (rec_rd_raw_key),
+      .rec_rd_raw_meta (rec_rd_raw_meta),
+      .mt_map_req      (mt_map_req),
+      .mt_map_we       (mt_map_we),
+      .mt_map_raw_we   (mt_map_raw_we),
+      .mt_map_rid      (mt_map_rid),
+      .mt_map_data     (mt_map_data),
+      .mt_map_raw      (mt_map_raw),
+      .map_mt_gnt      (map_mt_gnt),
+      .map_mt_rd_valid (map_mt_rd_valid),
+      .map_rd_raw      (map_rd_raw),
+      .map_ev_valid    (map_ev_valid),
+      .map_ev_ded      (map_ev_ded),
+      .map_ev_rid      (map_ev_rid),
+      .ue_sh_map_en    (ue_sh_map_en),
+      .ue_sh_map_we    (ue_sh_map_we),
+      .ue_sh_map_rid   (ue_sh_map_rid),
+      .pi_fx_en        (pi_fx_en),
+      .pi_fx_pos       (pi_fx_pos),
+      .pi_fx_prio      (pi_fx_prio),
+      .pi_inj_en       (pi_inj_en),
+      .pi_inj_pos      (pi_inj_pos),
+      .pi_inj_flip     (pi_inj_flip),
+      .pi_sc_pos       (pi_sc_pos),
+      .pi_sc_prio      (pi_sc_prio),
+      .pi_sc_sec       (pi_sc_sec),
+      .pi_sc_ded       (pi_sc_ded),
+      .pi_sc_syndrome  (pi_sc_syndrome),
+      .ue_sh_pi_ld_en  (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row (ue_sh_pi_ld_row),
+      .pi_row_prio     (sh_pi_row_prio),
+      .pi_row_sec      (sh_pi_row_sec),
+      .pi_row_ded      (sh_pi_row_ded),
+      .pi_row_syndrome (pi_row_syndrome),
+      .ue_sh_pi_wr_en  (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos (ue_sh_pi_wr_pos),
+      .pb_fx_en        (pb_fx_en),
+      .pb_fx_row       (pb_fx_row),
+      .pb_fx_high      (pb_fx_high),
+      .pb_fx_low       (pb_fx_low),
+      .pb_inj_en       (pb_inj_en),
+      .pb_inj_row      (pb_inj_row),
+      .pb_inj_flip     (pb_inj_flip),
+      .pb_ded          (sh_pb_ded),
+      .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row (ue_sh_pb_wr_row),
+      .occ_fx_en       (occ_fx_en),
+      .occ_fx_word     (occ_fx_word),
+      .occ_fx_data     (occ_fx_data),
+      .occ_inj_en      (occ_inj_en),
+      .occ_inj_word    (occ_inj_word),
+      .occ_inj_flip    (occ_inj_flip),
+      .occ_ded         (sh_occ_ded),
+      .ue_sh_occ_wr_en (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos(ue_sh_occ_wr_pos),
+      .pb_new          (pb_new),
+      .occ_new         (occ_new),
+      .pi_ev_valid     (pi_ev_valid),
+      .pi_ev_ded       (pi_ev_ded),
+      .pi_ev_pos       (pi_ev_pos),
+      .pi_ev_syndrome  (pi_ev_syndrome)
+  );
+
+  dw_sh_evt u_evt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mt_active      (sh_init_done),
+      .rec_rd_addr    (rec_rd_addr),
+      .rec_ev_valid   (rec_ev_valid),
+      .rec_ev_ded     (rec_ev_ded),
+      .rec_ev_word    (rec_ev_word),
+      .rec_ev_syndrome(rec_ev_syndrome),
+      .map_ev_valid   (map_ev_valid),
+      .map_ev_ded     (map_ev_ded),
+      .map_ev_rid     (map_ev_rid),
+      .map_ev_syndrome(map_ev_syndrome),
+      .pi_ev_valid    (pi_ev_valid),
+      .pi_ev_ded      (pi_ev_ded),
+      .pi_ev_pos      (pi_ev_pos),
+      .pi_ev_syndrome (pi_ev_syndrome),
+      .pb_wb          (pb_wb),
+      .pb_new         (pb_new),
+      .pb_syndrome    (pb_syndrome),
+      .occ_wb         (occ_wb),
+      .occ_new        (occ_new),
+      .occ_syndrome   (occ_syndrome),
+      .sh_err_valid   (sh_err_valid),
+      .sh_err_ded     (sh_err_ded),
+      .sh_err_table   (sh_err_table),
+      .sh_err_syndrome(sh_err_syndrome),
+      .sh_err_addr    (sh_err_addr),
+      .sh_shadow_lost (sh_shadow_lost)
   );
 
 endmodule

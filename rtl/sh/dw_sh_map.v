@@ -14,7 +14,20 @@ module dw_sh_map (
     map_rd_valid,
     map_rd_data,
     map_rd_sec,
-    map_rd_ded
+    map_rd_ded,
+    mt_map_req,
+    mt_map_we,
+    mt_map_raw_we,
+    mt_map_rid,
+    mt_map_data,
+    mt_map_raw,
+    map_mt_gnt,
+    map_mt_rd_valid,
+    map_rd_raw,
+    map_ev_valid,
+    map_ev_ded,
+    map_ev_rid,
+    map_ev_syndrome
 );
 
   `include "dw_acl_defs.vh"
@@ -41,37 +54,61 @@ module dw_sh_map (
   output reg map_rd_sec;
   output reg map_rd_ded;
 
+  input wire mt_map_req;
+  input wire mt_map_we;
+  input wire mt_map_raw_we;
+  input wire [RID_W-1:0] mt_map_rid;
+  input wire [RM_DATA_W-1:0] mt_map_data;
+  input wire [MAP_W-1:0] mt_map_raw;
+  output wire map_mt_gnt;
+  output reg map_mt_rd_valid;
+  output reg [MAP_W-1:0] map_rd_raw;
+
+  output reg map_ev_valid;
+  output reg map_ev_ded;
+  output reg [RID_W-1:0] map_ev_rid;
+  output reg [RM_CHK_W-1:0] map_ev_syndrome;
+
   // ==========================================================================
-  // Entry RAM
+  // Port sharing
   // ==========================================================================
 
-  wire map_rd_s0;
-  reg map_rd_s1;
+  // The engine owns the port whenever it asks. A corrected entry waits in a
+  // register for a free cycle and is dropped when the entry is written first.
+  reg wb_pend_q;
+  reg [RID_W-1:0] wb_rid_q;
+  reg [RM_DATA_W-1:0] wb_data_q;
+  wire eng_go;
+  wire wb_go;
+  wire mt_go;
+  wire eng_rd;
+  wire mt_rd;
   wire map_wr_en;
   wire [RID_W-1:0] map_addr;
-  wire [RM_DATA_W-1:0] map_wr_entry;
+  reg [RM_DATA_W-1:0] map_wr_entry;
   wire [RM_CHK_W-1:0] map_wr_chk;
+  wire [MAP_W-1:0] map_wr_word;
   wire [MAP_W-1:0] map_rd_word;
   wire [RM_DATA_W-1:0] map_data_s1;
-  // Only the error kind leaves this table, not the syndrome
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RM_CHK_W-1:0] map_syndrome_s1;
-  /* verilator lint_restore */
   wire map_sec_s1;
   wire map_ded_s1;
 
-  reg [RID_W-1:0] map_rid_s1;
-  reg [RID_W-1:0] map_rd_rid_q;
-  wire map_wb;
+  assign eng_go = ~init_en & map_en;
+  assign wb_go = ~init_en & ~map_en & wb_pend_q;
+  assign mt_go = ~init_en & ~map_en & ~wb_pend_q & mt_map_req;
+  assign map_mt_gnt = mt_go;
+  assign eng_rd = eng_go & ~map_we;
+  assign mt_rd = mt_go & ~mt_map_we & ~mt_map_raw_we;
+  assign map_wr_en = init_en | (eng_go & map_we) | wb_go | (mt_go & (mt_map_we | mt_map_raw_we));
+  assign map_addr = init_en ? init_rid : (eng_go ? map_rid : (wb_go ? wb_rid_q : mt_map_rid));
 
-  // A corrected single-bit error is written back in the cycle the entry is
-  // returned, which the engine leaves free
-  assign map_wb = map_rd_valid & map_rd_sec & ~map_rd_ded;
-  assign map_rd_s0 = ~init_en & ~map_wb & map_en & ~map_we;
-  assign map_wr_en = init_en | map_wb | (map_en & map_we);
-  assign map_addr = init_en ? init_rid : (map_wb ? map_rd_rid_q : map_rid);
-  assign map_wr_entry = init_en ? {RM_DATA_W{1'b0}} : (map_wb ? map_rd_data : map_wr_data);
+  always @(*) begin
+    if (init_en) map_wr_entry = {RM_DATA_W{1'b0}};
+    else if (eng_go) map_wr_entry = map_wr_data;
+    else if (wb_go) map_wr_entry = wb_data_q;
+    else map_wr_entry = mt_map_data;
+  end
 
   dw_secded_enc #(
       .DATA_W(RM_DATA_W)
@@ -80,16 +117,18 @@ module dw_sh_map (
       .check(map_wr_chk)
   );
 
+  assign map_wr_word = (mt_go & mt_map_raw_we) ? mt_map_raw : {map_wr_chk, map_wr_entry};
+
   dw_ram_1p #(
       .DEPTH(RULE_IDS),
       .WIDTH(MAP_W)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (map_rd_s0),
+      .rd_en  (eng_rd | mt_rd),
       .wr_en  (map_wr_en),
       .addr   (map_addr),
-      .wr_data({map_wr_chk, map_wr_entry}),
+      .wr_data(map_wr_word),
       .rd_data(map_rd_word)
   );
 
@@ -108,26 +147,56 @@ module dw_sh_map (
   // Corrected read data
   // ==========================================================================
 
-  always @(posedge clk) begin
-    map_rid_s1 <= map_rid;
-    if (map_rd_s1) map_rd_rid_q <= map_rid_s1;
-  end
+  reg map_eng_s1;
+  reg map_mt_s1;
+  reg [RID_W-1:0] map_rid_s1;
+  wire map_wr_other;
+
+  // A write to the entry after its read makes the corrected copy stale
+  assign map_wr_other = map_wr_en & ~init_en & ~wb_go;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_rd_s1 <= 1'b0;
+      map_eng_s1 <= 1'b0;
+      map_mt_s1 <= 1'b0;
       map_rd_valid <= 1'b0;
+      map_mt_rd_valid <= 1'b0;
       map_rd_data <= {RM_DATA_W{1'b0}};
       map_rd_sec <= 1'b0;
       map_rd_ded <= 1'b0;
+      map_ev_valid <= 1'b0;
+      map_ev_ded <= 1'b0;
+      wb_pend_q <= 1'b0;
     end else begin
-      map_rd_s1 <= map_rd_s0;
-      map_rd_valid <= map_rd_s1;
-      if (map_rd_s1) begin
+      map_eng_s1 <= eng_rd;
+      map_mt_s1 <= mt_rd;
+      map_rd_valid <= map_eng_s1;
+      map_mt_rd_valid <= map_mt_s1;
+      if (map_eng_s1 || map_mt_s1) begin
         map_rd_data <= map_data_s1;
         map_rd_sec  <= map_sec_s1;
         map_rd_ded  <= map_ded_s1;
       end
+      map_ev_valid <= (map_eng_s1 | map_mt_s1) & (map_sec_s1 | map_ded_s1);
+      map_ev_ded   <= map_ded_s1;
+
+      if (wb_go || (wb_pend_q && map_wr_other && (map_addr == wb_rid_q))) wb_pend_q <= 1'b0;
+      else if ((map_eng_s1 || map_mt_s1) && map_sec_s1 && !map_ded_s1 &&
+               !(map_wr_other && (map_addr == map_rid_s1)))
+        wb_pend_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    map_rid_s1 <= map_addr;
+    if (map_eng_s1 || map_mt_s1) begin
+      map_rd_raw <= map_rd_word;
+      map_ev_rid <= map_rid_s1;
+      map_ev_syndrome <= map_syndrome_s1;
+    end
+    if (!wb_pend_q && (map_eng_s1 || map_mt_s1)) begin
+      wb_rid_q  <= map_rid_s1;
+      wb_data_q <= map_data_s1;
     end
   end
 

@@ -10,7 +10,15 @@ module dw_sh_occ (
     occ_wr_value,
     occ_bits,
     occ_sec,
-    occ_ded
+    occ_ded,
+    occ_fx_en,
+    occ_fx_word,
+    occ_fx_data,
+    occ_inj_en,
+    occ_inj_word,
+    occ_inj_flip,
+    occ_wb,
+    occ_syndrome
 );
 
   `include "dw_acl_defs.vh"
@@ -38,6 +46,15 @@ module dw_sh_occ (
   output wire [OCC_WORDS-1:0] occ_sec;
   output wire [OCC_WORDS-1:0] occ_ded;
 
+  input wire occ_fx_en;
+  input wire [OCC_WORD_W-1:0] occ_fx_word;
+  input wire [VAL_DATA_W-1:0] occ_fx_data;
+  input wire occ_inj_en;
+  input wire [OCC_WORD_W-1:0] occ_inj_word;
+  input wire [OCC_W-1:0] occ_inj_flip;
+  output wire [OCC_WORDS-1:0] occ_wb;
+  output wire [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
+
   // ==========================================================================
   // Bit update on the corrected word
   // ==========================================================================
@@ -47,6 +64,14 @@ module dw_sh_occ (
   wire [OCC_BIT_W-1:0] occ_wr_bit;
   reg [VAL_DATA_W-1:0] occ_wr_data;
   wire [VAL_CHK_W-1:0] occ_wr_chk;
+  wire [VAL_CHK_W-1:0] occ_fx_chk;
+
+  dw_secded_enc #(
+      .DATA_W(VAL_DATA_W)
+  ) u_fx_enc (
+      .data (occ_fx_data),
+      .check(occ_fx_chk)
+  );
 
   generate
     if (OCC_WORDS > 1) begin : g_word_index
@@ -75,9 +100,9 @@ module dw_sh_occ (
   // ==========================================================================
 
   // A single-bit error is written back in the next cycle unless the word is
-  // written then. The shadow record states that could rebuild a word with a
-  // double-bit error are not reachable from here, so such a word stays marked
-  // on occ_ded until reset, even after a later write re-encodes it.
+  // written then. A word with a double-bit error stays marked on occ_ded,
+  // through engine writes that re-encode its wrong bits, until a rebuild of
+  // the whole word from the shadow records is written.
   localparam integer OCC_HAMMING_W = VAL_CHK_W - 1;
 
   reg  [OCC_WORDS-1:0] occ_lost_q;
@@ -90,17 +115,30 @@ module dw_sh_occ (
       localparam [OCC_WORD_W-1:0] WORD_INDEX = word;
       wire [VAL_CHK_W-1:0] syndrome;
       wire [VAL_CHK_W-1:0] check_fix;
+      wire [OCC_W-1:0] flip;
+      wire eng_wr;
+      wire fx_wr;
+
+      assign eng_wr = occ_wr_en && (occ_wr_word == WORD_INDEX);
+      assign fx_wr = occ_fx_en && (occ_fx_word == WORD_INDEX);
+      assign flip = (occ_inj_en && (occ_inj_word == WORD_INDEX)) ? occ_inj_flip : {OCC_W{1'b0}};
+      assign occ_wb[word] = occ_sec[word] & ~eng_wr & ~fx_wr;
+      assign occ_syndrome[word*VAL_CHK_W+:VAL_CHK_W] = syndrome;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           occ_mem_q[word*OCC_W+:OCC_W] <= {OCC_W{1'b0}};
-        end else if (occ_wr_en && (occ_wr_word == WORD_INDEX)) begin
-          occ_mem_q[word*OCC_W+:OCC_W] <= {occ_wr_chk, occ_wr_data};
-        end else if (occ_sec[word]) begin
+        end else if (eng_wr) begin
+          occ_mem_q[word*OCC_W+:OCC_W] <= {occ_wr_chk, occ_wr_data} ^ flip;
+        end else if (fx_wr) begin
+          occ_mem_q[word*OCC_W+:OCC_W] <= {occ_fx_chk, occ_fx_data} ^ flip;
+        end else if (occ_wb[word]) begin
           occ_mem_q[word*OCC_W+:OCC_W] <= {
             occ_mem_q[word*OCC_W+VAL_DATA_W+:VAL_CHK_W] ^ check_fix,
             occ_bits[word*VAL_DATA_W+:VAL_DATA_W]
-          };
+          } ^ flip;
+        end else begin
+          occ_mem_q[word*OCC_W+:OCC_W] <= occ_mem_q[word*OCC_W+:OCC_W] ^ flip;
         end
       end
 
@@ -129,9 +167,17 @@ module dw_sh_occ (
     end
   endgenerate
 
+  integer w;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) occ_lost_q <= {OCC_WORDS{1'b0}};
-    else occ_lost_q <= occ_lost_q | occ_double;
+    else begin
+      for (w = 0; w < OCC_WORDS; w = w + 1) begin
+        if (occ_fx_en && (occ_fx_word == w[OCC_WORD_W-1:0]) &&
+            !(occ_wr_en && (occ_wr_word == w[OCC_WORD_W-1:0])))
+          occ_lost_q[w] <= 1'b0;
+        else if (occ_double[w]) occ_lost_q[w] <= 1'b1;
+      end
+    end
   end
 
   assign occ_ded = occ_double | occ_lost_q;

@@ -20,7 +20,28 @@ module dw_sh_prio (
     pb_high,
     pb_low,
     pb_sec,
-    pb_ded
+    pb_ded,
+    pi_fx_en,
+    pi_fx_pos,
+    pi_fx_prio,
+    pi_inj_en,
+    pi_inj_pos,
+    pi_inj_flip,
+    pi_sc_pos,
+    pi_sc_prio,
+    pi_sc_sec,
+    pi_sc_ded,
+    pi_sc_syndrome,
+    pi_row_syndrome,
+    pb_fx_en,
+    pb_fx_row,
+    pb_fx_high,
+    pb_fx_low,
+    pb_inj_en,
+    pb_inj_row,
+    pb_inj_flip,
+    pb_wb,
+    pb_syndrome
 );
 
   `include "dw_acl_defs.vh"
@@ -56,6 +77,29 @@ module dw_sh_prio (
   output wire [ROWS-1:0] pb_sec;
   output wire [ROWS-1:0] pb_ded;
 
+  input wire pi_fx_en;
+  input wire [POS_W-1:0] pi_fx_pos;
+  input wire [PRIO_W-1:0] pi_fx_prio;
+  input wire pi_inj_en;
+  input wire [POS_W-1:0] pi_inj_pos;
+  input wire [PI_W-1:0] pi_inj_flip;
+  input wire [POS_W-1:0] pi_sc_pos;
+  output wire [PRIO_W-1:0] pi_sc_prio;
+  output wire pi_sc_sec;
+  output wire pi_sc_ded;
+  output wire [PI_CHK_W-1:0] pi_sc_syndrome;
+  output wire [SLOTS*PI_CHK_W-1:0] pi_row_syndrome;
+
+  input wire pb_fx_en;
+  input wire [ROW_W-1:0] pb_fx_row;
+  input wire [PRIO_W-1:0] pb_fx_high;
+  input wire [PRIO_W-1:0] pb_fx_low;
+  input wire pb_inj_en;
+  input wire [ROW_W-1:0] pb_inj_row;
+  input wire [PB_W-1:0] pb_inj_flip;
+  output wire [ROWS-1:0] pb_wb;
+  output wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
+
   // ==========================================================================
   // Index entries
   // ==========================================================================
@@ -64,6 +108,7 @@ module dw_sh_prio (
   // parallel, which a RAM port could not supply in one cycle.
   reg [POSITIONS*PI_W-1:0] pi_mem_q;
   wire [PI_CHK_W-1:0] pi_wr_chk;
+  wire [PI_CHK_W-1:0] pi_fx_chk;
 
   dw_secded_enc #(
       .DATA_W(PRIO_W)
@@ -72,18 +117,49 @@ module dw_sh_prio (
       .check(pi_wr_chk)
   );
 
+  dw_secded_enc #(
+      .DATA_W(PRIO_W)
+  ) u_pi_fx_enc (
+      .data (pi_fx_prio),
+      .check(pi_fx_chk)
+  );
+
+  // The engine's write wins over a rebuild or write-back of the same entry,
+  // and an injection flips the bits after either
   genvar pos;
   generate
     for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_entry
       localparam [POS_W-1:0] ENTRY_POS = pos;
+      wire [PI_W-1:0] next_entry;
+      wire [PI_W-1:0] flip;
+
+      assign next_entry = (pi_wr_en && (pi_wr_pos == ENTRY_POS)) ? {pi_wr_chk, pi_wr_prio} :
+          ((pi_fx_en && (pi_fx_pos == ENTRY_POS)) ? {pi_fx_chk, pi_fx_prio} :
+                                                    pi_mem_q[pos*PI_W+:PI_W]);
+      assign flip = (pi_inj_en && (pi_inj_pos == ENTRY_POS)) ? pi_inj_flip : {PI_W{1'b0}};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) pi_mem_q[pos*PI_W+:PI_W] <= {PI_W{1'b0}};
-        else if (pi_wr_en && (pi_wr_pos == ENTRY_POS))
-          pi_mem_q[pos*PI_W+:PI_W] <= {pi_wr_chk, pi_wr_prio};
+        else pi_mem_q[pos*PI_W+:PI_W] <= next_entry ^ flip;
       end
     end
   endgenerate
+
+  // Scrub read of one entry
+  wire [PI_W-1:0] pi_sc_word;
+
+  assign pi_sc_word = pi_mem_q[pi_sc_pos*PI_W+:PI_W];
+
+  dw_secded_dec #(
+      .DATA_W(PRIO_W)
+  ) u_sc_dec (
+      .data_in     (pi_sc_word[PRIO_W-1:0]),
+      .check_in    (pi_sc_word[PRIO_W+:PI_CHK_W]),
+      .data_out    (pi_sc_prio),
+      .syndrome    (pi_sc_syndrome),
+      .single_error(pi_sc_sec),
+      .double_error(pi_sc_ded)
+  );
 
   // ==========================================================================
   // Row load and correction
@@ -99,19 +175,13 @@ module dw_sh_prio (
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_row_dec
-      // Only the error kind leaves this table, not the syndrome
-      /* verilator lint_save */
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PI_CHK_W-1:0] syndrome;
-      /* verilator lint_restore */
-
       dw_secded_dec #(
           .DATA_W(PRIO_W)
       ) u_dec (
           .data_in     (pi_row_q[slot*PI_W+:PRIO_W]),
           .check_in    (pi_row_q[slot*PI_W+PRIO_W+:PI_CHK_W]),
           .data_out    (pi_row_prio[slot*PRIO_W+:PRIO_W]),
-          .syndrome    (syndrome),
+          .syndrome    (pi_row_syndrome[slot*PI_CHK_W+:PI_CHK_W]),
           .single_error(pi_row_sec[slot]),
           .double_error(pi_row_ded[slot])
       );
@@ -122,8 +192,11 @@ module dw_sh_prio (
   // Row bounds
   // ==========================================================================
 
+  localparam integer PB_HAMMING_W = PB_CHK_W - 1;
+
   reg  [ROWS*PB_W-1:0] pb_mem_q;
   wire [ PB_CHK_W-1:0] pb_wr_chk;
+  wire [ PB_CHK_W-1:0] pb_fx_chk;
 
   dw_secded_enc #(
       .DATA_W(PB_DATA_W)
@@ -132,20 +205,43 @@ module dw_sh_prio (
       .check(pb_wr_chk)
   );
 
+  dw_secded_enc #(
+      .DATA_W(PB_DATA_W)
+  ) u_pb_fx_enc (
+      .data ({pb_fx_low, pb_fx_high}),
+      .check(pb_fx_chk)
+  );
+
+  // A single-bit error is written back in the next cycle unless the row is
+  // written then
   genvar row;
+  genvar check_index;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_bound
       localparam [ROW_W-1:0] BOUND_ROW = row;
-      // Only the error kind leaves this table, not the syndrome
-      /* verilator lint_save */
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [PB_CHK_W-1:0] syndrome;
-      /* verilator lint_restore */
+      wire [PB_CHK_W-1:0] check_fix;
+      wire [PB_W-1:0] flip;
+      wire eng_wr;
+      wire fx_wr;
+
+      assign eng_wr = pb_wr_en && (pb_wr_row == BOUND_ROW);
+      assign fx_wr = pb_fx_en && (pb_fx_row == BOUND_ROW);
+      assign flip = (pb_inj_en && (pb_inj_row == BOUND_ROW)) ? pb_inj_flip : {PB_W{1'b0}};
+      assign pb_wb[row] = pb_sec[row] & ~eng_wr & ~fx_wr;
+      assign pb_syndrome[row*PB_CHK_W+:PB_CHK_W] = syndrome;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) pb_mem_q[row*PB_W+:PB_W] <= {PB_W{1'b0}};
-        else if (pb_wr_en && (pb_wr_row == BOUND_ROW))
-          pb_mem_q[row*PB_W+:PB_W] <= {pb_wr_chk, pb_wr_low, pb_wr_high};
+        else if (eng_wr) pb_mem_q[row*PB_W+:PB_W] <= {pb_wr_chk, pb_wr_low, pb_wr_high} ^ flip;
+        else if (fx_wr) pb_mem_q[row*PB_W+:PB_W] <= {pb_fx_chk, pb_fx_low, pb_fx_high} ^ flip;
+        else if (pb_wb[row])
+          pb_mem_q[row*PB_W+:PB_W] <= {
+            pb_mem_q[row*PB_W+PB_DATA_W+:PB_CHK_W] ^ check_fix,
+            pb_low[row*PRIO_W+:PRIO_W],
+            pb_high[row*PRIO_W+:PRIO_W]
+          } ^ flip;
+        else pb_mem_q[row*PB_W+:PB_W] <= pb_mem_q[row*PB_W+:PB_W] ^ flip;
       end
 
       dw_secded_dec #(
@@ -158,6 +254,16 @@ module dw_sh_prio (
           .single_error(pb_sec[row]),
           .double_error(pb_ded[row])
       );
+
+      // Hamming bit k sits at code position 2^k, and an error in the overall
+      // parity bit gives a zero Hamming syndrome
+      for (check_index = 0; check_index < PB_HAMMING_W; check_index = check_index + 1) begin : g_fix
+        localparam [PB_HAMMING_W-1:0] CHECK_POSITION = 1 << check_index;
+        assign check_fix[check_index] = syndrome[PB_HAMMING_W] &
+            (syndrome[PB_HAMMING_W-1:0] == CHECK_POSITION);
+      end
+      assign check_fix[PB_HAMMING_W] = syndrome[PB_HAMMING_W] &
+          (syndrome[PB_HAMMING_W-1:0] == {PB_HAMMING_W{1'b0}});
     end
   endgenerate
 

@@ -10,21 +10,36 @@ module dw_sh_rec (
     rec_en,
     rec_key_we,
     rec_meta_we,
+    rec_raw_we,
     rec_addr,
     rec_wr_value,
     rec_wr_mask,
     rec_wr_meta,
+    rec_wr_raw_key,
+    rec_wr_raw_meta,
     rec_rd_valid,
+    rec_rd_addr,
     rec_rd_value,
     rec_rd_mask,
     rec_rd_meta,
+    rec_rd_raw_key,
+    rec_rd_raw_meta,
     rec_rd_sec,
-    rec_rd_ded
+    rec_rd_ded,
+    rec_ev_valid,
+    rec_ev_ded,
+    rec_ev_word,
+    rec_ev_syndrome
 );
 
   `include "dw_acl_defs.vh"
 
   localparam integer BANKS = 2;
+  localparam integer META_CW = SH_META_W + SH_META_CHK_W;
+  localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
+
+  // Word index of the meta word in error reports
+  localparam [2:0] META_INDEX = 3'd7;
 
   // ==========================================================================
   // Ports
@@ -39,17 +54,27 @@ module dw_sh_rec (
   input wire [BANKS-1:0] rec_en;
   input wire [BANKS-1:0] rec_key_we;
   input wire [BANKS-1:0] rec_meta_we;
-  input wire [SH_ADDR_W-1:0] rec_addr;
+  input wire [BANKS-1:0] rec_raw_we;
+  input wire [BANKS*SH_ADDR_W-1:0] rec_addr;
   input wire [BANKS*KEY_BITS-1:0] rec_wr_value;
   input wire [BANKS*KEY_BITS-1:0] rec_wr_mask;
   input wire [BANKS*SH_META_W-1:0] rec_wr_meta;
+  input wire [BANKS*SH_KEY_W-1:0] rec_wr_raw_key;
+  input wire [BANKS*META_CW-1:0] rec_wr_raw_meta;
 
-  output reg rec_rd_valid;
+  output reg [BANKS-1:0] rec_rd_valid;
+  output reg [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
   output reg [BANKS*KEY_BITS-1:0] rec_rd_value;
   output reg [BANKS*KEY_BITS-1:0] rec_rd_mask;
   output reg [BANKS*SH_META_W-1:0] rec_rd_meta;
+  output reg [BANKS*SH_KEY_W-1:0] rec_rd_raw_key;
+  output reg [BANKS*META_CW-1:0] rec_rd_raw_meta;
   output reg [BANKS-1:0] rec_rd_sec;
   output reg [BANKS-1:0] rec_rd_ded;
+  output reg [BANKS-1:0] rec_ev_valid;
+  output reg [BANKS-1:0] rec_ev_ded;
+  output reg [BANKS*3-1:0] rec_ev_word;
+  output reg [BANKS*SYN_W-1:0] rec_ev_syndrome;
 
   // ==========================================================================
   // Banks
@@ -57,18 +82,18 @@ module dw_sh_rec (
 
   wire [BANKS-1:0] rec_rd_s0;
   reg [BANKS-1:0] rec_rd_s1;
-  reg [SH_ADDR_W-1:0] rec_rd_addr_s1;
-  reg [SH_ADDR_W-1:0] rec_rd_addr_q;
-  wire [BANKS-1:0] rec_wb;
-
-  // A read that corrected a single-bit error writes the corrected record back
-  // in the cycle its data is returned, which the engine leaves free
-  assign rec_wb = rec_rd_sec & ~rec_rd_ded & {BANKS{rec_rd_valid}};
+  reg [BANKS*SH_ADDR_W-1:0] rec_addr_s1;
   wire [BANKS*KEY_BITS-1:0] rec_value_s1;
   wire [BANKS*KEY_BITS-1:0] rec_mask_s1;
   wire [BANKS*SH_META_W-1:0] rec_meta_s1;
+  wire [BANKS*SH_KEY_W-1:0] rec_raw_key_s1;
+  wire [BANKS*META_CW-1:0] rec_raw_meta_s1;
   wire [BANKS-1:0] rec_sec_s1;
   wire [BANKS-1:0] rec_ded_s1;
+  reg [BANKS-1:0] rec_ev_s1;
+  reg [BANKS-1:0] rec_ev_ded_s1;
+  reg [BANKS*3-1:0] rec_ev_word_s1;
+  reg [BANKS*SYN_W-1:0] rec_ev_syn_s1;
 
   genvar bank;
   genvar kword;
@@ -76,54 +101,42 @@ module dw_sh_rec (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire [SH_ADDR_W-1:0] ram_addr;
-      wire key_rd_en;
       wire key_wr_en;
-      wire meta_rd_en;
       wire meta_wr_en;
+      wire rd_en;
       wire [SH_KEY_W-1:0] key_wr_word;
+      wire [SH_KEY_W-1:0] key_enc_word;
       wire [SH_KEY_W-1:0] key_rd_word;
       wire [SH_META_W-1:0] meta_wr_data;
       wire [SH_META_CHK_W-1:0] meta_wr_chk;
-      wire [SH_META_W+SH_META_CHK_W-1:0] meta_rd_word;
+      wire [META_CW-1:0] meta_rd_word;
       wire [SH_KWORDS-1:0] key_sec;
       wire [SH_KWORDS-1:0] key_ded;
+      wire [SH_KWORDS*SH_KW_CHK_W-1:0] key_syn;
       wire meta_sec;
       wire meta_ded;
-      // Only the error kind leaves this table, not the syndrome
-      /* verilator lint_save */
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SH_META_CHK_W-1:0] meta_syndrome;
-      /* verilator lint_restore */
-
-      // Port control, init writes zeros everywhere
+      wire [SH_META_CHK_W-1:0] meta_syn;
       wire [KEY_BITS-1:0] wr_value;
       wire [KEY_BITS-1:0] wr_mask;
 
-      assign ram_addr = init_en ? init_addr : (rec_wb[bank] ? rec_rd_addr_q : rec_addr);
-      assign key_wr_en = init_en | rec_wb[bank] | (rec_en[bank] & rec_key_we[bank]);
-      assign meta_wr_en = init_en | rec_wb[bank] | (rec_en[bank] & rec_meta_we[bank]);
-      assign key_rd_en = ~init_en & ~rec_wb[bank] & rec_en[bank] & ~rec_key_we[bank] &
-          ~rec_meta_we[bank];
-      assign meta_rd_en = key_rd_en;
-      assign rec_rd_s0[bank] = key_rd_en;
-      assign wr_value = rec_wb[bank] ? rec_rd_value[bank*KEY_BITS+:KEY_BITS] :
-          rec_wr_value[bank*KEY_BITS+:KEY_BITS];
-      assign wr_mask = rec_wb[bank] ? rec_rd_mask[bank*KEY_BITS+:KEY_BITS] :
-          rec_wr_mask[bank*KEY_BITS+:KEY_BITS];
-      assign meta_wr_data = init_en ? {SH_META_W{1'b0}} :
-          (rec_wb[bank] ? rec_rd_meta[bank*SH_META_W+:SH_META_W] :
-                          rec_wr_meta[bank*SH_META_W+:SH_META_W]);
+      // Init writes zeros everywhere; a raw write stores a code word as given
+      assign ram_addr = init_en ? init_addr : rec_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign key_wr_en = init_en | (rec_en[bank] & (rec_key_we[bank] | rec_raw_we[bank]));
+      assign meta_wr_en = init_en | (rec_en[bank] & (rec_meta_we[bank] | rec_raw_we[bank]));
+      assign rd_en = ~init_en & rec_en[bank] & ~rec_key_we[bank] & ~rec_meta_we[bank] &
+          ~rec_raw_we[bank];
+      assign rec_rd_s0[bank] = rd_en;
+      assign wr_value = rec_wr_value[bank*KEY_BITS+:KEY_BITS];
+      assign wr_mask = rec_wr_mask[bank*KEY_BITS+:KEY_BITS];
+      assign meta_wr_data = init_en ? {SH_META_W{1'b0}} : rec_wr_meta[bank*SH_META_W+:SH_META_W];
+      assign key_wr_word = (rec_raw_we[bank] & ~init_en) ?
+          rec_wr_raw_key[bank*SH_KEY_W+:SH_KEY_W] : key_enc_word;
 
       // Key words
       for (kword = 0; kword < SH_KWORDS; kword = kword + 1) begin : g_kword
         wire [SH_KW_DATA_W-1:0] wr_data;
         wire [ SH_KW_CHK_W-1:0] wr_chk;
         wire [SH_KW_DATA_W-1:0] rd_data;
-        // Only the error kind leaves this table, not the syndrome
-        /* verilator lint_save */
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [ SH_KW_CHK_W-1:0] rd_syndrome;
-        /* verilator lint_restore */
 
         for (stage = 0; stage < SH_KW_STAGES; stage = stage + 1) begin : g_stage
           localparam integer KEY_LSB = (kword * SH_KW_STAGES + stage) * STRIDE;
@@ -142,7 +155,7 @@ module dw_sh_rec (
             .check(wr_chk)
         );
 
-        assign key_wr_word[kword*SH_KW_W+:SH_KW_W] = {wr_chk, wr_data};
+        assign key_enc_word[kword*SH_KW_W+:SH_KW_W] = {wr_chk, wr_data};
 
         dw_secded_dec #(
             .DATA_W(SH_KW_DATA_W)
@@ -150,7 +163,7 @@ module dw_sh_rec (
             .data_in     (key_rd_word[kword*SH_KW_W+:SH_KW_DATA_W]),
             .check_in    (key_rd_word[kword*SH_KW_W+SH_KW_DATA_W+:SH_KW_CHK_W]),
             .data_out    (rd_data),
-            .syndrome    (rd_syndrome),
+            .syndrome    (key_syn[kword*SH_KW_CHK_W+:SH_KW_CHK_W]),
             .single_error(key_sec[kword]),
             .double_error(key_ded[kword])
         );
@@ -162,7 +175,7 @@ module dw_sh_rec (
       ) u_key_ram (
           .clk    (clk),
           .rst_n  (rst_n),
-          .rd_en  (key_rd_en),
+          .rd_en  (rd_en),
           .wr_en  (key_wr_en),
           .addr   (ram_addr),
           .wr_data(key_wr_word),
@@ -179,14 +192,15 @@ module dw_sh_rec (
 
       dw_ram_1p #(
           .DEPTH(SH_BANK_DEPTH),
-          .WIDTH(SH_META_W + SH_META_CHK_W)
+          .WIDTH(META_CW)
       ) u_meta_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_en  (meta_rd_en),
-          .wr_en  (meta_wr_en),
-          .addr   (ram_addr),
-          .wr_data({meta_wr_chk, meta_wr_data}),
+          .clk(clk),
+          .rst_n(rst_n),
+          .rd_en(rd_en),
+          .wr_en(meta_wr_en),
+          .addr(ram_addr),
+          .wr_data((rec_raw_we[bank] & ~init_en) ? rec_wr_raw_meta[bank*META_CW+:META_CW] :
+                                                   {meta_wr_chk, meta_wr_data}),
           .rd_data(meta_rd_word)
       );
 
@@ -196,13 +210,51 @@ module dw_sh_rec (
           .data_in     (meta_rd_word[SH_META_W-1:0]),
           .check_in    (meta_rd_word[SH_META_W+:SH_META_CHK_W]),
           .data_out    (rec_meta_s1[bank*SH_META_W+:SH_META_W]),
-          .syndrome    (meta_syndrome),
+          .syndrome    (meta_syn),
           .single_error(meta_sec),
           .double_error(meta_ded)
       );
 
       assign rec_sec_s1[bank] = meta_sec | (|key_sec);
       assign rec_ded_s1[bank] = meta_ded | (|key_ded);
+      assign rec_raw_key_s1[bank*SH_KEY_W+:SH_KEY_W] = key_rd_word;
+      assign rec_raw_meta_s1[bank*META_CW+:META_CW] = meta_rd_word;
+
+      // One report per record read: its first uncorrectable word, else its
+      // first corrected one
+      integer k;
+      always @(*) begin
+        rec_ev_s1[bank] = 1'b0;
+        rec_ev_ded_s1[bank] = 1'b0;
+        rec_ev_word_s1[bank*3+:3] = 3'd0;
+        rec_ev_syn_s1[bank*SYN_W+:SYN_W] = {SYN_W{1'b0}};
+        if (meta_sec || meta_ded) begin
+          rec_ev_s1[bank] = 1'b1;
+          rec_ev_ded_s1[bank] = meta_ded;
+          rec_ev_word_s1[bank*3+:3] = META_INDEX;
+          rec_ev_syn_s1[bank*SYN_W+:SYN_W] = {{(SYN_W - SH_META_CHK_W) {1'b0}}, meta_syn};
+        end
+        for (k = SH_KWORDS - 1; k >= 0; k = k - 1) begin
+          if (key_sec[k] && !(rec_ev_ded_s1[bank] && rec_ev_s1[bank])) begin
+            rec_ev_s1[bank] = 1'b1;
+            rec_ev_ded_s1[bank] = 1'b0;
+            rec_ev_word_s1[bank*3+:3] = k[2:0];
+            rec_ev_syn_s1[bank*SYN_W+:SYN_W] = {
+              {(SYN_W - SH_KW_CHK_W) {1'b0}}, key_syn[k*SH_KW_CHK_W+:SH_KW_CHK_W]
+            };
+          end
+        end
+        for (k = SH_KWORDS - 1; k >= 0; k = k - 1) begin
+          if (key_ded[k]) begin
+            rec_ev_s1[bank] = 1'b1;
+            rec_ev_ded_s1[bank] = 1'b1;
+            rec_ev_word_s1[bank*3+:3] = k[2:0];
+            rec_ev_syn_s1[bank*SYN_W+:SYN_W] = {
+              {(SYN_W - SH_KW_CHK_W) {1'b0}}, key_syn[k*SH_KW_CHK_W+:SH_KW_CHK_W]
+            };
+          end
+        end
+      end
     end
   endgenerate
 
@@ -213,24 +265,34 @@ module dw_sh_rec (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_rd_s1 <= {BANKS{1'b0}};
-      rec_rd_valid <= 1'b0;
+      rec_rd_valid <= {BANKS{1'b0}};
       rec_rd_sec <= {BANKS{1'b0}};
       rec_rd_ded <= {BANKS{1'b0}};
+      rec_ev_valid <= {BANKS{1'b0}};
     end else begin
       rec_rd_s1 <= rec_rd_s0;
-      rec_rd_valid <= |rec_rd_s1;
+      rec_rd_valid <= rec_rd_s1;
       rec_rd_sec <= rec_sec_s1 & rec_rd_s1;
       rec_rd_ded <= rec_ded_s1 & rec_rd_s1;
+      rec_ev_valid <= rec_ev_s1 & rec_rd_s1;
     end
   end
 
+  integer b;
   always @(posedge clk) begin
-    rec_rd_addr_s1 <= rec_addr;
-    if (|rec_rd_s1) begin
-      rec_rd_addr_q <= rec_rd_addr_s1;
-      rec_rd_value  <= rec_value_s1;
-      rec_rd_mask   <= rec_mask_s1;
-      rec_rd_meta   <= rec_meta_s1;
+    rec_addr_s1 <= rec_addr;
+    for (b = 0; b < BANKS; b = b + 1) begin
+      if (rec_rd_s1[b]) begin
+        rec_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= rec_addr_s1[b*SH_ADDR_W+:SH_ADDR_W];
+        rec_rd_value[b*KEY_BITS+:KEY_BITS] <= rec_value_s1[b*KEY_BITS+:KEY_BITS];
+        rec_rd_mask[b*KEY_BITS+:KEY_BITS] <= rec_mask_s1[b*KEY_BITS+:KEY_BITS];
+        rec_rd_meta[b*SH_META_W+:SH_META_W] <= rec_meta_s1[b*SH_META_W+:SH_META_W];
+        rec_rd_raw_key[b*SH_KEY_W+:SH_KEY_W] <= rec_raw_key_s1[b*SH_KEY_W+:SH_KEY_W];
+        rec_rd_raw_meta[b*META_CW+:META_CW] <= rec_raw_meta_s1[b*META_CW+:META_CW];
+        rec_ev_ded[b] <= rec_ev_ded_s1[b];
+        rec_ev_word[b*3+:3] <= rec_ev_word_s1[b*3+:3];
+        rec_ev_syndrome[b*SYN_W+:SYN_W] <= rec_ev_syn_s1[b*SYN_W+:SYN_W];
+      end
     end
   end
 

@@ -1,6 +1,9 @@
 +incdir+rtl/include
 rtl/sh/dw_sh_rec.v
+rtl/sh/dw_sh_port.v
 rtl/sh/dw_sh_map.v
 rtl/sh/dw_sh_prio.v
 rtl/sh/dw_sh_occ.v
+rtl/sh/dw_sh_mnt.v
+rtl/sh/dw_sh_evt.v
 rtl/sh/dw_sh.v

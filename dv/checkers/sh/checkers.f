@@ -1,2 +1,3 @@
 dv/checkers/sh/dw_sh_port_chk.sv
+dv/checkers/sh/dw_sh_map_chk.sv
 dv/checkers/sh/dw_sh_bind.sv

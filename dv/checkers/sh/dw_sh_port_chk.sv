@@ -1,23 +1,48 @@
 // ============================================================================
-// dw_sh_port_chk.sv: shadow RAM port sharing checks
+// dw_sh_port_chk.sv: shadow record port sharing checks
 // ============================================================================
 
 module dw_sh_port_chk (
     input logic       clk,
     input logic       rst_n,
     input logic       init_en,
-    input logic [1:0] engine_en,
-    input logic [1:0] write_back
+    input logic [1:0] write_back,
+    input logic [1:0] engine_gnt,
+    input logic [1:0] repair_req,
+    input logic [1:0] repair_gnt,
+    input logic [1:0] maint_gnt,
+    input logic       queue_push,
+    input logic       queue_full,
+    input logic       engine_wait,
+    input logic [1:0] yield_count
 );
 
-  // The write-back of a corrected word takes the port in the cycle the read
-  // data returns, so the engine must leave that cycle free
-  a_wb_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) (engine_en & write_back) == 2'b00)
-  else $error("engine access collides with a shadow write-back");
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_one_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {write_back[bank], engine_gnt[bank], repair_gnt[bank], maint_gnt[bank]}
+    ))
+    else $error("two requesters granted one shadow bank");
+
+    a_repair_asked :
+    assert property (@(posedge clk) disable iff (!rst_n) repair_gnt[bank] |-> repair_req[bank])
+    else $error("repair granted without a request");
+  end
 
   a_init_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) init_en |-> engine_en == 2'b00)
-  else $error("engine access during shadow init");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_en |-> (engine_gnt | repair_gnt | maint_gnt) == 2'b00)
+  else $error("shadow access during init");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full)
+  else $error("engine shadow request lost to a full queue");
+
+  // Repair yields the port one cycle in four, so a waiting engine request
+  // is served in that cycle unless a write-back takes it
+  a_engine_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_en && yield_count == 2'd3 && write_back == 2'b00 |-> !engine_wait)
+  else $error("engine shadow request not served in its yield cycle");
 
 endmodule

@@ -24,6 +24,15 @@ module tb_sh_occ;
   logic [POSITIONS-1:0] occ_bits;
   logic [OCC_WORDS-1:0] occ_sec;
   logic [OCC_WORDS-1:0] occ_ded;
+  localparam int OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
+  logic occ_fx_en = 1'b0;
+  logic [OCC_WORD_W-1:0] occ_fx_word = '0;
+  logic [VAL_DATA_W-1:0] occ_fx_data = '0;
+  logic occ_inj_en = 1'b0;
+  logic [OCC_WORD_W-1:0] occ_inj_word = '0;
+  logic [OCC_W-1:0] occ_inj_flip = '0;
+  logic [OCC_WORDS-1:0] occ_wb;
+  logic [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
 
   always #5 clk = ~clk;
 
@@ -35,7 +44,15 @@ module tb_sh_occ;
       .occ_wr_value(occ_wr_value),
       .occ_bits    (occ_bits),
       .occ_sec     (occ_sec),
-      .occ_ded     (occ_ded)
+      .occ_ded     (occ_ded),
+      .occ_fx_en   (occ_fx_en),
+      .occ_fx_word (occ_fx_word),
+      .occ_fx_data (occ_fx_data),
+      .occ_inj_en  (occ_inj_en),
+      .occ_inj_word(occ_inj_word),
+      .occ_inj_flip(occ_inj_flip),
+      .occ_wb      (occ_wb),
+      .occ_syndrome(occ_syndrome)
   );
 
   // ==========================================================================
@@ -52,6 +69,8 @@ module tb_sh_occ;
   int ded_checked = 0;
   int write_beside_sec = 0;
   int lost_writes = 0;
+  int rebuilds = 0;
+  int port_flips = 0;
 
   task automatic fail(string what);
     errors++;
@@ -140,6 +159,22 @@ module tb_sh_occ;
         if (m_lost[pos/VAL_DATA_W]) lost_writes++;
         m_bits[pos] = occ_wr_value;
       end
+
+      // A rebuild of a lost word from the records, which hold the model bits;
+      // it is refused when the engine writes the same word in that cycle
+      occ_fx_en = 1'b0;
+      if ($urandom_range(0, 99) < 20) begin
+        word = $urandom_range(0, OCC_WORDS - 1);
+        if (m_lost[word]) begin
+          occ_fx_en   = 1'b1;
+          occ_fx_word = OCC_WORD_W'(word);
+          occ_fx_data = m_bits[word*VAL_DATA_W+:VAL_DATA_W];
+          if (!(occ_wr_en && pos / VAL_DATA_W == word)) begin
+            m_lost[word] = 1'b0;
+            rebuilds++;
+          end
+        end
+      end
     end
   endtask
 
@@ -147,6 +182,7 @@ module tb_sh_occ;
     @(negedge clk);
     rst_n = 1'b0;
     occ_wr_en = 1'b0;
+    occ_fx_en = 1'b0;
     repeat (hold) begin
       @(negedge clk);
       if (occ_bits !== '0 || occ_sec !== '0 || occ_ded !== '0) fail("bitmap not clear in reset");
@@ -183,6 +219,33 @@ module tb_sh_occ;
       check_outputs($sformatf("code bit %0d", b));
     end
 
+    // Injection through the port: the flip lands at the clock edge and is
+    // written back in the next cycle
+    occ_wr_en = 1'b0;
+    occ_fx_en = 1'b0;
+    for (int n = 0; n < 2 * OCC_W; n++) begin
+      int word;
+      word = n % OCC_WORDS;
+      @(negedge clk);
+      cycle++;
+      m_sec_now = '0;
+      check_outputs("before port injection");
+      if (!m_lost[word]) begin
+        occ_inj_en   = 1'b1;
+        occ_inj_word = OCC_WORD_W'(word);
+        occ_inj_flip = OCC_W'(1) << (n % OCC_W);
+        @(negedge clk);
+        cycle++;
+        occ_inj_en = 1'b0;
+        m_sec_now[word] = 1'b1;
+        check_outputs("after port injection");
+        if (!occ_wb[word]) fail("port injection not written back");
+        port_flips++;
+      end
+    end
+    @(negedge clk);
+    m_sec_now = '0;
+
     run(TRAFFIC_CYCLES, 60, 50, 5);
     apply_reset(2);
     run(100, 100, 0, 0);
@@ -195,6 +258,9 @@ module tb_sh_occ;
     if (write_beside_sec < 50) fail("too few single-bit errors beside a write");
     if (ded_checked < 4) fail("too few double-bit errors");
     if (lost_writes < 10) fail("too few writes to lost words");
+    $display("rebuilt words %0d, port injections %0d", rebuilds, port_flips);
+    if (rebuilds < 4) fail("too few rebuilt words");
+    if (port_flips < OCC_W) fail("too few port injections");
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);

@@ -1,0 +1,508 @@
+// ============================================================================
+// tb_sh_port.sv: rule shadow port sharing, scrub, injection and rebuilds
+// ============================================================================
+
+module tb_sh_port;
+
+  `include "dw_acl_defs.vh"
+
+  localparam int SEED = 32'h5a0b_0e7d;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int BANKS = 2;
+  localparam int OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam int PB_CHK_W = dw_chk_w(2 * PRIO_W);
+  localparam int PB_W = 2 * PRIO_W + PB_CHK_W;
+  localparam int PI_W = PRIO_W + PI_CHK_W;
+  localparam int MAP_W = RM_DATA_W + RM_CHK_W;
+
+  // The engine writes records of pair 1 and up; repair reads pair 0
+  localparam int ENGINE_PAIR_FIRST = (PAIRS > 1) ? 1 : 0;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sh_init_done;
+  logic [1:0] ue_sh_rec_en = '0;
+  logic [1:0] ue_sh_rec_key_we = '0;
+  logic [1:0] ue_sh_rec_meta_we = '0;
+  logic [SH_ADDR_W-1:0] ue_sh_rec_addr = '0;
+  logic [2*KEY_BITS-1:0] ue_sh_rec_value = '0;
+  logic [2*KEY_BITS-1:0] ue_sh_rec_mask = '0;
+  logic [2*SH_META_W-1:0] ue_sh_rec_meta = '0;
+  logic sh_rec_rd_valid;
+  logic [2*KEY_BITS-1:0] sh_rec_rd_value;
+  logic [2*KEY_BITS-1:0] sh_rec_rd_mask;
+  logic [2*SH_META_W-1:0] sh_rec_rd_meta;
+  logic [1:0] sh_rec_rd_sec;
+  logic [1:0] sh_rec_rd_ded;
+  logic ue_sh_map_en = 1'b0;
+  logic ue_sh_map_we = 1'b0;
+  logic [RID_W-1:0] ue_sh_map_rid = '0;
+  logic [RM_DATA_W-1:0] ue_sh_map_data = '0;
+  logic sh_map_rd_valid;
+  logic [RM_DATA_W-1:0] sh_map_rd_data;
+  logic sh_map_rd_sec;
+  logic sh_map_rd_ded;
+  logic ue_sh_pi_wr_en = 1'b0;
+  logic [POS_W-1:0] ue_sh_pi_wr_pos = '0;
+  logic [PRIO_W-1:0] ue_sh_pi_wr_prio = '0;
+  logic ue_sh_pi_ld_en = 1'b0;
+  logic [ROW_W-1:0] ue_sh_pi_ld_row = '0;
+  logic [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  logic [SLOTS-1:0] sh_pi_row_sec;
+  logic [SLOTS-1:0] sh_pi_row_ded;
+  logic ue_sh_pb_wr_en = 1'b0;
+  logic [ROW_W-1:0] ue_sh_pb_wr_row = '0;
+  logic [PRIO_W-1:0] ue_sh_pb_wr_high = '0;
+  logic [PRIO_W-1:0] ue_sh_pb_wr_low = '0;
+  logic [ROWS*PRIO_W-1:0] sh_pb_high;
+  logic [ROWS*PRIO_W-1:0] sh_pb_low;
+  logic [ROWS-1:0] sh_pb_sec;
+  logic [ROWS-1:0] sh_pb_ded;
+  logic ue_sh_occ_wr_en = 1'b0;
+  logic [POS_W-1:0] ue_sh_occ_wr_pos = '0;
+  logic ue_sh_occ_wr_value = 1'b0;
+  logic [POSITIONS-1:0] sh_occ_bits;
+  logic [OCC_WORDS-1:0] sh_occ_sec;
+  logic [OCC_WORDS-1:0] sh_occ_ded;
+  logic [1:0] sr_sh_rd_req = '0;
+  logic [2*SH_ADDR_W-1:0] sr_sh_rd_addr = '0;
+  logic [1:0] sh_sr_rd_gnt;
+  logic [1:0] sh_sr_rd_valid;
+  logic [2*KEY_BITS-1:0] sh_sr_rd_value;
+  logic [2*KEY_BITS-1:0] sh_sr_rd_mask;
+  logic [2*SH_META_W-1:0] sh_sr_rd_meta;
+  logic [1:0] sh_sr_rd_ded;
+  logic sh_err_valid;
+  logic sh_err_ded;
+  logic [ERR_TABLE_W-1:0] sh_err_table;
+  logic [LOG_SYN_W-1:0] sh_err_syndrome;
+  logic [LOG_ADDR_W-1:0] sh_err_addr;
+  logic sh_shadow_lost;
+  logic sr_sh_scrub_go = 1'b0;
+  logic sh_scrub_done;
+  logic sr_sh_inj_go = 1'b0;
+  logic [ERR_TABLE_W-1:0] sr_sh_inj_table = '0;
+  logic [LOG_ADDR_W-1:0] sr_sh_inj_addr = '0;
+  logic [15:0] sr_sh_inj_bit0 = '0;
+  logic [15:0] sr_sh_inj_bit1 = '0;
+  logic sr_sh_inj_two = 1'b0;
+  logic sh_inj_done;
+
+  always #5 clk = ~clk;
+
+  dw_sh u_sh (.*);
+
+  // ==========================================================================
+  // Models
+  // ==========================================================================
+
+  typedef struct {
+    logic [KEY_BITS-1:0]  value;
+    logic [KEY_BITS-1:0]  mask;
+    logic [SH_META_W-1:0] meta;
+  } record_t;
+
+  record_t rec[BANKS][SH_BANK_DEPTH];
+  logic [RM_DATA_W-1:0] map_m[RULE_IDS];
+
+  int cycle = 0;
+  int errors = 0;
+  int engine_ops = 0;
+  int engine_wait_max = 0;
+  int repair_reads = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  function automatic record_t random_record(bit odd_row);
+    record_t r;
+    for (int i = 0; i < KEY_BITS; i += 32) begin
+      r.value[i+:32] = $urandom();
+      r.mask[i+:32]  = $urandom();
+    end
+    for (int i = 0; i < SH_META_W; i += 32) r.meta[i+:32] = $urandom();
+    r.meta[SH_STATE_LSB+:SH_STATE_W] = 2'($urandom_range(0, 2));
+    if (odd_row) r.meta[SH_WIDE] = 1'b0;
+    return r;
+  endfunction
+
+  // ==========================================================================
+  // Error events
+  // ==========================================================================
+
+  typedef struct {
+    logic ded;
+    logic [ERR_TABLE_W-1:0] table_id;
+    logic [LOG_ADDR_W-1:0] addr;
+  } event_t;
+
+  event_t events[$];
+  int lost_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && sh_err_valid) begin
+      event_t e;
+      e.ded = sh_err_ded;
+      e.table_id = sh_err_table;
+      e.addr = sh_err_addr;
+      events.push_back(e);
+    end
+    if (rst_n && sh_shadow_lost) lost_pulses++;
+  end
+
+  function automatic bit saw_event(logic ded, logic [ERR_TABLE_W-1:0] t, logic [LOG_ADDR_W-1:0] a);
+    foreach (events[i])
+    if (events[i].ded == ded && events[i].table_id == t && events[i].addr == a) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Repair reader: random reads of pair 0 on both banks, checked in order
+  // ==========================================================================
+
+  int repair_pct = 0;
+  int rd_fifo[BANKS][$];
+
+  always @(negedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      sr_sh_rd_req[b] <= rst_n && sh_init_done && ($urandom_range(0, 99) < repair_pct);
+      sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'($urandom_range(0, SLOTS - 1));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < BANKS; b++) begin
+        if (sh_sr_rd_gnt[b]) begin
+          if (!sr_sh_rd_req[b]) fail("repair grant without a request");
+          rd_fifo[b].push_back(int'(sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]));
+        end
+        if (sh_sr_rd_valid[b]) begin
+          int a;
+          if (rd_fifo[b].size() == 0) fail("repair read data with no read");
+          else begin
+            a = rd_fifo[b].pop_front();
+            if (!sh_sr_rd_ded[b] && (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] !== rec[b][a].value ||
+                sh_sr_rd_meta[b*SH_META_W+:SH_META_W] !== rec[b][a].meta))
+              fail($sformatf("repair read bank %0d address %0d differs from the model", b, a));
+            repair_reads++;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Engine operations, issued as the update engine does
+  // ==========================================================================
+
+  task automatic eng_write(int addr, bit [1:0] banks, record_t r0, record_t r1);
+    @(negedge clk);
+    ue_sh_rec_en = banks;
+    ue_sh_rec_key_we = banks;
+    ue_sh_rec_meta_we = banks;
+    ue_sh_rec_addr = SH_ADDR_W'(addr);
+    ue_sh_rec_value = {r1.value, r0.value};
+    ue_sh_rec_mask = {r1.mask, r0.mask};
+    ue_sh_rec_meta = {r1.meta, r0.meta};
+    if (banks[0]) rec[0][addr] = r0;
+    if (banks[1]) rec[1][addr] = r1;
+    @(negedge clk);
+    ue_sh_rec_en = '0;
+    ue_sh_rec_key_we = '0;
+    ue_sh_rec_meta_we = '0;
+    engine_ops++;
+  endtask
+
+  task automatic eng_read(int addr, output logic [1:0] ded);
+    int waited;
+    @(negedge clk);
+    ue_sh_rec_en   = 2'b11;
+    ue_sh_rec_addr = SH_ADDR_W'(addr);
+    @(negedge clk);
+    ue_sh_rec_en = '0;
+    waited = 1;
+    while (!sh_rec_rd_valid) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 200) begin
+        fail("engine read never answered");
+        break;
+      end
+    end
+    if (waited > engine_wait_max) engine_wait_max = waited;
+    ded = sh_rec_rd_ded;
+    for (int b = 0; b < BANKS; b++) begin
+      if (!sh_rec_rd_ded[b] && (sh_rec_rd_value[b*KEY_BITS+:KEY_BITS] !== rec[b][addr].value ||
+          sh_rec_rd_mask[b*KEY_BITS+:KEY_BITS] !== rec[b][addr].mask ||
+          sh_rec_rd_meta[b*SH_META_W+:SH_META_W] !== rec[b][addr].meta))
+        fail($sformatf("engine read bank %0d address %0d differs from the model", b, addr));
+    end
+    engine_ops++;
+  endtask
+
+  task automatic map_write(int rid, logic [RM_DATA_W-1:0] data);
+    @(negedge clk);
+    ue_sh_map_en = 1'b1;
+    ue_sh_map_we = 1'b1;
+    ue_sh_map_rid = RID_W'(rid);
+    ue_sh_map_data = data;
+    map_m[rid] = data;
+    @(negedge clk);
+    ue_sh_map_en = 1'b0;
+    ue_sh_map_we = 1'b0;
+  endtask
+
+  task automatic map_read(int rid, output logic ded);
+    int waited;
+    @(negedge clk);
+    ue_sh_map_en  = 1'b1;
+    ue_sh_map_rid = RID_W'(rid);
+    @(negedge clk);
+    ue_sh_map_en = 1'b0;
+    waited = 0;
+    while (!sh_map_rd_valid && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sh_map_rd_valid) fail("map read never answered");
+    ded = sh_map_rd_ded;
+    if (!sh_map_rd_ded && sh_map_rd_data !== map_m[rid])
+      fail($sformatf("map entry %0d reads %h, model %h", rid, sh_map_rd_data, map_m[rid]));
+  endtask
+
+  task automatic inject(logic [ERR_TABLE_W-1:0] t, logic [LOG_ADDR_W-1:0] a, int b0, int b1,
+                        bit two);
+    int waited;
+    @(negedge clk);
+    sr_sh_inj_go = 1'b1;
+    sr_sh_inj_table = t;
+    sr_sh_inj_addr = a;
+    sr_sh_inj_bit0 = 16'(b0);
+    sr_sh_inj_bit1 = 16'(b1);
+    sr_sh_inj_two = two;
+    @(negedge clk);
+    sr_sh_inj_go = 1'b0;
+    waited = 0;
+    while (!sh_inj_done && waited < 500) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sh_inj_done) fail("injection never done");
+  endtask
+
+  function automatic logic [LOG_ADDR_W-1:0] shadow_addr(int bank, int addr, int word);
+    logic [LOG_ADDR_W-1:0] a;
+    a = '0;
+    a[23] = 1'(bank);
+    a[3+:SH_ADDR_W] = SH_ADDR_W'(addr);
+    a[2:0] = 3'(word);
+    return a;
+  endfunction
+
+  // Placement words the engine would hold for the model records
+  function automatic bit occ_model(int row, int slot);
+    logic [SH_META_W-1:0] m;
+    m = rec[row%2][(row/2)*SLOTS+slot].meta;
+    return (m[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) && !(m[SH_WIDE] && (row % 2 == 1));
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+
+  logic [1:0] ded2;
+  logic ded1;
+  int scrub_start;
+  int scrub_cycles;
+
+  initial begin
+    void'($urandom(SEED));
+    for (int b = 0; b < BANKS; b++)
+    for (int a = 0; a < SH_BANK_DEPTH; a++) begin
+      rec[b][a].value = '0;
+      rec[b][a].mask  = '0;
+      rec[b][a].meta  = '0;
+    end
+    for (int r = 0; r < RULE_IDS; r++) map_m[r] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (!sh_init_done) @(negedge clk);
+
+    // Fill every record, then reads and writes under repair traffic
+    for (int a = 0; a < SH_BANK_DEPTH; a++)
+    eng_write(a, 2'b11, random_record(1'b0), random_record(1'b1));
+    repair_pct = 90;
+    for (int n = 0; n < 400; n++) begin
+      int a;
+      a = $urandom_range(ENGINE_PAIR_FIRST * SLOTS, SH_BANK_DEPTH - 1);
+      if ($urandom_range(0, 2) == 0) eng_read(a, ded2);
+      else begin
+        eng_write(a, 2'($urandom_range(1, 3)), random_record(1'b0), random_record(1'b1));
+        if ($urandom_range(0, 1) == 0)
+          eng_write(SH_BANK_DEPTH - 1 - a % SLOTS, 2'b11, random_record(1'b0), random_record(1'b1));
+        eng_read(a, ded2);
+      end
+    end
+    $display("engine operations %0d under repair reads, longest read wait %0d cycles", engine_ops,
+             engine_wait_max);
+    // Every queued request ahead of the read waits at most for one yield cycle
+    if (engine_wait_max > 4 * 5 + 4) fail("engine read waited too long behind repair");
+    if (repair_reads < 200) fail("too few repair reads");
+
+    // Single-bit error in a key word: reported, corrected, written back
+    inject(ET_SHADOW, shadow_addr(1, SLOTS + 3, 0), 5, 0, 1'b0);
+    eng_read(SLOTS + 3, ded2);
+    wait_cycles(4);
+    if (!saw_event(1'b0, ET_SHADOW, shadow_addr(1, SLOTS + 3, 0)))
+      fail("no single-bit event for the shadow key word");
+    events.delete();
+    eng_read(SLOTS + 3, ded2);
+    wait_cycles(4);
+    if (events.size() != 0) fail("single-bit shadow error not written back");
+
+    // Double-bit error in a meta word loses the record
+    inject(ET_SHADOW, shadow_addr(0, SLOTS + 4, 7), 2, 40, 1'b1);
+    eng_read(SLOTS + 4, ded2);
+    wait_cycles(4);
+    if (ded2 != 2'b01) fail("lost record not reported to the engine");
+    if (!saw_event(1'b1, ET_SHADOW, shadow_addr(0, SLOTS + 4, 7)))
+      fail("no double-bit event for the shadow meta word");
+    if (lost_pulses == 0) fail("no shadow-lost pulse");
+    eng_write(SLOTS + 4, 2'b01, random_record(1'b0), random_record(1'b1));
+    eng_read(SLOTS + 4, ded2);
+    if (ded2 != 2'b00) fail("rewritten record still lost");
+    events.delete();
+
+    // Rule ID map: single-bit written back; double-bit rebuilt from records
+    map_write(5, {1'b1, POS_W'(SLOTS + 1)});
+    inject(ET_RIDMAP, 24'(5), 3, 0, 1'b0);
+    map_read(5, ded1);
+    wait_cycles(6);
+    if (!saw_event(1'b0, ET_RIDMAP, 24'(5))) fail("no single-bit event for the map");
+    begin
+      record_t r;
+      int rid;
+      int pos;
+      rid = 9;
+      pos = 2 * SLOTS + 7;
+      if (ROWS > 2) begin
+        r = random_record(1'b0);
+        r.meta[SH_RID_LSB+:RID_W] = RID_W'(rid);
+        r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+        for (int b = 0; b < BANKS; b++)
+        for (int a = 0; a < SH_BANK_DEPTH; a++)
+        if (rec[b][a].meta[SH_RID_LSB+:RID_W] == RID_W'(rid)) begin
+          record_t q;
+          q = rec[b][a];
+          q.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+          eng_write(a, 2'(1 << b), q, q);
+        end
+        eng_write(SLOTS + 7, 2'b01, r, r);
+        map_write(rid, {1'b1, POS_W'(pos)});
+        inject(ET_RIDMAP, 24'(rid), 1, 6, 1'b1);
+        map_read(rid, ded1);
+        if (!ded1) fail("map double-bit error not seen");
+        // The sweep has the lowest call on the port, after 90% repair reads
+        wait_cycles(20 * SH_BANK_DEPTH + 200);
+        map_read(rid, ded1);
+        if (ded1) fail("map entry not rebuilt");
+        if (!saw_event(1'b1, ET_RIDMAP, 24'(rid))) fail("no double-bit event for the map");
+      end
+    end
+    events.delete();
+
+    // Priority index, row bounds and free bitmap: double-bit errors are
+    // rebuilt from the records, found by a scrub pass
+    repair_pct = 30;
+    begin
+      int row;
+      int slot;
+      int high;
+      int low;
+      bit first;
+      logic [LOG_ADDR_W-1:0] a;
+      row  = ROWS - 1;
+      slot = SLOTS / 2;
+      inject(ET_PRIO, 24'(row * SLOTS + slot), 0, 3, 1'b1);
+      a = '0;
+      a[16] = 1'b1;
+      a[18+:ROW_W] = ROW_W'(row);
+      inject(ET_PRIO, a, 1, 9, 1'b1);
+      a = '0;
+      a[17] = 1'b1;
+      a[18+:ROW_W] = ROW_W'(row);
+      inject(ET_PRIO, a, 2, 11, 1'b1);
+      @(negedge clk);
+      sr_sh_scrub_go = 1'b1;
+      scrub_start = cycle;
+      @(negedge clk);
+      sr_sh_scrub_go = 1'b0;
+      while (!sh_scrub_done && cycle - scrub_start < 200000) @(negedge clk);
+      scrub_cycles = cycle - scrub_start;
+      if (!sh_scrub_done) fail("scrub pass never ended");
+      $display("shadow-side scrub pass %0d cycles", scrub_cycles);
+      wait_cycles(4 * SLOTS + 100);
+      if (sh_pb_ded[row]) fail("row bounds not rebuilt");
+      if (sh_occ_ded[row*VWORDS]) fail("free bitmap word not rebuilt");
+      first = 1'b1;
+      high  = 0;
+      low   = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (occ_model(row, s)) begin
+          if (first) high = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
+          first = 1'b0;
+          low   = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
+        end
+        if (s < VAL_DATA_W && sh_occ_bits[row*SLOTS+s] !== occ_model(row, s))
+          fail($sformatf("free bitmap bit %0d of row %0d not rebuilt from the records", s, row));
+      end
+      if (int'(sh_pb_high[row*PRIO_W+:PRIO_W]) != high || int'(sh_pb_low[row*PRIO_W+:PRIO_W]) != low)
+        fail("row bounds differ from the records");
+      @(negedge clk);
+      ue_sh_pi_ld_en  = 1'b1;
+      ue_sh_pi_ld_row = ROW_W'(row);
+      @(negedge clk);
+      ue_sh_pi_ld_en = 1'b0;
+      @(negedge clk);
+      if (sh_pi_row_ded[slot]) fail("index entry not rebuilt");
+      if (sh_pi_row_prio[slot*PRIO_W+:PRIO_W] !==
+          rec[row%2][(row/2)*SLOTS+slot].meta[SH_PRIO_LSB+:PRIO_W])
+        fail("index entry differs from its record");
+      a = '0;
+      a[16] = 1'b1;
+      a[18+:ROW_W] = ROW_W'(row);
+      if (!saw_event(1'b1, ET_PRIO, a)) fail("no double-bit event for the row bounds");
+      if (!saw_event(1'b1, ET_PRIO, 24'(row * SLOTS + slot)))
+        fail("no double-bit event for the index entry");
+    end
+
+    repair_pct = 0;
+    wait_cycles(20);
+    $display("events seen %0d, shadow-lost pulses %0d, repair reads %0d", events.size(),
+             lost_pulses, repair_reads);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG_CYCLES);
+    $display("ERROR watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/common/dw_secded_enc.v
+rtl/sr/dw_sr_rbd.v
+-f dv/checkers/sh/rbd_checkers.f
+dv/unit/sr_rbd/tb_sr_rbd.sv

@@ -1,0 +1,235 @@
+// ============================================================================
+// dw_sh_evt.v: shadow-side error reports, one per cycle
+// ============================================================================
+
+module dw_sh_evt (
+    clk,
+    rst_n,
+    mt_active,
+    rec_rd_addr,
+    rec_ev_valid,
+    rec_ev_ded,
+    rec_ev_word,
+    rec_ev_syndrome,
+    map_ev_valid,
+    map_ev_ded,
+    map_ev_rid,
+    map_ev_syndrome,
+    pi_ev_valid,
+    pi_ev_ded,
+    pi_ev_pos,
+    pi_ev_syndrome,
+    pb_wb,
+    pb_new,
+    pb_syndrome,
+    occ_wb,
+    occ_new,
+    occ_syndrome,
+    sh_err_valid,
+    sh_err_ded,
+    sh_err_table,
+    sh_err_syndrome,
+    sh_err_addr,
+    sh_shadow_lost
+);
+
+  `include "dw_acl_defs.vh"
+
+  localparam integer BANKS = 2;
+  localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
+  localparam integer PB_CHK_W = dw_chk_w(2 * PRIO_W);
+  localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
+
+  // Event sources, in report order
+  localparam integer EV_SOURCES = 6;
+  localparam integer EV_W = 1 + ERR_TABLE_W + LOG_SYN_W + LOG_ADDR_W;
+
+  // Log address fields of the placement tables
+  localparam integer LA_BOUNDS_BIT = 16;
+  localparam integer LA_FREE_BIT = 17;
+  localparam integer LA_ROW_BIT = 18;
+  localparam integer VWORD_SHIFT = (VWORDS > 1) ? VWORD_W : 0;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+  input wire mt_active;
+
+  input wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
+  input wire [BANKS-1:0] rec_ev_valid;
+  input wire [BANKS-1:0] rec_ev_ded;
+  input wire [BANKS*3-1:0] rec_ev_word;
+  input wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
+  input wire map_ev_valid;
+  input wire map_ev_ded;
+  input wire [RID_W-1:0] map_ev_rid;
+  input wire [RM_CHK_W-1:0] map_ev_syndrome;
+  input wire pi_ev_valid;
+  input wire pi_ev_ded;
+  input wire [POS_W-1:0] pi_ev_pos;
+  input wire [PI_CHK_W-1:0] pi_ev_syndrome;
+  input wire [ROWS-1:0] pb_wb;
+  input wire [ROWS-1:0] pb_new;
+  input wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
+  input wire [OCC_WORDS-1:0] occ_wb;
+  input wire [OCC_WORDS-1:0] occ_new;
+  input wire [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
+
+  output reg sh_err_valid;
+  output reg sh_err_ded;
+  output reg [ERR_TABLE_W-1:0] sh_err_table;
+  output reg [LOG_SYN_W-1:0] sh_err_syndrome;
+  output reg [LOG_ADDR_W-1:0] sh_err_addr;
+  output reg sh_shadow_lost;
+
+  // ==========================================================================
+  // Sources
+  // ==========================================================================
+
+  integer i;
+  integer b;
+
+  // One holding register per source; an event that finds its register full
+  // is dropped, and the word is found again by a later read or scrub
+  reg [EV_SOURCES-1:0] ev_v_q;
+  reg [EV_W-1:0] ev_q[0:EV_SOURCES-1];
+  reg [EV_SOURCES-1:0] ev_in;
+  reg [EV_W-1:0] ev_in_data[0:EV_SOURCES-1];
+  reg [EV_SOURCES-1:0] ev_out;
+  reg ev_pick_any;
+  reg [2:0] ev_pick;
+  reg pb_wb_any;
+  reg [ROW_W-1:0] pb_wb_row;
+  reg occ_wb_any;
+  reg [OCC_WORD_W-1:0] occ_wb_word;
+  reg [LOG_ADDR_W-1:0] addr_tmp;
+  // Word indexes are shifted whole and cut to the row
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [OCC_WORD_W-1:0] occ_wb_shift;
+  /* verilator lint_restore */
+
+  always @(*) begin
+    pb_wb_any = 1'b0;
+    pb_wb_row = {ROW_W{1'b0}};
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (pb_wb[i] || pb_new[i]) begin
+        pb_wb_any = 1'b1;
+        pb_wb_row = i[ROW_W-1:0];
+      end
+    end
+    occ_wb_any  = 1'b0;
+    occ_wb_word = {OCC_WORD_W{1'b0}};
+    for (i = OCC_WORDS - 1; i >= 0; i = i - 1) begin
+      if (occ_wb[i] || occ_new[i]) begin
+        occ_wb_any  = 1'b1;
+        occ_wb_word = i[OCC_WORD_W-1:0];
+      end
+    end
+
+    for (i = 0; i < EV_SOURCES; i = i + 1) ev_in_data[i] = {EV_W{1'b0}};
+
+    // Record banks
+    for (b = 0; b < BANKS; b = b + 1) begin
+      ev_in[b] = rec_ev_valid[b];
+      addr_tmp = {LOG_ADDR_W{1'b0}};
+      addr_tmp[23] = b[0];
+      addr_tmp[3+:SH_ADDR_W] = rec_rd_addr[b*SH_ADDR_W+:SH_ADDR_W];
+      addr_tmp[2:0] = rec_ev_word[b*3+:3];
+      ev_in_data[b] = {
+        rec_ev_ded[b],
+        ET_SHADOW,
+        {{(LOG_SYN_W - SYN_W) {1'b0}}, rec_ev_syndrome[b*SYN_W+:SYN_W]},
+        addr_tmp
+      };
+    end
+
+    // Rule ID map
+    ev_in[2] = map_ev_valid;
+    ev_in_data[2] = {
+      map_ev_ded,
+      ET_RIDMAP,
+      {{(LOG_SYN_W - RM_CHK_W) {1'b0}}, map_ev_syndrome},
+      {{(LOG_ADDR_W - RID_W) {1'b0}}, map_ev_rid}
+    };
+
+    // Priority index
+    ev_in[3] = pi_ev_valid;
+    ev_in_data[3] = {
+      pi_ev_ded,
+      ET_PRIO,
+      {{(LOG_SYN_W - PI_CHK_W) {1'b0}}, pi_ev_syndrome},
+      {{(LOG_ADDR_W - POS_W) {1'b0}}, pi_ev_pos}
+    };
+
+    // Row bounds: a write-back, or a double-bit error seen for the first time
+    ev_in[4] = pb_wb_any;
+    addr_tmp = {LOG_ADDR_W{1'b0}};
+    addr_tmp[LA_BOUNDS_BIT] = 1'b1;
+    addr_tmp[LA_ROW_BIT+:ROW_W] = pb_wb_row;
+    ev_in_data[4] = {
+      pb_new[pb_wb_row],
+      ET_PRIO,
+      {{(LOG_SYN_W - PB_CHK_W) {1'b0}}, pb_syndrome[pb_wb_row*PB_CHK_W+:PB_CHK_W]},
+      addr_tmp
+    };
+
+    // Free bitmaps
+    ev_in[5] = occ_wb_any;
+    addr_tmp = {LOG_ADDR_W{1'b0}};
+    addr_tmp[LA_FREE_BIT] = 1'b1;
+    occ_wb_shift = occ_wb_word >> VWORD_SHIFT;
+    addr_tmp[LA_ROW_BIT+:ROW_W] = occ_wb_shift[ROW_W-1:0];
+    if (VWORDS > 1) addr_tmp[VWORD_W-1:0] = occ_wb_word[VWORD_W-1:0];
+    ev_in_data[5] = {
+      occ_new[occ_wb_word],
+      ET_PRIO,
+      {{(LOG_SYN_W - VAL_CHK_W) {1'b0}}, occ_syndrome[occ_wb_word*VAL_CHK_W+:VAL_CHK_W]},
+      addr_tmp
+    };
+
+    ev_pick_any = 1'b0;
+    ev_pick = 3'd0;
+    for (i = EV_SOURCES - 1; i >= 0; i = i - 1) begin
+      if (ev_v_q[i]) begin
+        ev_pick_any = 1'b1;
+        ev_pick = i[2:0];
+      end
+    end
+    ev_out = {EV_SOURCES{1'b0}};
+    if (ev_pick_any) ev_out[ev_pick] = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_v_q <= {EV_SOURCES{1'b0}};
+      sh_err_valid <= 1'b0;
+      sh_err_ded <= 1'b0;
+      sh_err_table <= {ERR_TABLE_W{1'b0}};
+      sh_err_syndrome <= {LOG_SYN_W{1'b0}};
+      sh_err_addr <= {LOG_ADDR_W{1'b0}};
+      sh_shadow_lost <= 1'b0;
+    end else begin
+      sh_shadow_lost <= |(rec_ev_valid & rec_ev_ded);
+      sh_err_valid   <= ev_pick_any;
+      if (ev_pick_any) begin
+        {sh_err_ded, sh_err_table, sh_err_syndrome, sh_err_addr} <= ev_q[ev_pick];
+      end
+      for (i = 0; i < EV_SOURCES; i = i + 1) begin
+        if (ev_in[i] && (!ev_v_q[i] || ev_out[i])) ev_v_q[i] <= mt_active;
+        else if (ev_out[i]) ev_v_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < EV_SOURCES; i = i + 1) begin
+      if (ev_in[i] && (!ev_v_q[i] || ev_out[i])) ev_q[i] <= ev_in_data[i];
+    end
+  end
+
+endmodule

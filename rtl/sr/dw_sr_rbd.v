@@ -1,0 +1,918 @@
+// ============================================================================
+// dw_sr_rbd.v: double-bit error rebuild from the rule shadow
+// ============================================================================
+
+module dw_sr_rbd (
+    clk,
+    rst_n,
+    pd_ded_valid,
+    pd_ded_ready,
+    pd_ded_table,
+    pd_ded_row,
+    pd_ded_stage,
+    pd_ded_word,
+    pd_ded_pos,
+    pd_ded_age,
+    rb_done_valid,
+    rb_done_table,
+    rb_done_row,
+    rb_done_stage,
+    rb_done_word,
+    rb_done_pos,
+    rb_tok_valid,
+    rb_tok_ready,
+    rb_tok_data,
+    rb_rep_data,
+    sr_lock_req,
+    ue_lock_ack,
+    ue_lost_fixed_valid,
+    ue_lost_fixed_row,
+    rb_sh_rd_req,
+    rb_sh_rd_addr,
+    sh_rb_rd_gnt,
+    sh_rb_rd_valid,
+    sh_rb_rd_value,
+    sh_rb_rd_mask,
+    sh_rb_rd_meta,
+    sh_rb_rd_ded,
+    sh_shadow_lost,
+    rb_open,
+    rb_stat_done,
+    rb_stat_cycles,
+    rb_shadow_lost
+);
+
+  `include "dw_acl_defs.vh"
+
+  // Job contexts, each one row with up to TARGETS words to rebuild. The job
+  // index is also the row flag reason the job sets.
+  localparam integer JOBS = 4;
+  localparam integer JOB_W = 2;
+  localparam integer TARGETS = 4;
+  localparam integer TGT_W = 2;
+  localparam integer ALL_TGTS = JOBS * TARGETS;
+  localparam integer TGT_LAST_INDEX = TARGETS - 1;
+  localparam [TGT_W-1:0] TGT_LAST = TGT_LAST_INDEX[TGT_W-1:0];
+  localparam integer BANKS = 2;
+
+  localparam integer CNT_W = SLOT_W + 1;
+  localparam [CNT_W-1:0] CNT_FULL = SLOTS[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam integer STAT_W = 16;
+  localparam [STAT_W-1:0] STAT_MAX = {STAT_W{1'b1}};
+
+  // In-order record of the reads in flight on each bank
+  localparam integer RET_DEPTH = 4;
+  localparam integer RET_PTR_W = 2;
+  localparam integer RET_W = SLOT_W + TARGETS;
+  localparam [RET_PTR_W:0] RET_FULL = RET_DEPTH[RET_PTR_W:0];
+
+  // The repair word must stay on rb_rep_data until its token has reached
+  // the stage it repairs, one cycle per stage after the array entry, so the
+  // next word waits this long after the token is taken.
+  localparam integer REP_HOLD_BASE = TOK_ENTRY_CYCLES + 6;
+  localparam integer REP_HOLD = REP_HOLD_BASE + STAGES;
+  localparam integer HOLD_W = $clog2(REP_HOLD + 1);
+  localparam [HOLD_W-1:0] HOLD_BASE = REP_HOLD_BASE[HOLD_W-1:0];
+
+  // Target kinds
+  localparam [1:0] TG_ARRAY = 2'd0;
+  localparam [1:0] TG_VALID = 2'd1;
+  localparam [1:0] TG_ACTION = 2'd2;
+
+  // Job states
+  localparam [2:0] JS_FREE = 3'd0;
+  localparam [2:0] JS_FLAG = 3'd1;
+  localparam [2:0] JS_LOCK = 3'd2;
+  localparam [2:0] JS_READ = 3'd3;
+  localparam [2:0] JS_SEND = 3'd4;
+  localparam [2:0] JS_PARK = 3'd5;
+  localparam [2:0] JS_DONE = 3'd6;
+
+  // Sender states
+  localparam [1:0] SD_STAGE = 2'd0;
+  localparam [1:0] SD_EMIT = 2'd1;
+  localparam [1:0] SD_CLEAR = 2'd2;
+  localparam [1:0] SD_DRAIN = 2'd3;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire pd_ded_valid;
+  output reg pd_ded_ready;
+  input wire [ERR_TABLE_W-1:0] pd_ded_table;
+  input wire [ROW_W-1:0] pd_ded_row;
+  input wire [STAGE_W-1:0] pd_ded_stage;
+  input wire [WORD_W-1:0] pd_ded_word;
+  input wire [POS_W-1:0] pd_ded_pos;
+  input wire [STAT_W-1:0] pd_ded_age;
+
+  output reg rb_done_valid;
+  output reg [ERR_TABLE_W-1:0] rb_done_table;
+  output reg [ROW_W-1:0] rb_done_row;
+  output reg [STAGE_W-1:0] rb_done_stage;
+  output reg [WORD_W-1:0] rb_done_word;
+  output reg [POS_W-1:0] rb_done_pos;
+
+  output reg rb_tok_valid;
+  input wire rb_tok_ready;
+  output reg [TOK_W-1:0] rb_tok_data;
+  output reg [ARR_CW_W-1:0] rb_rep_data;
+
+  output wire [ROWS-1:0] sr_lock_req;
+  input wire [ROWS-1:0] ue_lock_ack;
+  input wire ue_lost_fixed_valid;
+  input wire [ROW_W-1:0] ue_lost_fixed_row;
+
+  output reg [BANKS-1:0] rb_sh_rd_req;
+  output reg [BANKS*SH_ADDR_W-1:0] rb_sh_rd_addr;
+  input wire [BANKS-1:0] sh_rb_rd_gnt;
+  input wire [BANKS-1:0] sh_rb_rd_valid;
+  input wire [BANKS*KEY_BITS-1:0] sh_rb_rd_value;
+  input wire [BANKS*KEY_BITS-1:0] sh_rb_rd_mask;
+  input wire [BANKS*SH_META_W-1:0] sh_rb_rd_meta;
+  input wire [BANKS-1:0] sh_rb_rd_ded;
+  input wire sh_shadow_lost;
+
+  output wire rb_open;
+  output reg rb_stat_done;
+  output reg [STAT_W-1:0] rb_stat_cycles;
+  output reg rb_shadow_lost;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+
+  reg [2:0] js_q[0:JOBS-1];
+  reg [ROW_W-1:0] jrow_q[0:JOBS-1];
+  reg [JOBS-1:0] jflag_q;
+  reg [JOBS-1:0] jfixed_q;
+  reg [SLOT_W-1:0] jcur_q[0:JOBS-1];
+  reg [JOBS*JOBS-1:0] older_q;
+
+  reg [ALL_TGTS-1:0] tv_q;
+  reg [1:0] tkind_q[0:ALL_TGTS-1];
+  reg [STAGE_W-1:0] tstage_q[0:ALL_TGTS-1];
+  reg [WORD_W-1:0] tword_q[0:ALL_TGTS-1];
+  reg [POS_W-1:0] tpos_q[0:ALL_TGTS-1];
+  reg [CNT_W-1:0] tcnt_q[0:ALL_TGTS-1];
+  reg [ALL_TGTS-1:0] tlost_q;
+  reg [ALL_TGTS-1:0] trep_q;
+  reg [SLOTS-1:0] tacc_q[0:ALL_TGTS-1];
+  reg [ACT_W-1:0] tact_q[0:ALL_TGTS-1];
+  reg [RID_W-1:0] trid_q[0:ALL_TGTS-1];
+  reg [STAT_W-1:0] tcyc_q[0:ALL_TGTS-1];
+
+  reg [BANKS-1:0] own_v_q;
+  reg [JOB_W-1:0] own_q[0:BANKS-1];
+  reg [RET_W-1:0] ret_q[0:BANKS-1][0:RET_DEPTH-1];
+  reg [RET_PTR_W-1:0] ret_wr_q[0:BANKS-1];
+  reg [RET_PTR_W-1:0] ret_rd_q[0:BANKS-1];
+  reg [RET_PTR_W:0] ret_cnt_q[0:BANKS-1];
+
+  reg sd_v_q;
+  reg [1:0] sd_st_q;
+  reg [JOB_W-1:0] sd_job_q;
+  reg [TGT_W-1:0] sd_tgt_q;
+  reg [1:0] sd_kind_q;
+  reg [SLOTS-1:0] sd_word_q;
+  reg [VAL_DATA_W-1:0] sd_vdata_q;
+  reg [TOK_W-1:0] sd_tok_q;
+  reg [HOLD_W-1:0] hold_q;
+
+  reg byp_v_q;
+  reg [ERR_TABLE_W-1:0] byp_table_q;
+  reg [ROW_W-1:0] byp_row_q;
+  reg [STAGE_W-1:0] byp_stage_q;
+  reg [WORD_W-1:0] byp_word_q;
+  reg [POS_W-1:0] byp_pos_q;
+
+  reg [ROWS-1:0] lock_req_q;
+
+  // ==========================================================================
+  // Job summaries
+  // ==========================================================================
+
+  reg [JOBS-1:0] j_busy;
+  reg [JOBS-1:0] j_locking;
+  reg [JOBS-1:0] j_reading;
+  reg [JOBS-1:0] j_sending;
+  reg [JOBS-1:0] j_need_read;
+  reg [JOBS-1:0] j_lost;
+  reg [JOBS-1:0] j_has_tgt;
+  reg [ROWS-1:0] lock_want;
+  integer jx;
+  integer kx;
+
+  always @(*) begin
+    lock_want = {ROWS{1'b0}};
+    for (jx = 0; jx < JOBS; jx = jx + 1) begin
+      j_busy[jx] = (js_q[jx] != JS_FREE);
+      j_locking[jx] = (js_q[jx] == JS_FLAG) | (js_q[jx] == JS_LOCK) | (js_q[jx] == JS_READ) |
+          (js_q[jx] == JS_SEND);
+      j_reading[jx] = (js_q[jx] == JS_READ);
+      j_sending[jx] = (js_q[jx] == JS_SEND);
+      j_need_read[jx] = 1'b0;
+      j_lost[jx] = 1'b0;
+      j_has_tgt[jx] = 1'b0;
+      for (kx = 0; kx < TARGETS; kx = kx + 1) begin
+        if (tv_q[jx*TARGETS+kx] && (tcnt_q[jx*TARGETS+kx] != CNT_FULL)) j_need_read[jx] = 1'b1;
+        if (tv_q[jx*TARGETS+kx] && tlost_q[jx*TARGETS+kx]) j_lost[jx] = 1'b1;
+        if (tv_q[jx*TARGETS+kx]) j_has_tgt[jx] = 1'b1;
+      end
+      if (j_locking[jx]) lock_want[jrow_q[jx]] = 1'b1;
+    end
+  end
+
+  // A request is raised only while the acknowledge is low, so an acknowledge
+  // left over from a request that has just fallen is never taken as fresh
+  assign sr_lock_req = lock_want & (lock_req_q | ~ue_lock_ack);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lock_req_q <= {ROWS{1'b0}};
+    else lock_req_q <= sr_lock_req;
+  end
+
+  assign rb_open = (|j_busy) | byp_v_q;
+
+  // Valid word of a slot, from its top bits
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [VWORD_W-1:0] t_vword;
+    input [SLOT_W-1:0] slot;
+    begin
+      t_vword = slot[SLOT_W-1-:VWORD_W];
+    end
+  endfunction
+  /* verilator lint_restore */
+
+  // Oldest job of a set, by the age matrix
+  function automatic [JOBS-1:0] oldest_of;
+    input [JOBS-1:0] set;
+    input [JOBS*JOBS-1:0] older;
+    integer a;
+    integer b;
+    begin
+      oldest_of = {JOBS{1'b0}};
+      for (a = 0; a < JOBS; a = a + 1) begin
+        oldest_of[a] = set[a];
+        for (b = 0; b < JOBS; b = b + 1) begin
+          if ((b != a) && set[b] && older[b*JOBS+a]) oldest_of[a] = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [JOB_W-1:0] index_of;
+    input [JOBS-1:0] onehot;
+    integer a;
+    begin
+      index_of = {JOB_W{1'b0}};
+      for (a = JOBS - 1; a >= 0; a = a - 1) begin
+        if (onehot[a]) index_of = a[JOB_W-1:0];
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Intake
+  // ==========================================================================
+
+  reg [1:0] in_kind;
+  reg in_bypass;
+  reg [ROW_W-1:0] in_row;
+  reg in_join_ok;
+  reg [JOB_W-1:0] in_join_job;
+  reg [TGT_W-1:0] in_join_tgt;
+  reg in_open_ok;
+  reg [JOB_W-1:0] in_open_job;
+  reg [TGT_W-1:0] free_tgt;
+  reg free_any;
+  wire in_take;
+  wire in_join;
+  wire in_open;
+
+  always @(*) begin
+    in_bypass = 1'b0;
+    in_kind   = TG_ARRAY;
+    case (pd_ded_table)
+      ET_ARRAY:  in_kind = TG_ARRAY;
+      ET_VALID:  in_kind = TG_VALID;
+      ET_ACTION: in_kind = TG_ACTION;
+      default:   in_bypass = 1'b1;
+    endcase
+    in_row = (in_kind == TG_ACTION) ? pd_ded_pos[POS_W-1:SLOT_W] : pd_ded_row;
+
+    in_join_ok = 1'b0;
+    in_join_job = {JOB_W{1'b0}};
+    in_join_tgt = {TGT_W{1'b0}};
+    in_open_ok = 1'b0;
+    in_open_job = {JOB_W{1'b0}};
+    for (jx = JOBS - 1; jx >= 0; jx = jx - 1) begin
+      free_any = 1'b0;
+      free_tgt = {TGT_W{1'b0}};
+      for (kx = TARGETS - 1; kx >= 0; kx = kx - 1) begin
+        if (!tv_q[jx*TARGETS+kx]) begin
+          free_any = 1'b1;
+          free_tgt = kx[TGT_W-1:0];
+        end
+      end
+      if (((js_q[jx] == JS_FLAG) || (js_q[jx] == JS_LOCK) || (js_q[jx] == JS_READ)) &&
+          (jrow_q[jx] == in_row) && (jflag_q[jx] || (in_kind == TG_ACTION)) && free_any) begin
+        in_join_ok  = 1'b1;
+        in_join_job = jx[JOB_W-1:0];
+        in_join_tgt = free_tgt;
+      end
+      if (js_q[jx] == JS_FREE) begin
+        in_open_ok  = 1'b1;
+        in_open_job = jx[JOB_W-1:0];
+      end
+    end
+    pd_ded_ready = in_bypass ? ~byp_v_q : (in_join_ok | in_open_ok);
+  end
+
+  assign in_take = pd_ded_valid & pd_ded_ready & ~in_bypass;
+  assign in_join = in_take & in_join_ok;
+  assign in_open = in_take & ~in_join_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_v_q <= 1'b0;
+      byp_table_q <= {ERR_TABLE_W{1'b0}};
+      byp_row_q <= {ROW_W{1'b0}};
+      byp_stage_q <= {STAGE_W{1'b0}};
+      byp_word_q <= {WORD_W{1'b0}};
+      byp_pos_q <= {POS_W{1'b0}};
+    end else if (pd_ded_valid && pd_ded_ready && in_bypass) begin
+      byp_v_q <= 1'b1;
+      byp_table_q <= pd_ded_table;
+      byp_row_q <= pd_ded_row;
+      byp_stage_q <= pd_ded_stage;
+      byp_word_q <= pd_ded_word;
+      byp_pos_q <= pd_ded_pos;
+    end else if (byp_v_q) begin
+      byp_v_q <= 1'b0;
+    end
+  end
+
+  // ==========================================================================
+  // Shadow readers, one per bank
+  // ==========================================================================
+
+  reg [JOBS-1:0] bank_set;
+  reg [JOBS-1:0] bank_pick;
+  reg [BANKS-1:0] own_take;
+  reg [JOB_W-1:0] own_next[0:BANKS-1];
+  reg [BANKS-1:0] own_done;
+  reg [BANKS-1:0] issue;
+  reg [BANKS-1:0] ret_pop;
+  reg [RET_W-1:0] ret_head[0:BANKS-1];
+  reg [ROW_W-1:0] own_row;
+  reg [SH_ADDR_W-1:0] own_addr;
+  // The base is formed wide and cut to the address
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SH_ADDR_W+ROW_W-1:0] own_base;
+  /* verilator lint_restore */
+  integer bx;
+
+  always @(*) begin
+    rb_sh_rd_req  = {BANKS{1'b0}};
+    rb_sh_rd_addr = {(BANKS * SH_ADDR_W) {1'b0}};
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      for (jx = 0; jx < JOBS; jx = jx + 1) begin
+        bank_set[jx] = j_reading[jx] & (jrow_q[jx][0] == bx[0]);
+      end
+      bank_pick = oldest_of(bank_set, older_q);
+      own_take[bx] = ~own_v_q[bx] & (|bank_set);
+      own_next[bx] = index_of(bank_pick);
+      ret_head[bx] = ret_q[bx][ret_rd_q[bx]];
+      ret_pop[bx] = sh_rb_rd_valid[bx] & (ret_cnt_q[bx] != {(RET_PTR_W + 1) {1'b0}});
+
+      own_row = jrow_q[own_q[bx]];
+      own_base = ({{SH_ADDR_W{1'b0}}, own_row} >> 1) << SLOT_W;
+      own_addr = own_base[SH_ADDR_W-1:0] | {{(SH_ADDR_W - SLOT_W) {1'b0}}, jcur_q[own_q[bx]]};
+      rb_sh_rd_req[bx] = own_v_q[bx] & j_need_read[own_q[bx]] & (ret_cnt_q[bx] != RET_FULL);
+      rb_sh_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W] = own_addr;
+
+
+      // The pass ends once every target has seen every slot and the last
+      // read has returned; a target joining in this cycle keeps it open
+      own_done[bx] = own_v_q[bx] & ~j_need_read[own_q[bx]] &
+                    (ret_cnt_q[bx] == {(RET_PTR_W + 1) {1'b0}}) & ~(in_join & (in_join_job == own_q[bx]));
+    end
+  end
+
+  // Reads granted this cycle
+  always @(*) begin
+    issue = rb_sh_rd_req & sh_rb_rd_gnt;
+  end
+
+
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_v_q <= {BANKS{1'b0}};
+      for (bx = 0; bx < BANKS; bx = bx + 1) begin
+        own_q[bx] <= {JOB_W{1'b0}};
+        ret_wr_q[bx] <= {RET_PTR_W{1'b0}};
+        ret_rd_q[bx] <= {RET_PTR_W{1'b0}};
+        ret_cnt_q[bx] <= {(RET_PTR_W + 1) {1'b0}};
+      end
+    end else begin
+      for (bx = 0; bx < BANKS; bx = bx + 1) begin
+        if (own_take[bx]) begin
+          own_v_q[bx] <= 1'b1;
+          own_q[bx]   <= own_next[bx];
+        end else if (own_done[bx]) begin
+          own_v_q[bx] <= 1'b0;
+        end
+        if (issue[bx]) ret_wr_q[bx] <= ret_wr_q[bx] + 1'b1;
+        if (ret_pop[bx]) ret_rd_q[bx] <= ret_rd_q[bx] + 1'b1;
+        if (issue[bx] && !ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] + 1'b1;
+        else if (!issue[bx] && ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] - 1'b1;
+      end
+    end
+  end
+
+  // Slot and target set of every read in flight
+  reg [TARGETS-1:0] issue_mask[0:BANKS-1];
+
+  always @(*) begin
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      for (kx = 0; kx < TARGETS; kx = kx + 1) begin
+        issue_mask[bx][kx] = tv_q[own_q[bx]*TARGETS+kx] &
+            (tcnt_q[own_q[bx]*TARGETS+kx] != CNT_FULL);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      if (issue[bx]) ret_q[bx][ret_wr_q[bx]] <= {issue_mask[bx], jcur_q[own_q[bx]]};
+    end
+  end
+
+  // ==========================================================================
+  // Sender
+  // ==========================================================================
+
+  reg [JOBS-1:0] send_pick;
+  reg flagset_any;
+  reg [JOB_W-1:0] flagset_job;
+  wire tok_free;
+  wire rep_busy;
+  wire sd_take;
+  reg sd_load;
+  reg sd_clear_load;
+  reg sd_skip;
+  reg [TOK_W-1:0] tok_next;
+  reg tok_load;
+  reg [ALL_TGTS-1:0] sd_tgt_end;
+  wire [ARR_CHK_W-1:0] sd_chk;
+  wire [VAL_CHK_W-1:0] sd_vchk;
+  wire [ALL_TGTS-1:0] t_reported;
+  reg [TGT_W+JOB_W-1:0] sd_t;
+
+  assign tok_free = ~rb_tok_valid | rb_tok_ready;
+  assign rep_busy = (hold_q != {HOLD_W{1'b0}}) |
+      (rb_tok_valid & (rb_tok_data[TOK_KIND_W-1:0] == TK_REPAIR));
+  assign sd_take = ~sd_v_q & (|j_sending);
+
+  always @(*) begin
+    send_pick   = oldest_of(j_sending, older_q);
+
+    // Flag set of a newly opened job goes out ahead of the sender
+    flagset_any = 1'b0;
+    flagset_job = {JOB_W{1'b0}};
+    for (jx = JOBS - 1; jx >= 0; jx = jx - 1) begin
+      if ((js_q[jx] == JS_FLAG) && jflag_q[jx]) begin
+        flagset_any = 1'b1;
+        flagset_job = jx[JOB_W-1:0];
+      end
+    end
+
+    sd_t = {sd_job_q, sd_tgt_q};
+    sd_load = 1'b0;
+    sd_clear_load = 1'b0;
+    sd_skip = 1'b0;
+    tok_load = 1'b0;
+    tok_next = {TOK_W{1'b0}};
+    if (tok_free && flagset_any) begin
+      tok_load = 1'b1;
+      tok_next[TOK_KIND_W-1:0] = TK_FLAG;
+      tok_next[TF_ROW+:ROW_W] = jrow_q[flagset_job];
+      tok_next[TF_SET] = 1'b1;
+      tok_next[TF_REASON+:FLAG_REASON_W] = {{(FLAG_REASON_W - JOB_W) {1'b0}}, flagset_job};
+    end else if (tok_free && sd_v_q && (sd_st_q == SD_EMIT) &&
+                 !((sd_kind_q == TG_ARRAY) && rep_busy)) begin
+      tok_load = 1'b1;
+      sd_load  = 1'b1;
+      tok_next = sd_tok_q;
+      if (sd_kind_q == TG_VALID) tok_next[TVR_CHK+:VAL_CHK_W] = sd_vchk;
+    end else if (tok_free && sd_v_q && (sd_st_q == SD_CLEAR) && jflag_q[sd_job_q] &&
+                 !j_lost[sd_job_q]) begin
+      tok_load = 1'b1;
+      sd_clear_load = 1'b1;
+      tok_next[TOK_KIND_W-1:0] = TK_FLAG;
+      tok_next[TF_ROW+:ROW_W] = jrow_q[sd_job_q];
+      tok_next[TF_SET] = 1'b0;
+      tok_next[TF_REASON+:FLAG_REASON_W] = {{(FLAG_REASON_W - JOB_W) {1'b0}}, sd_job_q};
+    end
+
+    // Action words of lost records keep their error until the retry
+    sd_skip = ~tv_q[sd_t] | trep_q[sd_t] | ((tkind_q[sd_t] == TG_ACTION) & tlost_q[sd_t]);
+
+    sd_tgt_end = {ALL_TGTS{1'b0}};
+    if (sd_v_q && (sd_st_q == SD_DRAIN) && !rb_tok_valid) begin
+      for (kx = 0; kx < TARGETS; kx = kx + 1) sd_tgt_end[sd_job_q*TARGETS+kx] = 1'b1;
+    end
+  end
+
+  dw_secded_enc #(
+      .DATA_W(ARR_DATA_W)
+  ) u_enc (
+      .data (sd_word_q),
+      .check(sd_chk)
+  );
+
+  dw_secded_enc #(
+      .DATA_W(VAL_DATA_W)
+  ) u_venc (
+      .data (sd_vdata_q),
+      .check(sd_vchk)
+  );
+
+  // Word and token of the staged target
+  reg [VAL_DATA_W-1:0] stage_vdata;
+  reg [VWORD_W-1:0] stage_vsel;
+  reg [TOK_W-1:0] stage_tok;
+
+  always @(*) begin
+    stage_vsel  = (VWORDS > 1) ? tword_q[sd_t][VWORD_W-1:0] : {VWORD_W{1'b0}};
+    stage_vdata = tacc_q[sd_t][stage_vsel*VAL_DATA_W+:VAL_DATA_W];
+    stage_tok   = {TOK_W{1'b0}};
+    case (tkind_q[sd_t])
+      TG_ARRAY: begin
+        stage_tok[TOK_KIND_W-1:0] = TK_REPAIR;
+        stage_tok[TR_ROW+:ROW_W] = jrow_q[sd_job_q];
+        stage_tok[TR_STAGE+:STAGE_W] = tstage_q[sd_t];
+        stage_tok[TR_WORD+:WORD_W] = tword_q[sd_t];
+      end
+      TG_VALID: begin
+        stage_tok[TOK_KIND_W-1:0] = TK_VREPAIR;
+        stage_tok[TVR_ROW+:ROW_W] = jrow_q[sd_job_q];
+        stage_tok[TVR_VWORD+:VWORD_W] = tword_q[sd_t][VWORD_W-1:0];
+        stage_tok[TVR_DATA+:VAL_DATA_W] = stage_vdata;
+      end
+      default: begin
+        stage_tok[TOK_KIND_W-1:0] = TK_ACT;
+        stage_tok[TA_POS+:POS_W]  = tpos_q[sd_t];
+        stage_tok[TA_ACT+:ACT_W]  = tact_q[sd_t];
+        stage_tok[TA_RID+:RID_W]  = trid_q[sd_t];
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sd_v_q <= 1'b0;
+      sd_st_q <= SD_STAGE;
+      sd_job_q <= {JOB_W{1'b0}};
+      sd_tgt_q <= {TGT_W{1'b0}};
+      sd_kind_q <= TG_ARRAY;
+      sd_tok_q <= {TOK_W{1'b0}};
+      sd_vdata_q <= {VAL_DATA_W{1'b0}};
+      rb_tok_valid <= 1'b0;
+      rb_tok_data <= {TOK_W{1'b0}};
+      hold_q <= {HOLD_W{1'b0}};
+    end else begin
+      if (tok_load) begin
+        rb_tok_valid <= 1'b1;
+        rb_tok_data  <= tok_next;
+      end else if (rb_tok_ready) begin
+        rb_tok_valid <= 1'b0;
+      end
+
+      if (rb_tok_valid && rb_tok_ready && (rb_tok_data[TOK_KIND_W-1:0] == TK_REPAIR))
+        hold_q <= HOLD_BASE + {{(HOLD_W - STAGE_W) {1'b0}}, rb_tok_data[TR_STAGE+:STAGE_W]};
+      else if (hold_q != {HOLD_W{1'b0}}) hold_q <= hold_q - 1'b1;
+
+      if (sd_take) begin
+        sd_v_q   <= 1'b1;
+        sd_st_q  <= SD_STAGE;
+        sd_job_q <= index_of(send_pick);
+        sd_tgt_q <= {TGT_W{1'b0}};
+      end else if (sd_v_q) begin
+        case (sd_st_q)
+          SD_STAGE: begin
+            if (!sd_skip) begin
+              sd_kind_q  <= tkind_q[sd_t];
+              sd_tok_q   <= stage_tok;
+              sd_vdata_q <= stage_vdata;
+              sd_st_q    <= SD_EMIT;
+            end else if (sd_tgt_q == TGT_LAST) begin
+              sd_st_q <= SD_CLEAR;
+            end else begin
+              sd_tgt_q <= sd_tgt_q + 1'b1;
+            end
+          end
+          SD_EMIT: begin
+            if (sd_load) begin
+              if (sd_tgt_q == TGT_LAST) sd_st_q <= SD_CLEAR;
+              else begin
+                sd_tgt_q <= sd_tgt_q + 1'b1;
+                sd_st_q  <= SD_STAGE;
+              end
+            end
+          end
+          SD_CLEAR: begin
+            if (sd_clear_load || !jflag_q[sd_job_q] || j_lost[sd_job_q]) sd_st_q <= SD_DRAIN;
+          end
+          default: begin
+            if (!rb_tok_valid) sd_v_q <= 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // The array word is staged one cycle ahead so the encoder sees a register
+  always @(posedge clk) begin
+    if (sd_v_q && (sd_st_q == SD_STAGE) && !sd_skip) sd_word_q <= tacc_q[sd_t];
+    if (sd_load && (sd_kind_q == TG_ARRAY)) rb_rep_data <= {sd_chk, sd_word_q};
+  end
+
+  // ==========================================================================
+  // Jobs
+  // ==========================================================================
+
+  wire [JOBS-1:0] lock_ok;
+  reg  [JOBS-1:0] job_read_end;
+  reg  [JOBS-1:0] fixed_now;
+
+  genvar jg;
+  generate
+    for (jg = 0; jg < JOBS; jg = jg + 1) begin : g_lock_ok
+      assign lock_ok[jg] = sr_lock_req[jrow_q[jg]] & ue_lock_ack[jrow_q[jg]];
+    end
+  endgenerate
+
+  always @(*) begin
+    for (jx = 0; jx < JOBS; jx = jx + 1) begin
+      job_read_end[jx] = 1'b0;
+      for (bx = 0; bx < BANKS; bx = bx + 1) begin
+        if (own_done[bx] && (own_q[bx] == jx[JOB_W-1:0])) job_read_end[jx] = 1'b1;
+      end
+      fixed_now[jx] = ue_lost_fixed_valid & (ue_lost_fixed_row == jrow_q[jx]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jflag_q  <= {JOBS{1'b0}};
+      jfixed_q <= {JOBS{1'b0}};
+      older_q  <= {(JOBS * JOBS) {1'b0}};
+      for (jx = 0; jx < JOBS; jx = jx + 1) begin
+        js_q[jx]   <= JS_FREE;
+        jrow_q[jx] <= {ROW_W{1'b0}};
+        jcur_q[jx] <= {SLOT_W{1'b0}};
+      end
+    end else begin
+      for (jx = 0; jx < JOBS; jx = jx + 1) begin
+        for (bx = 0; bx < BANKS; bx = bx + 1) begin
+          if (issue[bx] && (own_q[bx] == jx[JOB_W-1:0])) jcur_q[jx] <= jcur_q[jx] + 1'b1;
+        end
+
+        if ((js_q[jx] == JS_SEND) || (js_q[jx] == JS_PARK)) begin
+          if (fixed_now[jx]) jfixed_q[jx] <= 1'b1;
+        end
+
+        case (js_q[jx])
+          JS_FREE: begin
+            if (in_open && (in_open_job == jx[JOB_W-1:0])) begin
+              js_q[jx] <= JS_FLAG;
+              jrow_q[jx] <= in_row;
+              jflag_q[jx] <= (in_kind != TG_ACTION);
+              jfixed_q[jx] <= 1'b0;
+              for (kx = 0; kx < JOBS; kx = kx + 1) begin
+                older_q[kx*JOBS+jx] <= (kx != jx) & j_busy[kx];
+                older_q[jx*JOBS+kx] <= 1'b0;
+              end
+            end
+          end
+          JS_FLAG: begin
+            if (!jflag_q[jx] || (tok_free && flagset_any && (flagset_job == jx[JOB_W-1:0])))
+              js_q[jx] <= JS_LOCK;
+          end
+          JS_LOCK: begin
+            if (lock_ok[jx]) js_q[jx] <= JS_READ;
+          end
+          JS_READ: begin
+            if (job_read_end[jx]) js_q[jx] <= JS_SEND;
+          end
+          JS_SEND: begin
+            if (sd_tgt_end[jx*TARGETS]) js_q[jx] <= j_lost[jx] ? JS_PARK : JS_DONE;
+          end
+          JS_PARK: begin
+            // A retry starts a fresh pass under the reason still set
+            if (jfixed_q[jx] || fixed_now[jx]) begin
+              js_q[jx] <= JS_LOCK;
+              jfixed_q[jx] <= 1'b0;
+            end
+          end
+          default: begin
+            if (!j_has_tgt[jx]) js_q[jx] <= JS_FREE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Targets
+  // ==========================================================================
+
+  reg [BANKS*KEY_BITS-1:0] rd_value;
+  reg [BANKS*KEY_BITS-1:0] rd_mask;
+  reg [BANKS*SH_META_W-1:0] rd_meta;
+  reg [ALL_TGTS-1:0] t_capture;
+  reg [SLOT_W-1:0] t_slot[0:ALL_TGTS-1];
+  reg [ALL_TGTS-1:0] t_bit;
+  reg [ALL_TGTS-1:0] t_lost_hit;
+  reg [ALL_TGTS-1:0] t_issue;
+  reg [ALL_TGTS-1:0] t_retry;
+  reg [ALL_TGTS-1:0] t_open;
+  reg [ACT_W-1:0] t_act[0:ALL_TGTS-1];
+  reg [RID_W-1:0] t_rid[0:ALL_TGTS-1];
+  integer tx;
+  integer tb;
+  reg [JOB_W-1:0] tj;
+  reg [TARGETS-1:0] ret_mask;
+  reg [TGT_W-1:0] tk;
+  reg [STRIDE-1:0] nib_value;
+  reg [STRIDE-1:0] nib_mask;
+  // Only the state, action and rule ID of a record are used here
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [SH_META_W-1:0] meta_b;
+  /* verilator lint_restore */
+  reg live_b;
+  reg valid_b;
+
+  always @(*) begin
+    rd_value = sh_rb_rd_value;
+    rd_mask  = sh_rb_rd_mask;
+    rd_meta  = sh_rb_rd_meta;
+    for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
+      tj = tx[TGT_W+JOB_W-1:TGT_W];
+      tk = tx[TGT_W-1:0];
+      tb = {31'd0, jrow_q[tj][0]};
+      ret_mask = ret_head[tb][SLOT_W+:TARGETS];
+      t_capture[tx] = ret_pop[tb] & own_v_q[tb] & (own_q[tb] == tj) & ret_mask[tk] & tv_q[tx];
+      t_slot[tx] = ret_head[tb][SLOT_W-1:0];
+      nib_value = rd_value[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];
+      nib_mask = rd_mask[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];
+      meta_b = rd_meta[tb*SH_META_W+:SH_META_W];
+      t_act[tx] = meta_b[SH_ACT_LSB+:ACT_W];
+      t_rid[tx] = meta_b[SH_RID_LSB+:RID_W];
+      live_b = (meta_b[SH_STATE_LSB+:SH_STATE_W] != SH_EMPTY);
+      valid_b = (meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID);
+      t_bit[tx] = 1'b0;
+      t_lost_hit[tx] = 1'b0;
+      case (tkind_q[tx])
+        TG_ARRAY: begin
+          t_bit[tx] = live_b & ~|((tword_q[tx] ^ nib_value) & nib_mask) & ~sh_rb_rd_ded[tb];
+          t_lost_hit[tx] = sh_rb_rd_ded[tb];
+        end
+        TG_VALID: begin
+          t_bit[tx] = valid_b & ~sh_rb_rd_ded[tb];
+          t_lost_hit[tx] = sh_rb_rd_ded[tb] &
+              ((VWORDS == 1) | (t_vword(t_slot[tx]) == tword_q[tx][VWORD_W-1:0]));
+        end
+        default: begin
+          t_lost_hit[tx] = sh_rb_rd_ded[tb] & (t_slot[tx] == tpos_q[tx][SLOT_W-1:0]);
+        end
+      endcase
+      t_issue[tx] = issue[tb] & (own_q[tb] == tj) & issue_mask[tb][tk];
+      t_retry[tx] = (js_q[tj] == JS_PARK) & tlost_q[tx] & (jfixed_q[tj] | fixed_now[tj]);
+      t_open[tx] = (in_join & (in_join_job == tj) & (in_join_tgt == tk)) |
+          (in_open & (in_open_job == tj) & (tk == {TGT_W{1'b0}}));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tv_q <= {ALL_TGTS{1'b0}};
+      tlost_q <= {ALL_TGTS{1'b0}};
+      trep_q <= {ALL_TGTS{1'b0}};
+      for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
+        tkind_q[tx]  <= TG_ARRAY;
+        tstage_q[tx] <= {STAGE_W{1'b0}};
+        tword_q[tx]  <= {WORD_W{1'b0}};
+        tpos_q[tx]   <= {POS_W{1'b0}};
+        tcnt_q[tx]   <= {CNT_W{1'b0}};
+        tcyc_q[tx]   <= {STAT_W{1'b0}};
+      end
+    end else begin
+      for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
+        if (tv_q[tx] && (tcyc_q[tx] != STAT_MAX)) tcyc_q[tx] <= tcyc_q[tx] + 1'b1;
+        if (t_issue[tx]) tcnt_q[tx] <= tcnt_q[tx] + CNT_ONE;
+        if (t_capture[tx] && t_lost_hit[tx]) tlost_q[tx] <= 1'b1;
+
+        if (t_open[tx]) begin
+          tv_q[tx] <= 1'b1;
+          tkind_q[tx] <= in_kind;
+          tstage_q[tx] <= pd_ded_stage;
+          tword_q[tx] <= pd_ded_word;
+          tpos_q[tx] <= pd_ded_pos;
+          tcnt_q[tx] <= {CNT_W{1'b0}};
+          tlost_q[tx] <= 1'b0;
+          trep_q[tx] <= 1'b0;
+          tcyc_q[tx] <= (pd_ded_age == STAT_MAX) ? STAT_MAX : pd_ded_age + 1'b1;
+        end else if (t_retry[tx]) begin
+          tcnt_q[tx]  <= {CNT_W{1'b0}};
+          tlost_q[tx] <= 1'b0;
+        end else if (sd_tgt_end[tx]) begin
+          trep_q[tx] <= tv_q[tx] & ~tlost_q[tx];
+        end else if (t_reported[tx]) begin
+          tv_q[tx]   <= 1'b0;
+          trep_q[tx] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Collected bits, action and rule ID
+  always @(posedge clk) begin
+    for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
+      if (t_open[tx] || t_retry[tx]) tacc_q[tx] <= {SLOTS{1'b0}};
+      else if (t_capture[tx]) tacc_q[tx][t_slot[tx]] <= t_bit[tx];
+      if (t_capture[tx] && (t_slot[tx] == tpos_q[tx][SLOT_W-1:0])) begin
+        tact_q[tx] <= t_act[tx];
+        trid_q[tx] <= t_rid[tx];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Completion reports
+  // ==========================================================================
+
+  reg rep_any;
+  reg [$clog2(ALL_TGTS)-1:0] rep_t;
+  reg [ALL_TGTS-1:0] rep_onehot;
+
+  always @(*) begin
+    rep_any = 1'b0;
+    rep_t   = {$clog2(ALL_TGTS) {1'b0}};
+    for (tx = ALL_TGTS - 1; tx >= 0; tx = tx - 1) begin
+      if (trep_q[tx]) begin
+        rep_any = 1'b1;
+        rep_t   = tx[$clog2(ALL_TGTS)-1:0];
+      end
+    end
+    rep_onehot = {ALL_TGTS{1'b0}};
+    if (rep_any && !byp_v_q) rep_onehot[rep_t] = 1'b1;
+  end
+
+  assign t_reported = rep_onehot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rb_done_valid <= 1'b0;
+      rb_done_table <= {ERR_TABLE_W{1'b0}};
+      rb_done_row <= {ROW_W{1'b0}};
+      rb_done_stage <= {STAGE_W{1'b0}};
+      rb_done_word <= {WORD_W{1'b0}};
+      rb_done_pos <= {POS_W{1'b0}};
+      rb_stat_done <= 1'b0;
+      rb_stat_cycles <= {STAT_W{1'b0}};
+      rb_shadow_lost <= 1'b0;
+    end else begin
+      rb_shadow_lost <= sh_shadow_lost;
+      rb_done_valid  <= byp_v_q | rep_any;
+      rb_stat_done   <= ~byp_v_q & rep_any;
+      if (byp_v_q) begin
+        rb_done_table <= byp_table_q;
+        rb_done_row   <= byp_row_q;
+        rb_done_stage <= byp_stage_q;
+        rb_done_word  <= byp_word_q;
+        rb_done_pos   <= byp_pos_q;
+      end else if (rep_any) begin
+        rb_done_table <= (tkind_q[rep_t] == TG_ARRAY) ? ET_ARRAY :
+            ((tkind_q[rep_t] == TG_VALID) ? ET_VALID : ET_ACTION);
+        rb_done_row <= jrow_q[rep_t[$clog2(ALL_TGTS)-1:TGT_W]];
+        rb_done_stage <= tstage_q[rep_t];
+        rb_done_word <= tword_q[rep_t];
+        rb_done_pos <= tpos_q[rep_t];
+        rb_stat_cycles <= tcyc_q[rep_t];
+      end
+    end
+  end
+
+endmodule
