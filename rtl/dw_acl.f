@@ -9,5 +9,7 @@
 -f rtl/ro/ro.f
 -f rtl/sh/sh.f
 -f rtl/ue/ue.f
+-f rtl/ct/ct.f
+-f rtl/sr/sr.f
 -f rtl/rg/rg.f
 -f rtl/top/top.f

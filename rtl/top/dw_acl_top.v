@@ -117,6 +117,7 @@ module dw_acl_top (
 
   // initialization
   wire bv_init_done;
+  wire ct_init_done;
   wire at_init_done;
   wire ue_init_done;
   wire acl_init_done;
@@ -147,12 +148,8 @@ module dw_acl_top (
   wire sr_tok_pri_valid;
   wire [TOK_W-1:0] sr_tok_pri_data;
   wire sr_tok_bub_valid;
-  // No scrubber or repair engine in this build reads the token readies
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire sr_tok_pri_ready;
   wire sr_tok_bub_ready;
-  /* verilator lint_restore */
   wire [TOK_W-1:0] sr_tok_bub_data;
   wire [ARR_CW_W-1:0] sr_rep_data;
 
@@ -164,12 +161,7 @@ module dw_acl_top (
 
   // binding copy errors
   wire ss_bind_bad;
-  // A lost binding keeps every lookup fail-safe until the pair is bound again,
-  // which needs it empty, because the engine does not resend bindings yet
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PAIRS-1:0] ss_bind_lost;
-  /* verilator lint_restore */
   wire ss_bind_err_valid;
   wire ss_bind_err_ded;
   wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
@@ -180,9 +172,7 @@ module dw_acl_top (
   wire [ROWS-1:0] bv_out_ded;
   wire [SIDE_W-1:0] bv_out_side;
 
-  // Array error events go to the repair engine, absent from this build
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
+  // array error events to the scrubber
   wire bv_err_valid;
   wire bv_err_ded;
   wire [ERR_TABLE_W-1:0] bv_err_table;
@@ -192,7 +182,6 @@ module dw_acl_top (
   wire [WB_BIT_W-1:0] bv_err_bit;
   wire bv_err_value;
   wire [ARR_CHK_W-1:0] bv_err_syndrome;
-  /* verilator lint_restore */
 
   // resolver to action table
   wire pr_out_hit;
@@ -200,7 +189,17 @@ module dw_acl_top (
   wire pr_out_ded;
   wire [SIDE_W-1:0] pr_out_side;
 
+  // action table error events to the scrubber
+  wire at_err_valid;
+  wire at_err_ded;
+  wire [POS_W-1:0] at_err_pos;
+  wire [AT_CHK_W-1:0] at_err_syndrome;
+  wire [WB_BIT_W-1:0] at_err_bit;
+  wire at_err_value;
+
   // action table to result output
+  wire at_ctr_clr_valid;
+  wire [RID_W-1:0] at_ctr_clr_rid;
   wire at_res_valid;
   wire [RS_DATA_W-1:0] at_res_data;
   wire ro_credit_ok;
@@ -214,7 +213,18 @@ module dw_acl_top (
   wire [15:0] ue_cpl_latency;
   wire ue_busy;
 
-  assign acl_init_done = bv_init_done & at_init_done & ue_init_done;
+  // update engine rebuild lock, lost record rewrites and restoration events
+  wire [ROWS-1:0] ue_sr_lock_req;
+  wire [ROWS-1:0] ue_lock_ack;
+  wire ue_lost_fixed_valid;
+  wire [ROW_W-1:0] ue_lost_fixed_row;
+  // The restoration event waits for its statistics register
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ue_cpl_restore;
+  /* verilator lint_restore */
+
+  assign acl_init_done = bv_init_done & at_init_done & ue_init_done & ct_init_done;
   assign s_lk_tready   = ss_lk_ready;
 
   // ==========================================================================
@@ -330,18 +340,26 @@ module dw_acl_top (
   );
 
   dw_at u_at (
-      .clk         (clk),
-      .rst_n       (acl_rst_n),
-      .rg_prof_miss(rg_prof_miss),
-      .rg_prof_fail(rg_prof_fail),
-      .rg_cfg_bad  (rg_cfg_bad),
-      .pr_out_hit  (pr_out_hit),
-      .pr_out_pos  (pr_out_pos),
-      .pr_out_ded  (pr_out_ded),
-      .pr_out_side (pr_out_side),
-      .at_init_done(at_init_done),
-      .at_res_valid(at_res_valid),
-      .at_res_data (at_res_data)
+      .clk             (clk),
+      .rst_n           (acl_rst_n),
+      .rg_prof_miss    (rg_prof_miss),
+      .rg_prof_fail    (rg_prof_fail),
+      .rg_cfg_bad      (rg_cfg_bad),
+      .pr_out_hit      (pr_out_hit),
+      .pr_out_pos      (pr_out_pos),
+      .pr_out_ded      (pr_out_ded),
+      .pr_out_side     (pr_out_side),
+      .at_init_done    (at_init_done),
+      .at_res_valid    (at_res_valid),
+      .at_res_data     (at_res_data),
+      .at_err_valid    (at_err_valid),
+      .at_err_ded      (at_err_ded),
+      .at_err_pos      (at_err_pos),
+      .at_err_syndrome (at_err_syndrome),
+      .at_err_bit      (at_err_bit),
+      .at_err_value    (at_err_value),
+      .at_ctr_clr_valid(at_ctr_clr_valid),
+      .at_ctr_clr_rid  (at_ctr_clr_rid)
   );
 
   dw_ro u_ro (
@@ -398,7 +416,8 @@ module dw_acl_top (
   wire ue_sh_occ_wr_value;
   wire [POSITIONS-1:0] sh_occ_bits;
 
-  // The shadow error flags have no logger here yet
+  // The shadow reports its own errors to the scrubber, so the per-read flags
+  // are left unread here
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] sh_rec_rd_sec;
@@ -412,67 +431,181 @@ module dw_acl_top (
   /* verilator lint_restore */
 
   dw_ue u_ue (
-      .clk               (clk),
-      .rst_n             (acl_rst_n),
-      .acl_init_done     (acl_init_done),
-      .rg_prof_ctrl      (rg_prof_ctrl),
-      .s_cmd_tvalid      (s_cmd_tvalid),
-      .s_cmd_tready      (s_cmd_tready),
-      .s_cmd_tdata       (s_cmd_tdata),
-      .s_cmd_tlast       (s_cmd_tlast),
-      .m_cpl_tvalid      (m_cpl_tvalid),
-      .m_cpl_tready      (m_cpl_tready),
-      .m_cpl_tdata       (m_cpl_tdata),
-      .m_cpl_tlast       (m_cpl_tlast),
-      .ue_tok_valid      (ue_tok_valid),
-      .ue_tok_ready      (ue_tok_ready),
-      .ue_tok_data       (ue_tok_data),
-      .ue_init_done      (ue_init_done),
-      .ue_bind_state     (ue_bind_state),
-      .ue_prof_bound     (ue_prof_bound),
-      .ue_cpl_event      (ue_cpl_event),
-      .ue_cpl_refused    (ue_cpl_refused),
-      .ue_cpl_moves      (ue_cpl_moves),
-      .ue_cpl_latency    (ue_cpl_latency),
-      .ue_busy           (ue_busy),
-      .sh_init_done      (sh_init_done),
-      .ue_sh_rec_en      (ue_sh_rec_en),
-      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
-      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
-      .ue_sh_rec_addr    (ue_sh_rec_addr),
-      .ue_sh_rec_value   (ue_sh_rec_value),
-      .ue_sh_rec_mask    (ue_sh_rec_mask),
-      .ue_sh_rec_meta    (ue_sh_rec_meta),
-      .sh_rec_rd_valid   (sh_rec_rd_valid),
-      .sh_rec_rd_value   (sh_rec_rd_value),
-      .sh_rec_rd_mask    (sh_rec_rd_mask),
-      .sh_rec_rd_meta    (sh_rec_rd_meta),
-      .sh_rec_rd_ded     (sh_rec_rd_ded),
-      .ue_sh_map_en      (ue_sh_map_en),
-      .ue_sh_map_we      (ue_sh_map_we),
-      .ue_sh_map_rid     (ue_sh_map_rid),
-      .ue_sh_map_data    (ue_sh_map_data),
-      .sh_map_rd_valid   (sh_map_rd_valid),
-      .sh_map_rd_data    (sh_map_rd_data),
-      .sh_map_rd_ded     (sh_map_rd_ded),
-      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
-      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
-      .ue_sh_pi_ld_en    (ue_sh_pi_ld_en),
-      .ue_sh_pi_ld_row   (ue_sh_pi_ld_row),
-      .sh_pi_row_prio    (sh_pi_row_prio),
-      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
-      .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
-      .sh_pb_high        (sh_pb_high),
-      .sh_pb_low         (sh_pb_low),
-      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
-      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
-      .sh_occ_bits       (sh_occ_bits)
+      .clk                (clk),
+      .rst_n              (acl_rst_n),
+      .acl_init_done      (acl_init_done),
+      .rg_prof_ctrl       (rg_prof_ctrl),
+      .s_cmd_tvalid       (s_cmd_tvalid),
+      .s_cmd_tready       (s_cmd_tready),
+      .s_cmd_tdata        (s_cmd_tdata),
+      .s_cmd_tlast        (s_cmd_tlast),
+      .m_cpl_tvalid       (m_cpl_tvalid),
+      .m_cpl_tready       (m_cpl_tready),
+      .m_cpl_tdata        (m_cpl_tdata),
+      .m_cpl_tlast        (m_cpl_tlast),
+      .ue_tok_valid       (ue_tok_valid),
+      .ue_tok_ready       (ue_tok_ready),
+      .ue_tok_data        (ue_tok_data),
+      .ue_init_done       (ue_init_done),
+      .ue_bind_state      (ue_bind_state),
+      .ue_prof_bound      (ue_prof_bound),
+      .ue_cpl_event       (ue_cpl_event),
+      .ue_cpl_refused     (ue_cpl_refused),
+      .ue_cpl_moves       (ue_cpl_moves),
+      .ue_cpl_latency     (ue_cpl_latency),
+      .ue_busy            (ue_busy),
+      .ue_cpl_restore     (ue_cpl_restore),
+      .sr_lock_req        (ue_sr_lock_req),
+      .ue_lock_ack        (ue_lock_ack),
+      .ue_lost_fixed_valid(ue_lost_fixed_valid),
+      .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_lost       (ss_bind_lost),
+      .sh_init_done       (sh_init_done),
+      .ue_sh_rec_en       (ue_sh_rec_en),
+      .ue_sh_rec_key_we   (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we  (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr     (ue_sh_rec_addr),
+      .ue_sh_rec_value    (ue_sh_rec_value),
+      .ue_sh_rec_mask     (ue_sh_rec_mask),
+      .ue_sh_rec_meta     (ue_sh_rec_meta),
+      .sh_rec_rd_valid    (sh_rec_rd_valid),
+      .sh_rec_rd_value    (sh_rec_rd_value),
+      .sh_rec_rd_mask     (sh_rec_rd_mask),
+      .sh_rec_rd_meta     (sh_rec_rd_meta),
+      .sh_rec_rd_ded      (sh_rec_rd_ded),
+      .ue_sh_map_en       (ue_sh_map_en),
+      .ue_sh_map_we       (ue_sh_map_we),
+      .ue_sh_map_rid      (ue_sh_map_rid),
+      .ue_sh_map_data     (ue_sh_map_data),
+      .sh_map_rd_valid    (sh_map_rd_valid),
+      .sh_map_rd_data     (sh_map_rd_data),
+      .sh_map_rd_ded      (sh_map_rd_ded),
+      .ue_sh_pi_wr_en     (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos    (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio   (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en     (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row    (ue_sh_pi_ld_row),
+      .sh_pi_row_prio     (sh_pi_row_prio),
+      .ue_sh_pb_wr_en     (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row    (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high   (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low    (ue_sh_pb_wr_low),
+      .sh_pb_high         (sh_pb_high),
+      .sh_pb_low          (sh_pb_low),
+      .ue_sh_occ_wr_en    (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos   (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value (ue_sh_occ_wr_value),
+      .sh_occ_bits        (sh_occ_bits)
   );
 
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // counter clears beside the results
+
+  // register requests to the counters and the scrubber
+  wire rg_scrub_en;
+  wire [AXIL_DATA_W-1:0] rg_scrub_ivl;
+  wire rg_inj_go;
+  wire [ERR_TABLE_W-1:0] rg_inj_table;
+  wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  wire [15:0] rg_inj_bit0;
+  wire [15:0] rg_inj_bit1;
+  wire rg_inj_two;
+  wire rg_snap_go;
+  wire [RID_W-1:0] rg_snap_rid;
+  wire rg_snap_clear;
+
+  // counter results and events
+  wire ct_snap_done;
+  wire [63:0] ct_snap_pkt;
+  wire [63:0] ct_snap_byte;
+  wire ct_snap_err;
+  wire ct_inj_done;
+  wire ct_err_valid;
+  wire ct_err_ded;
+  wire [LOG_SYN_W-1:0] ct_err_syndrome;
+  wire [LOG_ADDR_W-1:0] ct_err_addr;
+  wire ct_ctr_err;
+
+  dw_ct u_ct (
+      .clk             (clk),
+      .rst_n           (acl_rst_n),
+      .at_res_valid    (at_res_valid),
+      .at_res_data     (at_res_data),
+      .at_ctr_clr_valid(at_ctr_clr_valid),
+      .at_ctr_clr_rid  (at_ctr_clr_rid),
+      .rg_snap_go      (rg_snap_go),
+      .rg_snap_rid     (rg_snap_rid),
+      .rg_snap_clear   (rg_snap_clear),
+      .ct_snap_done    (ct_snap_done),
+      .ct_snap_pkt     (ct_snap_pkt),
+      .ct_snap_byte    (ct_snap_byte),
+      .ct_snap_err     (ct_snap_err),
+      .rg_inj_go       (rg_inj_go),
+      .rg_inj_table    (rg_inj_table),
+      .rg_inj_addr     (rg_inj_addr),
+      .rg_inj_bit0     (rg_inj_bit0),
+      .rg_inj_bit1     (rg_inj_bit1),
+      .rg_inj_two      (rg_inj_two),
+      .ct_inj_done     (ct_inj_done),
+      .ct_err_valid    (ct_err_valid),
+      .ct_err_ded      (ct_err_ded),
+      .ct_err_syndrome (ct_err_syndrome),
+      .ct_err_addr     (ct_err_addr),
+      .ct_ctr_err      (ct_ctr_err),
+      .ct_init_done    (ct_init_done)
+  );
+
+  // ==========================================================================
+  // Scrubber and repair engine
+  // ==========================================================================
+
+  // reports and status to the registers
+  wire sr_inj_done;
+  wire sr_err_valid;
+  wire sr_err_ded;
+  wire [ERR_TABLE_W-1:0] sr_err_table;
+  wire [LOG_SYN_W-1:0] sr_err_syndrome;
+  wire [LOG_ADDR_W-1:0] sr_err_addr;
+  wire sr_shadow_lost;
+  wire sr_scrub_pass;
+  wire sr_rbd_done;
+  wire [15:0] sr_rbd_cycles;
+  wire sr_repair_open;
+
+  // rebuild lock of the update engine
+  wire [ROWS-1:0] sr_lock_req;
+
+  assign ue_sr_lock_req = sr_lock_req;
+
+  // shadow side of the rebuild, sweep and injection
+  wire [1:0] sr_sh_rd_req;
+  wire [2*SH_ADDR_W-1:0] sr_sh_rd_addr;
+  wire sr_sh_scrub_go;
+  wire sr_sh_inj_go;
+  wire [ERR_TABLE_W-1:0] sr_sh_inj_table;
+  wire [LOG_ADDR_W-1:0] sr_sh_inj_addr;
+  wire [15:0] sr_sh_inj_bit0;
+  wire [15:0] sr_sh_inj_bit1;
+  wire sr_sh_inj_two;
+  wire [1:0] sh_sr_rd_gnt;
+  wire [1:0] sh_sr_rd_valid;
+  wire [2*KEY_BITS-1:0] sh_sr_rd_value;
+  wire [2*KEY_BITS-1:0] sh_sr_rd_mask;
+  wire [2*SH_META_W-1:0] sh_sr_rd_meta;
+  wire [1:0] sh_sr_rd_ded;
+  wire sh_err_valid;
+  wire sh_err_ded;
+  wire [ERR_TABLE_W-1:0] sh_err_table;
+  wire [LOG_SYN_W-1:0] sh_err_syndrome;
+  wire [LOG_ADDR_W-1:0] sh_err_addr;
+  wire sh_shadow_lost;
+  wire sh_scrub_done;
+  wire sh_inj_done;
+
+  // Rule shadow
   dw_sh u_sh (
       .clk               (clk),
       .rst_n             (acl_rst_n),
@@ -519,20 +652,107 @@ module dw_acl_top (
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
       .sh_occ_bits       (sh_occ_bits),
       .sh_occ_sec        (sh_occ_sec),
-      .sh_occ_ded        (sh_occ_ded)
+      .sh_occ_ded        (sh_occ_ded),
+      .sr_sh_rd_req      (sr_sh_rd_req),
+      .sr_sh_rd_addr     (sr_sh_rd_addr),
+      .sh_sr_rd_gnt      (sh_sr_rd_gnt),
+      .sh_sr_rd_valid    (sh_sr_rd_valid),
+      .sh_sr_rd_value    (sh_sr_rd_value),
+      .sh_sr_rd_mask     (sh_sr_rd_mask),
+      .sh_sr_rd_meta     (sh_sr_rd_meta),
+      .sh_sr_rd_ded      (sh_sr_rd_ded),
+      .sh_err_valid      (sh_err_valid),
+      .sh_err_ded        (sh_err_ded),
+      .sh_err_table      (sh_err_table),
+      .sh_err_syndrome   (sh_err_syndrome),
+      .sh_err_addr       (sh_err_addr),
+      .sh_shadow_lost    (sh_shadow_lost),
+      .sr_sh_scrub_go    (sr_sh_scrub_go),
+      .sh_scrub_done     (sh_scrub_done),
+      .sr_sh_inj_go      (sr_sh_inj_go),
+      .sr_sh_inj_table   (sr_sh_inj_table),
+      .sr_sh_inj_addr    (sr_sh_inj_addr),
+      .sr_sh_inj_bit0    (sr_sh_inj_bit0),
+      .sr_sh_inj_bit1    (sr_sh_inj_bit1),
+      .sr_sh_inj_two     (sr_sh_inj_two),
+      .sh_inj_done       (sh_inj_done)
   );
 
-  // ==========================================================================
-  // Scrubber and repair engine
-  // ==========================================================================
-
-  // The scrubber and repair engine is not part of this build. Its token ports
-  // are idle and its error inputs are left unread.
-  assign sr_tok_pri_valid = 1'b0;
-  assign sr_tok_pri_data  = {TOK_W{1'b0}};
-  assign sr_tok_bub_valid = 1'b0;
-  assign sr_tok_bub_data  = {TOK_W{1'b0}};
-  assign sr_rep_data      = {ARR_CW_W{1'b0}};
+  dw_sr u_sr (
+      .clk                (clk),
+      .rst_n              (acl_rst_n),
+      .acl_init_done      (acl_init_done),
+      .rg_scrub_en        (rg_scrub_en),
+      .rg_scrub_ivl       (rg_scrub_ivl),
+      .rg_inj_go          (rg_inj_go),
+      .rg_inj_table       (rg_inj_table),
+      .rg_inj_addr        (rg_inj_addr),
+      .rg_inj_bit0        (rg_inj_bit0),
+      .rg_inj_bit1        (rg_inj_bit1),
+      .rg_inj_two         (rg_inj_two),
+      .sr_inj_done        (sr_inj_done),
+      .sr_err_valid       (sr_err_valid),
+      .sr_err_ded         (sr_err_ded),
+      .sr_err_table       (sr_err_table),
+      .sr_err_syndrome    (sr_err_syndrome),
+      .sr_err_addr        (sr_err_addr),
+      .sr_shadow_lost     (sr_shadow_lost),
+      .sr_scrub_pass      (sr_scrub_pass),
+      .sr_rbd_done        (sr_rbd_done),
+      .sr_rbd_cycles      (sr_rbd_cycles),
+      .sr_repair_open     (sr_repair_open),
+      .sr_tok_pri_valid   (sr_tok_pri_valid),
+      .sr_tok_pri_ready   (sr_tok_pri_ready),
+      .sr_tok_pri_data    (sr_tok_pri_data),
+      .sr_tok_bub_valid   (sr_tok_bub_valid),
+      .sr_tok_bub_ready   (sr_tok_bub_ready),
+      .sr_tok_bub_data    (sr_tok_bub_data),
+      .sr_rep_data        (sr_rep_data),
+      .bv_err_valid       (bv_err_valid),
+      .bv_err_ded         (bv_err_ded),
+      .bv_err_table       (bv_err_table),
+      .bv_err_row         (bv_err_row),
+      .bv_err_stage       (bv_err_stage),
+      .bv_err_word        (bv_err_word),
+      .bv_err_bit         (bv_err_bit),
+      .bv_err_value       (bv_err_value),
+      .bv_err_syndrome    (bv_err_syndrome),
+      .at_err_valid       (at_err_valid),
+      .at_err_ded         (at_err_ded),
+      .at_err_pos         (at_err_pos),
+      .at_err_syndrome    (at_err_syndrome),
+      .at_err_bit         (at_err_bit),
+      .at_err_value       (at_err_value),
+      .kb_valid           (kb_valid),
+      .ss_slot_tok        (ss_slot_tok),
+      .sr_lock_req        (sr_lock_req),
+      .ue_lock_ack        (ue_lock_ack),
+      .ue_lost_fixed_valid(ue_lost_fixed_valid),
+      .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .sr_sh_rd_req       (sr_sh_rd_req),
+      .sr_sh_rd_addr      (sr_sh_rd_addr),
+      .sh_sr_rd_gnt       (sh_sr_rd_gnt),
+      .sh_sr_rd_valid     (sh_sr_rd_valid),
+      .sh_sr_rd_value     (sh_sr_rd_value),
+      .sh_sr_rd_mask      (sh_sr_rd_mask),
+      .sh_sr_rd_meta      (sh_sr_rd_meta),
+      .sh_sr_rd_ded       (sh_sr_rd_ded),
+      .sh_err_valid       (sh_err_valid),
+      .sh_err_ded         (sh_err_ded),
+      .sh_err_table       (sh_err_table),
+      .sh_err_syndrome    (sh_err_syndrome),
+      .sh_err_addr        (sh_err_addr),
+      .sh_shadow_lost     (sh_shadow_lost),
+      .sr_sh_scrub_go     (sr_sh_scrub_go),
+      .sh_scrub_done      (sh_scrub_done),
+      .sr_sh_inj_go       (sr_sh_inj_go),
+      .sr_sh_inj_table    (sr_sh_inj_table),
+      .sr_sh_inj_addr     (sr_sh_inj_addr),
+      .sr_sh_inj_bit0     (sr_sh_inj_bit0),
+      .sr_sh_inj_bit1     (sr_sh_inj_bit1),
+      .sr_sh_inj_two      (sr_sh_inj_two),
+      .sh_inj_done        (sh_inj_done)
+  );
 
   // ==========================================================================
   // Registers
@@ -580,7 +800,40 @@ module dw_acl_top (
       .ss_bind_err_valid   (ss_bind_err_valid),
       .ss_bind_err_ded     (ss_bind_err_ded),
       .ss_bind_err_syndrome(ss_bind_err_syndrome),
-      .ss_bind_err_addr    (ss_bind_err_addr)
+      .ss_bind_err_addr    (ss_bind_err_addr),
+      .ue_cpl_restore      (ue_cpl_restore),
+      .rg_scrub_en         (rg_scrub_en),
+      .rg_scrub_ivl        (rg_scrub_ivl),
+      .rg_inj_go           (rg_inj_go),
+      .rg_inj_table        (rg_inj_table),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .sr_inj_done         (sr_inj_done),
+      .ct_inj_done         (ct_inj_done),
+      .sr_err_valid        (sr_err_valid),
+      .sr_err_ded          (sr_err_ded),
+      .sr_err_table        (sr_err_table),
+      .sr_err_syndrome     (sr_err_syndrome),
+      .sr_err_addr         (sr_err_addr),
+      .sr_shadow_lost      (sr_shadow_lost),
+      .sr_scrub_pass       (sr_scrub_pass),
+      .sr_rbd_done         (sr_rbd_done),
+      .sr_rbd_cycles       (sr_rbd_cycles),
+      .sr_repair_open      (sr_repair_open),
+      .ct_err_valid        (ct_err_valid),
+      .ct_err_ded          (ct_err_ded),
+      .ct_err_syndrome     (ct_err_syndrome),
+      .ct_err_addr         (ct_err_addr),
+      .ct_ctr_err          (ct_ctr_err),
+      .rg_snap_go          (rg_snap_go),
+      .rg_snap_rid         (rg_snap_rid),
+      .rg_snap_clear       (rg_snap_clear),
+      .ct_snap_done        (ct_snap_done),
+      .ct_snap_pkt         (ct_snap_pkt),
+      .ct_snap_byte        (ct_snap_byte),
+      .ct_snap_err         (ct_snap_err)
   );
 
 endmodule
