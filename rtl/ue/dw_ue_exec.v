@@ -336,6 +336,13 @@ module dw_ue_exec (
   wire [2*KEY_BITS-1:0] ex_new_mask;
   wire [SH_META_W-1:0] ex_new_meta;
 
+  // shared with the bind, target and lock logic below
+  reg [ROW_W-1:0] ex_tgt_row_q;
+  reg [PAIR_W-1:0] ex_lost_pair;
+  wire bd_take;
+  wire ex_bind_we;
+  wire lk_hold;
+
   dw_ue_dec u_dec (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -452,7 +459,6 @@ module dw_ue_exec (
   // Target of an insert or full modify
   // ==========================================================================
 
-  reg [ROW_W-1:0] ex_tgt_row_q;
   reg [SLOT_W-1:0] ex_tgt_slot_q;
   reg [2*KEY_BITS-1:0] ex_tgt_value_q;
   reg [2*KEY_BITS-1:0] ex_tgt_mask_q;
@@ -582,7 +588,6 @@ module dw_ue_exec (
 
   // A request holds back every new token program, so a grant waits only for
   // the program in flight, its valid token and its shadow writes
-  wire lk_hold;
   wire lk_quiet;
 
   assign lk_hold = (|sr_lock_req) | (|ue_lock_ack);
@@ -605,8 +610,6 @@ module dw_ue_exec (
   reg [PAIRS-1:0] ex_resent_q;
   reg ex_resend_q;
   reg [PAIRS-1:0] ex_lost_pick;
-  reg [PAIR_W-1:0] ex_lost_pair;
-  wire bd_take;
   wire bd_issue;
   integer lost_index;
 
@@ -1063,7 +1066,6 @@ module dw_ue_exec (
   // ==========================================================================
 
   wire ex_write_rule;
-  wire ex_bind_we;
 
   assign ex_bind_we = (ex_state_q == EX_WRITE) & (ex_prog_q == PRG_BIND) & ~ex_resend_q;
 
