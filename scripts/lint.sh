@@ -48,28 +48,53 @@ if ! python3 scripts/check_filelist.py $files $macro_lists > "$log_dir/filelist.
   exit 1
 fi
 
-for build in ${LINT_BUILDS:-full small proof macro}; do
-  defines=()
-  extra=()
+# One build's Verilator and slang runs, each writing its status file
+lint_build() {
+  local build=$1
+  local defines=()
+  local extra=()
   case $build in
     small) defines=(+define+DW_ACL_CFG_SMALL) ;;
     proof) defines=(+define+DW_ACL_CFG_PROOF) ;;
     macro) defines=(+define+DW_ASAP7_MACROS) extra=("${macro_args[@]}") ;;
   esac
 
-  log="$log_dir/verilator_$build.log"
-  started=$SECONDS
+  local start=$SECONDS
   verilator --lint-only -Wall "${verilator_work[@]}" --top-module "$top" "$waivers" \
-    "${defines[@]}" "${file_args[@]}" "${extra[@]}" > "$log" 2>&1
-  report "verilator $build" $? "$log"
+    "${defines[@]}" "${file_args[@]}" "${extra[@]}" > "$log_dir/verilator_$build.log" 2>&1
+  echo "$? $((SECONDS - start))" > "$log_dir/verilator_$build.status"
 
   # slang passes only with no warning at all
-  log="$log_dir/slang_$build.log"
-  started=$SECONDS
-  slang --quiet --top "$top" "${defines[@]}" "${file_args[@]}" "${extra[@]}" > "$log" 2>&1
-  status=$?
-  if grep -q "warning:" "$log"; then status=1; fi
-  report "slang $build" $status "$log"
+  start=$SECONDS
+  slang --quiet --top "$top" "${defines[@]}" "${file_args[@]}" "${extra[@]}" \
+    > "$log_dir/slang_$build.log" 2>&1
+  local status=$?
+  if grep -q "warning:" "$log_dir/slang_$build.log"; then status=1; fi
+  echo "$status $((SECONDS - start))" > "$log_dir/slang_$build.status"
+}
+
+# The builds run side by side, LINT_JOBS at a time, slowest first
+builds=${LINT_BUILDS:-macro full small proof}
+jobs=${LINT_JOBS:-2}
+for build in $builds; do
+  rm -f "$log_dir/verilator_$build.status" "$log_dir/slang_$build.status"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  lint_build "$build" &
+done
+wait
+
+for build in $builds; do
+  for tool in verilator slang; do
+    log="$log_dir/${tool}_$build.log"
+    if [ -f "$log_dir/${tool}_$build.status" ]; then
+      read -r status seconds < "$log_dir/${tool}_$build.status"
+    else
+      status=1
+      seconds=0
+    fi
+    started=$((SECONDS - seconds))
+    report "$tool $build" "$status" "$log"
+  done
 done
 
 if [ "$failures" -ne 0 ]; then

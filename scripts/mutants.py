@@ -31,7 +31,7 @@ CCACHE_DIR = "build/mutants/ccache"
 PROOFS = "dv/mutants/proofs"
 COPIED = ("rtl", "dv", "sw")
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "operator", "class", "test", "status"]
-UNITS = ["kb", "re", "ss", "bv", "pr", "at", "ro", "sh", "ue", "rg", "common"]
+UNITS = ["kb", "re", "ss", "bv", "pr", "at", "ro", "sh", "ue", "rg", "sr", "ct", "common"]
 
 # Test of each drawn file, first match wins. Files no unit test builds
 # (the reset synchronizer, the macro models) are never drawn.
@@ -49,6 +49,9 @@ FILE_TESTS = [
     ("rtl/sh/", "ue_proof"),
     ("rtl/ue/", "ue_proof"),
     ("rtl/rg/", "rg"),
+    ("rtl/sr/dw_sr_rbd", "sr_rbd"),
+    ("rtl/sr/", "sr"),
+    ("rtl/ct/", "ct"),
     ("rtl/common/dw_fifo_sync.v", "fifo"),
     ("rtl/common/dw_ram_1", "ram"),
     ("rtl/common/asap7/dw_", "ram_macro"),
@@ -327,11 +330,11 @@ def unit_of(path):
     return path.split("/")[1]
 
 
-def candidates(revision):
+def candidates(revision, units):
     pools = {"control": [], "datapath": []}
     texts = {}
     for path in git("ls-tree", "-r", "--name-only", revision, "rtl").split():
-        if not path.endswith(".v") or unit_of(path) not in UNITS or not test_of(path):
+        if not path.endswith(".v") or unit_of(path) not in units or not test_of(path):
             continue
         text = git("show", f"{revision}:{path}")
         texts[path] = text.split("\n")
@@ -378,7 +381,7 @@ def draw(options):
         return 1
     header, rows = read_table(options.table) if os.path.exists(options.table) else ([], [])
     revision = git("rev-parse", options.revision).strip()
-    pools, texts = candidates(revision)
+    pools, texts = candidates(revision, options.unit or UNITS)
     taken = {(row["file"], row["line"]) for row in rows}
     counts = {"control": options.count // 2, "datapath": options.count - options.count // 2}
     if options.add:
@@ -399,7 +402,8 @@ def draw(options):
             next_id += 1
     if not header:
         header.append("# operators: " + " ".join(OPERATORS))
-    header.append(f"# draw: seed {options.seed}, commit {revision}, "
+    units = f", units {' '.join(options.unit)}" if options.unit else ""
+    header.append(f"# draw: seed {options.seed}, commit {revision}{units}, "
                   f"{sum(counts.values())} rows, pools control {len(pools['control'])} "
                   f"datapath {len(pools['datapath'])}")
     write_table(options.table, header, rows)
@@ -629,6 +633,7 @@ def main():
     drawing.add_argument("--revision", default="HEAD", help="commit whose lines are drawn")
     drawing.add_argument("--add", type=int, default=0, help="append rows to the table")
     drawing.add_argument("--kind", choices=["control", "datapath"], default="datapath")
+    drawing.add_argument("--unit", action="append", help="draw from these units only")
     running = commands.add_parser("run")
     running.add_argument("--unit", action="append")
     running.add_argument("--id", type=int, action="append")

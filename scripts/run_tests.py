@@ -34,6 +34,7 @@ TOP_TESTS = "dv/tests/top_tests.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
 BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/sim")
 BUILD_JOBS = 1
+TOP_BUILD_JOBS = 1
 
 CONFIG_DEFINES = {
     "full": [],
@@ -41,11 +42,13 @@ CONFIG_DEFINES = {
     "proof": ["+define+DW_ACL_CFG_PROOF"],
 }
 
-# At full size Verilator's gate and DFG passes pull each stage's neighbours
-# into its code, which then exists once per stage instance (768 copies, about
-# 400 MB of C++). Without them one copy of the stage code serves every row.
+# Verilator's gate and DFG passes pull each stage's neighbours into its code,
+# which then exists once per stage instance (768 copies at full size, about
+# 400 MB of C++). Without them one copy of the stage code serves every row,
+# and the small build's C++ shrinks from 63 MB to 38 MB.
 CONFIG_OPTIONS = {
     "full": ["-fno-dfg", "-fno-gate"],
+    "small": ["-fno-dfg", "-fno-gate"],
 }
 
 VERILATOR = [
@@ -84,7 +87,10 @@ class Build:
 
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
-        command = VERILATOR + ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir", self.directory,
+        # Top-level builds start first and hold up everything after them, so
+        # they take more compiler jobs than a unit build
+        jobs = TOP_BUILD_JOBS if self.top == TOP_BENCH else BUILD_JOBS
+        command = VERILATOR + ["-j", str(jobs), "--top-module", self.top, "-Mdir", self.directory,
                                "-o", "sim"] + self.arguments
         try:
             with open(self.log, "w") as log:
@@ -276,10 +282,13 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=1200)
     parser.add_argument("--build-jobs", type=int, default=1,
-                        help="compiler jobs within one build")
+                        help="compiler jobs within one unit build")
+    parser.add_argument("--top-build-jobs", type=int, default=0,
+                        help="compiler jobs within one top-level build (default: --jobs)")
     options = parser.parse_args()
-    global BUILD_JOBS
+    global BUILD_JOBS, TOP_BUILD_JOBS
     BUILD_JOBS = options.build_jobs
+    TOP_BUILD_JOBS = options.top_build_jobs or max(options.jobs, options.build_jobs)
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
     tests = unit_tests()
@@ -288,13 +297,17 @@ def main():
     tests = [test for test in tests if fnmatch.fnmatch(test.name, options.filter)]
     issues = known_issues()
 
-    # The full-size top build is the longest, so one of its tests goes first
-    # and the rest last, where they cannot hold every worker on its lock.
-    full = [test for test in tests if test.build and test.build.config == "full"
-            and test.build.top == TOP_BENCH]
-    if full:
-        rest = [test for test in tests if test not in full]
-        tests = full[:1] + rest + full[1:]
+    # Top-level builds are the longest, so the first test of each build goes
+    # first and the rest last, where they cannot hold workers on a build lock
+    # while unit tests wait.
+    first, later, seen = [], [], set()
+    for test in tests:
+        if test.build and test.build.top == TOP_BENCH:
+            (later if test.build in seen else first).append(test)
+            seen.add(test.build)
+    first.sort(key=lambda test: ["full", "small", "proof"].index(test.build.config))
+    rest = [test for test in tests if test not in first and test not in later]
+    tests = first + rest + later
     if not tests:
         print(f"no test matches {options.filter}")
         print("tests: 0 passed, 1 failed")
