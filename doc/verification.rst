@@ -14,18 +14,28 @@ reference model, ``acl_model`` (``dv/top/acl_model.sv``). The model and every
 top-level test are written from the datasheet and the top-level port list,
 without reference to the RTL.
 
-The model keeps the rules of each profile as a list and answers a lookup by a
-linear scan in rule order: higher priority first, then earlier insert, with a
-full MODIFY counted as a new insert. It builds the key from the lookup beat
-and the profile as the datasheet's key tables give it, and evaluates the 32
-range checkers itself. Rule positions are kept apart from the rule list and
-are used only to predict placement, rule moves, TABLE_FULL, LOST_RECORD at
-the chosen slot and the POS and MOVES fields of completions, so a lookup
-result is never derived from a position.
+The model keeps the rules of each profile as a list in rule order and answers
+a lookup by a linear scan of that list. The order among rules of equal
+priority is chosen by the block, so the model takes each command together
+with its completion and puts a new rule directly after the rule named by
+PRED, or first when PREDV is 0. It then checks that the place is legal
+against its own neighbours: no rule of lower priority may come ahead of the
+new rule and none of higher priority after it. The model never predicts POS
+or MOVES. A POS must be a position of the profile, and it is kept only as the
+rule's last reported position, because moves and restoration change
+positions without a report. Where a status depends on the positions that the
+block chose (TABLE_FULL while a bound pair may be empty, LOST_RECORD while a
+shadow record of the profile is lost, PAIR_NOT_EMPTY for a pair that may have
+received a moved rule), the model accepts either answer the datasheet allows
+and follows the one seen. The key is built from the lookup beat and the
+profile as the datasheet's key tables give it, and the 32 range checkers are
+evaluated by the model itself.
 
 Every command and every register write is a version step. For each lookup
 the scoreboard gives the model the range of command versions and register
-versions that the update visibility windows allow. A result passes when it
+versions that the update visibility windows allow. A result is held until
+every command in its range has completed, and results are checked in
+order. A result passes when it
 equals the answer at one command version in its range, with each
 configuration register the lookup uses taken at any version in its own range.
 A result that matches no allowed answer fails, and the lookup, the result and
@@ -34,7 +44,15 @@ every allowed answer are printed. The calls are described in
 
 The model predicts completions with every check of the datasheet in its
 order, and register reads, responses, error counters, the log and interrupts
-for configuration injections. Injections into the rule shadow and the rule
+for configuration and counter injections. It keeps a packet and a byte count
+per rule ID from every checked hit whose action has COUNT set. Which rule
+gave a hit is taken from the result seen, so a hit of a rule ID from before
+its latest INSERT is known to have been cleared, and one that either rule
+could have given may count or not. The scoreboard passes the cycles at which
+each lookup was accepted and answered, and a snapshot is checked against the
+hits that must lie before it and those that may. A clearing snapshot takes
+the values it returned off the count, so every hit is counted exactly once
+over the snapshots. Injections into the rule shadow and the rule
 ID map are modelled only when a test declares those tables present, because
 ``FEATURES.INJECT`` does not name them (section 7).
 
@@ -61,17 +79,21 @@ marked *default* has no configuration define.
 =========  =======================  ==============================================
 Test       Builds                   Checks
 =========  =======================  ==============================================
-acl_model  small                    The reference model against about 940
+acl_model  small                    The reference model against about 1,100
                                     hand-worked values: key layouts, range
-                                    bounds, ternary matching, ties, gap-middle
-                                    placement including a full MODIFY onto its
-                                    own old copy, moves on either side and
-                                    blocked by lost records, every refusal in
-                                    check order, completion fields, READ beats,
-                                    register resets, strobes, the staging
-                                    register and its errors, configuration
-                                    injection and repair writes. It also checks
-                                    that wrong results are refused.
+                                    bounds, ternary matching, rule order from
+                                    PRED with equal priorities placed ahead of,
+                                    between and after each other, PRED, POS and
+                                    status answers that must be refused, the
+                                    statuses that depend on positions, every
+                                    refusal in check order, completion fields,
+                                    READ beats, register resets, strobes, the
+                                    staging register and its errors,
+                                    configuration injection, repair writes, and
+                                    counters with hits around snapshots, an
+                                    INSERT clear and counter word errors. It
+                                    also checks that wrong results are
+                                    refused.
 at         default, small, proof    Action table against a slot-order model, with
                                     hit and scrub reads, write tokens and
                                     single and double errors
@@ -203,9 +225,14 @@ cfg_inject_profile    The same for a profile's control register, miss action
 equal_priority_fill   Fills a profile with rules of one priority, then runs
                       DELETE and INSERT pairs at that priority near 90% fill,
                       and measures MOVE_NEEDED refusals and the longest update
-update_rate_small     Random INSERT, DELETE and MODIFY at one per 425 cycles
-                      on average on a table near 90% full, with line-rate
-                      lookups, against the 850-cycle update limit
+update_rate_small     INSERT, DELETE and full MODIFY with uniformly random
+                      priorities and rule IDs, spaced uniformly from 0 to 850
+                      cycles (1 M updates per second), 1,500 of them on a
+                      narrow table kept at 90%, with lookups at line rate.
+                      Worst and mean completion times are printed and held
+                      to 850 cycles, every lookup must be answered, and the
+                      accepted rate must reach 297.6 Mpps
+update_rate_wide      The same on a wide profile
 modify_rerank         Rule X is changed by full MODIFY across the priority of
                       an overlapping rule Y, by full MODIFY to its own
                       priority (gap middle on its old copy) and by
@@ -238,6 +265,169 @@ lost_rid_map          Double-bit injection into the rule ID map entries of a
                       single-bit error changes nothing.
 ====================  ==========================================================
 
+4.4 Restoration and full-size load tests
+----------------------------------------
+
+The tests below cover restoration and the update load. Those marked *full*
+run at full size under ``make test-full``.
+
+=======================  =====  ================================================
+Test                     Build  Checks
+=======================  =====  ================================================
+restoration_sequence     small  Three rounds of six inserts at the priority of
+                                the middle rule of a table at 70%, each sent as
+                                the one before completes, so that an insert
+                                meets a block under restoration. Every rule is
+                                read back between rounds
+restore_preempt          small  The same with a READ and an action-only MODIFY
+                                sent right after each insert, ahead of the
+                                restoration moves
+restore_delete           small  The same with DELETEs of rules next to the full
+                                block, which restoration is moving
+restore_lost             small  The same with the shadow record of a rule two
+                                blocks away lost, so that restoration and
+                                chains must pass it or refuse
+empty_pair_rebind        small  Pair 1 of a two-pair profile is emptied by
+                                DELETEs while inserts above the lowest rule of
+                                pair 0 run, until a read shows it empty. Its
+                                BIND to another profile must answer OK
+equal_prio_restore       small  1,500 commands on four shared priorities at 90%
+                                fill, up to three in flight, with completion
+                                backpressure and line-rate lookups
+update_rate_full_narrow  full   10,000 updates as in ``update_rate_small`` on
+                                narrow pairs
+update_rate_full_wide    full   10,000 updates on wide pairs
+burst_one_priority_full  full   200 inserts at one priority into one place of a
+                                table at 80%, times printed without a limit
+=======================  =====  ================================================
+
+4.5 Counter and register tests
+------------------------------
+
+The tests below cover the counters and the register map. All run on the
+small build, and every snapshot is checked by the model.
+
+========================  ======================================================
+Test                      Checks
+========================  ======================================================
+counter_repeat            One rule hit on 4,000 consecutive cycles, then four
+                          rules hit at every spacing up to 40 lookups, with
+                          clearing snapshots
+counter_snapshot          24 snapshots with and without clear under hits of
+                          the same rule in nearly every cycle. The clearing
+                          snapshots must add up to every hit
+counter_clear_under_hits  A rule ID with 5,000 counts is deleted and inserted
+                          again with a new action while a flow hits it in
+                          every cycle, three times. The new rule counts only
+                          its own hits
+counter_inject            One and two flipped bits in packet and byte counter
+                          words under hits, the error counters, log, interrupt
+                          and sticky error bit, then a clearing snapshot and
+                          an INSERT that count from zero
+counter_reset             Reset in the middle of counted traffic, then counts
+                          from zero
+registers                 An access in the first cycle after reset, the reset
+                          value of every register, random writes under random
+                          strobes to every register and to unmapped offsets,
+                          W1C of ``IRQ_RAW`` and the ``irq`` level, SLVERR on
+                          key type 3, on a key type change of a bound profile
+                          and on high halves while the staging register is
+                          damaged, and the statistics at rest and after
+                          ``STATS_CLEAR``
+========================  ======================================================
+
+4.6 Error, scrub and repair tests
+---------------------------------
+
+The tests below inject errors through the injection registers while lookups
+run at the line rate, and check every result against the model together with
+a second class, ``acl_err_model`` (``dv/top/acl_err_model.svh``), which holds
+the expected effects of each injection. It knows which word a lookup reads
+(the row key nibble at the damaged stage for an array word, every lookup of
+the row for a valid word, the winning rule for an action word, every lookup
+for a pair binding) and judges each fail-safe result before the model sees
+it. A fail-safe result is accepted only from an error that is open for the
+lookup's profile, accepted no earlier than the injection's data handshake,
+and only with the profile's fail-safe action. A lookup accepted after
+``INJ_CTRL.GO`` reads 0 that reads a word with a double-bit error must be
+flagged until a later lookup that reads the word comes back clean, and no
+flag may follow that clean result. Every other result goes to the model, so
+a single-bit error that changed a result fails there.
+
+Error counters, log entries and interrupt events are read directly and
+compared with the error class: every counter exactly, every log entry with
+its table, kind, address and syndrome in any order, and the SEC, DED and
+SHADOW_LOST bits of ``IRQ_RAW``. The syndrome of one flipped bit is {1, *p*}
+and of two is the XOR of their positions, with the Hamming width taken from
+the data width of the table in the build. Single-bit write-back is checked by
+flipping a second bit of the same word after the first was found, so a
+missing write-back shows as a double-bit error. The time from the first
+flagged lookup of an error to the last is printed as a measurement and
+checked against the rebuild limit of 850 cycles. Tests that end with a full
+readback READ every rule and aim a lookup at each at rest.
+
+=====================  =========================================================
+Test                   Checks
+=====================  =========================================================
+err_inject_array       Two single-bit errors in turn, then a double-bit error,
+                       in an array word that a rule's lookups read, under
+                       line-rate lookups and updates in the other pair
+err_inject_valid       The same for the valid word of the rule's slot
+err_inject_action      The same for the rule's action word
+err_inject_shadow      The same for the rule's meta record, with READs between
+                       the single-bit errors, then LOST_RECORD and a full
+                       MODIFY that restores the rule
+err_inject_ridmap      The same for the rule's rule ID map entry, with READs
+                       between the single-bit errors and a READ that answers
+                       OK once the entry has been rebuilt from the records
+err_inject_prio        The same for the rule's priority entry, with inserts of
+                       the neighbouring priorities after each error
+err_inject_counter     A counter injection while ``FEATURES.COUNTERS`` is 0 is
+                       ignored at once, else the sequence above
+every_lookup_upset     A single-bit error in word 0 of stage 30, which every
+                       lookup reads, under back-to-back lookups: one count and
+                       one log entry. Then double-bit errors at stages 30 and
+                       38 of one row, read by every lookup
+rebuild_mid_insert     Eight inserts, each with double-bit errors injected
+                       into word 0 of stage 30 of both rows of the pair at a
+                       varied delay after the command, so a rebuild opens
+                       between the insert's column writes
+second_rebuild_flag    A second double-bit error in a row while the first
+                       rebuild is open. The profile must stay flagged from
+                       64 cycles after its first flagged lookup until both
+                       are rebuilt
+ded_move_chain         Inserts into a pair filled to its last free positions
+                       next to a rule of equal priority, with a double-bit
+                       error in that rule's row while the moves run
+ded_restoration        Double-bit errors in both rows of the pair right after
+                       an insert, while restoration moves run
+                       (``STAT_MOVES`` read around the injection)
+lost_record_rewrite    A lost shadow record, then a rebuild of its row. The
+                       row stays flagged until a DELETE of the rule, and for a
+                       second rule until a full MODIFY, with no command hung
+shadow_ded_rebuild     A double-bit error in a shadow record while a rebuild
+                       of its row reads the shadow, then READ (LOST_RECORD)
+                       and DELETE of the rule
+rebuild_updates        Eight rebuilds under random updates of the same rows at
+                       one per 425 cycles. Updates must finish within the
+                       update limit plus the rebuild limit
+ded_two_rows           Double-bit errors injected back to back into every row
+                       of both banks and a second stage of one row
+lost_binding_repair    A double-bit error in the lookup copy of a pair
+                       binding, repaired without deleting the pair's rules
+full_scrub_pass        Back-to-back scrub passes (``SCRUB_IVL`` of 1) with
+                       lookups at 297.6 Mpps and updates running. The longest
+                       time that the ``SCRUB_PASSES`` reads allow for one pass
+                       is checked against 425,000 cycles. It also runs at full
+                       size (``full_scrub_pass_full``, make test-full)
+=====================  =========================================================
+
+The rebuild tests use word 0 of stages 30 and 38 of a narrow profile with no
+optional fields, whose key bits are always zero there, so that every lookup of
+the profile reads the damaged word and every move or insert writes it. The
+shadow word address follows the log format of the datasheet with the pair
+counted in units of 256 slots, also in the small build.
+
 5. Review cases
 ===============
 
@@ -254,8 +444,7 @@ Case   Failing case, short                                 Test
 2      Valid matrix upsets give wrong or fail-safe         bv_row unit test,
        answers                                             inject_valid_priority not
                                                            written
-3      Counter clear and hits of a new rule race           counter_clear_under_hits,
-                                                           not written
+3      Counter clear and hits of a new rule race           counter_clear_under_hits
 4      Wide moves miss the update limit                    ue unit test,
                                                            update_latency not written
 5      A move's valid swap overtakes its action write      ue unit test,
@@ -266,8 +455,8 @@ Case   Failing case, short                                 Test
                                                            written
 7      A rebuild needs a lost record that only a refused   shadow_ded_during_repair,
        command can supply                                  not written
-8      Vacancy restoration falls behind equal-priority     restoration_sequence, not
-       inserts                                             written
+8      Vacancy restoration falls behind equal-priority     restoration_sequence,
+       inserts                                             update_rate_small
 9      A rebuild starves a queued update                   rebuild_update_latency,
                                                            not written
 10     Three DEDs together miss 2 us                       concurrent_ded_rebuild,
@@ -287,6 +476,14 @@ R5     A bind after a delete lets a new profile see the    bind_after_delete
        deleted rule
 R6     A second rebuild clears a flag still needed         second_rebuild_flag, not
                                                            written
+C1     Reported positions go stale after moves             equal_prio_restore, random
+                                                           tests, acl_model unit test
+C2     Restoration in idle time misses the update limit    update_rate_small,
+                                                           update_rate_wide,
+                                                           update_rate_full_narrow,
+                                                           update_rate_full_wide,
+                                                           burst_one_priority_full
+C4     Restoration refills a pair that software emptied    empty_pair_rebind
 =====  ==================================================  ==========================
 
 For case R2, the datasheet gives check bits to the pair binding copy read by
@@ -334,11 +531,10 @@ SEC and DED in each kind of configuration word     cfg_inject_range,
 
 Moves are made by the random and load tests and counted in the MOVES field,
 but the side taken and the chain length are not yet reported. The following
-cover points have no test yet: moves blocked by a lost record at the top
-level, a MOVES count that saturates, forced maintenance bubbles, scrub
-passes, rebuilds (one, two at once, a second rebuild of one row), array,
-valid and action injections, counter hits, snapshots and counter errors, the
-log overflow, and LOST_RECORD from a placement that no move can reach.
+cover points have no test yet: a MOVES count that saturates, forced
+maintenance bubbles, scrub passes, rebuilds (one, two at once, a second
+rebuild of one row), array, valid and action injections and the log
+overflow.
 
 7. Open points
 ==============

@@ -11,6 +11,7 @@ package acl_env_pkg;
   `include "acl_sinks.svh"
   `include "acl_cmd_master.svh"
   `include "acl_axil_master.svh"
+  `include "acl_err_model.svh"
   `include "acl_scoreboard.svh"
   `include "acl_env.svh"
   `include "acl_cases.svh"

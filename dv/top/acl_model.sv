@@ -15,6 +15,8 @@ package acl_model_pkg;
   localparam int IRQ_BITS = 6;
   localparam bit [31:0] FEATURES_VALUE = 32'h0000_0011;
   localparam int unsigned VER_OPEN = 32'hFFFF_FFFF;
+  localparam bit [31:0] SCRUB_IVL_RESET = 32'd425_000;
+  localparam bit [7:0] ST_NONE = 8'hFF;
 
   // config word widths: data bits, then check bits
   localparam int CW_CTRL = 8 + 5;
@@ -24,13 +26,16 @@ package acl_model_pkg;
   localparam int CW_RIDMAP = 13 + 6;
   localparam bit [15:0] STAGING_OFFSET = 16'h0600;
   localparam int CW_SHADOW_META = 99 + 8;
+  localparam int CW_SHADOW_KEY = 64 + 8;
+  localparam int CW_COUNTER = 64 + 8;
 
   // ==========================================================================
   // Rule record
   // ==========================================================================
 
   // One version of one rule. A record is in the table for command versions
-  // born <= v < died.
+  // born <= v < died. The epoch is the version of the INSERT whose counter
+  // clear the rule still counts from.
   class acl_rule;
     int unsigned            rid;
     bit              [ 3:0] prof;
@@ -43,6 +48,7 @@ package acl_model_pkg;
     int unsigned            born;
     int unsigned            died;
     int                     pos;
+    int unsigned            epoch;
 
     function bit alive(int unsigned v);
       return born <= v && v < died;
@@ -65,6 +71,7 @@ package acl_model_pkg;
       r.born  = born;
       r.died  = died;
       r.pos   = pos;
+      r.epoch = epoch;
       return r;
     endfunction
   endclass
@@ -131,6 +138,31 @@ package acl_model_pkg;
     bit [23:0] addr_care;
   } log_entry_t;
 
+  // one counted hit: the cycles between which the counter took it
+  typedef struct {
+    longint t_lo;
+    longint t_hi;
+    int     len;
+    bit     maybe;
+  } hit_t;
+
+  // ==========================================================================
+  // Counters of one rule ID
+  // ==========================================================================
+
+  // Hits since the last INSERT of the rule ID, less what clearing snapshots
+  // took. A double-bit error restarts one counter at a time the model does
+  // not see, so that count is open until the next clear.
+  class acl_counter;
+    int unsigned     epoch;
+    hit_t            hits       [$];
+    longint unsigned taken_pkt;
+    longint unsigned taken_byte;
+    bit              pkt_open;
+    bit              byte_open;
+    bit              err;
+  endclass
+
   // ==========================================================================
   // Model
   // ==========================================================================
@@ -140,7 +172,6 @@ package acl_model_pkg;
     // table history and current placement
     acl_rule                        prof_rules             [  PROFILES] [$];
     acl_rule                        rid_rule[int unsigned];
-    acl_rule                        pos_rule               [ POSITIONS];
     bit                             pair_bound             [     PAIRS];
     bit              [         3:0] pair_prof              [     PAIRS];
     bit                             pair_wide              [     PAIRS];
@@ -169,12 +200,23 @@ package acl_model_pkg;
     bit              [        31:0] stat_refused;
 
     bit              [        31:0] stat_moves;
+    bit              [        31:0] stat_lookups;
+    bit              [        31:0] scrub_ivl;
     bit                             staging_dmg;
     bit                             moves_present;
+    bit              [        31:0] features;
 
-    // one planned move of a rule, in the order the block makes them
-    int                             plan_from              [         $];
-    int                             plan_to                [         $];
+    // counters and the snapshot registers
+    acl_counter                     counters[int unsigned];
+    bit              [        31:0] snap_ctrl;
+
+    bit                             snap_taken;
+
+    // set by the scoreboard while no lookup is queued or in flight
+    bit                             lookups_idle;
+    bit                             stat_lookups_known;
+    bit                             rebuild_possible;
+    bit                             restore_possible;
 
     // lost records and the tables whose injection the test treats as built
     bit                             inject_present         [ERR_TABLES];
@@ -188,9 +230,11 @@ package acl_model_pkg;
     int                             verbose;
 
     function new();
-      verbose = 0;
+      verbose  = 0;
+      features = FEATURES_VALUE;
       foreach (inject_present[t]) inject_present[t] = (t == int'(ET_CONFIG));
-      moves_present = FEATURES_VALUE[0];
+      inject_present[ET_COUNTER] = features[FT_COUNTERS];
+      moves_present = features[FT_MOVES];
       reset();
     endfunction
 
@@ -201,7 +245,6 @@ package acl_model_pkg;
     function void reset();
       foreach (prof_rules[p]) prof_rules[p].delete();
       rid_rule.delete();
-      foreach (pos_rule[i]) pos_rule[i] = null;
       foreach (pair_bound[q]) begin
         pair_bound[q] = 1'b0;
         pair_prof[q]  = '0;
@@ -228,15 +271,24 @@ package acl_model_pkg;
         err_ded[t] = '0;
       end
       log_q.delete();
-      log_drops      = '0;
-      inj_ctrl       = '0;
-      inj_addr       = '0;
-      inj_bits       = '0;
-      stat_cmds      = '0;
-      stat_refused   = '0;
-      stat_moves     = '0;
-      staging_dmg    = 1'b0;
-      last_ambiguous = 1'b0;
+      log_drops    = '0;
+      inj_ctrl     = '0;
+      inj_addr     = '0;
+      inj_bits     = '0;
+      stat_cmds    = '0;
+      stat_refused = '0;
+      stat_moves   = '0;
+      stat_lookups = '0;
+      scrub_ivl    = features[FT_SCRUB] ? SCRUB_IVL_RESET : '0;
+      counters.delete();
+      restore_possible   = 1'b0;
+      snap_ctrl          = '0;
+      snap_taken         = 1'b0;
+      lookups_idle       = 1'b1;
+      stat_lookups_known = 1'b1;
+      rebuild_possible   = 1'b0;
+      staging_dmg        = 1'b0;
+      last_ambiguous     = 1'b0;
       rid_lost.delete();
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
       irq_unknown = '0;
@@ -547,21 +599,76 @@ package acl_model_pkg;
     endfunction
 
     // ========================================================================
-    // Rule list upkeep
+    // Rule order
     // ========================================================================
 
-    // rule order: higher priority first, then lower sequence number
-    function void list_insert(acl_rule r);
-      int at = prof_rules[r.prof].size();
-      foreach (prof_rules[r.prof][i]) begin
-        acl_rule o = prof_rules[r.prof][i];
-        if (o.prio < r.prio || (o.prio == r.prio && o.seq > r.seq)) begin
-          at = i;
-          break;
-        end
+    // The list of a profile holds every record in the block's order, so the
+    // records alive at one version, read in list order, are the profile's
+    // order at that version.
+    function int list_index(acl_rule r);
+      foreach (prof_rules[r.prof][i]) if (prof_rules[r.prof][i] == r) return i;
+      return -1;
+    endfunction
+
+    function acl_rule alive_rule(int prof, int unsigned rid, int unsigned v);
+      foreach (prof_rules[prof][i]) begin
+        acl_rule o = prof_rules[prof][i];
+        if (o.rid == rid && o.alive(v)) return o;
       end
+      return null;
+    endfunction
+
+    // last rule alive at v with priority p or higher, skipping one record
+    function acl_rule last_at_or_above(int prof, bit [15:0] p, int unsigned v, acl_rule skip);
+      acl_rule pred = null;
+      foreach (prof_rules[prof][i]) begin
+        acl_rule o = prof_rules[prof][i];
+        if (o == skip || !o.alive(v)) continue;
+        if (o.prio < p) break;
+        pred = o;
+      end
+      return pred;
+    endfunction
+
+    // puts r right after pred, or at the head when pred is null
+    function void list_put(acl_rule r, acl_rule pred);
+      int at = (pred == null) ? 0 : list_index(pred) + 1;
       prof_rules[r.prof].insert(at, r);
     endfunction
+
+    // Empty when the records alive at v keep priority order around r.
+    function string order_fault(acl_rule r, int unsigned v);
+      bit ahead = 1'b1;
+      foreach (prof_rules[r.prof][i]) begin
+        acl_rule o = prof_rules[r.prof][i];
+        if (o == r) begin
+          ahead = 1'b0;
+          continue;
+        end
+        if (!o.alive(v)) continue;
+        if (ahead && o.prio < r.prio)
+          return $sformatf(
+              "rule %0d of priority %0d would come after rule %0d of priority %0d",
+              r.rid,
+              r.prio,
+              o.rid,
+              o.prio
+          );
+        if (!ahead && o.prio > r.prio)
+          return $sformatf(
+              "rule %0d of priority %0d would come ahead of rule %0d of priority %0d",
+              r.rid,
+              r.prio,
+              o.rid,
+              o.prio
+          );
+      end
+      return "";
+    endfunction
+
+    // ========================================================================
+    // Positions
+    // ========================================================================
 
     // positions of a profile in profile position order
     function void profile_positions(int prof, ref int pl[$]);
@@ -573,145 +680,104 @@ package acl_model_pkg;
       end
     endfunction
 
-    // Placement of a rule of priority p, the old copy (or null) treated as
-    // absent for the boundary. Returns the position or -1 with a status, and
-    // leaves the moves it needs in plan_from and plan_to.
-    function int place(int prof, bit [15:0] p, acl_rule old, bit wide, output bit [7:0] status,
-                       output bit ambiguous);
-      int pl[$];
-      int n;
-      int a = -1;
-      int b;
-      int mid;
-      int pick;
-      int down = -1;
-      int up = -1;
-      bit down_ok;
-      bit up_ok;
-      bit any_free = 1'b0;
-      bit gap_free = 1'b0;
-
-      ambiguous = 1'b0;
-      status = ST_OK;
-      plan_from.delete();
-      plan_to.delete();
-      profile_positions(prof, pl);
-      n = pl.size();
-      b = n;
-      foreach (pl[i]) if (pos_rule[pl[i]] == null) any_free = 1'b1;
-      if (!any_free) begin
-        status = ST_TABLE_FULL;
-        return -1;
-      end
-
-      foreach (pl[i]) begin
-        acl_rule r = pos_rule[pl[i]];
-        if (r == null || r == old) continue;
-        if (r.prio >= p) a = i;
-      end
-      foreach (pl[i]) begin
-        acl_rule r = pos_rule[pl[i]];
-        if (r == null || r == old) continue;
-        if (r.prio < p) begin
-          b = i;
-          break;
-        end
-      end
-      if (b <= a) $fatal(1, "acl_model: rules of profile %0d out of order", prof);
-
-      for (int i = a + 1; i < b; i++) if (pos_rule[pl[i]] == null) gap_free = 1'b1;
-      if (gap_free) begin
-        mid = (a + b) / 2;
-        // The middle can be the old copy of a full modify. Every other
-        // index of the gap is free, so the next index is taken, or the
-        // previous one when the next lies outside the gap.
-        if (pos_rule[pl[mid]] == null) pick = mid;
-        else if (mid + 1 < b) pick = mid + 1;
-        else pick = mid - 1;
-        ambiguous = (pick != mid);
-        if (position_lost(pl[pick], wide)) begin
-          status = ST_LOST_RECORD;
-          return -1;
-        end
-        return pl[pick];
-      end
-
-      if (!moves_present) begin
-        status = ST_MOVE_NEEDED;
-        return -1;
-      end
-
-      // Moves toward the nearest free index: down ends at A, up at A + 1.
-      // A side whose chain holds a lost record, or whose free record is
-      // damaged, gives way to the other.
-      for (int i = a - 1; i >= 0 && down < 0; i--) if (pos_rule[pl[i]] == null) down = i;
-      for (int i = a + 1; i < n && up < 0; i++) if (pos_rule[pl[i]] == null) up = i;
-      down_ok = (down >= 0) && !position_lost(pl[down], wide);
-      for (int i = down + 1; down_ok && i <= a; i++)
-      if (record_lost(pos_rule[pl[i]])) down_ok = 1'b0;
-      up_ok = (up >= 0) && !position_lost(pl[up], wide);
-      for (int i = a + 1; up_ok && i < up; i++) if (record_lost(pos_rule[pl[i]])) up_ok = 1'b0;
-
-      // fewer moves first, down on a tie
-      if (down >= 0 && (up < 0 || a - down <= up - a - 1)) begin
-        if (down_ok) up_ok = 1'b0;
-      end else if (up_ok) down_ok = 1'b0;
-
-      if (down_ok) begin
-        for (int i = down + 1; i <= a; i++) begin
-          plan_from.push_back(pl[i]);
-          plan_to.push_back(pl[i-1]);
-        end
-        return pl[a];
-      end
-      if (up_ok) begin
-        for (int i = up - 1; i > a; i--) begin
-          plan_from.push_back(pl[i]);
-          plan_to.push_back(pl[i+1]);
-        end
-        return pl[a+1];
-      end
-      status = ST_LOST_RECORD;
-      return -1;
+    function bit position_of_profile(int prof, int pos);
+      int q = (pos / SLOTS) / 2;
+      if (pos < 0 || pos >= POSITIONS || !pair_bound[q] || pair_prof[q] != prof) return 1'b0;
+      return !pair_wide[q] || (pos / SLOTS) % 2 == 0;
     endfunction
 
-    // true when a full modify to prio would find its own old copy at the
-    // gap middle
-    function bit modify_is_ambiguous(int unsigned rid, bit [15:0] prio);
-      bit [7:0] st;
-      bit       amb;
-      if (!rid_rule.exists(rid)) return 1'b0;
-      void'(place(rid_rule[rid].prof, prio, rid_rule[rid], rid_rule[rid].wide, st, amb));
-      return amb;
-    endfunction
-
+    // Positions are the last ones the block reported (INSERT, MODIFY, READ).
+    // Moves and restoration change them without a report, so a position is
+    // used only where a status may go either way.
     function bit pair_empty(int q);
-      for (int s = 0; s < 2 * SLOTS; s++) if (pos_rule[2*q*SLOTS+s] != null) return 1'b0;
+      foreach (rid_rule[r])
+      if (rid_rule[r].pos >= 0 && (rid_rule[r].pos / SLOTS) / 2 == q) return 1'b0;
       return 1'b1;
+    endfunction
+
+    // The rules of the profile's other pairs cannot fill them, so the pair
+    // must hold a rule.
+    function bit pair_surely_held(int q);
+      int prof = pair_prof[q];
+      int others = 0;
+      int rules = rule_count(prof);
+      for (int k = 0; k < PAIRS; k++)
+      if (k != q && pair_bound[k] && pair_prof[k] == prof)
+        others += pair_wide[k] ? SLOTS : 2 * SLOTS;
+      return rules > others;
+    endfunction
+
+    // A chain never moves a rule into a pair that holds none, so an insert
+    // can find no usable free position while such a pair exists.
+    function bit profile_has_empty_pair(int prof);
+      int pairs = 0;
+      bit open = 1'b0;
+      for (int q = 0; q < PAIRS; q++) begin
+        if (!pair_bound[q] || pair_prof[q] != prof) continue;
+        pairs++;
+        if (!pair_surely_held(q)) open = 1'b1;
+      end
+      return pairs > 1 && open;
+    endfunction
+
+    function bit pair_surely_empty(int q);
+      return !pair_bound[q] || rule_count(pair_prof[q]) == 0;
     endfunction
 
     // A wide rule keeps a shadow record in both rows of its pair.
     function bit position_lost(int pos, bit wide);
-      return rec_lost[pos] || (wide && rec_lost[pos+SLOTS]);
+      if (pos < 0 || pos >= POSITIONS) return 1'b0;
+      return rec_lost[pos] || (wide && pos + SLOTS < POSITIONS && rec_lost[pos+SLOTS]);
     endfunction
 
     function bit record_lost(acl_rule r);
       return position_lost(r.pos, r.wide);
     endfunction
 
+    function bit profile_has_lost(int prof);
+      int pl[$];
+      profile_positions(prof, pl);
+      foreach (pl[i]) if (rec_lost[pl[i]]) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // DELETE and full MODIFY write the old slot's record afresh, which
     // removes its double-bit error.
     function void clear_lost(acl_rule r);
+      if (r.pos < 0 || r.pos >= POSITIONS) return;
       rec_lost[r.pos] = 1'b0;
-      if (r.wide) rec_lost[r.pos+SLOTS] = 1'b0;
+      if (r.wide && r.pos + SLOTS < POSITIONS) rec_lost[r.pos+SLOTS] = 1'b0;
     endfunction
 
     // ========================================================================
     // Commands
     // ========================================================================
 
+    // Runs one command without the block's completion. The new rule of an
+    // INSERT or full MODIFY goes after the last rule of its priority or
+    // higher, and cpl names that rule in PRED, with POS and MOVES zero.
     function int unsigned command(cmd_beats_t beats, output cmd_beats_t cpl);
+      cmd_beats_t none;
+      string      reason;
+      void'(run_command(beats, 1'b0, none, cpl, reason));
+      return cver_now;
+    endfunction
+
+    // Runs one command with the block's completion and checks it. Where the
+    // datasheet leaves a choice to the block (the predecessor, position and
+    // moves of a new rule, a status that depends on positions), the
+    // completion decides it if the choice is legal. Returns 0 with a reason
+    // when the completion differs from every allowed one; cpl is then the
+    // model's own answer, and the model follows it.
+    function bit command_cpl(cmd_beats_t beats, cmd_beats_t seen, output cmd_beats_t cpl,
+                             output string reason);
+      return run_command(beats, 1'b1, seen, cpl, reason);
+    endfunction
+
+    function bit run_command(cmd_beats_t beats, bit have_seen, cmd_beats_t seen,
+                             output cmd_beats_t cpl, output string reason);
       cmd_beat_t          h = (beats.size() > 0) ? beats[0] : '0;
+      cmd_beat_t          s = (have_seen && seen.size() > 0) ? seen[0] : '0;
       bit          [ 7:0] op = h[CMD_OP_LSB+:8];
       bit          [15:0] tag = h[CMD_TAG_LSB+:16];
       int unsigned        rid = h[CMD_RID_LSB+:CMD_RID_W];
@@ -723,12 +789,13 @@ package acl_model_pkg;
       bit          [15:0] prio = h[CMD_PRIO_LSB+:16];
       bit          [63:0] act = h[CMD_ACT_LSB+:64];
       bit          [ 7:0] st = ST_OK;
+      bit          [ 7:0] alt_st                                            [$];
       bit                 uses_rid;
       bit                 keyed;
       int                 need;
-      int                 pos = -1;
       acl_rule            cur = null;
       cmd_beat_t          c = '0;
+      string              fault = "";
 
       cver_now++;
       last_ambiguous = 1'b0;
@@ -750,13 +817,22 @@ package acl_model_pkg;
       else if ((op == OP_READ || (op == OP_MODIFY && actonly)) && record_lost(cur))
         st = ST_LOST_RECORD;
       else if (keyed && wide != (ktype_of(prof) == KTYPE_IPV6)) st = ST_WRONG_WIDTH;
+      else if (keyed && position_count(prof) - rule_count(prof) <= 0) st = ST_TABLE_FULL;
       else if (keyed) begin
-        bit [7:0] pst;
-        bit       amb;
-        pos = place(prof, prio, cur, wide, pst, amb);
-        st = pst;
-        last_ambiguous = amb;
-      end else if (op == OP_BIND && !pair_empty(pair)) st = ST_PAIR_NOT_EMPTY;
+        // the block chooses the place, so these depend on positions
+        if (profile_has_empty_pair(prof)) alt_st.push_back(ST_TABLE_FULL);
+        if (!moves_present) alt_st.push_back(ST_MOVE_NEEDED);
+        if (profile_has_lost(prof)) alt_st.push_back(ST_LOST_RECORD);
+      end else if (op == OP_BIND && pair_bound[pair] && !pair_surely_empty(pair)) begin
+        if (pair_surely_held(pair)) st = ST_PAIR_NOT_EMPTY;
+        else begin
+          st = pair_empty(pair) ? ST_OK : ST_PAIR_NOT_EMPTY;
+          alt_st.push_back((st == ST_OK) ? ST_PAIR_NOT_EMPTY : ST_OK);
+        end
+      end
+      if (have_seen && s[CPL_STATUS_LSB+:8] != st)
+        foreach (alt_st[i]) if (alt_st[i] == s[CPL_STATUS_LSB+:8]) st = alt_st[i];
+      last_ambiguous       = (alt_st.size() > 0);
 
       // header
       c[CPL_OP_LSB+:8]     = op;
@@ -768,65 +844,25 @@ package acl_model_pkg;
       if (st == ST_OK) begin
         case (op)
           OP_INSERT, OP_MODIFY: begin
-            if (keyed) begin
-              acl_rule r = new();
-              key_t    value;
-              key_t    mask;
-              if (wide) begin
-                value = {beats[2][191:0], beats[1][191:0]};
-                mask  = {beats[4][191:0], beats[3][191:0]};
-              end else begin
-                value = {192'd0, beats[1][191:0]};
-                mask  = {192'd0, beats[2][191:0]};
-              end
-              r.rid   = rid;
-              r.prof  = 4'(prof);
-              r.wide  = wide;
-              r.prio  = prio;
-              r.act   = act;
-              r.mask  = mask & stored_bits(wide);
-              r.value = value & r.mask;
-              r.seq   = seq_next++;
-              r.born  = cver_now;
-              r.died  = VER_OPEN;
-              r.pos   = pos;
-              foreach (plan_from[i]) begin
-                acl_rule m = pos_rule[plan_from[i]];
-                pos_rule[plan_to[i]] = m;
-                pos_rule[plan_from[i]] = null;
-                m.pos = plan_to[i];
-              end
-              c[CPL_MOVES_LSB+:8] = (plan_from.size() > 255) ? 8'd255 : 8'(plan_from.size());
-              stat_moves += 32'(plan_from.size());
-              if (cur != null) begin
-                cur.died = cver_now;
-                pos_rule[cur.pos] = null;
-                clear_lost(cur);
-              end
-              pos_rule[pos] = r;
-              rid_rule[rid] = r;
-              list_insert(r);
-            end else begin
+            if (keyed) fault = put_rule(beats, cur, have_seen, s, c);
+            else begin
               acl_rule r = cur.copy();
               r.act = act;
               r.born = cver_now;
               r.died = VER_OPEN;
               cur.died = cver_now;
-              pos_rule[r.pos] = r;
               rid_rule[rid] = r;
-              list_insert(r);
-              pos = r.pos;
+              list_put(r, cur);
+              fault = take_position(r, have_seen, s, c);
             end
-            c[CPL_POS_LSB+:16] = 16'(pos);
           end
           OP_DELETE: begin
             cur.died = cver_now;
-            pos_rule[cur.pos] = null;
             clear_lost(cur);
             rid_rule.delete(rid);
           end
           OP_READ: begin
-            c[CPL_POS_LSB+:16]  = 16'(cur.pos);
+            fault               = take_position(cur, have_seen, s, c);
             c[CPL_PRIO_LSB+:16] = cur.prio;
             c[CPL_PROF_LSB+:4]  = cur.prof;
             c[CPL_WIDE]         = cur.wide;
@@ -853,7 +889,284 @@ package acl_model_pkg;
         irq_raw[IRQ_CMD_REFUSED] = 1'b1;
       end
       if (verbose > 0) $display("acl_model: cmd %0d %s", cver_now, cpl_str(c));
-      return cver_now;
+
+      reason = fault;
+      if (!have_seen) return 1'b1;
+      if (seen.size() != cpl.size())
+        reason = {
+          reason,
+          $sformatf(
+              "%s%0d completion beats, expected %0d",
+              (reason == "") ? "" : "; ",
+              seen.size(),
+              cpl.size()
+          )
+        };
+      else
+        foreach (cpl[i])
+        if (cpl[i] != seen[i])
+          reason = {reason, $sformatf("%sbeat %0d differs", (reason == "") ? "" : "; ", i)};
+      return reason == "";
+    endfunction
+
+    // New copy of an INSERT or full MODIFY. The completion's PRED places it,
+    // and the place must keep priority order. Without a completion, or with
+    // a wrong PRED, the rule goes after the last rule of its priority or
+    // higher.
+    function string put_rule(cmd_beats_t beats, acl_rule cur, bit have_seen, cmd_beat_t s,
+                             inout cmd_beat_t c);
+      cmd_beat_t   h = beats[0];
+      acl_rule     r = new();
+      acl_rule     pred;
+      bit          wide = h[CMD_WIDE];
+      int unsigned pred_rid = s[CPL_PRED_LSB+:CPL_PRED_W];
+      string       fault = "";
+      key_t        value;
+      key_t        mask;
+
+      if (wide) begin
+        value = {beats[2][191:0], beats[1][191:0]};
+        mask  = {beats[4][191:0], beats[3][191:0]};
+      end else begin
+        value = {192'd0, beats[1][191:0]};
+        mask  = {192'd0, beats[2][191:0]};
+      end
+      r.rid   = h[CMD_RID_LSB+:CMD_RID_W];
+      r.prof  = h[CMD_PROF_LSB+:4];
+      r.wide  = wide;
+      r.prio  = h[CMD_PRIO_LSB+:16];
+      r.act   = h[CMD_ACT_LSB+:64];
+      r.mask  = mask & stored_bits(wide);
+      r.value = value & r.mask;
+      r.seq   = seq_next++;
+      r.born  = cver_now;
+      r.died  = VER_OPEN;
+      r.pos   = -1;
+      r.epoch = cver_now;
+
+      if (cur != null) begin
+        r.epoch  = cur.epoch;
+        cur.died = cver_now;
+        clear_lost(cur);
+      end else counter_clear(r.rid, cver_now);
+      rid_rule[r.rid] = r;
+      restore_possible = 1'b1;
+
+      pred = last_at_or_above(r.prof, r.prio, cver_now, r);
+      if (have_seen) begin
+        if (!s[CPL_PRED_VALID]) begin
+          if (pred_rid != 0) fault = "PRED set with PREDV clear";
+          else pred = null;
+        end else if (pred_rid == r.rid) fault = "PRED names the rule itself";
+        else begin
+          acl_rule named = alive_rule(r.prof, pred_rid, cver_now);
+          if (named == null)
+            fault = $sformatf("PRED names rule %0d, not in profile %0d", pred_rid, r.prof);
+          else pred = named;
+        end
+      end
+      list_put(r, pred);
+      if (fault == "") fault = order_fault(r, cver_now);
+      if (fault != "") begin
+        // keep the model in priority order for the commands that follow
+        prof_rules[r.prof].delete(list_index(r));
+        pred = last_at_or_above(r.prof, r.prio, cver_now, r);
+        list_put(r, pred);
+      end
+
+      c[CPL_PRED_VALID]           = (pred != null);
+      c[CPL_PRED_LSB+:CPL_PRED_W] = (pred != null) ? CPL_PRED_W'(pred.rid) : '0;
+      c[CPL_MOVES_LSB+:8]         = have_seen ? s[CPL_MOVES_LSB+:8] : 8'd0;
+      stat_moves += 32'(c[CPL_MOVES_LSB+:8]);
+      if (have_seen && !position_of_profile(r.prof, s[CPL_POS_LSB+:16]))
+        fault = {
+          fault,
+          $sformatf(
+              "%sPOS %0d is not a position of profile %0d",
+              (fault == "") ? "" : "; ",
+              s[CPL_POS_LSB+:16],
+              r.prof
+          )
+        };
+      else if (have_seen) begin
+        r.pos = s[CPL_POS_LSB+:16];
+        c[CPL_POS_LSB+:16] = s[CPL_POS_LSB+:16];
+      end
+      return fault;
+    endfunction
+
+    // POS of an action-only MODIFY or READ: the rule's current place, which
+    // the model learns from it
+    function string take_position(acl_rule r, bit have_seen, cmd_beat_t s, inout cmd_beat_t c);
+      int pos = s[CPL_POS_LSB+:16];
+      c[CPL_POS_LSB+:16] = (r.pos >= 0) ? 16'(r.pos) : 16'd0;
+      if (!have_seen) return "";
+      if (!position_of_profile(r.prof, pos))
+        return $sformatf("POS %0d is not a position of profile %0d", pos, r.prof);
+      r.pos = pos;
+      c[CPL_POS_LSB+:16] = 16'(pos);
+      return "";
+    endfunction
+
+    // ========================================================================
+    // Counters
+    // ========================================================================
+
+    function acl_counter counter_of(int unsigned rid);
+      if (!counters.exists(rid)) begin
+        acl_counter k = new();
+        counters[rid] = k;
+      end
+      return counters[rid];
+    endfunction
+
+    // An INSERT clears the counters and the error bit in the slot that
+    // makes the rule valid.
+    function void counter_clear(int unsigned rid, int unsigned v);
+      acl_counter k = counter_of(rid);
+      k.epoch      = v;
+      k.taken_pkt  = 0;
+      k.taken_byte = 0;
+      k.pkt_open   = 1'b0;
+      k.byte_open  = 1'b0;
+      k.err        = 1'b0;
+      k.hits.delete();
+    endfunction
+
+    // Counts one result that the scoreboard has checked against the table
+    // versions clo to chi. The counter took it between cycles t_lo (lookup
+    // accepted) and t_hi (result valid). A hit of an earlier rule with the
+    // same ID is before that rule's INSERT and was cleared; where either
+    // rule can give the result, the hit may or may not count.
+    function void count_result(lk_user_t u, rs_beat_t seen, int unsigned clo, int unsigned chi,
+                               longint t_lo, longint t_hi);
+      int                 prof = u[LK_USER_PROF_LSB+:4];
+      int unsigned        rid = seen[RS_RID_LSB+:RS_RID_W];
+      bit          [63:0] act = seen[RS_ACT_LSB+:64];
+      bit                 now_epoch = 1'b0;
+      bit                 old_epoch = 1'b0;
+      acl_counter         k;
+
+      if (!features[FT_COUNTERS] || !seen[RS_HIT] || !act[ACT_COUNT]) return;
+      k = counter_of(rid);
+      foreach (prof_rules[prof][i]) begin
+        acl_rule o = prof_rules[prof][i];
+        if (o.rid != rid || o.act != act || o.born > chi || o.died <= clo) continue;
+        if (o.epoch >= k.epoch) now_epoch = 1'b1;
+        else old_epoch = 1'b1;
+      end
+      if (!now_epoch) return;
+      k.hits.push_back('{t_lo: t_lo, t_hi: t_hi, len: seen[RS_LEN_LSB+:14], maybe: old_epoch});
+    endfunction
+
+    // Range of the count at a snapshot taken between cycles t_from and t_to.
+    function void counter_range(acl_counter k, longint t_from, longint t_to, output longint pkt_lo,
+                                output longint pkt_hi, output longint byte_lo,
+                                output longint byte_hi);
+      pkt_lo  = -longint'(k.taken_pkt);
+      pkt_hi  = pkt_lo;
+      byte_lo = -longint'(k.taken_byte);
+      byte_hi = byte_lo;
+      foreach (k.hits[i]) begin
+        if (k.hits[i].t_lo > t_to) continue;
+        pkt_hi += 1;
+        byte_hi += k.hits[i].len;
+        if (k.hits[i].maybe || k.hits[i].t_hi >= t_from) continue;
+        pkt_lo += 1;
+        byte_lo += k.hits[i].len;
+      end
+      if (pkt_lo < 0) pkt_lo = 0;
+      if (byte_lo < 0) byte_lo = 0;
+    endfunction
+
+    // Checks a snapshot of one rule ID taken between cycles t_from (the
+    // SNAP_CTRL write) and t_to (DONE seen), and takes the values of a
+    // clearing snapshot off the count. Call it once every lookup accepted
+    // by t_to has been counted, and before a later INSERT of the rule ID.
+    function bit snap_check(int unsigned rid, bit clear, longint t_from, longint t_to,
+                            bit [63:0] pkt, bit [63:0] bytes, bit err, output string reason);
+      acl_counter k;
+      longint pkt_lo, pkt_hi, byte_lo, byte_hi;
+      reason = "";
+      if (!features[FT_COUNTERS]) begin
+        if (pkt != 0 || bytes != 0 || err)
+          reason = $sformatf(
+              "snapshot of rule %0d reads %0d/%0d/%0b in a build without counters",
+              rid,
+              pkt,
+              bytes,
+              err
+          );
+        return reason == "";
+      end
+      k = counter_of(rid);
+      counter_range(k, t_from, t_to, pkt_lo, pkt_hi, byte_lo, byte_hi);
+      if (err != k.err)
+        reason = $sformatf(
+            "snapshot of rule %0d: counter error %0b, expected %0b", rid, err, k.err
+        );
+      if ((!k.pkt_open && (longint'(pkt) < pkt_lo || longint'(pkt) > pkt_hi)) ||
+          (!k.byte_open && (longint'(bytes) < byte_lo || longint'(bytes) > byte_hi)))
+        reason = {
+          reason,
+          $sformatf(
+              "%ssnapshot of rule %0d: %0d packets and %0d bytes, expected %0d..%0d and %0d..%0d",
+              (reason == "") ? "" : "; ",
+              rid,
+              pkt,
+              bytes,
+              pkt_lo,
+              pkt_hi,
+              byte_lo,
+              byte_hi
+          )
+        };
+      if (clear) begin
+        // the count restarts at the snapshot; open counts start over from
+        // the hits the model knows to be after it
+        if (k.pkt_open || k.byte_open) begin
+          longint unsigned before_pkt = 0;
+          longint unsigned before_byte = 0;
+          foreach (k.hits[i]) begin
+            if (k.hits[i].t_hi < t_from) begin
+              before_pkt += 1;
+              before_byte += k.hits[i].len;
+            end else if (k.hits[i].t_lo <= t_to) k.hits[i].maybe = 1'b1;
+          end
+          k.taken_pkt  = k.pkt_open ? before_pkt : k.taken_pkt + pkt;
+          k.taken_byte = k.byte_open ? before_byte : k.taken_byte + bytes;
+          k.pkt_open   = 1'b0;
+          k.byte_open  = 1'b0;
+        end else begin
+          k.taken_pkt += pkt;
+          k.taken_byte += bytes;
+        end
+        k.err = 1'b0;
+      end
+      return reason == "";
+    endfunction
+
+    // One or two flipped bits in the packet ([12] 0) or byte ([12] 1)
+    // counter of a rule ID. The first read reports the error, and a double
+    // error restarts that counter from zero at that read.
+    function void inject_counter(int flips);
+      int unsigned rid = inj_addr[11:0];
+      bit          bytes = inj_addr[12];
+      int          b0 = inj_bits[15:0];
+      int          b1 = inj_bits[31:16];
+      acl_counter  k;
+      if (b0 >= CW_COUNTER || (flips == 2 && b1 >= CW_COUNTER) || inj_addr[23:13] != 0) begin
+        $display("acl_model: note: counter injection outside the table is not modelled");
+        return;
+      end
+      k = counter_of(rid);
+      log_error(ET_COUNTER, flips == 2, {11'd0, bytes, 12'(rid)}, 24'h001FFF);
+      if (flips == 2) begin
+        if (bytes) k.byte_open = 1'b1;
+        else k.pkt_open = 1'b1;
+        k.err = 1'b1;
+        irq_raw[IRQ_COUNTER_ERR] = 1'b1;
+      end
     endfunction
 
     // ========================================================================
@@ -880,17 +1193,17 @@ package acl_model_pkg;
     // Injection into the rule ID map and the rule shadow
     // ========================================================================
 
-    // The datasheet gives no word layout for the rule shadow. Assumed here:
-    // bank [23] is the row's low bit and word address [15:0] is
-    // (row / 2) * SLOTS + slot for the slot's meta record.
-    static function bit [23:0] shadow_addr(int row, int slot);
-      return {row[0], 7'd0, 16'((row / 2) * SLOTS + slot)};
+    // Shadow log address: [23] bank (the row within its pair), [15:3]
+    // pair x 256 + slot, [2:0] word (key words from 0, the meta record 7).
+    static function bit [23:0] shadow_addr(int row, int slot, int word = 7);
+      return {row[0], 7'd0, 13'((row / 2) * 256 + slot), 3'(word)};
     endfunction
 
     function void inject_rule_tables(bit [2:0] table_id, int flips);
       int b0 = inj_bits[15:0];
       int b1 = inj_bits[31:16];
-      int width = (table_id == ET_RIDMAP) ? CW_RIDMAP : CW_SHADOW_META;
+      int width = (table_id == ET_RIDMAP) ? CW_RIDMAP :
+          (inj_addr[2:0] == 3'd7) ? CW_SHADOW_META : CW_SHADOW_KEY;
 
       if (b0 >= width || (flips == 2 && b1 >= width)) begin
         $display("acl_model: note: injection bit beyond the word of table %0d is not modelled",
@@ -901,9 +1214,9 @@ package acl_model_pkg;
         int rid = inj_addr[11:0];
         if (flips == 2 && rid < RULE_IDS) rid_lost[rid] = 1'b1;
       end else begin
-        int row = 2 * (inj_addr[15:0] / SLOTS) + inj_addr[23];
-        int slot = inj_addr[15:0] % SLOTS;
-        if (row >= ROWS) return;
+        int row = 2 * (inj_addr[15:3] / 256) + inj_addr[23];
+        int slot = inj_addr[15:3] % 256;
+        if (row >= ROWS || slot >= SLOTS) return;
         if (flips == 2) rec_lost[row*SLOTS+slot] = 1'b1;
         // the datasheet has shadow errors both logged and not reported
         irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
@@ -928,9 +1241,15 @@ package acl_model_pkg;
       bit [23:0] acare = 24'h00FFFF;
       bit        kind_dmg;
 
+      if (inj_ctrl[2:0] inside {ET_ARRAY, ET_VALID, ET_ACTION, ET_SHADOW})
+        rebuild_possible = features[FT_SCRUB];
       if (!inject_present[inj_ctrl[2:0]] || flips == 0) return;
       if (inj_ctrl[2:0] inside {ET_RIDMAP, ET_SHADOW}) begin
         inject_rule_tables(inj_ctrl[2:0], flips);
+        return;
+      end
+      if (inj_ctrl[2:0] == ET_COUNTER) begin
+        inject_counter(flips);
         return;
       end
       if (inj_ctrl[2:0] != ET_CONFIG) begin
@@ -1044,10 +1363,20 @@ package acl_model_pkg;
             if (strb[0]) begin
               scrub_en = data[0];
               if (data[1]) begin
-                stat_cmds    = '0;
-                stat_refused = '0;
-                stat_moves   = '0;
+                stat_cmds          = '0;
+                stat_refused       = '0;
+                stat_moves         = '0;
+                stat_lookups       = '0;
+                stat_lookups_known = lookups_idle;
+                restore_possible   = rule_count_all() > 0;
               end
+            end
+          end
+          REG_SCRUB_IVL: if (features[FT_SCRUB]) scrub_ivl = (scrub_ivl & ~m) | (data & m);
+          REG_SNAP_CTRL: begin
+            if (features[FT_COUNTERS]) begin
+              snap_ctrl = (snap_ctrl & ~m) | (data & m);
+              if (snap_ctrl[31]) snap_taken = 1'b1;
             end
           end
           REG_IRQ_RAW: irq_raw = irq_raw & ~(data[IRQ_BITS-1:0] & m[IRQ_BITS-1:0]);
@@ -1118,16 +1447,18 @@ package acl_model_pkg;
           REG_ID: data = ID_VALUE;
           REG_VERSION: data = VERSION_VALUE;
           REG_CONFIG: data = {8'(KEY_BITS), 4'd0, 4'(STRIDE), 8'($clog2(SLOTS)), 8'(ROWS)};
-          REG_FEATURES: data = FEATURES_VALUE;
+          REG_FEATURES: data = features;
+          // SCRUB_EN of a build without the scrubber is left open
           REG_CTRL: begin
             data = {31'd0, scrub_en};
-            care = 32'h0000_0002;
+            care = features[FT_SCRUB] ? 32'h0000_0003 : 32'h0000_0002;
           end
           // INIT_DONE and ENGINE_BUSY depend on timing the model does not see
           REG_STATUS: begin
             data = {28'd0, log_q.size() > 0, 1'b0, 1'b0, 1'b0};
             care = settled ? 32'hFFFF_FFFC : 32'hFFFF_FFF4;
             if (log_unknown) care[3] = 1'b0;
+            if (rebuild_possible) care[2] = 1'b0;
           end
           REG_IRQ_RAW: begin
             data = {26'd0, irq_raw};
@@ -1181,7 +1512,24 @@ package acl_model_pkg;
             data = stat_moves;
             if (!settled) care = '0;
           end
-          REG_STAT_UPD_MAX, REG_STAT_BUBBLES, REG_STAT_LOOKUPS: care = '0;
+          // restoration follows inserts and deletes without a report
+          REG_STAT_RESTORE: if (restore_possible) care = '0;
+          REG_STAT_LOOKUPS: begin
+            data = stat_lookups;
+            if (!lookups_idle || !stat_lookups_known) care = '0;
+          end
+          REG_STAT_REBUILDS, REG_STAT_RBD_MAX: if (rebuild_possible) care = '0;
+          REG_SCRUB_IVL: data = scrub_ivl;
+          REG_SCRUB_PASSES: if (features[FT_SCRUB]) care = '0;
+          REG_SNAP_CTRL: begin
+            data = {15'd0, snap_ctrl[16], 4'd0, snap_ctrl[11:0]};
+            care = 32'h0001_0FFF;
+          end
+          // DONE and the values follow timing and hits; snap_check()
+          // compares them
+          REG_SNAP_STATUS, REG_SNAP_PKT_LO, REG_SNAP_PKT_HI, REG_SNAP_BYTE_LO, REG_SNAP_BYTE_HI:
+          if (snap_taken) care = '0;
+          REG_STAT_UPD_MAX, REG_STAT_BUBBLES: care = '0;
           default: ;
         endcase
       end
@@ -1206,6 +1554,10 @@ package acl_model_pkg;
       return 1'b0;
     endfunction
 
+    function void lookup_accepted();
+      stat_lookups++;
+    endfunction
+
     function bit irq_expected();
       return (irq_raw & irq_enable) != '0;
     endfunction
@@ -1217,6 +1569,10 @@ package acl_model_pkg;
     // ========================================================================
     // Queries for stimulus
     // ========================================================================
+
+    function int rule_count_all();
+      return rid_rule.num();
+    endfunction
 
     function int rule_count(int prof);
       int n = 0;
@@ -1230,11 +1586,7 @@ package acl_model_pkg;
     endfunction
 
     function int free_positions(int prof);
-      int pl[$];
-      int n = 0;
-      profile_positions(prof, pl);
-      foreach (pl[i]) if (pos_rule[pl[i]] == null) n++;
-      return n;
+      return position_count(prof) - rule_count(prof);
     endfunction
 
     function int position_count(int prof);

@@ -7,6 +7,9 @@ module tb_acl_model;
   import acl_tb_pkg::*;
   import acl_model_pkg::*;
 
+  localparam int PRED_MODEL = -2;
+  localparam int PRED_NONE = -1;
+
   acl_model m;
   int       errors = 0;
   int       checks = 0;
@@ -62,16 +65,73 @@ module tb_acl_model;
     end
   endfunction
 
-  // send one command, compare status, moves (55:48) and (if given) position
-  function automatic cmd_beats_t send(string what, cmd_beats_t beats, bit [7:0] status,
-                                      int pos = -1, int moves = 0);
+  // A completion as the block would send it: for an INSERT or full MODIFY
+  // answered OK, the test chooses the predecessor (PRED_MODEL for the rule
+  // the model would name itself, PRED_NONE for the head of the order), the
+  // position and the moves.
+  function automatic cmd_beat_t block_cpl(cmd_beat_t h, bit [7:0] status, int pos = 0,
+                                          int moves = 0, int pred = PRED_MODEL);
+    cmd_beat_t b = '0;
+    int        p = pred;
+    b[7:0]   = h[7:0];
+    b[15:8]  = status;
+    b[31:16] = h[31:16];
+    b[43:32] = h[43:32];
+    if (status != ST_OK) return b;
+    if (pred == PRED_MODEL) begin
+      acl_rule old = m.rid_rule.exists(h[43:32]) ? m.rid_rule[h[43:32]] : null;
+      acl_rule r = m.last_at_or_above(h[47:44], h[79:64], m.cver_now, old);
+      p = (r == null) ? PRED_NONE : int'(r.rid);
+    end
+    b[55:48] = 8'(moves);
+    b[79:64] = 16'(pos);
+    if (p >= 0) begin
+      b[127]     = 1'b1;
+      b[123:112] = 12'(p);
+    end
+    return b;
+  endfunction
+
+  // gives the model a completion and expects it to be taken or refused
+  function automatic cmd_beats_t answer(string what, cmd_beats_t beats, cmd_beats_t seen,
+                                        bit accept = 1'b1);
     cmd_beats_t cpl;
-    c = m.command(beats, cpl);
+    string      reason;
+    bit         ok = m.command_cpl(beats, seen, cpl, reason);
+    c = m.cver_now;
+    checks++;
+    if (ok != accept) begin
+      errors++;
+      $display("FAIL %s: completion %s (%s)", what, ok ? "taken" : "refused", reason);
+    end
+    return cpl;
+  endfunction
+
+  function automatic cmd_beats_t answer_one(string what, cmd_beats_t beats, cmd_beat_t b,
+                                            bit accept = 1'b1);
+    cmd_beats_t seen;
+    seen.push_back(b);
+    return answer(what, beats, seen, accept);
+  endfunction
+
+  // Sends one command and compares status, moves (55:48) and, if given,
+  // position. An INSERT or full MODIFY answered OK with a position is
+  // answered by the test as the block, with the predecessor pred.
+  function automatic cmd_beats_t send(string what, cmd_beats_t beats, bit [7:0] status,
+                                      int pos = -1, int moves = 0, int pred = PRED_MODEL);
+    cmd_beats_t cpl;
+    cmd_beat_t  h = beats[0];
+    bit         keyed = h[7:0] == OP_INSERT || (h[7:0] == OP_MODIFY && !h[49]);
+    if (keyed && status == ST_OK && pos >= 0)
+      cpl = answer_one(what, beats, block_cpl(h, ST_OK, pos, moves, pred));
+    else c = m.command(beats, cpl);
     expect_eq({what, " status"}, 256'(cpl[0][15:8]), 256'(status));
     expect_eq({what, " tag"}, 256'(cpl[0][31:16]), 256'(beats[0][31:16]));
     expect_eq({what, " moves"}, 256'(cpl[0][55:48]), 256'(moves));
     if (pos >= 0) expect_eq({what, " position"}, 256'(cpl[0][79:64]), 256'(pos));
     if (status != ST_OK) expect_eq({what, " refused fields"}, 256'(cpl[0][255:48]), 256'(0));
+    if (!keyed || status != ST_OK)
+      expect_eq({what, " no predecessor"}, 256'(cpl[0][127:112]), 256'(0));
     return cpl;
   endfunction
 
@@ -527,20 +587,14 @@ module tb_acl_model;
     void'(send("insert 23", narrow_cmd(OP_INSERT, 23, 1, 40, 64'h23, 0, 0), ST_OK, 3));
     void'(send("insert 24", narrow_cmd(OP_INSERT, 24, 1, 50, 64'h24, 0, 0), ST_OK, 1));
     void'(send("insert 25", narrow_cmd(OP_INSERT, 25, 1, 60, 64'h25, 0, 0), ST_OK, 0));
-    void'(send(
-        "insert 26 above all", narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0), ST_MOVE_NEEDED
-    ));
-    void'(send(
-        "full modify into closed gap",
-        narrow_cmd(
-            OP_MODIFY, 20, 1, 70, 64'h26, 0, 0
-        ),
-        ST_MOVE_NEEDED
-    ));
-    // equal priority to the top rule goes after it: A = 0, B = 1 -> closed
-    void'(send(
-        "insert 26 tie with top", narrow_cmd(OP_INSERT, 26, 1, 60, 64'h26, 0, 0), ST_MOVE_NEEDED
-    ));
+    // whether a placement needs moves depends on positions, so the model
+    // takes MOVE_NEEDED from the block, and nothing else in its place
+    q = narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0);
+    void'(answer_one("insert 26 above all", q, block_cpl(q[0], ST_MOVE_NEEDED)));
+    q = narrow_cmd(OP_MODIFY, 20, 1, 70, 64'h26, 0, 0);
+    void'(answer_one("full modify into closed gap", q, block_cpl(q[0], ST_MOVE_NEEDED)));
+    q = narrow_cmd(OP_INSERT, 26, 1, 60, 64'h26, 0, 0);
+    void'(answer_one("insert 26 tie with top", q, block_cpl(q[0], ST_MOVE_NEEDED)));
     // a lower one still fits: A = 31 (rule 20), B = 64 -> 47
     void'(send("insert 26 below", narrow_cmd(OP_INSERT, 26, 1, 5, 64'h26, 0, 0), ST_OK, 47));
     look("refusals changed nothing", v4(1, 2, 3, 4, 5), 1, 64, res(64'h25, 25, 1, "hit", 64));
@@ -588,6 +642,10 @@ module tb_acl_model;
     ));
     void'(send("fence", one(OP_FENCE, 0), ST_OK));
     rd(16'h0944, 32'd27);  // refusals in this case
+    // no lost record, so LOST_RECORD is wrong; the model then inserts 28
+    q = narrow_cmd(OP_INSERT, 28, 1, 1, 64'h28, 0, 0);
+    void'(answer_one("no record lost", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    void'(send("delete 28", one(OP_DELETE, 28), ST_OK));
     m.moves_present = 1'b1;
   endtask
 
@@ -727,65 +785,6 @@ module tb_acl_model;
     rd(16'h0900, 32'h0);
   endtask
 
-  task automatic case_modify_placement();
-    lk_beat_t d = v4(32'h0A00_0001, 0, 0, 0, 0);
-
-    m.reset();
-    g = 0;
-    c = 0;
-    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
-
-    // same priority again: the middle 31 is the old copy, so index 32 is taken
-    void'(send("insert 50", narrow_cmd(OP_INSERT, 50, 1, 100, 64'h50, 0, 0), ST_OK, 31));
-    void'(send("modify 50 in place", narrow_cmd(OP_MODIFY, 50, 1, 100, 64'h51, 0, 0), ST_OK, 32));
-    look("old copy gone", d, 1, 8, res(64'h51, 50, 1, "hit", 8));
-    void'(send("modify 50 back", narrow_cmd(OP_MODIFY, 50, 1, 100, 64'h52, 0, 0), ST_OK, 31));
-    void'(send("delete 50", one(OP_DELETE, 50), ST_OK));
-
-    // halve the gap to 0(60) 1(50) 3(40) 7(30) 15(20) 31(10)
-    for (int i = 0; i < 6; i++) begin
-      int exp_pos[6] = '{31, 15, 7, 3, 1, 0};
-      void'(send(
-          $sformatf(
-              "insert %0d", 60 + i
-          ),
-          narrow_cmd(
-              OP_INSERT, 60 + i, 1, 10 * (i + 1), 64'h60 + 64'(i), 0, 0
-          ),
-          ST_OK,
-          exp_pos[i]
-      ));
-    end
-
-    // rule 64 at index 1: A = 0, B = 3, middle 1 is its own copy -> 2
-    void'(send("modify 64 onto itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h64, 0, 0), ST_OK, 2));
-    // now the middle 1 is free
-    void'(send("modify 64 again", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h64, 0, 0), ST_OK, 1));
-    // 66 at 45 goes between: A = 1, B = 3 -> 2
-    void'(send("insert 66", narrow_cmd(OP_INSERT, 66, 1, 45, 64'h66, 0, 0), ST_OK, 2));
-    // gaps that hold only the old copy need moves
-    // gap of rule 64 is its own copy: D none, U = 4, so 63, 66 and the old
-    // copy move up and the new copy lands at 1
-    void'(send(
-        "modify 64, gap is itself", narrow_cmd(OP_MODIFY, 64, 1, 50, 64'h1, 0, 0), ST_OK, 1, 3
-    ));
-    // 66 up to 50: A = 1, B = 4 (rule 63), middle 2 is the freed old copy
-    void'(send("modify 66 up to 50", narrow_cmd(OP_MODIFY, 66, 1, 50, 64'h1, 0, 0), ST_OK, 2));
-    // an action-only modify returns the current position
-    void'(send("action-only 66", one(OP_MODIFY, 66, 1, 0, 0, 1, 64'h67), ST_OK, 2));
-    // 61 (prio 20, index 15) up to 40: A = 4 (rule 63), B = 7 -> 5
-    void'(send("modify 61 up", narrow_cmd(OP_MODIFY, 61, 1, 40, 64'h61, 0, 0), ST_OK, 5));
-    // the all-wildcard rules now rank 65, 64, 66, 63, 61, 62, 60
-    look("top rule", d, 1, 9, res(64'h65, 65, 1, "hit", 9));
-    void'(send("delete 65", one(OP_DELETE, 65), ST_OK));
-    look("second", d, 1, 9, res(64'h1, 64, 1, "hit", 9));
-    void'(send("delete 64", one(OP_DELETE, 64), ST_OK));
-    look("action-only kept its place", d, 1, 9, res(64'h67, 66, 1, "hit", 9));
-    void'(send("delete 66", one(OP_DELETE, 66), ST_OK));
-    void'(send("delete 63", one(OP_DELETE, 63), ST_OK));
-    look("re-ranked rule", d, 1, 9, res(64'h61, 61, 1, "hit", 9));
-  endtask
-
   task automatic case_completion_fields();
     cmd_beats_t cpl;
     cmd_beats_t q;
@@ -915,13 +914,16 @@ module tb_acl_model;
     void'(send("read 71 restored", one(OP_READ, 71), ST_OK, 48));
     void'(send("action-only 71 restored", one(OP_MODIFY, 71, 1, 0, 0, 1, 64'h73), ST_OK, 48));
 
-    // a lost record at the chosen position refuses the placement:
-    // A = 31, B = 48 -> 39 (row 1, slot 7)
+    // a lost record in the profile lets the block refuse a placement
     wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 7)});
     wr(16'h0900, 32'h8000_0013);
-    void'(send(
-        "insert onto lost slot", narrow_cmd(OP_INSERT, 72, 1, 75, 64'h1, 0, 0), ST_LOST_RECORD
+    cpl = narrow_cmd(OP_INSERT, 72, 1, 75, 64'h1, 0, 0);
+    void'(answer_one("insert near a lost slot refused", cpl, block_cpl(cpl[0], ST_LOST_RECORD)));
+    cpl = narrow_cmd(OP_INSERT, 74, 1, 75, 64'h1, 0, 0);
+    void'(answer_one(
+        "insert near a lost slot not full", cpl, block_cpl(cpl[0], ST_TABLE_FULL), 1'b0
     ));
+    void'(send("delete 74", one(OP_DELETE, 74), ST_OK));
     void'(send("insert elsewhere", narrow_cmd(OP_INSERT, 72, 1, 200, 64'h1, 0, 0), ST_OK, 15));
     // DELETE of a lost rule is accepted and frees its slot
     wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 15)});
@@ -935,56 +937,279 @@ module tb_acl_model;
     m.inject_present[ET_SHADOW] = 1'b0;
   endtask
 
-  task automatic case_moves();
+  task automatic case_free_order();
+    int         placed                            [8] = '{83, 84, 85, 86, 88, 89, 91, 92};
+    lk_beat_t   d = v4(32'h0A00_0001, 0, 0, 0, 0);
+    cmd_beats_t q;
+    cmd_beats_t seen;
+    cmd_beat_t  b;
+
     m.reset();
     g = 0;
     c = 0;
-    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
-    for (int i = 0; i < 6; i++) begin
-      int exp_pos[6] = '{31, 15, 7, 3, 1, 0};
-      void'(send(
-          "fill", narrow_cmd(OP_INSERT, 20 + i, 1, 10 * (i + 1), 64'h1, 0, 0), ST_OK, exp_pos[i]
-      ));
-    end
+    void'(send("bind 0 to 1", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("bind 1 to 2", one(OP_BIND, 0, 2, 1), ST_OK));
 
-    // above all: A = -1, U = 2, rules at 1 and 0 move up
-    void'(send("insert 26 above all", narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0), ST_OK, 0, 2));
-    // A = 2, no free index below, U = 4: one move up, placed at 3
-    void'(send("insert 27", narrow_cmd(OP_INSERT, 27, 1, 45, 64'h27, 0, 0), ST_OK, 3, 1));
-    // D = 1 costs one move, U = 5 two: rule 24 moves down, placed at 2
-    void'(send("delete 25", one(OP_DELETE, 25), ST_OK));
-    void'(send("insert 29", narrow_cmd(OP_INSERT, 29, 1, 50, 64'h29, 0, 0), ST_OK, 2, 1));
-    // D = 0 and U = 5 both cost two: down wins
-    void'(send("delete 26", one(OP_DELETE, 26), ST_OK));
-    void'(send("insert 32", narrow_cmd(OP_INSERT, 32, 1, 50, 64'h32, 0, 0), ST_OK, 2, 2));
-    look("ties keep insert order", v4(0, 0, 0, 0, 0), 1, 5, res(64'h1, 24, 1, "hit", 5));
+    // equal priorities go wherever the block reports them
+    void'(send(
+        "insert 80", narrow_cmd(OP_INSERT, 80, 1, 100, 64'h80, 0, 0), ST_OK, 31, 0, PRED_NONE
+    ));
+    void'(send(
+        "insert 81 ahead of 80",
+        narrow_cmd(
+            OP_INSERT, 81, 1, 100, 64'h81, 0, 0
+        ),
+        ST_OK,
+        30,
+        1,
+        PRED_NONE
+    ));
+    look("tie won by the rule placed ahead", d, 1, 8, res(64'h81, 81, 1, "hit", 8));
+    void'(send(
+        "insert 82 between", narrow_cmd(OP_INSERT, 82, 1, 100, 64'h82, 0, 0), ST_OK, 31, 1, 81
+    ));
+    void'(send("delete 81", one(OP_DELETE, 81), ST_OK));
+    look("middle of the tie next", d, 1, 8, res(64'h82, 82, 1, "hit", 8));
 
-    // a lost record on the only side refuses, the other side is used once free
+    // the order must keep priorities, else the model keeps its own
+    q = narrow_cmd(OP_INSERT, 83, 1, 50, 64'h83, 0, 0);
+    void'(answer_one(
+        "lower priority at the head", q, block_cpl(q[0], ST_OK, 10, 0, PRED_NONE), 1'b0
+    ));
+    look("refused place not used", d, 1, 8, res(64'h82, 82, 1, "hit", 8));
+    q = narrow_cmd(OP_INSERT, 84, 1, 200, 64'h84, 0, 0);
+    void'(answer_one("higher priority behind", q, block_cpl(q[0], ST_OK, 40, 0, 82), 1'b0));
+    look("model put the higher rule first", d, 1, 8, res(64'h84, 84, 1, "hit", 8));
+    q = narrow_cmd(OP_INSERT, 85, 1, 100, 64'h85, 0, 0);
+    void'(answer_one("PRED of an unknown rule", q, block_cpl(q[0], ST_OK, 12, 0, 999), 1'b0));
+    void'(send(
+        "insert 90 in profile 2",
+        narrow_cmd(
+            OP_INSERT, 90, 2, 100, 64'h90, 0, 0
+        ),
+        ST_OK,
+        80,
+        0,
+        PRED_NONE
+    ));
+    q = narrow_cmd(OP_INSERT, 86, 1, 100, 64'h86, 0, 0);
+    void'(answer_one("PRED in another profile", q, block_cpl(q[0], ST_OK, 12, 0, 90), 1'b0));
+    q = narrow_cmd(OP_MODIFY, 80, 1, 100, 64'h80, 0, 0);
+    void'(answer_one("PRED of the rule itself", q, block_cpl(q[0], ST_OK, 13, 0, 80), 1'b0));
+    q = narrow_cmd(OP_INSERT, 88, 1, 10, 64'h88, 0, 0);
+    b = block_cpl(q[0], ST_OK, 50, 0, PRED_NONE);
+    b[123:112] = 12'd80;
+    void'(answer_one("PRED without PREDV", q, b, 1'b0));
+    q = narrow_cmd(OP_INSERT, 89, 1, 10, 64'h89, 0, 0);
+    void'(answer_one("POS in another profile's pair", q, block_cpl(q[0], ST_OK, 70), 1'b0));
+    q = narrow_cmd(OP_INSERT, 91, 1, 10, 64'h91, 0, 0);
+    b = block_cpl(q[0], ST_RID_IN_USE);
+    b[127] = 1'b1;
+    void'(answer_one("PREDV on a refusal", q, b, 1'b0));
+    q = narrow_cmd(OP_INSERT, 92, 1, 10, 64'h92, 0, 0);
+    void'(answer_one("status not allowed", q, block_cpl(q[0], ST_TABLE_FULL), 1'b0));
+    foreach (placed[i]) void'(send("delete", one(OP_DELETE, placed[i]), ST_OK));
+
+    // a full MODIFY places its new copy among its ties anew, an action-only
+    // MODIFY keeps the place
+    void'(send("insert 93", narrow_cmd(OP_INSERT, 93, 1, 100, 64'h93, 0, 0), ST_OK, 33, 0, 80));
+    void'(send(
+        "modify 93 to the head",
+        narrow_cmd(
+            OP_MODIFY, 93, 1, 100, 64'h94, 0, 0
+        ),
+        ST_OK,
+        1,
+        4,
+        PRED_NONE
+    ));
+    look("re-placed copy first", d, 1, 8, res(64'h94, 93, 1, "hit", 8));
+    void'(send("action-only 93", one(OP_MODIFY, 93, 1, 0, 0, 1, 64'h95), ST_OK, 1));
+    look("action-only keeps the head", d, 1, 8, res(64'h95, 93, 1, "hit", 8));
+    void'(send(
+        "modify 93 last", narrow_cmd(OP_MODIFY, 93, 1, 100, 64'h96, 0, 0), ST_OK, 35, 0, 80
+    ));
+    look("re-placed copy last", d, 1, 8, res(64'h82, 82, 1, "hit", 8));
+    window("old copy allowed in the window", d, 1, res(64'h95, 93, 1, "hit", 0), c - 1, c, g, g,
+           1'b1);
+    window("old copy gone after", d, 1, res(64'h95, 93, 1, "hit", 0), c, c, g, g, 1'b0);
+
+    // READ reports the current place, which must be one of the profile
+    q = one(OP_READ, 80);
+    b = block_cpl(q[0], ST_OK);
+    b[55:48] = 8'd0;
+    b[79:64] = 16'd40;
+    b[95:80] = 16'd100;
+    b[99:96] = 4'd1;
+    b[191:128] = 64'h80;
+    b[127:112] = '0;
+    seen.delete();
+    seen.push_back(b);
+    seen.push_back('0);
+    seen.push_back('0);
+    void'(answer("read 80 after a move", q, seen));
+    seen[0][79:64] = 16'd100;
+    void'(answer("read 80 in another pair", q, seen, 1'b0));
+    void'(send("read 80 learned", one(OP_READ, 80), ST_OK, 40));
+
+    // STAT_MOVES also counts restoration moves, so it is not predicted
+    rd(16'h0948, 32'd0, 32'd0);
+  endtask
+
+  task automatic case_lost_placement();
+    cmd_beats_t q;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind 0 to 1", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("bind 1 to 1", one(OP_BIND, 0, 1, 1), ST_OK));
+    void'(send("insert 20", narrow_cmd(OP_INSERT, 20, 1, 10, 64'h20, 0, 0), ST_OK, 4));
+    void'(send("insert 21", narrow_cmd(OP_INSERT, 21, 1, 20, 64'h21, 0, 0), ST_OK, 3));
+
+    // without a lost record, a placement is never refused for one
+    q = narrow_cmd(OP_INSERT, 22, 1, 15, 64'h22, 0, 0);
+    void'(answer_one("no lost record", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    void'(send("delete 22", one(OP_DELETE, 22), ST_OK));
+
+    // a lost record: the chain may or may not reach it
     m.inject_present[ET_SHADOW] = 1'b1;
-    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 4)});  // rule 23
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 3)});
     wr(16'h0908, 32'h0001_0000);
     wr(16'h0900, 32'h8000_0013);
-    void'(send(
-        "insert past lost rule", narrow_cmd(OP_INSERT, 33, 1, 45, 64'h33, 0, 0), ST_LOST_RECORD
-    ));
-    void'(send("delete 24", one(OP_DELETE, 24), ST_OK));
-    void'(send(
-        "insert 33 the other way", narrow_cmd(OP_INSERT, 33, 1, 45, 64'h33, 0, 0), ST_OK, 3, 3
-    ));
-    // a damaged record at the gap middle refuses without moves
-    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 5)});
-    wr(16'h0900, 32'h8000_0013);
-    void'(send(
-        "insert onto damaged free slot",
-        narrow_cmd(
-            OP_INSERT, 34, 1, 40, 64'h34, 0, 0
-        ),
-        ST_LOST_RECORD
-    ));
+    q = narrow_cmd(OP_INSERT, 23, 1, 15, 64'h23, 0, 0);
+    void'(answer_one("blocked by the lost record", q, block_cpl(q[0], ST_LOST_RECORD)));
+    expect_eq("refused insert left no rule", 256'(m.rid_rule.exists(23)), 256'(0));
+    void'(answer_one("placed past the lost record", q, block_cpl(q[0], ST_OK, 5, 1)));
+    expect_eq("placed insert holds its rule", 256'(m.rid_rule.exists(23)), 256'(1));
+    void'(send("read 21 lost", one(OP_READ, 21), ST_LOST_RECORD));
+    void'(send("delete 21", one(OP_DELETE, 21), ST_OK));
+    q = narrow_cmd(OP_INSERT, 24, 1, 15, 64'h24, 0, 0);
+    void'(answer_one("loss cleared by the delete", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
     m.inject_present[ET_SHADOW] = 1'b0;
-    rd(16'h0948, 32'd9);
-    wr(16'h0010, 32'h0000_0003);
-    rd(16'h0948, 32'd0);
+
+    // PAIR_NOT_EMPTY from reported positions: pair 1 may have received a
+    // moved rule, so either answer is taken while the rules fit in pair 0
+    q = one(OP_BIND, 0, 3, 1);
+    void'(answer_one("bind pair 1, refused", q, block_cpl(q[0], ST_PAIR_NOT_EMPTY)));
+    void'(answer_one("bind pair 1, taken", q, block_cpl(q[0], ST_OK)));
+    rd(16'h0204, 32'h0000_0103);
+    void'(send("bind pair 0 with rules", one(OP_BIND, 0, 3, 0), ST_PAIR_NOT_EMPTY));
+    q = one(OP_BIND, 0, 3, 0);
+    void'(answer_one("only pair of the rules", q, block_cpl(q[0], ST_OK), 1'b0));
+  endtask
+
+  // counters as a build with COUNTERS would keep them
+  task automatic case_counters();
+    lk_beat_t          d = v4(32'h0A00_0005, 0, 0, 0, 0);
+    lk_user_t          u = '0;
+    bit         [63:0] act = 64'h0000_0000_0000_0011;
+    string             reason;
+    cmd_beats_t        q;
+
+    m.features[FT_COUNTERS] = 1'b1;
+    m.inject_present[ET_COUNTER] = 1'b1;
+    m.reset();
+    g = 0;
+    c = 0;
+    u[3:0] = 4'd1;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send(
+        "insert 5", narrow_cmd(OP_INSERT, 5, 1, 10, act, 192'h0A00_0005, 192'hFFFF_FFFF), ST_OK, 3
+    ));
+    // three hits of 100, 200 and 300 bytes taken at cycles 10 to 30
+    for (int i = 1; i <= 3; i++) begin
+      u[17:4] = 14'(100 * i);
+      m.count_result(u, res(act, 5, 1, "hit", 100 * i), c, c, 10 * i, 10 * i + 5);
+    end
+    // a miss and a hit without COUNT are not counted
+    m.count_result(u, res(0, 0, 1, "miss", 50), c, c, 40, 45);
+    m.count_result(u, res(64'h1, 5, 1, "hit", 50), c, c, 40, 45);
+    checks++;
+    if (!m.snap_check(5, 1'b0, 100, 110, 3, 600, 1'b0, reason)) begin
+      errors++;
+      $display("FAIL three hits: %s", reason);
+    end
+    checks++;
+    if (m.snap_check(5, 1'b0, 100, 110, 4, 700, 1'b0, reason)) begin
+      errors++;
+      $display("FAIL a fourth packet taken");
+    end
+    // the third hit may fall on either side of a snapshot taken at 32
+    checks++;
+    if (!m.snap_check(
+            5, 1'b0, 32, 34, 2, 300, 1'b0, reason
+        ) || !m.snap_check(
+            5, 1'b0, 32, 34, 3, 600, 1'b0, reason
+        )) begin
+      errors++;
+      $display("FAIL hit around the snapshot: %s", reason);
+    end
+    // a clearing snapshot takes what it returned
+    checks++;
+    if (!m.snap_check(
+            5, 1'b1, 32, 34, 2, 300, 1'b0, reason
+        ) || !m.snap_check(
+            5, 1'b0, 100, 110, 1, 300, 1'b0, reason
+        )) begin
+      errors++;
+      $display("FAIL remainder after a clearing snapshot: %s", reason);
+    end
+
+    // an INSERT of the rule ID clears; hits of the earlier rule stay cleared
+    void'(send("delete 5", one(OP_DELETE, 5), ST_OK));
+    void'(send(
+        "insert 5 again",
+        narrow_cmd(
+            OP_INSERT, 5, 1, 10, act | 64'h100, 192'h0A00_0005, 192'hFFFF_FFFF
+        ),
+        ST_OK,
+        3
+    ));
+    u[17:4] = 14'd64;
+    m.count_result(u, res(act, 5, 1, "hit", 64), c - 2, c, 200, 205);
+    m.count_result(u, res(act | 64'h100, 5, 1, "hit", 64), c, c, 210, 215);
+    checks++;
+    if (!m.snap_check(5, 1'b0, 300, 310, 1, 64, 1'b0, reason)) begin
+      errors++;
+      $display("FAIL count after the INSERT: %s", reason);
+    end
+
+    // two bits in the byte counter: error bit, packets kept, bytes open
+    wr(16'h0904, 32'h0000_1005);
+    wr(16'h0908, 32'h0047_0002);
+    wr(16'h0900, 32'h8000_0016);
+    rd(16'h0834, 32'd1);
+    rd(16'h0888, 32'h0000_1005);
+    rd(16'h0884, 32'h0000_000E, 32'hF);
+    rd(16'h0020, 32'h0000_0022);
+    checks++;
+    if (!m.snap_check(
+            5, 1'b0, 300, 310, 1, 12345, 1'b1, reason
+        ) || m.snap_check(
+            5, 1'b0, 300, 310, 2, 64, 1'b1, reason
+        ) || m.snap_check(
+            5, 1'b0, 300, 310, 1, 64, 1'b0, reason
+        )) begin
+      errors++;
+      $display("FAIL counter error: %s", reason);
+    end
+    // a clearing snapshot returns the error, then both count from zero
+    void'(m.snap_check(5, 1'b1, 320, 330, 1, 99, 1'b1, reason));
+    m.count_result(u, res(act | 64'h100, 5, 1, "hit", 64), c, c, 340, 345);
+    checks++;
+    if (!m.snap_check(5, 1'b0, 400, 410, 1, 64, 1'b0, reason)) begin
+      errors++;
+      $display("FAIL count after the clearing snapshot: %s", reason);
+    end
+
+    // statistics: MOVES of completions add up, restoration is not predicted
+    q = narrow_cmd(OP_INSERT, 6, 1, 20, act, 0, 0);
+    void'(send("insert 6 with moves", q, ST_OK, 2, 7));
+    rd(16'h0948, 32'd7);
+    rd(16'h0960, 32'd0, 32'd0);
+    m.features[FT_COUNTERS] = FEATURES_VALUE[FT_COUNTERS];
+    m.inject_present[ET_COUNTER] = FEATURES_VALUE[FT_COUNTERS];
   endtask
 
   task automatic case_staging();
@@ -1040,12 +1265,13 @@ module tb_acl_model;
     case_wide();
     case_windows();
     case_injection();
-    case_modify_placement();
+    case_free_order();
     case_completion_fields();
     case_damaged_ctrl();
     case_lost_records();
-    case_moves();
+    case_lost_placement();
     case_staging();
+    case_counters();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin

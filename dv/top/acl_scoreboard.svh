@@ -10,6 +10,7 @@ class acl_scoreboard;
   acl_cmd_master           cmd;
   acl_cpl_sink             cpl;
   acl_axil_master          axil;
+  acl_err_model            err_model;
 
   // history since reset: command k is command version k + 1
   acl_cmd_item             cmds                [$];
@@ -22,6 +23,9 @@ class acl_scoreboard;
   int                      cfg_resp_next;
 
   acl_lk_item              waiting             [$];
+
+  // results that wait for the completions of the commands in their window
+  acl_lk_item              unchecked           [$];
 
   int                      errors;
   int                      max_messages             = 20;
@@ -62,6 +66,7 @@ class acl_scoreboard;
     cfg_resp_expected.delete();
     cfg_resp_next = 0;
     waiting.delete();
+    unchecked.delete();
     lk.accepted.delete();
     rs.received.delete();
     cmd.started.delete();
@@ -98,24 +103,20 @@ class acl_scoreboard;
   function void step();
     take_commands();
     take_writes();
-    while (lk.accepted.size() > 0) waiting.push_back(lk.accepted.pop_front());
+    while (lk.accepted.size() > 0) begin
+      waiting.push_back(lk.accepted.pop_front());
+      model.lookup_accepted();
+    end
     take_completions();
     take_results();
+    check_results();
+    model.lookups_idle = lookups_settled();
   endfunction
 
+  // A command reaches the model with its completion, because the block
+  // chooses the place of a new rule and reports it there.
   local function void take_commands();
-    acl_cmd_item item;
-    cmd_beats_t  expected;
-    int unsigned version;
-    while (cmd.started.size() > 0) begin
-      item = cmd.started.pop_front();
-      version = model.command(item.beats, expected);
-      cmds.push_back(item);
-      item.version = version;
-      if (version != cmds.size())
-        fail($sformatf("model command version %0d, expected %0d", version, cmds.size()));
-      cpl_expected.push_back(expected);
-    end
+    while (cmd.started.size() > 0) cmds.push_back(cmd.started.pop_front());
   endfunction
 
   local function void take_writes();
@@ -149,27 +150,22 @@ class acl_scoreboard;
 
   local function void take_completions();
     acl_cpl_item item;
-    cmd_beats_t expected;
-    string text;
-    bit same;
+    cmd_beats_t  expected;
+    string       reason;
+    string       text;
     while (cpl.received.size() > 0) begin
       item = cpl.received.pop_front();
       if (cpl_next >= cmds.size()) begin
         fail($sformatf("completion with no command outstanding: %s", cpl_str(item.beats[0])));
         continue;
       end
-      cmds[cpl_next].cpl_first_valid = item.first_valid;
-      cmds[cpl_next].cpl_seen = 1;
-      cmds[cpl_next].cpl_beats = item.beats;
-      expected = cpl_expected[cpl_next];
-      same = (expected.size() == item.beats.size());
-      foreach (item.beats[i]) if (same && item.beats[i] != expected[i]) same = 0;
-      if (!same) begin
+      if (!model.command_cpl(cmds[cpl_next].beats, item.beats, expected, reason)) begin
         text = $sformatf(
-            "completion %0d (%0d beats) differs from the model (%0d beats)\n",
+            "completion %0d (%0d beats) differs from the model (%0d beats): %s\n",
             cpl_next,
             item.beats.size(),
-            expected.size()
+            expected.size(),
+            reason
         );
         text = {text, $sformatf("  command: %s\n", cmd_str(cmds[cpl_next].beats[0]))};
         text = {text, $sformatf("  seen:     %s\n", cpl_str(item.beats[0]))};
@@ -182,6 +178,13 @@ class acl_scoreboard;
         end
         fail(text);
       end
+      cpl_expected.push_back(expected);
+      cmds[cpl_next].version = int'(model.cver_now);
+      if (model.cver_now != cpl_next + 1)
+        fail($sformatf("model command version %0d, expected %0d", model.cver_now, cpl_next + 1));
+      cmds[cpl_next].cpl_first_valid = item.first_valid;
+      cmds[cpl_next].cpl_seen = 1;
+      cmds[cpl_next].cpl_beats = item.beats;
       completions_checked++;
       cpl_next++;
     end
@@ -222,9 +225,7 @@ class acl_scoreboard;
   local function void take_results();
     acl_rs_item item;
     acl_lk_item look;
-    int cver_lo, cver_hi, gver_lo, gver_hi;
     int latency;
-    string reason;
     while (rs.received.size() > 0) begin
       item = rs.received.pop_front();
       results_since_reset++;
@@ -247,7 +248,21 @@ class acl_scoreboard;
       if (latency > latency_max) latency_max = latency;
 
       check_fields(look, item.beat);
+      unchecked.push_back(look);
+    end
+  endfunction
+
+  // Checks results in order once every command that their window can
+  // include has completed, and counts their hits.
+  local function void check_results();
+    acl_lk_item look;
+    int cver_lo, cver_hi, gver_lo, gver_hi;
+    string reason;
+    while (unchecked.size() > 0) begin
+      look = unchecked[0];
       windows(look.accept, cver_lo, cver_hi, gver_lo, gver_hi);
+      if (cver_hi > cpl_next) break;
+      void'(unchecked.pop_front());
       if (cver_lo > cver_hi || gver_lo > gver_hi)
         fail($sformatf(
              "lookup %0d: empty version window c[%0d,%0d] g[%0d,%0d]",
@@ -257,25 +272,33 @@ class acl_scoreboard;
              gver_lo,
              gver_hi
              ));
-      else if (!model.check(
-              look.beat, look.user, item.beat, cver_lo, cver_hi, gver_lo, gver_hi, reason
+      else if (err_model != null && err_model.judge(
+              look, look.result, cver_lo, cver_hi, gver_lo, gver_hi, reason
+          ) != ER_MODEL) begin
+        if (reason != "") fail(reason);
+      end else if (!model.check(
+              look.beat, look.user, look.result, cver_lo, cver_hi, gver_lo, gver_hi, reason
           ))
         fail($sformatf(
              "lookup %0d accepted at %0d, result at %0d, c[%0d,%0d] g[%0d,%0d]: %s",
              look.seq,
              look.accept,
-             item.handshake,
+             look.result_cycle,
              cver_lo,
              cver_hi,
              gver_lo,
              gver_hi,
              reason
              ));
+      else
+        model.count_result(look.user, look.result, cver_lo, cver_hi, look.accept,
+                           look.result_cycle);
       results_checked++;
 
       if (++retire_count == 64) begin
         retire_count = 0;
-        if (waiting.size() > 0) windows(waiting[0].accept, cver_lo, cver_hi, gver_lo, gver_hi);
+        if (unchecked.size() > 0) windows(unchecked[0].accept, cver_lo, cver_hi, gver_lo, gver_hi);
+        else if (waiting.size() > 0) windows(waiting[0].accept, cver_lo, cver_hi, gver_lo, gver_hi);
         else windows(sys.cycle, cver_lo, cver_hi, gver_lo, gver_hi);
         model.retire(cver_lo, gver_lo);
       end
@@ -306,7 +329,14 @@ class acl_scoreboard;
 
   function bit lookups_settled();
     return lk.outstanding() == 0 && lk.accepted.size() == 0 && waiting.size() == 0 &&
-        rs.received.size() == 0;
+        rs.received.size() == 0 && unchecked.size() == 0;
+  endfunction
+
+  // every lookup accepted up to cycle t has been checked and counted
+  function bit checked_through(longint t);
+    if (lk.accepted.size() > 0 && lk.accepted[0].accept <= t) return 0;
+    if (waiting.size() > 0 && waiting[0].accept <= t) return 0;
+    return unchecked.size() == 0 || unchecked[0].accept > t;
   endfunction
 
   function int commands_outstanding();

@@ -221,6 +221,9 @@ package acl_tb_pkg;
   localparam int CPL_PROF_LSB = 96;
   localparam int CPL_WIDE = 100;
   localparam int CPL_ACT_LSB = 128;
+  localparam int CPL_PRED_LSB = 112;
+  localparam int CPL_PRED_W = 12;
+  localparam int CPL_PRED_VALID = 127;
 
   localparam bit [7:0] ST_OK = 8'h00;
   localparam bit [7:0] ST_RID_IN_USE = 8'h01;
@@ -272,6 +275,7 @@ package acl_tb_pkg;
   localparam bit [15:0] REG_STAT_RBD_MAX = 16'h0954;
   localparam bit [15:0] REG_STAT_BUBBLES = 16'h0958;
   localparam bit [15:0] REG_STAT_LOOKUPS = 16'h095C;
+  localparam bit [15:0] REG_STAT_RESTORE = 16'h0960;
   localparam bit [15:0] REG_SNAP_CTRL = 16'h0A00;
   localparam bit [15:0] REG_SNAP_STATUS = 16'h0A04;
   localparam bit [15:0] REG_SNAP_PKT_LO = 16'h0A08;
@@ -281,7 +285,7 @@ package acl_tb_pkg;
 
   localparam bit [31:0] ID_VALUE = 32'h4457_4143;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam bit [31:0] BUILD_FEATURES = 32'h0000_0011;
+  localparam bit [31:0] BUILD_FEATURES = 32'h0000_001F;
   localparam int FEAT_MOVES = 0;
 
   // identity and control fields
@@ -566,7 +570,7 @@ package acl_tb_pkg;
 
   function automatic string cpl_str(cmd_beat_t b);
     return $sformatf(
-        "op=%02h status=%s tag=%04h rid=%0d moves=%0d pos=%0d prio=%0d prof=%0d wide=%0b act=%016h",
+        "op=%02h status=%s tag=%04h rid=%0d moves=%0d pos=%0d prio=%0d prof=%0d wide=%0b pred=%0d%s act=%016h",
         b[CPL_OP_LSB+:8],
         status_name(
             b[CPL_STATUS_LSB+:8]
@@ -578,6 +582,8 @@ package acl_tb_pkg;
         b[CPL_PRIO_LSB+:16],
         b[CPL_PROF_LSB+:4],
         b[CPL_WIDE],
+        b[CPL_PRED_LSB+:CPL_PRED_W],
+        b[CPL_PRED_VALID] ? "" : "(none)",
         b[CPL_ACT_LSB+:64]
     );
   endfunction

@@ -10,4 +10,9 @@ dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
+-f dv/checkers/sr/checkers.f
+-f dv/checkers/sh/rbd_checkers.f
+-f dv/checkers/ct/checkers.f
+dv/checkers/sh/dw_sr_lock_chk.sv
+dv/checkers/sh/dw_sr_lock_bind.sv
 dv/top/tb_acl_top.sv

@@ -250,12 +250,18 @@ module tb_acl_top;
 
   `include "tests_random.sv"
   `include "tests_review.sv"
+  `include "tests_errors.sv"
+  `include "tests_update.sv"
+  `include "tests_counters.sv"
 
   task automatic run_test(string name);
     bit known;
     directed.run(name, known);
     if (!known) random_test(name, known);
     if (!known) review_test(name, known);
+    if (!known) error_test(name, known);
+    if (!known) update_test(name, known);
+    if (!known) counter_test(name, known);
     if (!known) env.fail($sformatf("unknown test %s", name));
   endtask
 

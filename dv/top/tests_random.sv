@@ -337,16 +337,12 @@ task automatic rnd_command(int prof, int fill_target_pct);
   end
   r -= delete_w;
 
-  // full modify: placed against the settled table, so the open point of a
-  // modify landing on its own position is never reached
+  // full modify of a rule the settled table holds
   if (r < 8) begin
     bit [15:0] prio = rnd_prio();
     rnd_wait_commands();
     old = rnd_some_rule(prof);
     if (old == null) return;
-    for (int tries = 0; tries < 4 && model.modify_is_ambiguous(old.rid, prio); tries++)
-    prio = rnd_prio();
-    if (model.modify_is_ambiguous(old.rid, prio)) return;
     rnd_rule_key(ctrl, value, mask);
     rnd_issue(rnd_rule_cmd(
               OP_MODIFY,
@@ -932,157 +928,6 @@ function automatic void rnd_fill_order(int a, int b, int first, int last, ref in
   rnd_fill_order(middle, b, pick + 1, last, order);
 endfunction
 
-// Random inserts, deletes and modifies at one command per UPDATE_PERIOD
-// cycles on average, on a table kept near fill_pct full, with lookups at line
-// rate. Each command is timed from its first beat to its completion.
-task automatic update_rate(int updates, int fill_pct);
-  int                  prof = 1;
-  int                  positions;
-  int                  target;
-  int                  order           [$];
-  int                  op_count        [4];
-  acl_cmd_item         items           [$];
-  longint              next_at;
-  longint              start_cycle;
-  longint              start_accepted;
-  longint              worst = 0;
-  int                  slow = 0;
-  int                  move_needed = 0;
-  real                 mpps;
-  bit          [383:0] value;
-  bit          [383:0] mask;
-
-  void'($value$plusargs("updates=%d", updates));
-  start_block();
-  rnd_fields_init();
-  rnd_status_count.delete();
-  rnd_profiles.delete();
-  rnd_profiles.push_back(prof);
-  rnd_cmd_limit = 4;
-  rnd_setup_profile(prof, KTYPE_IPV4);
-  for (int i = 0; i < RANGES; i++) rnd_range_rewrite(i);
-  for (int q = 0; q < PAIRS; q++) rnd_bind(q, prof);
-  rnd_wait_commands();
-  positions = model.position_count(prof);
-  target = (positions * fill_pct + 99) / 100;
-
-  // fill to the target without moves
-  rnd_fill_order(-1, positions, 0, target - 1, order);
-  foreach (order[i]) begin
-    rnd_rule_key(model.prof_ctrl(prof), value, mask);
-    rnd_issue(rnd_rule_cmd(
-              OP_INSERT,
-              100 + order[i],
-              prof,
-              1'b0,
-              16'(64000 - order[i] * (60000 / target)),
-              rnd_action(),
-              value,
-              mask
-              ));
-  end
-  rnd_wait_commands();
-  env_drain();
-  if (model.rule_count(prof) != target)
-    env_fail($sformatf("fill placed %0d of %0d rules", model.rule_count(prof), target));
-  $display("update_rate: %0d of %0d positions filled, %0d updates at one per %0d cycles",
-           model.rule_count(prof), positions, updates, UPDATE_PERIOD);
-
-  // updates against line-rate lookups
-  lk.mode = LK_RATE;
-  lk.rate = 300.0 / CLK_MHZ;
-  env_set_rs_ready(100);
-  env_set_cpl_ready(100);
-  rnd_stop = 0;
-  sb.clear_latency();
-  start_cycle = sys.cycle;
-  start_accepted = lk.count_accepted;
-  next_at = sys.cycle;
-  fork
-    begin
-      for (int n = 0; n < updates; n++) begin
-        int          rules;
-        int          insert_w;
-        int          delete_w;
-        int          pick = $urandom_range(99, 0);
-        acl_rule     old;
-        acl_cmd_item item;
-
-        next_at += longint'($urandom_range(2 * UPDATE_PERIOD - 1, 1));
-        while (sys.cycle < next_at) @(posedge clk);
-
-        // the model must hold every earlier command before this one is chosen
-        while (!cmd.idle() || cmd.started.size() > 0) @(posedge clk);
-        @(posedge clk);
-
-        rules = model.rule_count(prof);
-        insert_w = (rules < target) ? 50 : (rules > target) ? 15 : 35;
-        delete_w = (rules > target) ? 50 : (rules < target) ? 15 : 35;
-        old = rnd_some_rule(prof);
-        if (old == null) pick = 0;
-        rnd_rule_key(model.prof_ctrl(prof), value, mask);
-        if (pick < insert_w) begin
-          op_count[0]++;
-          env_cmd_start(
-              rnd_rule_cmd(
-              OP_INSERT, rnd_free_rid(), prof, 1'b0, 16'($urandom()), rnd_action(), value, mask),
-              item);
-        end else if (pick < insert_w + delete_w) begin
-          op_count[1]++;
-          env_cmd_start(rnd_simple_cmd(OP_DELETE, int'(old.rid)), item);
-        end else if (pick < insert_w + delete_w + 20) begin
-          op_count[2]++;
-          env_cmd_start(
-              rnd_rule_cmd(
-              OP_MODIFY, int'(old.rid), prof, 1'b0, 16'($urandom()), rnd_action(), value, mask),
-              item);
-        end else begin
-          cmd_t c = cmd_zero();
-          op_count[3]++;
-          c.op      = OP_MODIFY;
-          c.tag     = 16'($urandom());
-          c.rid     = 12'(old.rid);
-          c.prof    = 4'(prof);
-          c.actonly = 1'b1;
-          c.act     = rnd_action();
-          env_cmd_start(cmd_pack(c), item);
-        end
-        items.push_back(item);
-      end
-      foreach (items[i]) env_cmd_done(items[i]);
-      rnd_stop = 1;
-    end
-    rnd_lookups(85);
-  join
-  mpps = real'(lk.count_accepted - start_accepted) / real'(sys.cycle - start_cycle) * CLK_MHZ;
-  env_drain();
-
-  // every completion against the update limit
-  foreach (items[i]) begin
-    longint took;
-    bit [7:0] st;
-    if (!items[i].cpl_seen) continue;
-    took = items[i].cpl_first_valid - items[i].first_beat;
-    st = items[i].cpl_beats[0][CPL_STATUS_LSB+:8];
-    rnd_status_count[st] = rnd_status_count.exists(st) ? rnd_status_count[st] + 1 : 1;
-    if (took > worst) worst = took;
-    if (took > longint'(UPDATE_LIMIT)) slow++;
-    if (st == ST_MOVE_NEEDED) move_needed++;
-  end
-  $display("update_rate: %0d inserts, %0d deletes, %0d full modifies, %0d action modifies",
-           op_count[0], op_count[1], op_count[2], op_count[3]);
-  $display("update_rate: %0d updates over the limit, table at %0d of %0d positions", slow,
-           model.rule_count(prof), positions);
-  rnd_report(test_name);
-  measure_count("update_latency_max", worst, "cycles", longint'(UPDATE_LIMIT),
-                worst <= longint'(UPDATE_LIMIT));
-  measure_count("update_move_needed", longint'(move_needed), "refusals", 0, move_needed == 0);
-  measure("update_rate_lookups", mpps, "Mpps", LINE_MPPS, mpps >= LINE_MPPS);
-  measure_count("update_rate_lookup_latency_spread",
-                longint'(sb.latency_max) - longint'(sb.latency_min), "cycles", 0,
-                sb.latency_max == sb.latency_min && sb.latency_max <= LATENCY_LIMIT);
-endtask
-
 // ============================================================================
 // Dispatcher
 // ============================================================================
@@ -1098,7 +943,8 @@ task automatic random_test(input string name, output bit known);
     "cfg_inject_range":    review_cfg_protect(1'b1);
     "cfg_inject_profile":  review_cfg_protect(1'b0);
     "equal_priority_fill": review_equal_prio();
-    "update_rate_small":   update_rate(1500, 90);
+    "update_rate_small":   update_load(name, 1500, 90, 1'b0);
+    "update_rate_wide":    update_load(name, 1500, 90, 1'b1);
     default:               known = 1'b0;
   endcase
 endtask

@@ -1,0 +1,1236 @@
+// ============================================================================
+// tests_errors.sv: table errors, scrub, write-back and rebuild tests
+// ============================================================================
+
+// ============================================================================
+// Limits and test state
+// ============================================================================
+
+localparam int ER_RBD_LIMIT = 850;
+localparam longint ER_SCRUB_LIMIT = 425_000;
+localparam int ER_SCRUB_IVL = 40_000;
+localparam int ER_REPAIR_WAIT = 20_000;
+
+// IPv4 key stage whose nibble is zero in every lookup of a profile with no
+// options (VLAN VID bits), so word 0 of it is read by every lookup
+localparam int ER_STAGE_ALL = 30;
+localparam int ER_STAGE_ALL2 = 38;
+
+localparam int ER_PROF_A = 1;
+localparam int ER_PROF_B = 2;
+
+acl_err_model er;
+bit er_stop;
+acl_rule er_targets[$];
+int er_read_pct;
+int er_profiles[$];
+acl_lk_item er_kept[$];
+bit er_keep;
+int er_rid_next;
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+// error registers are read raw and compared with the error model
+task automatic er_read(bit [15:0] addr, output bit [31:0] data);
+  bit [1:0] resp;
+  bit       ok;
+  axil.read(addr, data, resp, ok);
+  checks++;
+  if (!ok) env_fail($sformatf("read 0x%04h not answered", addr));
+  else if (resp != RESP_OKAY) env_fail($sformatf("read 0x%04h answered %0d", addr, resp));
+endtask
+
+// injection into any table, done when GO reads 0
+task automatic er_inject(string name, bit [2:0] table_id, bit [23:0] addr, int bit0, int bit1,
+                         int flips, output acl_err_event e, input bit detect = 1'b1);
+  acl_axil_write        w;
+  bit            [31:0] data;
+  bit            [ 1:0] resp;
+  bit                   ok;
+  longint               start;
+  reg_wr(REG_INJ_ADDR, {8'd0, addr});
+  reg_wr(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
+  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, flips == 2, 1'b0, table_id}, 4'hF, w);
+  start = sys.cycle;
+  do begin
+    axil.read(REG_INJ_CTRL, data, resp, ok);
+    if (sys.cycle - start > 4000) begin
+      env_fail($sformatf("%s: injection still busy after 4000 cycles", name));
+      break;
+    end
+  end while (ok && data[INJ_GO]);
+  w.effect_by = sys.cycle;
+  e = er.add(name, table_id, addr, bit0, bit1, flips, w.w_handshake, sys.cycle, detect);
+endtask
+
+function automatic bit [23:0] er_array_addr(int row, int stage, int word);
+  return 24'((row << 18) | (stage << 4) | word);
+endfunction
+
+// meta record word 7, key words from 0
+function automatic bit [23:0] er_shadow_addr(int row, int slot, int word = 7);
+  return {row[0], 7'd0, 13'((row / 2) * 256 + slot), 3'(word)};
+endfunction
+
+function automatic bit [23:0] er_valid_addr(int row, int slot);
+  return 24'((row << 18) | (slot / 64));
+endfunction
+
+// waits upto every expected count has been reached
+task automatic er_wait_counts(string what, int limit);
+  longint start = sys.cycle;
+  bit     done;
+  do begin
+    done = 1'b1;
+    for (int t = 0; t < 8; t++) begin
+      bit [31:0] data;
+      if (er.sec[t] > 0) begin
+        er_read(reg_err_sec(t), data);
+        if (data < er.sec[t]) done = 1'b0;
+      end
+      if (er.ded[t] > 0) begin
+        er_read(reg_err_ded(t), data);
+        if (data < er.ded[t]) done = 1'b0;
+      end
+    end
+    if (!done) env_idle(200);
+  end while (!done && sys.cycle - start < limit);
+  if (!done) env_fail($sformatf("%s: errors not counted within %0d cycles", what, limit));
+endtask
+
+// Every counter exactly, every log entry in any order, the interrupt events;
+// then counters, log and events are cleared for the next step.
+task automatic er_check_counts(string what);
+  bit [31:0] data;
+  bit [31:0] head0;
+  bit [31:0] head1;
+  int        entries;
+  for (int t = 0; t < 8; t++) begin
+    er_read(reg_err_sec(t), data);
+    expect_eq($sformatf("%s: ERR[%0d].SEC", what, t), longint'(data), longint'(er.sec[t]));
+    er_read(reg_err_ded(t), data);
+    expect_eq($sformatf("%s: ERR[%0d].DED", what, t), longint'(data), longint'(er.ded[t]));
+  end
+
+  er_read(REG_LOG_STATUS, data);
+  entries = data[LS_COUNT_LSB+:8];
+  expect_eq($sformatf("%s: log entries", what), longint'(entries), longint'(er.log_q.size()));
+  expect_eq($sformatf("%s: log entries dropped", what), longint'(data[LS_DROPPED_LSB+:16]), 0);
+  for (int n = 0; n < entries; n++) begin
+    int found = -1;
+    er_read(REG_LOG_HEAD0, head0);
+    er_read(REG_LOG_HEAD1, head1);
+    foreach (er.log_q[i]) begin
+      er_log_t l = er.log_q[i];
+      if (found < 0 && head0[LH0_TABLE_LSB+:3] == l.table_id && head0[LH0_KIND] == l.kind &&
+          head1[23:0] == l.addr &&
+          ((head0[LH0_SYNDROME_LSB+:12] ^ l.syndrome) & l.syndrome_care) == '0)
+        found = i;
+    end
+    checks++;
+    if (found < 0)
+      env_fail($sformatf(
+               "%s: log entry table %0d kind %0d syndrome %03h address %06h was not expected",
+               what,
+               head0[LH0_TABLE_LSB+:3],
+               head0[LH0_KIND],
+               head0[LH0_SYNDROME_LSB+:12],
+               head1[23:0]
+               ));
+    else er.log_q.delete(found);
+    reg_wr(REG_LOG_POP, 0);
+  end
+  foreach (er.log_q[i])
+    env_fail($sformatf(
+             "%s: no log entry for table %0d kind %0d address %06h",
+             what,
+             er.log_q[i].table_id,
+             er.log_q[i].kind,
+             er.log_q[i].addr
+             ));
+  er_read(REG_LOG_STATUS, data);
+  expect_eq($sformatf("%s: log entries after popping", what), longint'(data[LS_COUNT_LSB+:8]), 0);
+
+  er_read(REG_IRQ_RAW, data);
+  expect_eq($sformatf("%s: IRQ_RAW error events", what), longint'(data[2:0]),
+            longint'(er.irq_events[2:0]));
+  reg_wr(REG_IRQ_RAW, 32'h3F);
+
+  for (int t = 0; t < 8; t++) begin
+    reg_wr(reg_err_sec(t), 0);
+    reg_wr(reg_err_ded(t), 0);
+    er.sec[t] = 0;
+    er.ded[t] = 0;
+  end
+  er.log_q.delete();
+  er.irq_events = '0;
+endtask
+
+// waits for lookups to show the word repaired: a lookup that reads it comes
+// back clean after flagged ones
+task automatic er_wait_clean(acl_err_event e, int limit = ER_REPAIR_WAIT);
+  longint start = sys.cycle;
+  while (e.clean_read < 0 && sys.cycle - start < limit) env_idle(50);
+  if (e.clean_read < 0)
+    env_fail($sformatf("%s: no lookup saw the word repaired within %0d cycles", e.name, limit));
+  else e.closed = e.clean_read;
+endtask
+
+// waits for the first flagged lookup of an error
+task automatic er_wait_flag(acl_err_event e, int limit = 4000);
+  longint start = sys.cycle;
+  while (e.fails == 0 && sys.cycle - start < limit) @(posedge clk);
+  if (e.fails == 0) env_fail($sformatf("%s: no flagged lookup within %0d cycles", e.name, limit));
+endtask
+
+task automatic er_expect_idle_repair(string what);
+  bit [31:0] data;
+  env_idle(200);
+  er_read(REG_STATUS, data);
+  expect_eq({what, ": STATUS.REPAIR at rest"}, longint'(data[STATUS_REPAIR]), 0);
+endtask
+
+// ============================================================================
+// Setup and stimulus
+// ============================================================================
+
+task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
+  bit [31:0] data;
+  start_block();
+  er = new(model);
+  sb.err_model = er;
+  er_stop = 1'b0;
+  er_targets.delete();
+  er_profiles.delete();
+  er_kept.delete();
+  er_keep = 1'b0;
+  er_read_pct = 50;
+  er_rid_next = 16;
+  rnd_fields_init();
+  rnd_status_count.delete();
+  rnd_profiles.delete();
+  rnd_cmd_limit = 4;
+  rnd_upd_max   = 0;
+  rnd_upd_slow  = 0;
+
+  er_read(REG_FEATURES, data);
+  checks++;
+  if (!data[FT_SCRUB] || !data[FT_INJECT] || !data[FT_ERRLOG])
+    env_fail(
+        $sformatf(
+        "FEATURES %08h: scrubber, injection or error log absent, the error tests cannot run", data
+        ));
+  reg_wr(REG_IRQ_ENABLE, 32'h3F);
+  if (scrub_ivl != 0) reg_wr(REG_SCRUB_IVL, scrub_ivl);
+endtask
+
+// one narrow profile per pair, neither with options, so stage 30 is zero
+task automatic er_profile(int prof, int pair);
+  reg_wr(reg_prof(prof, REG_PROF_CTRL), {24'd0, 6'd0, KTYPE_IPV4});
+  set_action(prof, REG_PROF_MISS_LO, {32'h0000_E000 | 32'(prof), 32'h0000_0100});
+  set_action(prof, REG_PROF_FAIL_LO, {32'h0000_F000 | 32'(prof), 32'h0000_0200});
+  rnd_bind(pair, prof);
+  rnd_wait_commands();
+  er_profiles.push_back(prof);
+  rnd_profiles.push_back(prof);
+endtask
+
+// exact source address, sometimes a protocol
+function automatic void er_rule_key(bit [31:0] sip, output bit [383:0] value,
+                                    output bit [383:0] mask);
+  value = '0;
+  mask = '0;
+  value[K4_SIP_LSB+:32] = sip;
+  mask[K4_SIP_LSB+:32] = '1;
+  if ($urandom_range(2, 0) == 0) begin
+    value[K4_PROTO_LSB+:8] = 8'd6;
+    mask[K4_PROTO_LSB+:8]  = '1;
+  end
+endfunction
+
+function automatic cmd_beats_t er_insert_cmd(int rid, int prof, int prio, bit [31:0] sip);
+  bit [383:0] value;
+  bit [383:0] mask;
+  er_rule_key(sip, value, mask);
+  return rnd_rule_cmd(
+      OP_INSERT, rid, prof, 1'b0, 16'(prio), {32'hACE0_0000 | 32'(rid), $urandom()}, value, mask
+  );
+endfunction
+
+// rules of distinct priorities placed without moves
+task automatic er_fill(int prof, int count);
+  int positions = model.position_count(prof);
+  int order[$];
+  rnd_fill_order(-1, positions, 0, count - 1, order);
+  foreach (order[i]) begin
+    rnd_issue(er_insert_cmd(
+              er_rid_next + order[i], prof, 60000 - order[i] * (50000 / count), $urandom()));
+  end
+  er_rid_next += count;
+  rnd_wait_commands();
+endtask
+
+// Positions come from READ completions, because moves change them without
+// a command naming the rule.
+task automatic er_pos_of(int rid, output int pos);
+  acl_cmd_item item;
+  pos = 0;
+  env_cmd_start(rnd_simple_cmd(OP_READ, rid), item);
+  env_cmd_done(item);
+  if (!item.cpl_seen) return;
+  if (item.cpl_beats[0][CPL_STATUS_LSB+:8] != ST_OK)
+    env_fail($sformatf(
+             "READ of rule %0d for its position answered %s",
+             rid,
+             status_name(
+                 item.cpl_beats[0][CPL_STATUS_LSB+:8]
+             )
+             ));
+  pos = item.cpl_beats[0][CPL_POS_LSB+:16];
+endtask
+
+function automatic int er_nibble(acl_rule r, int stage);
+  return int'(r.value[STRIDE*stage+:STRIDE]);
+endfunction
+
+// rules of the profile in one row with the same nibble at a stage
+function automatic void er_rules_reading(int prof, int stage, int word, ref acl_rule q[$]);
+  acl_rule all[$];
+  q.delete();
+  model.rules_of(prof, all);
+  foreach (all[i]) begin
+    if (all[i].mask[STRIDE*stage+:STRIDE] == '1 && er_nibble(all[i], stage) == word)
+      q.push_back(all[i]);
+  end
+endfunction
+
+// Lookups at the line rate: a share aimed at the target rules, the rest
+// aimed at any rule of the test's profiles or random.
+task automatic er_lookups();
+  while (!er_stop) begin
+    acl_rule    r = null;
+    int         prof = er_profiles[rnd_pick(er_profiles.size())];
+    lk_beat_t   d;
+    acl_lk_item item;
+    while (lk.outstanding() > 16) @(posedge clk);
+    if (er_targets.size() > 0 && $urandom_range(99, 0) < er_read_pct) begin
+      r = er_targets[rnd_pick(er_targets.size())];
+      prof = r.prof;
+    end else if ($urandom_range(99, 0) < 80) r = rnd_some_rule(prof);
+    if (r != null) d = rnd_beat_for(r, model.prof_ctrl(prof), $urandom_range(99, 0) < 5);
+    else d = hdr_pack(hdr_random());
+    item = lk.send(d, lk_user(prof, $urandom_range(1518, 60)));
+    if (er_keep) er_kept.push_back(item);
+  end
+endtask
+
+// random updates on one profile at about one per period
+task automatic er_updates(int prof, int period, int fill_pct);
+  while (!er_stop) begin
+    env_idle($urandom_range(2 * period - 1, 1));
+    if (er_stop) break;
+    rnd_command(prof, fill_pct);
+  end
+  rnd_wait_commands();
+endtask
+
+// inserts of the priorities around a rule, which read its priority entry
+task automatic er_neighbours(acl_rule r, int count);
+  for (int i = 0; i < count; i++) begin
+    int prio = int'(r.prio) + ((i % 2 == 0) ? 1 : -1) * (1 + i / 2);
+    rnd_issue(er_insert_cmd(er_rid_next++, r.prof, (prio < 0) ? 0 : prio, $urandom()));
+  end
+  rnd_wait_commands();
+endtask
+
+// reads back every rule and aims a lookup at each at rest
+task automatic er_readback();
+  int        rids [$];
+  bit [31:0] data;
+  env_drain();
+  foreach (model.rid_rule[rid]) rids.push_back(rid);
+  foreach (rids[i]) rnd_issue(rnd_simple_cmd(OP_READ, rids[i]));
+  rnd_wait_commands();
+  foreach (rids[i]) begin
+    acl_rule r = model.rid_rule[rids[i]];
+    void'(lk.send(rnd_beat_for(r, model.prof_ctrl(r.prof)), lk_user(r.prof, 64)));
+  end
+  env_drain();
+endtask
+
+// flag times against the rebuild limit, and every double-bit error that
+// lookups read must have been flagged and repaired
+task automatic er_finish(string name, bit check_span = 1'b1);
+  bit [31:0] data;
+  foreach (er.events[i]) begin
+    acl_err_event e = er.events[i];
+    if (e.flips != 2 || e.reach == ER_READ_NONE) continue;
+    $display("%s: %s", name, er.summary(e));
+    checks++;
+    if (e.reads == 0) env_fail($sformatf("%s: no lookup read the damaged word", e.name));
+    else if (e.fails == 0) env_fail($sformatf("%s: no lookup was flagged", e.name));
+    if (e.closed < 0) env_fail($sformatf("%s: never seen repaired", e.name));
+  end
+  er_read(REG_STAT_REBUILDS, data);
+  $display("%s: STAT_REBUILDS %0d", name, data);
+  er_read(REG_STAT_RBD_MAX, data);
+  $display("%s: STAT_RBD_MAX %0d cycles", name, data);
+  if (check_span)
+    measure_count({name, "_flag_time"}, er.worst_flag_span(), "cycles", longint'(ER_RBD_LIMIT),
+                  er.worst_flag_span() <= longint'(ER_RBD_LIMIT));
+  else $display("%s: longest flag time %0d cycles, waits on software", name, er.worst_flag_span());
+endtask
+
+// clean lookups of a profile inside a window show that its flag dropped
+task automatic er_expect_flagged(string what, int prof, longint from, longint upto);
+  int clean = 0;
+  foreach (er_kept[i]) begin
+    acl_lk_item l = er_kept[i];
+    if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
+    if (l.accept > from && l.accept < upto && !l.result[RS_FAILSAFE]) clean++;
+  end
+  checks++;
+  if (clean > 0)
+    env_fail($sformatf(
+             "%s: %0d lookups of profile %0d between cycles %0d and %0d were not flagged",
+             what,
+             clean,
+             prof,
+             from,
+             upto
+             ));
+endtask
+
+// ============================================================================
+// Injection into each table
+// ============================================================================
+
+// Two single-bit errors in one word, the second after the first is found, so
+// a missing write-back shows as a double-bit error. Then a double-bit error.
+task automatic er_table(bit [2:0] table_id);
+  string name = $sformatf("err_inject_t%0d", table_id);
+  acl_rule all[$];
+  acl_rule target;
+  int pos;
+  int row;
+  int slot;
+  int other;
+  bit [23:0] addr;
+  int sec_bits[2];
+  int ded_bits[2];
+  int stage = 0;
+  int word = 0;
+  int wait_limit = 3 * ER_SCRUB_IVL + 4000;
+  acl_err_event e;
+  bit [31:0] data;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  er_pos_of(target.rid, pos);
+  row   = pos / SLOTS;
+  slot  = pos % SLOTS;
+  other = (slot + 1 + $urandom_range(SLOTS - 2, 0)) % SLOTS;
+  case (table_id)
+    ET_ARRAY: begin
+      stage = $urandom_range(7, 0);
+      word = er_nibble(target, stage);
+      addr = er_array_addr(row, stage, word);
+      sec_bits = '{slot, other};
+      ded_bits = '{slot, other};
+      er_rules_reading(ER_PROF_A, stage, word, er_targets);
+    end
+    ET_VALID: begin
+      addr = er_valid_addr(row, slot);
+      sec_bits = '{slot % 64, other % 64};
+      ded_bits = '{slot % 64, other % 64};
+      er_targets.push_back(target);
+    end
+    ET_ACTION: begin
+      addr = 24'(pos);
+      sec_bits = '{5, 40};
+      ded_bits = '{3, 41};
+      er_targets.push_back(target);
+    end
+    ET_SHADOW: begin
+      addr = er_shadow_addr(row, slot);
+      sec_bits = '{3, 60};
+      ded_bits = '{1, 70};
+      model.inject_present[ET_SHADOW] = 1'b1;
+    end
+    ET_RIDMAP: begin
+      addr = 24'(target.rid);
+      sec_bits = '{4, 9};
+      ded_bits = '{1, 7};
+    end
+    ET_PRIO: begin
+      addr = 24'(pos);
+      sec_bits = '{2, 11};
+      ded_bits = '{0, 9};
+    end
+    default: begin
+      addr = 24'(target.rid);
+      sec_bits = '{6, 33};
+      ded_bits = '{2, 50};
+    end
+  endcase
+  $display("%s: rule %0d at row %0d slot %0d, address %06h, stage %0d word %0d", name, target.rid,
+           row, slot, addr, stage, word);
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_B, UPDATE_PERIOD, 80);
+    begin
+      // an absent counter table ignores injections
+      if (table_id == ET_COUNTER) begin
+        er_read(REG_FEATURES, data);
+        if (!data[FT_COUNTERS]) begin
+          er_inject("counter word", table_id, addr, sec_bits[0], sec_bits[0], 1, e, 1'b0);
+          checks++;
+          if (e.by - e.from > 8)
+            env_fail("injection into the absent counter table did not finish at once");
+          env_idle(2000);
+          er_check_counts("absent counter table");
+          er_stop = 1'b1;
+        end
+      end
+
+      if (!er_stop) begin
+        // commands read the shadow side's words, lookups and the scrubber the rest
+        for (int n = 0; n < 2; n++) begin
+          er_inject($sformatf("single-bit error %0d", n), table_id, addr, sec_bits[n], sec_bits[n],
+                    1, e);
+          if (table_id inside {ET_SHADOW, ET_RIDMAP})
+            rv_command("READ over a single-bit error", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+          if (table_id == ET_PRIO) er_neighbours(target, 4);
+          er_wait_counts($sformatf("single-bit error %0d", n), wait_limit);
+          env_idle(500);
+        end
+        er_check_counts("single-bit errors");
+
+        er_inject("double-bit error", table_id, addr, ded_bits[0], ded_bits[1], 2, e);
+        case (table_id)
+          ET_ARRAY:  er.reach_word(e, row, stage, word);
+          ET_VALID:  er.reach_row(e, row);
+          ET_ACTION: er.reach_winner(e, row, target.rid);
+          default:   ;
+        endcase
+        if (e.reach != ER_READ_NONE) begin
+          er_wait_flag(e);
+          er_wait_clean(e);
+        end
+        er_wait_counts("double-bit error", wait_limit);
+        env_idle(1000);
+        er_check_counts("double-bit error");
+
+        // the lost record or rule ID map entry, as the command checks say
+        if (table_id == ET_SHADOW) begin
+          bit [383:0] value;
+          bit [383:0] mask;
+          rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, target.rid), ST_LOST_RECORD);
+          er_rule_key($urandom(), value, mask);
+          rv_command("full MODIFY of the lost rule", rnd_rule_cmd(
+                     OP_MODIFY,
+                     target.rid,
+                     ER_PROF_A,
+                     1'b0,
+                     $urandom_range(
+                         60000, 1000
+                     ),
+                     64'h0000_0C0C_0000_0001,
+                     value,
+                     mask
+                     ), ST_OK);
+          rv_command("READ of the rewritten rule", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+        end
+
+        // a rule ID map entry is rebuilt from the records
+        if (table_id == ET_RIDMAP)
+          rv_command("READ after the entry was rebuilt", rnd_simple_cmd(OP_READ, target.rid),
+                     ST_OK);
+        if (table_id == ET_PRIO) er_neighbours(target, 4);
+        env_idle(2000);
+        er_stop = 1'b1;
+      end
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// Review case: one upset read by every lookup
+// ============================================================================
+
+// A single-bit error in a word that every lookup reads, under back-to-back
+// lookups, is counted and logged once. Then two double-bit errors that one
+// lookup reads at two stages are both rebuilt.
+task automatic er_every_lookup();
+  acl_rule      all    [$];
+  acl_rule      target;
+  int           pos;
+  int           row;
+  acl_err_event e;
+  acl_err_event e2;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 24);
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  er_pos_of(target.rid, pos);
+  row = pos / SLOTS;
+
+  env_set_lk_rate(100);
+  fork
+    er_lookups();
+    begin
+      env_idle(200);
+      er_inject("upset read by every lookup", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
+                pos % SLOTS, 0, 1, e);
+      er_wait_counts("upset read by every lookup", 4000);
+      env_idle(2000);
+      er_check_counts("upset read by every lookup");
+
+      er_inject("double-bit error at one stage", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
+                pos % SLOTS, (pos + 1) % SLOTS, 2, e);
+      er.reach_word(e, row, ER_STAGE_ALL, 0);
+      er_inject("double-bit error at another stage", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL2, 0),
+                (pos + 2) % SLOTS, (pos + 5) % SLOTS, 2, e2);
+      er.reach_word(e2, row, ER_STAGE_ALL2, 0);
+      er_wait_flag(e);
+      er_wait_clean(e);
+      er_wait_clean(e2);
+      env_idle(1000);
+      er_check_counts("two double-bit errors");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("every_lookup_upset");
+  er_readback();
+  er_finish("every_lookup_upset");
+endtask
+
+// ============================================================================
+// Review case: a rebuild opened between the column writes of an insert
+// ============================================================================
+
+// Every insert writes a column of each stage, so word 0 of the stage that
+// every lookup reads is written by it in whichever row the rule lands. An
+// error is injected into that word of both rows while the insert runs.
+task automatic er_mid_insert(int rounds);
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 12);
+  er_read_pct = 0;
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        int           rid = 900 + n;
+        int           delay = (n * 7) % 24;
+        acl_cmd_item  item;
+        acl_err_event e                    [2];
+
+        env_cmd_start(er_insert_cmd(rid, ER_PROF_A, $urandom_range(60000, 1000), $urandom()), item);
+        env.cmd_sent(item);
+        env_idle(delay);
+        for (int row = 0; row < 2; row++) begin
+          er_inject($sformatf(
+                    "round %0d: rebuild of row %0d during the insert of rule %0d", n, row, rid),
+                    ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), 3 + row, 8 + 2 * n, 2, e[row]);
+          er.reach_word(e[row], row, ER_STAGE_ALL, 0);
+        end
+        env_cmd_done(item);
+        if (item.cpl_seen)
+          $display(
+              "rebuild_mid_insert: round %0d, rule %0d at position %0d, injections %0d and %0d cycles after the first beat, completion after %0d",
+              n,
+              rid,
+              item.cpl_beats[0][CPL_POS_LSB+:16],
+              e[0].from - item.first_beat,
+              e[1].from - item.first_beat,
+              item.cpl_first_valid - item.first_beat
+          );
+        er_wait_flag(e[0]);
+        er_wait_clean(e[0]);
+        er_wait_clean(e[1]);
+        env_idle(300);
+        er_check_counts($sformatf("round %0d", n));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("rebuild_mid_insert");
+  er_readback();
+  er_finish("rebuild_mid_insert");
+endtask
+
+// ============================================================================
+// Review case: a second rebuild of a row while the first's flag is set
+// ============================================================================
+
+task automatic er_second_rebuild();
+  acl_rule             all    [$];
+  acl_rule             target;
+  int                  pos;
+  int                  row;
+  int                  stage2;
+  acl_err_event        e1;
+  acl_err_event        e2;
+  bit           [31:0] data;
+  longint              first;
+  longint              last;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 20);
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  er_pos_of(target.rid, pos);
+  row = pos / SLOTS;
+  stage2 = $urandom_range(7, 0);
+  er_targets.push_back(target);
+  er_keep = 1'b1;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      env_idle(300);
+      er_inject("first rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), pos % SLOTS,
+                (pos + 7) % SLOTS, 2, e1);
+      er.reach_word(e1, row, ER_STAGE_ALL, 0);
+      er_wait_flag(e1);
+      env_idle(60);
+      er_inject("second rebuild", ET_ARRAY, er_array_addr(row, stage2, er_nibble(target, stage2)),
+                pos % SLOTS, (pos + 2) % SLOTS, 2, e2);
+      er.reach_word(e2, row, stage2, er_nibble(target, stage2));
+      er_read(REG_STATUS, data);
+      checks++;
+      if (!data[STATUS_REPAIR])
+        env_fail("the first rebuild was over before the second error was injected");
+      er_wait_clean(e1);
+      er_wait_clean(e2);
+      env_idle(1000);
+      er_check_counts("two rebuilds of one row");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  // once flagged, the profile stays flagged upto both are rebuilt
+  first = e1.first_fail;
+  last  = (e1.last_fail > e2.last_fail) ? e1.last_fail : e2.last_fail;
+  $display("second_rebuild_flag: profile flagged from %0d to %0d", first, last);
+  er_expect_flagged("second_rebuild_flag", ER_PROF_A, first + 64, last);
+  er_expect_idle_repair("second_rebuild_flag");
+  er_readback();
+  er_finish("second_rebuild_flag");
+endtask
+
+// ============================================================================
+// Review case: double-bit errors in a row while a move chain runs through it
+// ============================================================================
+
+// The profile holds one pair filled to its last free positions, so an
+// insert next to a placed rule of the same priority moves rules. The error
+// goes into the word that every lookup reads and every move writes, in the
+// row of that rule.
+task automatic er_move_chain(int rounds);
+  int positions;
+  int chains = 0;
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  positions = model.position_count(ER_PROF_A);
+  er_fill(ER_PROF_A, positions - 6);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        acl_rule      all            [$];
+        acl_rule      a;
+        acl_cmd_item  item;
+        int           rid = 1000 + n;
+        int           pos;
+        int           row;
+        int           moves;
+        acl_err_event e;
+
+        if (model.free_positions(ER_PROF_A) <= 1) begin
+          acl_rule victim = rnd_some_rule(ER_PROF_A);
+          rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        end
+        model.rules_of(ER_PROF_A, all);
+        a = all[rnd_pick(all.size())];
+        er_pos_of(a.rid, pos);
+        row = pos / SLOTS;
+
+        env_cmd_start(er_insert_cmd(rid, ER_PROF_A, a.prio, $urandom()), item);
+        env.cmd_sent(item);
+        er_inject($sformatf("round %0d: row %0d during the insert of rule %0d", n, row, rid),
+                  ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), n % (SLOTS / 2),
+                  SLOTS / 2 + n % (SLOTS / 2), 2, e);
+        er.reach_word(e, row, ER_STAGE_ALL, 0);
+        env_cmd_done(item);
+        moves = item.cpl_seen ? int'(item.cpl_beats[0][CPL_MOVES_LSB+:8]) : 0;
+        if (moves > 0) chains++;
+        $display("ded_move_chain: round %0d, %0d moves, injection %0d cycles after the first beat",
+                 n, moves, e.from - item.first_beat);
+        er_wait_flag(e);
+        er_wait_clean(e);
+        env_idle(300);
+        er_check_counts($sformatf("round %0d", n));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  checks++;
+  if (chains < rounds / 2)
+    env_fail($sformatf("only %0d of %0d inserts needed moves", chains, rounds));
+  $display("ded_move_chain: %0d inserts with moves", chains);
+  er_expect_idle_repair("ded_move_chain");
+  er_readback();
+  er_finish("ded_move_chain");
+endtask
+
+// ============================================================================
+// Review case: double-bit errors while restoration moves rules
+// ============================================================================
+
+// After an insert with moves completes, restoration moves rules with no
+// command in flight, which STAT_MOVES shows. An error is injected in that
+// window into the word that every lookup reads, in both rows of the pair.
+task automatic er_restoration(int rounds);
+  int positions;
+  int seen = 0;
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  positions = model.position_count(ER_PROF_A);
+  er_fill(ER_PROF_A, positions - 8);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        acl_rule             all            [$];
+        acl_rule             a;
+        int                  rid = 1100 + n;
+        bit           [31:0] moves_before;
+        bit           [31:0] moves_after;
+        acl_err_event        e0;
+        acl_err_event        e1;
+
+        if (model.free_positions(ER_PROF_A) <= 1) begin
+          acl_rule victim = rnd_some_rule(ER_PROF_A);
+          rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        end
+        model.rules_of(ER_PROF_A, all);
+        a = all[rnd_pick(all.size())];
+        rv_command($sformatf("round %0d insert", n), er_insert_cmd(
+                   rid, ER_PROF_A, a.prio, $urandom()), ST_OK);
+        er_read(REG_STAT_MOVES, moves_before);
+        er_inject($sformatf("round %0d: row 0", n), ET_ARRAY, er_array_addr(0, ER_STAGE_ALL, 0), 1,
+                  4, 2, e0);
+        er.reach_word(e0, 0, ER_STAGE_ALL, 0);
+        er_inject($sformatf("round %0d: row 1", n), ET_ARRAY, er_array_addr(1, ER_STAGE_ALL, 0), 2,
+                  9, 2, e1);
+        er.reach_word(e1, 1, ER_STAGE_ALL, 0);
+        er_read(REG_STAT_MOVES, moves_after);
+        if (moves_after != moves_before) seen++;
+        er_wait_flag(e0);
+        er_wait_clean(e0);
+        er_wait_clean(e1);
+        env_idle(300);
+        er_check_counts($sformatf("round %0d", n));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  $display("ded_restoration: restoration moved rules during %0d of %0d injections", seen, rounds);
+  checks++;
+  if (seen == 0) env_fail("no restoration move was seen while errors were injected");
+  er_expect_idle_repair("ded_restoration");
+  er_readback();
+  er_finish("ded_restoration");
+endtask
+
+// ============================================================================
+// Review case: lost shadow records, then DELETE and full MODIFY
+// ============================================================================
+
+// The rebuild of a row needs a lost record, so the row stays flagged upto
+// the rule is deleted, then (for a second rule) rewritten. No command hangs.
+task automatic er_lost_then_rewrite();
+  acl_rule              all        [$];
+  acl_rule              victim;
+  int                   pos;
+  int                   row;
+  acl_err_event         lost;
+  acl_err_event         e;
+  longint               release_at;
+  bit           [383:0] value;
+  bit           [383:0] mask;
+
+  er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 20);
+  er_keep = 1'b1;
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < 2; n++) begin
+        model.rules_of(ER_PROF_A, all);
+        victim = all[rnd_pick(all.size())];
+        er_pos_of(victim.rid, pos);
+        row = pos / SLOTS;
+        er_inject($sformatf("lost record of rule %0d", victim.rid), ET_SHADOW, er_shadow_addr(
+                  row, pos % SLOTS), 0, 5, 2, lost);
+        env_idle(200);
+        er_inject($sformatf("rebuild needing rule %0d", victim.rid), ET_ARRAY, er_array_addr(
+                  row, ER_STAGE_ALL, 0), (pos + 1) % SLOTS, (pos + 4) % SLOTS, 2, e);
+        er.reach_word(e, row, ER_STAGE_ALL, 0);
+        er_wait_flag(e);
+        env_idle(2 * ER_RBD_LIMIT);
+        release_at = sys.cycle;
+
+        if (n == 0)
+          rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        else begin
+          er_rule_key($urandom(), value, mask);
+          rv_command("full MODIFY of the lost rule", rnd_rule_cmd(
+                     OP_MODIFY,
+                     victim.rid,
+                     ER_PROF_A,
+                     1'b0,
+                     $urandom_range(
+                         60000, 1000
+                     ),
+                     64'h0000_0D0D_0000_0001,
+                     value,
+                     mask
+                     ), ST_OK);
+        end
+        er_wait_clean(e);
+        er_expect_flagged($sformatf("row flag held for the lost record of rule %0d", victim.rid),
+                          ER_PROF_A, e.first_fail + 64, release_at);
+        env_idle(500);
+        er_check_counts($sformatf("lost record %0d", n));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("lost_record_rewrite");
+  er_readback();
+  er_finish("lost_record_rewrite", 1'b0);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// Corner case: a double-bit error in the shadow while a rebuild reads it
+// ============================================================================
+
+// Either the rebuild read the record before it was lost and completes, or
+// it keeps the row flagged upto the rule is deleted. Both must end with
+// every result correct and the lost rule refused as the datasheet says.
+task automatic er_shadow_in_rebuild();
+  acl_rule             all    [$];
+  acl_rule             victim;
+  int                  pos;
+  int                  row;
+  acl_err_event        lost;
+  acl_err_event        e;
+  bit           [31:0] data;
+
+  er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 20);
+  er_read_pct = 0;
+  model.rules_of(ER_PROF_A, all);
+  victim = all[rnd_pick(all.size())];
+  er_pos_of(victim.rid, pos);
+  row = pos / SLOTS;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      env_idle(300);
+      er_inject("rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), pos % SLOTS,
+                (pos + 3) % SLOTS, 2, e);
+      er.reach_word(e, row, ER_STAGE_ALL, 0);
+      er_wait_flag(e);
+      er_inject($sformatf("record of rule %0d lost during the rebuild", victim.rid), ET_SHADOW,
+                er_shadow_addr(row, pos % SLOTS), 2, 6, 2, lost);
+      env_idle(2 * ER_RBD_LIMIT);
+      rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, victim.rid), ST_LOST_RECORD);
+      er_read(REG_STATUS, data);
+      $display("shadow_ded_rebuild: rebuild %s after the record was lost",
+               (e.clean_read >= 0) ? "completed" : "held open");
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+      er_wait_clean(e);
+      env_idle(500);
+      er_check_counts("shadow error during the rebuild");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("shadow_ded_rebuild");
+  er_readback();
+  er_finish("shadow_ded_rebuild", 1'b0);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// Review case: rebuilds under continuous updates
+// ============================================================================
+
+task automatic er_rebuild_updates(int errors);
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, (model.position_count(ER_PROF_A) * 7) / 10);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_A, UPDATE_PERIOD, 90);
+    begin
+      for (int n = 0; n < errors; n++) begin
+        acl_err_event e;
+        int           row = n % 2;
+        env_idle($urandom_range(1500, 500));
+        er_inject($sformatf("error %0d in row %0d", n, row), ET_ARRAY, er_array_addr(
+                  row, ER_STAGE_ALL, 0), $urandom_range(SLOTS / 2 - 1, 0), $urandom_range(
+                  SLOTS - 1, SLOTS / 2), 2, e);
+        er.reach_word(e, row, ER_STAGE_ALL, 0);
+        er_wait_flag(e);
+        er_wait_clean(e);
+      end
+      env_idle(1000);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_check_counts("rebuilds under updates");
+  er_expect_idle_repair("rebuild_updates");
+  er_readback();
+  rnd_report_status("rebuild_updates");
+  measure_count("rebuild_updates_update_latency", rnd_upd_max, "cycles",
+                longint'(UPDATE_LIMIT + ER_RBD_LIMIT),
+                rnd_upd_max <= longint'(UPDATE_LIMIT + ER_RBD_LIMIT));
+  er_finish("rebuild_updates");
+endtask
+
+// ============================================================================
+// Review case: double-bit errors in two rows of each bank and two stages
+// ============================================================================
+
+task automatic er_two_rows();
+  acl_err_event e[$];
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 20);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      acl_err_event x;
+      env_idle(300);
+      for (int row = 0; row < ROWS && row < 4; row++) begin
+        er_inject($sformatf("row %0d stage %0d", row, ER_STAGE_ALL), ET_ARRAY, er_array_addr(
+                  row, ER_STAGE_ALL, 0), 2 * row, 2 * row + 5, 2, x);
+        er.reach_word(x, row, ER_STAGE_ALL, 0);
+        e.push_back(x);
+      end
+      er_inject("row 0, second stage", ET_ARRAY, er_array_addr(0, ER_STAGE_ALL - 1, 0), 11, 12, 2,
+                x);
+      er.reach_word(x, 0, ER_STAGE_ALL - 1, 0);
+      e.push_back(x);
+      foreach (e[i]) er_wait_clean(e[i]);
+      env_idle(1000);
+      er_check_counts("concurrent double-bit errors");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("ded_two_rows");
+  er_readback();
+  er_finish("ded_two_rows");
+endtask
+
+// ============================================================================
+// Review case: a lost binding repaired without emptying the pair
+// ============================================================================
+
+// A double-bit error in the lookup copy of a pair binding flags every
+// profile until the copy is rebuilt, and the pair keeps its rules. The
+// injection is addressed at BIND[0] in the configuration table. When nothing
+// is counted for it the case cannot be reached, and the test fails.
+task automatic er_lost_binding();
+  acl_err_event        e;
+  bit           [31:0] data;
+  int                  rules_before;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 16);
+  er_fill(ER_PROF_B, 16);
+  rules_before = model.rule_count(ER_PROF_A);
+  er_read_pct  = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      env_idle(300);
+      er_inject("binding of pair 0", ET_CONFIG, {8'd0, reg_bind(0)}, 1, 8, 2, e);
+      env_idle(1000);
+      er_read(reg_err_ded(ET_CONFIG), data);
+      if (data == 0) begin
+        env_fail("no injection reaches the lookup copy of a pair binding, so the case cannot run");
+        er.clear();
+      end else begin
+        er.reach_all(e);
+        er_wait_flag(e);
+        er_wait_clean(e, 4 * ER_SCRUB_IVL);
+        env_idle(1000);
+        er_read(reg_bind(0), data);
+        expect_eq("BIND[0] after the repair", longint'(data), longint'({
+                  22'd0, 1'b0, 1'b1, 4'd0, 4'(ER_PROF_A)}));
+        er_check_counts("lost binding");
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  expect_eq("rules of the pair after the repair", longint'(model.rule_count(ER_PROF_A)),
+            longint'(rules_before));
+  er_readback();
+  er_finish("lost_binding_repair");
+endtask
+
+// ============================================================================
+// Measurement: a full scrub pass under load
+// ============================================================================
+
+// Lookups take 70% of the slots (297.6 Mpps) and updates run at one per
+// 425 cycles. An interval of 1 runs passes back to back, so the time between
+// two pass ends is the time of one pass. Each end is known to lie between two
+// reads of SCRUB_PASSES, and the longest time the reads allow is compared.
+task automatic er_scrub_pass();
+  bit     [31:0] passes;
+  bit     [31:0] last_passes;
+  bit     [31:0] ivl;
+  longint        seen_old    [$];
+  longint        seen_new    [$];
+  longint        worst = 0;
+  longint        start;
+  longint        last_read;
+  bit     [31:0] bubbles;
+
+  er_begin(0);
+  er_read(REG_SCRUB_IVL, ivl);
+  expect_eq("SCRUB_IVL reset value", longint'(ivl), ER_SCRUB_LIMIT);
+  reg_wr(REG_SCRUB_IVL, 1);
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, (model.position_count(ER_PROF_A) * 7) / 10);
+  er_read(REG_SCRUB_PASSES, last_passes);
+  last_read = sys.cycle;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_A, UPDATE_PERIOD, 90);
+    begin
+      start = sys.cycle;
+      while (seen_new.size() < 4 && sys.cycle - start < 4 * ER_SCRUB_LIMIT) begin
+        env_idle(64);
+        er_read(REG_SCRUB_PASSES, passes);
+        if (passes != last_passes) begin
+          seen_old.push_back(last_read);
+          seen_new.push_back(sys.cycle);
+          last_passes = passes;
+        end
+        last_read = sys.cycle;
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_read(REG_STAT_BUBBLES, bubbles);
+  $display("full_scrub_pass: %0d forced bubbles", bubbles);
+  checks++;
+  if (seen_new.size() < 2)
+    env_fail($sformatf(
+             "only %0d scrub passes ended in %0d cycles", seen_new.size(), 4 * ER_SCRUB_LIMIT));
+  for (int i = 1; i < seen_new.size(); i++) begin
+    $display("full_scrub_pass: pass took %0d to %0d cycles", seen_old[i] - seen_new[i-1],
+             seen_new[i] - seen_old[i-1]);
+    if (seen_new[i] - seen_old[i-1] > worst) worst = seen_new[i] - seen_old[i-1];
+  end
+  measure_count("full_scrub_pass", worst, "cycles", ER_SCRUB_LIMIT,
+                seen_new.size() >= 2 && worst <= ER_SCRUB_LIMIT);
+  er_finish("full_scrub_pass", 1'b0);
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+
+task automatic error_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "err_inject_array":    er_table(ET_ARRAY);
+    "err_inject_valid":    er_table(ET_VALID);
+    "err_inject_action":   er_table(ET_ACTION);
+    "err_inject_shadow":   er_table(ET_SHADOW);
+    "err_inject_ridmap":   er_table(ET_RIDMAP);
+    "err_inject_prio":     er_table(ET_PRIO);
+    "err_inject_counter":  er_table(ET_COUNTER);
+    "every_lookup_upset":  er_every_lookup();
+    "rebuild_mid_insert":  er_mid_insert(8);
+    "second_rebuild_flag": er_second_rebuild();
+    "ded_move_chain":      er_move_chain(8);
+    "ded_restoration":     er_restoration(6);
+    "lost_record_rewrite": er_lost_then_rewrite();
+    "shadow_ded_rebuild":  er_shadow_in_rebuild();
+    "rebuild_updates":     er_rebuild_updates(8);
+    "ded_two_rows":        er_two_rows();
+    "lost_binding_repair": er_lost_binding();
+    "full_scrub_pass":     er_scrub_pass();
+    default:               known = 1'b0;
+  endcase
+endtask

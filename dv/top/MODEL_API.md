@@ -13,12 +13,13 @@ The model keeps two version counters, both 0 after `reset()`.
 
 | Counter | Steps on | Meaning of version n |
 |---|---|---|
-| Command version (`cver`) | every `command()` call, refused or not | table after the first n commands |
+| Command version (`cver`) | every `command()` or `command_cpl()` call, refused or not | table after the first n commands |
 | Configuration version (`gver`) | every `reg_write()` call | registers after the first n writes |
 
 Every command and every register write is a step, even when it changes
 nothing, so the scoreboard can number them itself: the k-th command sent
-after reset is command version k. Both calls return the new version number.
+after reset is command version k. `command()` and `reg_write()` return the
+new version number, and after `command_cpl()` it is in `cver_now`.
 
 A lookup is checked against a range of each: `[cver_lo, cver_hi]` and
 `[gver_lo, gver_hi]`, computed by the scoreboard from the windows of
@@ -31,10 +32,14 @@ model enumerates the combinations that make a difference (at most 2^12; more
 than that is reported as a check failure with a reason, never as a pass).
 
 Commands and register writes must be given to the model in the order the
-block takes them: commands in command order (call `command()` when the whole
-packet has been sent, before any later command), register writes in the
-order of their data handshakes. A version must have been created before a
-lookup range refers to it.
+block takes them: commands in command order, register writes in the order of
+their data handshakes. The scoreboard gives a command to the model with its
+completion (`command_cpl()`), because the block chooses where a new rule goes
+among rules of equal priority and reports it there. A version must have been
+created before a lookup range refers to it, so the scoreboard holds each
+result until every command that its window can include has completed, and
+checks results in order. Stimulus that reads the model sees only completed
+commands and keeps its own account of the commands in flight.
 
 ## 2. Calls
 
@@ -46,8 +51,12 @@ acl_model m = new();
 
 m.reset();                                   // block reset: all state, versions 0
 
-// commands: returns the new cver; cpl holds the expected completion beats
-// (tlast on the last one). Changes the table only when the status is OK.
+// commands with the block's completion: returns 1 when seen is allowed,
+// else 0 with a reason; cpl is the completion the model takes
+bit ok = m.command_cpl(beats, seen, cpl, reason);   // cver_now is the new version
+
+// commands without a completion: returns the new cver; cpl holds the
+// model's own completion. Changes the table only when the status is OK.
 int unsigned v = m.command(beats, cpl);      // beats: cmd_beats_t, cpl: cmd_beats_t
 
 // register writes and reads; returns the new gver, resp is the expected BRESP
@@ -61,7 +70,65 @@ bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reaso
 
 m.retire(cver_min, gver_min);                // history below is no longer needed
 bit b = m.irq_expected();                    // level of irq when settled
+
+// counters: every checked result, with the cycles it was accepted and valid
+m.count_result(tuser, result, cver_lo, cver_hi, accept, result_valid);
+bit ok = m.snap_check(rid, clear, t_from, t_to, pkt, bytes, err, reason);
+
+// statistics the scoreboard feeds
+m.lookup_accepted();                         // one per accepted lookup
+m.lookups_idle = ...;                        // no lookup queued, in flight or unchecked
 ```
+
+### 2.1 Completions
+
+`command_cpl()` compares every beat of the completion exactly, except the
+fields that the datasheet leaves to the block:
+
+| Command | Field | Check |
+|---|---|---|
+| OK INSERT, OK full MODIFY | PRED, PREDV | PREDV 0 with PRED 0, or PRED names a rule of the profile other than the rule itself. The new rule is put right after it (first when PREDV is 0), and no rule of lower priority may then come ahead of it and none of higher priority after it. |
+| OK INSERT, OK full MODIFY | POS | a position of a pair bound to the profile (the even row for a wide pair). It becomes the rule's known position. |
+| OK INSERT, OK full MODIFY | MOVES | any value |
+| OK action-only MODIFY, OK READ | POS | as above; it refreshes the rule's known position |
+| INSERT, full MODIFY | STATUS | OK or TABLE_FULL while a bound pair of the profile may hold no rule and the profile has more than one pair; OK or LOST_RECORD while a shadow record of the profile's positions is lost; OK or MOVE_NEEDED without moves |
+| BIND | STATUS | OK or PAIR_NOT_EMPTY unless the pair surely holds a rule (the profile's other pairs cannot take its rules) or surely holds none (the profile has no rule) |
+
+Where a status may go either way, the model takes the one seen and changes
+the table to match. Where a field is not allowed, the model keeps its own
+answer and places a new rule after the last rule of its priority or higher,
+so later checks stay meaningful. `command()` without a completion does the
+same and fills PRED and PREDV to match, with POS and MOVES zero.
+
+The known position of a rule is the last one the block reported. Moves and
+restoration change positions without a report (section 10 of the
+datasheet), so the model uses positions only for the choices in the table
+above and for injection addresses, never for a lookup result.
+
+### 2.2 Counters
+
+`count_result()` is called by the scoreboard for every result that passed
+`check()`, with the same command versions. A HIT whose action has COUNT set
+is counted against its rule ID when the rule that gives the result counts
+from the rule ID's latest INSERT; where only an earlier rule with the same ID
+can give it, the hit was cleared by that INSERT; where both can, the hit may
+or may not count. The counter took the hit between `accept` and
+`result_valid`.
+
+`snap_check()` checks a snapshot taken between `t_from` (the SNAP_CTRL
+write) and `t_to` (the cycle DONE was read as 1). Hits that the counter took
+before `t_from` must be in it, hits of lookups accepted after `t_to` must
+not, and any hit in between may be. A clearing snapshot takes its own values
+off the count, so every hit is counted once over the snapshots. Call it once
+every lookup accepted by `t_to` has been checked (`sb.checked_through(t_to)`)
+and before any later INSERT of the rule ID. After a double-bit error in a
+counter word the value is not compared until the next INSERT (or clearing
+snapshot) of the rule ID, and the sticky error bit must read 1; after that
+INSERT the sticky bit is not compared.
+
+SNAP_STATUS, SNAP_PKT and SNAP_BYTE are not compared by `reg_read_check()`
+once a snapshot has been taken since reset, because they follow timing; the
+tests compare them through `snap_check()`.
 
 `check()` returns 1 when the result equals the answer for some allowed
 choice of versions, and 0 otherwise with `reason` holding the lookup, the
@@ -73,28 +140,39 @@ model has completed and every register write has had its response. With
 `settled = 0` the fields that in-flight commands or injections can change
 (STATUS, IRQ, ERR, LOG, STAT, BIND, INJ_CTRL.GO) are not compared. Fields the
 model cannot know are never compared: STATUS.INIT_DONE and ENGINE_BUSY, the
-log syndrome, STAT_UPD_MAX, STAT_BUBBLES, STAT_LOOKUPS, CTRL.SCRUB_EN and
-reserved bits of RW registers.
+log syndrome, STAT_UPD_MAX, STAT_BUBBLES, STAT_MOVES (restoration moves rules
+with no command), SCRUB_PASSES, SNAP_CTRL.GO, CTRL.SCRUB_EN of a build
+without the scrubber and reserved bits of RW registers. STAT_LOOKUPS is
+compared while `lookups_idle` is set, unless STATS_CLEAR was written while
+lookups were in flight. STAT_REBUILDS, STAT_RBD_MAX and STATUS.REPAIR are
+compared (as zero) until an injection into the array, valid, action or
+shadow table in a build with the scrubber.
+
+`features` holds the FEATURES value the model expects (the datasheet's
+figure for the current build), and the registers and tables of an absent
+feature read zero.
 
 ## 3. What the model covers
 
+- Rule order per profile as the block reports it through PRED, checked to
+  keep priorities, and every lookup answered by a linear scan in that order.
 - Key building for IPv4, IPv6 and L2 profiles with every optional field and
   the header-valid rules, and the 32 range checkers (section 4 and 6).
-- Rule order by priority and insert order, with the linear scan of the
-  profile's rules (section 10.1). Positions are kept separately for
-  placement only.
-- Every command with every check of section 9.3 in order, placement at the
-  gap middle (section 10.2), including a full MODIFY whose middle is its own
-  old copy (the next index of the gap, else the previous one), and moves
-  when the gap is closed (section 10.3): the side of fewer moves, down on a
-  tie, the other side when a lost record blocks the chain or the free
-  record, LOST_RECORD when both are blocked. The old copy of a full MODIFY
-  moves with the chain. `moves_present` (from `FEATURES.MOVES`, 1 in this
-  build) set to 0 gives MOVE_NEEDED instead. TABLE_FULL, MOVES (saturating
-  at 255), `STAT_MOVES`, and the completion fields of
-  section 9.2 (POS of the new copy or of the current place, the header RID
-  echoed by BIND and FENCE, READ beats with wildcard bits zero; in the proof
-  build only the low 12 bits of each half are stored).
+- Every command with every check of section 9.3 in order. TABLE_FULL when
+  the profile has no free position by count (the old copy of a full MODIFY
+  counted as occupied), and the statuses that depend on positions as in
+  section 2.1. The completion fields of section 9.2: the header RID echoed
+  by BIND and FENCE, READ beats with wildcard bits zero (in the proof build
+  only the low 12 bits of each half are stored), and PRED, POS and MOVES as
+  in section 2.1. `moves_present` (from `FEATURES.MOVES`) set to 0 allows
+  MOVE_NEEDED.
+- Counters per rule ID (section 2.2), cleared by INSERT and kept by MODIFY
+  and moves, snapshots with and without clear, and single and double errors
+  injected into counter words (ERR and log of table 6, COUNTER_ERROR and the
+  sticky error bit).
+- Every register of the map with its reset value and access type, SCRUB_IVL
+  (425,000 cycles at reset when the scrubber is built), SNAP_CTRL, and the
+  statistics STAT_CMDS, STAT_REFUSED and STAT_LOOKUPS.
 - Registers: reset values, RW storage with byte strobes, the shared `_LO`
   staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile
   (only KTYPE 3 while the control register is damaged), SLVERR on every
@@ -119,7 +197,8 @@ reserved bits of RW registers.
   the loss. Lookups are not changed by either.
 
 `FEATURES.INJECT` is 0, so the model ignores injections into tables other
-than the configuration table. A test sets `inject_present[table]` to 1 to
+than the configuration table and the counters (when `FEATURES.COUNTERS` is
+1). A test sets `inject_present[table]` to 1 to
 have injections into the rule ID map (table 4) or the rule shadow (table 3)
 modelled; it survives `reset()`. After a shadow injection the SEC, DED and
 SHADOW_LOST interrupt bits, the log and ERR of tables other than 7 are no
@@ -130,12 +209,16 @@ Array, valid and action errors are not modelled.
 
 ## 4. Open points of the datasheet (the model's choice)
 
-- Shadow word addresses: the datasheet gives the log format, [23] bank and
-  [15:0] word address, but no layout. `acl_model::shadow_addr(row, slot)`
-  assumes bank = row bit 0 and word = (row / 2) * SLOTS + slot for the meta
-  record, and decoding uses the same rule.
+- Shadow word addresses follow the log format of the datasheet:
+  `acl_model::shadow_addr(row, slot, word)` gives bank = row bit 0, pair x
+  256 + slot in [15:3] and the word in [2:0] (7, the meta record, by
+  default). A double-bit error in any word of the record loses the rule.
 - A single-bit injection is taken as corrected and written back before the
   next injection into the same word. Tests leave room for a read in between.
+- A counter injection addresses the rule ID in [11:0]. The model logs it at
+  once, so a test reads ERR and the log only after hits have read the word.
+- The datasheet does not say whether an INSERT clears the sticky counter
+  error of its rule ID, so it is not compared after one.
 - A DED in the rule ID map is never cleared before reset, because every
   command that could rewrite the entry is refused.
 
@@ -152,9 +235,12 @@ which runs the test `name` (`rand_small_*`, `rand_full_*` and the first
 review-case and load tests) and sets `known` to 1, or sets `known` to 0 for a
 name it does not own. dv/top/tests_review.sv is included after it and
 defines `review_test()` in the same way for `modify_rerank`, `pair_protect`,
-`lost_record` and `lost_rid_map`. The top testbench calls `random_test()`
-and then `review_test()` for any name it does not know itself, and prints
-TEST PASSED or TEST FAILED from its own counters as for every other test.
+`lost_record` and `lost_rid_map`, dv/top/tests_update.sv defines
+`update_test()` for the update load, burst and restoration tests, and
+dv/top/tests_counters.sv defines `counter_test()` for the counter and
+register tests. The top testbench calls them in turn for any name it does
+not know itself, and prints TEST PASSED or TEST FAILED from its own counters
+as for every other test.
 
 The random tests use these names in `tb_acl_top` scope, provided by the
 environment:
