@@ -13,6 +13,7 @@ module m13 (
 
   // Mutant token generator on the gold engine's own token inputs
   wire mutant_idle;
+  wire mutant_free;
   wire mutant_valid;
   wire [TOK_W-1:0] mutant_data;
 
@@ -39,6 +40,7 @@ module m13 (
       .tk_bind_prof (u_gold.tk_bind_prof),
       .tk_bind_wide (u_gold.tk_bind_wide),
       .tk_idle      (mutant_idle),
+      .tk_free      (mutant_free),
       .ue_tok_valid (mutant_valid),
       .ue_tok_ready (ue_tok_ready),
       .ue_tok_data  (mutant_data)
@@ -75,6 +77,7 @@ module m13 (
   // Every output of the token generator, every cycle
   always @(*) begin
     assert (mutant_idle == u_gold.tk_idle);
+    assert (mutant_free == u_gold.tk_free);
     assert (mutant_valid == u_gold.ue_tok_valid);
     assert (mutant_data == u_gold.ue_tok_data);
   end

@@ -52,6 +52,7 @@ module m22 (
   wire ss_bind_err_ded_copy[0:1];
   wire [LOG_SYN_W-1:0] ss_bind_err_syndrome_copy[0:1];
   wire [LOG_ADDR_W-1:0] ss_bind_err_addr_copy[0:1];
+  wire [PAIRS-1:0] ss_bind_lost_copy[0:1];
 
   gold u_gold (
       .clk                 (clk),
@@ -81,7 +82,8 @@ module m22 (
       .ss_bind_err_valid   (ss_bind_err_valid_copy[0]),
       .ss_bind_err_ded     (ss_bind_err_ded_copy[0]),
       .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[0]),
-      .ss_bind_err_addr    (ss_bind_err_addr_copy[0])
+      .ss_bind_err_addr    (ss_bind_err_addr_copy[0]),
+      .ss_bind_lost        (ss_bind_lost_copy[0])
   );
 
   mutant u_mutant (
@@ -112,7 +114,8 @@ module m22 (
       .ss_bind_err_valid   (ss_bind_err_valid_copy[1]),
       .ss_bind_err_ded     (ss_bind_err_ded_copy[1]),
       .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[1]),
-      .ss_bind_err_addr    (ss_bind_err_addr_copy[1])
+      .ss_bind_err_addr    (ss_bind_err_addr_copy[1]),
+      .ss_bind_lost        (ss_bind_lost_copy[1])
   );
 
   // Reset first
@@ -133,6 +136,7 @@ module m22 (
     assert (ss_bind_err_ded_copy[0] == ss_bind_err_ded_copy[1]);
     assert (ss_bind_err_syndrome_copy[0] == ss_bind_err_syndrome_copy[1]);
     assert (ss_bind_err_addr_copy[0] == ss_bind_err_addr_copy[1]);
+    assert (ss_bind_lost_copy[0] == ss_bind_lost_copy[1]);
   end
 
 endmodule

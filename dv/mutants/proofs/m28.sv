@@ -120,7 +120,7 @@ module m28 (
       assert (u_mutant.pl_bnd_row_q == u_gold.u_place.pl_bnd_row_q);
       assert (u_mutant.pl_occ_q == u_gold.u_place.pl_occ_q);
       assert (u_mutant.pl_occ_b_q == u_gold.u_place.pl_occ_b_q);
-      assert (u_mutant.pl_ge_q == u_gold.u_place.pl_ge_q);
+      assert (u_mutant.pl_gt_q == u_gold.u_place.pl_gt_q);
       assert (u_mutant.pl_lt_q == u_gold.u_place.pl_lt_q);
       assert (u_mutant.pl_gx_q == u_gold.u_place.pl_gx_q);
       assert (u_mutant.pl_lx_q == u_gold.u_place.pl_lx_q);
@@ -133,9 +133,12 @@ module m28 (
       assert (u_mutant.pl_b_slot_q == u_gold.u_place.pl_b_slot_q);
       assert (u_mutant.pl_a1_q == u_gold.u_place.pl_a1_q);
       assert (u_mutant.pl_b1_q == u_gold.u_place.pl_b1_q);
-      assert (u_mutant.pl_mid_q == u_gold.u_place.pl_mid_q);
-      assert (u_mutant.pl_o_idx_q == u_gold.u_place.pl_o_idx_q);
-      assert (u_mutant.pl_gap_q == u_gold.u_place.pl_gap_q);
+      assert (u_mutant.pl_mid1_q == u_gold.u_place.pl_mid1_q);
+      assert (u_mutant.pl_piv_ok_q == u_gold.u_place.pl_piv_ok_q);
+      assert (u_mutant.pl_piv_row_q == u_gold.u_place.pl_piv_row_q);
+      assert (u_mutant.pl_piv_slot_q == u_gold.u_place.pl_piv_slot_q);
+      assert (u_mutant.pl_d1_q == u_gold.u_place.pl_d1_q);
+      assert (u_mutant.pl_u1_q == u_gold.u_place.pl_u1_q);
       assert (u_mutant.pl_done == u_gold.u_place.pl_done);
       assert (u_mutant.pl_status == u_gold.u_place.pl_status);
       assert (u_mutant.pl_row == u_gold.u_place.pl_row);

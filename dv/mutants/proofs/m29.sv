@@ -62,7 +62,16 @@ module m29 (
   wire mutant_tk_bind_bound;
   wire [PROF_W-1:0] mutant_tk_bind_prof;
   wire mutant_tk_bind_wide;
+  wire mutant_pd_start;
+  wire [ROW_W-1:0] mutant_pd_row;
+  wire [SLOT_W-1:0] mutant_pd_slot;
+  wire mutant_rs_take;
+  wire mutant_rs_done;
+  wire mutant_rs_fail;
+  wire [ROWS-1:0] mutant_ue_lock_ack;
+  wire mutant_ue_cpl_restore;
   wire mutant_cp_load;
+  wire mutant_cp_resend;
   wire [NTOK_W-1:0] mutant_cp_ntok;
   wire mutant_cp_move;
   wire [CPL_MOVES_W-1:0] mutant_cp_moves;
@@ -78,6 +87,8 @@ module m29 (
   wire [2:0] mutant_cp_beats;
   wire [DATA_BEATS*BEAT_W-1:0] mutant_cp_data;
   wire [15:0] mutant_cp_age;
+  wire [CPL_PRED_W-1:0] mutant_cp_pred;
+  wire mutant_cp_predv;
   wire [PAIRS*BIND_W-1:0] mutant_ue_bind_state;
   wire [PROFILES-1:0] mutant_ue_prof_bound;
   wire mutant_ex_busy;
@@ -158,7 +169,32 @@ module m29 (
       .tk_bind_prof      (mutant_tk_bind_prof),
       .tk_bind_wide      (mutant_tk_bind_wide),
       .tk_free           (u_gold.tk_free),
+      .tk_idle           (u_gold.tk_idle),
+      .pd_start          (mutant_pd_start),
+      .pd_row            (mutant_pd_row),
+      .pd_slot           (mutant_pd_slot),
+      .pd_done           (u_gold.pd_done),
+      .pd_found          (u_gold.pd_found),
+      .pd_found_row      (u_gold.pd_found_row),
+      .pd_found_slot     (u_gold.pd_found_slot),
+      .rs_req            (u_gold.rs_req),
+      .rs_want           (u_gold.rs_want),
+      .rs_take           (mutant_rs_take),
+      .rs_done           (mutant_rs_done),
+      .rs_fail           (mutant_rs_fail),
+      .rs_prof           (u_gold.rs_prof),
+      .rs_wide           (u_gold.rs_wide),
+      .rs_side           (u_gold.rs_side),
+      .rs_dst_row        (u_gold.rs_dst_row),
+      .rs_dst_slot       (u_gold.rs_dst_slot),
+      .rs_src_row        (u_gold.rs_src_row),
+      .rs_src_slot       (u_gold.rs_src_slot),
+      .sr_lock_req       (u_gold.sr_lock_req),
+      .ue_lock_ack       (mutant_ue_lock_ack),
+      .ue_cpl_restore    (mutant_ue_cpl_restore),
+      .ss_bind_lost      (u_gold.ss_bind_lost),
       .cp_load           (mutant_cp_load),
+      .cp_resend         (mutant_cp_resend),
       .cp_ntok           (mutant_cp_ntok),
       .cp_move           (mutant_cp_move),
       .cp_moves          (mutant_cp_moves),
@@ -174,6 +210,8 @@ module m29 (
       .cp_beats          (mutant_cp_beats),
       .cp_data           (mutant_cp_data),
       .cp_age            (mutant_cp_age),
+      .cp_pred           (mutant_cp_pred),
+      .cp_predv          (mutant_cp_predv),
       .cp_free           (u_gold.cp_free),
       .ue_bind_state     (mutant_ue_bind_state),
       .ue_prof_bound     (mutant_ue_prof_bound),
@@ -256,6 +294,15 @@ module m29 (
     if (u_gold.tk_start) assert (mutant_tk_bind_bound == u_gold.tk_bind_bound);
     if (u_gold.tk_start) assert (mutant_tk_bind_prof == u_gold.tk_bind_prof);
     if (u_gold.tk_start) assert (mutant_tk_bind_wide == u_gold.tk_bind_wide);
+    assert (mutant_pd_start == u_gold.pd_start);
+    if (u_gold.pd_start) assert (mutant_pd_row == u_gold.pd_row);
+    if (u_gold.pd_start) assert (mutant_pd_slot == u_gold.pd_slot);
+    assert (mutant_rs_take == u_gold.rs_take);
+    assert (mutant_rs_done == u_gold.rs_done);
+    assert (mutant_rs_fail == u_gold.rs_fail);
+    assert (mutant_ue_lock_ack == u_gold.ue_lock_ack);
+    assert (mutant_ue_cpl_restore == u_gold.ue_cpl_restore);
+    assert (mutant_cp_resend == u_gold.cp_resend);
     assert (mutant_cp_load == u_gold.cp_load);
     if (u_gold.cp_load) assert (mutant_cp_ntok == u_gold.cp_ntok);
     if (u_gold.cp_load) assert (mutant_cp_move == u_gold.cp_move);
@@ -272,6 +319,8 @@ module m29 (
     if (u_gold.cp_load) assert (mutant_cp_beats == u_gold.cp_beats);
     if (u_gold.cp_load) assert (mutant_cp_data == u_gold.cp_data);
     if (u_gold.cp_load) assert (mutant_cp_age == u_gold.cp_age);
+    if (u_gold.cp_load) assert (mutant_cp_pred == u_gold.cp_pred);
+    if (u_gold.cp_load) assert (mutant_cp_predv == u_gold.cp_predv);
     assert (mutant_ue_bind_state == u_gold.ue_bind_state);
     assert (mutant_ue_prof_bound == u_gold.ue_prof_bound);
     assert (mutant_ex_busy == u_gold.ex_busy);
@@ -282,32 +331,31 @@ module m29 (
     if (!first) begin
       assert (u_mutant.ex_state_q == u_gold.u_exec.ex_state_q);
       assert (u_mutant.ex_first_q == u_gold.u_exec.ex_first_q);
-      assert (u_mutant.ex_op_q == u_gold.u_exec.ex_op_q);
-      assert (u_mutant.ex_tag_q == u_gold.u_exec.ex_tag_q);
-      assert (u_mutant.ex_rid_q == u_gold.u_exec.ex_rid_q);
-      assert (u_mutant.ex_prof_q == u_gold.u_exec.ex_prof_q);
-      assert (u_mutant.ex_wide_q == u_gold.u_exec.ex_wide_q);
-      assert (u_mutant.ex_actonly_q == u_gold.u_exec.ex_actonly_q);
-      assert (u_mutant.ex_unbind_q == u_gold.u_exec.ex_unbind_q);
-      assert (u_mutant.ex_pair_q == u_gold.u_exec.ex_pair_q);
-      assert (u_mutant.ex_prio_q == u_gold.u_exec.ex_prio_q);
-      assert (u_mutant.ex_act_q == u_gold.u_exec.ex_act_q);
-      assert (u_mutant.ex_beats_q == u_gold.u_exec.ex_beats_q);
-      assert (u_mutant.ex_data_q == u_gold.u_exec.ex_data_q);
-      assert (u_mutant.ex_age_q == u_gold.u_exec.ex_age_q);
       assert (u_mutant.ex_status_q == u_gold.u_exec.ex_status_q);
       assert (u_mutant.ex_prog_q == u_gold.u_exec.ex_prog_q);
+      assert (u_mutant.u_dec.ex_op_q == u_gold.u_exec.u_dec.ex_op_q);
+      assert (u_mutant.u_dec.ex_tag_q == u_gold.u_exec.u_dec.ex_tag_q);
+      assert (u_mutant.u_dec.ex_rid_q == u_gold.u_exec.u_dec.ex_rid_q);
+      assert (u_mutant.u_dec.ex_prof_q == u_gold.u_exec.u_dec.ex_prof_q);
+      assert (u_mutant.u_dec.ex_wide_q == u_gold.u_exec.u_dec.ex_wide_q);
+      assert (u_mutant.u_dec.ex_actonly_q == u_gold.u_exec.u_dec.ex_actonly_q);
+      assert (u_mutant.u_dec.ex_unbind_q == u_gold.u_exec.u_dec.ex_unbind_q);
+      assert (u_mutant.u_dec.ex_pair_q == u_gold.u_exec.u_dec.ex_pair_q);
+      assert (u_mutant.u_dec.ex_prio_q == u_gold.u_exec.u_dec.ex_prio_q);
+      assert (u_mutant.u_dec.ex_act_q == u_gold.u_exec.u_dec.ex_act_q);
+      assert (u_mutant.u_dec.ex_beats_q == u_gold.u_exec.u_dec.ex_beats_q);
+      assert (u_mutant.u_dec.ex_data_q == u_gold.u_exec.u_dec.ex_data_q);
+      assert (u_mutant.u_dec.ex_age_q == u_gold.u_exec.u_dec.ex_age_q);
+      assert (u_mutant.u_dec.ue_bind_state == u_gold.u_exec.u_dec.ue_bind_state);
       assert (u_mutant.ex_pos_q == u_gold.u_exec.ex_pos_q);
       assert (u_mutant.ex_meta_q == u_gold.u_exec.ex_meta_q);
       assert (u_mutant.ex_value_q == u_gold.u_exec.ex_value_q);
       assert (u_mutant.ex_mask_q == u_gold.u_exec.ex_mask_q);
       assert (u_mutant.ex_live_q == u_gold.u_exec.ex_live_q);
-      assert ((u_mutant.ex_tgt_row_q == u_gold.u_exec.ex_tgt_row_q) || (!rst_n || (!loaded && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY)));
       assert (u_mutant.ex_tgt_slot_q == u_gold.u_exec.ex_tgt_slot_q);
       assert (u_mutant.ex_tgt_value_q == u_gold.u_exec.ex_tgt_value_q);
       assert (u_mutant.ex_tgt_mask_q == u_gold.u_exec.ex_tgt_mask_q);
       assert (u_mutant.ex_tgt_state_q == u_gold.u_exec.ex_tgt_state_q);
-      assert (u_mutant.ue_bind_state == u_gold.u_exec.ue_bind_state);
       assert (u_mutant.mv_side_q == u_gold.u_exec.mv_side_q);
       assert (u_mutant.mv_alt_ok_q == u_gold.u_exec.mv_alt_ok_q);
       assert (u_mutant.mv_vac_row_q == u_gold.u_exec.mv_vac_row_q);
@@ -325,7 +373,26 @@ module m29 (
       assert (u_mutant.mv_mask_q == u_gold.u_exec.mv_mask_q);
       assert (u_mutant.mv_meta_q == u_gold.u_exec.mv_meta_q);
       assert (u_mutant.ex_bnd_rows_q == u_gold.u_exec.ex_bnd_rows_q);
+      assert (u_mutant.ex_restore_q == u_gold.u_exec.ex_restore_q);
+      assert (u_mutant.mv_rs_row_q == u_gold.u_exec.mv_rs_row_q);
+      assert (u_mutant.mv_rs_slot_q == u_gold.u_exec.mv_rs_slot_q);
+      assert (u_mutant.ex_chain_q == u_gold.u_exec.ex_chain_q);
+      assert (u_mutant.ex_predv_q == u_gold.u_exec.ex_predv_q);
+      assert (u_mutant.ex_pred_q == u_gold.u_exec.ex_pred_q);
+      assert (u_mutant.ex_pred_row_q == u_gold.u_exec.ex_pred_row_q);
+      assert (u_mutant.ex_pred_slot_q == u_gold.u_exec.ex_pred_slot_q);
+      assert (u_mutant.rs_owed_q == u_gold.u_exec.rs_owed_q);
+      assert (u_mutant.ex_resend_q == u_gold.u_exec.ex_resend_q);
+      assert (u_mutant.ue_lock_ack == u_gold.u_exec.ue_lock_ack);
+      assert (u_mutant.ex_resent_q == u_gold.u_exec.ex_resent_q);
+      assert ((u_mutant.ex_tgt_row_q == u_gold.u_exec.ex_tgt_row_q) || (!rst_n || (!loaded && (u_gold.u_exec.ex_restore_q || (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED_REC)) && u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY)));
       assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
+      assert (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RS_VAC || u_gold.u_exec.ex_restore_q);
+      assert (!u_gold.u_exec.ex_restore_q || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_IDLE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_RS_VAC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_SRC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_DST || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_OLD || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_BOUND);
+      assert (!rst_n || loaded || u_gold.u_exec.ex_restore_q || (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED_REC));
+      assert (!rst_n || loaded || (u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY));
+      assert (!u_gold.u_exec.ex_resend_q || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_IDLE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_RESEND);
+      assert (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RESEND || (u_gold.u_exec.ex_resend_q && u_gold.u_exec.ex_pair < PAIRS));
     end
   end
 

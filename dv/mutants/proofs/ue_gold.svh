@@ -11,6 +11,8 @@
   input wire s_cmd_tlast;
   input wire m_cpl_tready;
   input wire ue_tok_ready;
+  input wire [ROWS-1:0] sr_lock_req;
+  input wire [PAIRS-1:0] ss_bind_lost;
   input wire sh_init_done;
   input wire sh_rec_rd_valid;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
@@ -50,6 +52,12 @@
       .ue_cpl_moves      (),
       .ue_cpl_latency    (),
       .ue_busy           (),
+      .ue_cpl_restore    (),
+      .sr_lock_req       (sr_lock_req),
+      .ue_lock_ack       (),
+      .ue_lost_fixed_valid(),
+      .ue_lost_fixed_row (),
+      .ss_bind_lost      (ss_bind_lost),
       .sh_init_done      (sh_init_done),
       .ue_sh_rec_en      (),
       .ue_sh_rec_key_we  (),

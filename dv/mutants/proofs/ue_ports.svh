@@ -11,6 +11,8 @@
     s_cmd_tlast,
     m_cpl_tready,
     ue_tok_ready,
+    sr_lock_req,
+    ss_bind_lost,
     sh_init_done,
     sh_rec_rd_valid,
     sh_rec_rd_value,

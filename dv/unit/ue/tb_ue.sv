@@ -1635,7 +1635,18 @@ module tb_ue;
     ss_bind_lost = '0;
     rst_n <= 1'b1;
     start = cycle;
-    while (!ue_init_done) @(posedge clk);
+    // The engine ends initialization only after its shadow tables
+    while (!ue_init_done) begin
+      if (s_cmd_tready && !sh_init_done) begin
+        $display("ERROR: ", "command port ready before the shadow ended initialization");
+        errors++;
+      end
+      @(posedge clk);
+    end
+    if (!sh_init_done) begin
+      $display("ERROR: ", "init done before the shadow ended initialization");
+      errors++;
+    end
     $display("init done after %0d cycles", cycle - start);
     if (cycle - start > INIT_CYCLES_MAX) begin
       $display("ERROR: ", "init took %0d cycles", cycle - start);

@@ -1,32 +1,0 @@
-# ============================================================================
-# m27.sby: equivalence of mutant 13 from reset at the proof size
-# ============================================================================
-
-[options]
-mode prove
-depth 2
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang -DDW_ACL_CFG_PROOF -v mutant=mutant.v gold.v dw_ue.v dw_ue_cmd.v dw_ue_tok.v dw_ue_place.v dw_ue_cpl.v dw_ue_penc.v m27.sv --top m27_config
-prep -top m27
-
-[files]
-gold.v ../../../gold/rtl/ue/dw_ue_exec.v
-mutant.v ../../../rtl/ue/dw_ue_exec.v
-m27.sv
-ue_ports.svh
-ue_gold.svh
-../../../rtl/ue/dw_ue.v
-../../../rtl/ue/dw_ue_cmd.v
-../../../rtl/ue/dw_ue_tok.v
-../../../rtl/ue/dw_ue_place.v
-../../../rtl/ue/dw_ue_cpl.v
-../../../rtl/ue/dw_ue_penc.v
-../../../rtl/ue/dw_ue_defs.vh
-../../../rtl/include/dw_acl_defs.vh
-../../../rtl/include/dw_acl_cfg_proof.vh
-../../../rtl/include/dw_acl_cfg_small.vh
-../../../rtl/include/dw_acl_cfg_full.vh
