@@ -19,7 +19,7 @@ test:
 # of C++ and 6 GB of memory
 test-full:
 	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
-	  --build-timeout 5400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'
+	  --build-timeout 5400 --run-timeout 14400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'
 
 elab:
 	scripts/elab.sh

@@ -100,3 +100,40 @@ R6     A second rebuild of a row clears the repair   High      The repair flag k
        lost record, so lookups return unflagged                reason remains. The flag token
        answers.                                                carries the reason.
 =====  ============================================  ========  =====================================  ==========================================
+
+3. Review of the changed plan
+=============================
+
+The plan was reviewed again after the order among rules of equal priority
+was made free and background restoration of vacancies was added. The table
+below lists the cases of that review.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+C1     Rule A is reported at slot 40, then moved     Medium    A completion reports the rule ID just  ``rand_small_mix``, ``rand_full_mix``,
+       twice by later inserts. A model that keeps              ahead of the new rule in its           ``update_rate_small``
+       reported positions places C wrongly and                 profile's order. The model inserts
+       fails a legal table, and restoration moves              after it and checks legality against
+       rules with no command at all.                           its own neighbours.
+C2     Restoration that runs only in idle time       Medium    Restoration has a guaranteed share     ``update_rate_small``,
+       falls behind evenly spaced inserts at one               of engine time. The limit is stated    ``update_rate_full_narrow``,
+       priority, and a later insert needs about 40             for random spacing and priorities      ``update_rate_full_wide``,
+       moves and 1,120 cycles.                                 and measured at full size. A burst at  ``burst_one_priority_full``
+                                                               one priority is measured and
+                                                               reported without a limit.
+C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_during_restoration``
+       restoration move into a slot whose record               rebuild of its row waits until the
+       still holds an old rule. One group of words             move, its valid swap and its shadow
+       is rebuilt from the wrong rule, or a resumed            write are finished.
+       column write flips the check bits twice.
+C4     Software empties one pair of a live           Medium    Neither restoration nor a move chain   ``empty_pair_rebind``
+       two-pair profile to rebind it, and                      moves a rule into a pair that holds
+       restoration moves a rule into the empty                 none of the profile's rules.
+       pair, so the bind is refused.
+C5     Place and route at reduced size routes a      Medium    ``make pnr`` also places and routes    Not run (``make pnr`` is not built)
+       stage of one narrow macro, while the real               one full-width stage and one 256-bit
+       stage feeds six register files into a                   row encoder on their own.
+       266-bit correction. A stage that misses the
+       clock once routed passes both runs.
+=====  ============================================  ========  =====================================  ==========================================

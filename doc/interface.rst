@@ -427,6 +427,9 @@ Bits        Name      Field
 95:80       PRIO      Priority (READ)
 99:96       PROF      Profile (READ)
 100         WIDE      Key width (READ)
+123:112     PRED      Rule ID of the rule just ahead of the new rule
+                      (INSERT, full MODIFY)
+127         PREDV     PRED is valid (INSERT, full MODIFY)
 191:128     ACTION    Action (READ)
 ==========  ========  ==================================================
 
@@ -435,9 +438,18 @@ OP, STATUS, TAG and RID, are zero. A READ returns the value bits with the
 wildcard bits zero.
 
 POS holds the position of the new copy for INSERT and full MODIFY, and the
-rule's current position for action-only MODIFY and READ. BIND and FENCE name
-no rule, and their RID field returns bits [43:32] of the command header
+rule's current position for action-only MODIFY and READ. A later move can
+change a rule's position, so POS is only a snapshot. BIND and FENCE name no
+rule, and their RID field returns bits [43:32] of the command header
 unchanged. MOVES saturates at 255.
+
+PRED and PREDV are set only for an INSERT or full MODIFY that answers OK.
+PREDV is 1 when a rule of the profile comes before the new rule in the order
+of section 10.1, and PRED is then the ID of the nearest such rule. PREDV is 0
+when the new rule is the first of its profile, and PRED is then zero. The old
+copy of a fully modified rule is never named, because it is gone once the
+command completes. Moves never change the relative order of two rules, so PRED
+stays correct until one of the two rules is deleted or fully modified.
 
 The status codes are listed below.
 
@@ -475,13 +487,21 @@ first that fails gives the status:
    valid state.
 6. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
    profile's key type is IPv6.
-7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free.
+7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free,
+   or placement needs moves and the nearest free position on each side lies
+   in a row pair that holds no valid rule (section 10.3).
 8. MOVE_NEEDED for INSERT and full MODIFY that need moves in a build without
    them (``FEATURES.MOVES`` is 0).
 9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
    position chosen by placement holds a double-bit error or still reads as
-   valid, or when moves are blocked by a lost record (section 10.3).
+   valid, when moves are blocked by a lost record (section 10.3), or when the
+   shadow record of the rule that PRED would name holds a double-bit error.
 10. PAIR_NOT_EMPTY for BIND.
+
+The second case of check 7 and every case of check 9 depend on positions
+that the block chose, so a profile that has a free position can answer OK or
+TABLE_FULL while one of its bound pairs holds no valid rule, and OK or
+LOST_RECORD while a shadow record of the profile is lost.
 
 10. Rule order and placement
 ============================
@@ -489,64 +509,85 @@ first that fails gives the status:
 10.1 Rule order
 ---------------
 
-Within a profile, a rule with a higher priority comes first. Among rules of
-equal priority, the rule inserted earlier comes first. A full MODIFY counts
-as a new insert of the rule, and an action-only MODIFY keeps the rule's place.
+Within a profile, a rule with a higher priority comes first. The order among
+rules of equal priority is free: the block chooses a rule's place among them
+when the rule is placed, and keeps it from then on. A full MODIFY places the
+rule again as a new insert, and an action-only MODIFY keeps the rule's place.
 The first matching rule in this order is the lookup's hit.
 
 The block keeps the rules of a profile sorted in this order over the
-profile's positions (section 5), so the first matching position wins.
+profile's positions (section 5), so the first matching position wins. The
+completion of an INSERT or full MODIFY names the rule just ahead of the new
+one (PRED, section 9.2), so software can keep a copy of the order by placing
+the new rule directly after PRED, or first when PREDV is 0. Moves never change
+the relative order of two rules.
 
 10.2 Placement
 --------------
 
-An insert of priority *p* is placed in the gap after the last valid rule of
-priority *p* or higher and before the first valid rule of priority lower than
-*p*. Let *A* be the index, in the profile's position order, of the last rule
-with priority *p* or higher (-1 when there is none) and *B* the index of the
-first rule with a lower priority (*N*, the number of positions of the
-profile, when there is none). When *B - A > 1*, every position between them
-is free and the rule is placed at index floor((*A* + *B*) / 2).
+An insert of priority *p* may take any free position in its gap, which runs
+from after the last valid rule of priority higher than *p* to before the first
+valid rule of priority lower than *p*. Rules of priority *p* can lie inside
+the gap. The block takes the free position of the gap nearest the middle of
+the gap. The position chosen is not part of the interface beyond PRED and POS.
 
 A full MODIFY is placed as an insert of its new priority with the old copy
-ignored, so *A* and *B* are found as if the old copy were absent and the old
-copy's position can lie in the gap. That position is never taken. When the
-middle index is the old copy's position, the next index in the gap is taken,
-or the previous one when the next is not in the gap. When the gap holds no
-free position other than the old copy's, the command needs moves (section
-10.3). The old
-copy's position also counts as occupied for TABLE_FULL. The old copy stays
-valid until the new copy is complete.
+ignored, so the old copy can lie in the gap. Its position is never taken, and
+it counts as occupied for TABLE_FULL. The old copy stays valid until the new
+copy is complete.
 
 10.3 Moves
 ----------
 
 When the gap holds no free position but the profile has one elsewhere, rules
-are moved by one position each to open the gap. Let *D* be the last free index
-below *A* and *U* the first free index above *A* (every free index lies above
-when *A* is -1). Moving toward *D* takes *A* - *D* moves and places the rule at
-index *A*. Moving toward *U* takes *U* - *A* - 1 moves and places the rule at
-index *A* + 1. The side with fewer moves is used, and the side of *D* when both
-need the same number. The old copy of a fully modified rule is moved like any
-other rule when it lies on the chain.
+are moved by one position each to open the gap. The block finds the nearest
+free position before the gap and the nearest after it, and takes the side
+that needs fewer moves, the side before the gap when both need the same
+number. The new rule is placed at the end of the gap next to that side. The
+old copy of a fully modified rule is moved like any other rule when it lies
+on the chain.
 
 Each move copies a rule into the free position next to it and then switches
 the valid bits of both copies in one step, so the rule never disappears from
 the table and the rules keep their relative order. The moves start at the
-free position and end next to the gap, and the rule is written last. A moved
-rule keeps its rule ID, action and counters.
+free position and end next to the gap, and the new rule is written last. A
+moved rule keeps its rule ID, action and counters.
+
+A chain never moves a rule into a row pair that holds no valid rule, so
+software can empty a pair of a live profile and bind it again. A side whose
+nearest free position lies in such a pair is not used.
 
 A rule whose shadow record was lost (section 11.3) is never moved. When the
 chain of the chosen side holds such a rule, or the shadow record of its free
-position is damaged or still reads as valid, the other side is used. When neither side can be used,
-the command answers LOST_RECORD and changes nothing.
+position is damaged or still reads as valid, the other side is used. When
+neither side can be used, the command answers LOST_RECORD and changes
+nothing.
 
-Each move takes 21 cycles (one action write, 16 column writes, one valid swap
-and a 3-cycle record read). An insert that needs *m* moves completes about
-52 + 21 *m* cycles after its first command beat, so the update limit of
-section 16 holds for chains of up to 38 moves. This build does not yet keep a
-free position in every 16-slot block, so a chain can reach the far end of the
-profile and exceed that limit.
+Each move takes about 21 cycles (one action write, 16 column writes, one valid
+swap and a 3-cycle record read). An insert that needs *m* moves completes
+about 60 + 21 *m* cycles after its first command beat.
+
+10.4 Restoration
+----------------
+
+The block keeps at least one free position in every aligned block of 16 slots
+of a profile's positions (every row in the proof build), as far as the
+profile's fill allows, so that an insert needs at most about 15 moves. When a
+block of a row pair that holds valid rules has no free position, the block
+takes a free position from the nearest block of the same profile that has two
+or more and moves the rules in between by one position each, one move at a
+time, until the full block has a free position. A restoration move is made
+exactly like a move of an insert, so lookups see the same answer before and
+after it, and it never moves a rule into a row pair that holds no valid rule.
+Each restoration move asserts ``ue_cpl_restore`` for one cycle and is counted
+in ``STAT_RESTORE``.
+
+Restoration moves run while no command is being executed. In addition, the
+two restoration moves after each command are made ahead of a waiting command,
+so restoration keeps pace under a steady command load. A command that arrives
+while the block is idle waits at most for the restoration move in progress,
+and a command queued behind another waits at most for two restoration moves
+more. The update limit of section 16 includes these waits.
 
 11. Updates, errors and repair
 ==============================
@@ -634,23 +675,72 @@ The pair bindings in the table above are the copy read by lookups at the
 entry of the array pipeline. The following state carries no check bits in the
 current build: the pair bindings held by the update engine, which
 ``BIND[p]`` reads and placement uses, and the result buffer. An upset in one
-of them is neither corrected nor flagged. Double-bit errors in the priority
-index, the row bounds and the free bitmaps are detected but not yet acted on.
-Only the configuration registers, the action staging register and the pair
-bindings report their errors to the error counters and the log, all under
-the configuration table (section 13.6).
+of them is neither corrected nor flagged. The engine's copy also repairs the
+copy at the array entry: when a double-bit error is found there, the engine
+sends its binding of that pair again as a bind token, with no command and no
+completion, so the pair need not be emptied.
 
-11.3 Scrub and repair
----------------------
+Errors in the array, the valid matrix and the action table are reported
+under their own tables, and errors in the configuration registers, the action
+staging register and the pair bindings under the configuration table
+(section 13.6). Errors in the rule shadow, the rule ID map, the priority
+index, the row bounds and the free bitmaps are reported under the rule
+shadow, the rule ID map and the priority index tables (section 11.6).
 
-The scrubber reads every word of every table once per scrub interval
-(``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). An array scrub read covers
-one word address in every row and stage, and also checks one valid word of
-every row (valid word *w* mod 4 for array word *w*). The scrubber drops the
-write-back of a single-bit error when the word has been written since the
-error was found, because the corrected value it carries may be out of date. A
-write of the whole word has already repaired the error, and an error left in
-place by a write of other bits is found again by a later read.
+11.3 Scrub and write-back
+-------------------------
+
+The scrubber starts a pass over every table once per scrub interval
+(``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). A pass reads the array
+word addresses from 0 to 15, then the action table positions from 0 to
+4,095, and has the shadow side read every word of the rule shadow, the rule
+ID map, the priority index, the row bounds and the free bitmaps. An array
+scrub read covers one word address in every row and stage, and also checks
+one valid word of every row (valid word *w* mod 4 for array word *w*). A pass
+ends when all three walks are done, and ``SCRUB_PASSES`` counts it.
+
+The interval is timed from the end of initialization, and its timer runs only
+while ``CTRL.SCRUB_EN`` is set. A pass that comes due while one is running
+starts when that one ends, and an interval of 0 or 1 runs passes back to
+back. A new ``SCRUB_IVL`` value is used from the next pass start. Clearing
+``SCRUB_EN`` starts no new pass, and a pass in progress runs to its end.
+Every scrub read needs an empty slot, so with no natural one a pass takes
+about 8 x 4,112 = 32,900 cycles (77 us).
+
+Every read of the array, the valid matrix or the action table, by a lookup or
+by the scrubber, reports a corrected or uncorrectable error with its word, its
+syndrome and, for a single-bit error, the bit and its corrected value. The
+reports enter a pending-error table of 8 entries keyed by table and log
+address (section 13.6). A report of a word that holds an entry is merged into
+it, so a word read by many lookups is logged and counted once and written
+back once. A report of a new word takes a free entry and is logged and
+counted. A single-bit error is then written back with a SEC write-back token,
+which sets the bit to its corrected value in slot order and takes the first
+call of the scheduler after repair tokens. A double-bit error is handed to the
+rebuild engine instead. A single-bit entry that sees a double-bit error in its
+word is logged and counted again, as a double-bit error, and goes to the
+rebuild engine without its write-back. An entry is freed 128 cycles after its
+write-back was taken or its rebuild ended, so reads already in flight merge
+into it. The shadow side corrects its own words, and its reports enter the
+same table only to be merged for 128 cycles.
+
+The table takes one new word per cycle. When the array, the action table and
+the shadow side report new words in one cycle, the array's is taken, then the
+action table's, and the others are found again by a later read. A new word
+that finds all 8 entries in use is neither logged nor counted. It starts an
+extra walk of the 16 array word addresses, which does not count as a pass, as
+soon as any array walk in progress ends, and the word is logged when a later
+read finds it with an entry free.
+
+The write-back of a single-bit error is dropped when a write to its word
+enters the slot stream before the write-back is taken, because the corrected
+value it carries may be out of date. The writes that count are a column write
+or repair write of the array word, a valid set, clear or repair in the valid
+word, and an action write of the position. A write of the whole word has
+already repaired the error, and an error left in place by a write of other
+bits is found again by a later read and logged again. A write that entered
+between the read and its report is not seen, and the write-back then leaves
+at most one wrong bit, which the next read corrects.
 
 Array and action table scrub reads, injections into those tables, and column
 writes over a lost shadow record need a slot with no lookup. When such a token
@@ -659,33 +749,6 @@ one, and it does so for at most one cycle in any eight. The count of slots
 waited advances on every slot, whether or not a lookup is offered, so a
 forced bubble can fall in a cycle in which no lookup was offered.
 ``STAT_BUBBLES`` counts every forced bubble.
-
-A double-bit error in an array word sets the repair flag of its row, so every
-lookup of a profile that includes the row returns the fail-safe action. The
-word is rebuilt from the rule shadow and the flag is cleared within 2 us (850
-cycles) of the first read that found the error. An update of a rule in a row
-under rebuild waits for the rebuild, so it can take longer than its usual
-bound by at most the rebuild time.
-
-A rebuild of a row waits until the update engine has finished the slot it is
-writing in that row, with its action, every column, its valid token and its
-shadow record, and only then reads the shadow. The repair flag of a row holds
-one reason for each open rebuild of the row. A rebuild sets its reason with a
-flag token when it opens and clears it when it completes, and the row stays
-marked while any reason is set, so the mark is removed only when no open
-rebuild remains.
-
-A double-bit error in a shadow record loses that rule's source. The error is
-logged with its row and slot and sets ``IRQ_RAW.SHADOW_LOST``. Only DELETE and
-full MODIFY of the rule are accepted from then on (section 9.3). A rebuild
-that needs the lost record keeps the row's repair flag set until the rule is
-deleted or rewritten.
-
-The current build has no scrubber or repair engine (``FEATURES.SCRUB`` is 0).
-Array errors are corrected inline and flagged, but not written back or
-rebuilt, so every later lookup that reads a word with a double-bit error
-still returns the fail-safe action. No token needs an empty slot, so
-``s_lk_tready`` is never held low for maintenance.
 
 11.4 Error injection
 --------------------
@@ -698,9 +761,21 @@ first and the injection flips bits of the written word. A write in a later
 slot replaces the bits it writes. An injection into a word that is being
 written in the same slot is applied after the write.
 
-An injection into the array needs a slot with no lookup, and the slot after it
-must be empty as well, because the stage writes the flipped bits in the next
-slot's cycle. An injection into the action table needs a slot with no lookup.
+An injection into the array, the valid matrix or the action table is sent as
+a token in a slot with no lookup. The array stage writes the flipped bits in
+the next slot's cycle, so an array injection waits for an empty slot whose
+next slot holds no lookup either, and no repair token or write-back is sent
+in that next slot. An array injection that has waited 64 cycles for such a
+pair takes the next empty slot. A lookup in the slot right after it then
+reads the data bits as they were before the injection and the check bits as
+they are after it, and an update token in that slot that writes the same
+stage takes the write port, so the flipped data bits are lost. An injection
+into the rule shadow, the rule ID map or the priority index, including the
+row bounds and free bitmaps, is made by the shadow side.
+
+An injection is done, and ``INJ_CTRL.GO`` reads 0, when its token has entered
+the pipeline or the shadow side has flipped the bits. A lookup accepted after
+``GO`` reads 0 sees the injected word.
 
 11.5 Configuration protection
 -----------------------------
@@ -727,21 +802,163 @@ profile is damaged, a rewrite is refused only when it sets KTYPE to 3, so the
 register can always be repaired. A double-bit error in the action staging
 register affects no lookup (section 13.5).
 
+11.6 Rebuild
+------------
+
+A double-bit error in an array word, a valid word or an action word is
+rebuilt from the rule shadow. The rebuild engine holds four rebuilds at a
+time. Each rebuild covers one row and up to four words of it, and its number
+(0 to 3) is the reason it sets in the row's repair flag. The repair flag of a
+row holds one reason for each open rebuild of the row, and the row stays
+marked while any reason is set.
+
+A rebuild runs in the following order:
+
+1. For an array or valid word, a flag token sets the rebuild's reason, so
+   every lookup of a profile that includes the row returns the fail-safe
+   action with the error flag.
+2. The rebuild waits until the update engine has finished the slot it is
+   writing in that row, with its action, every column, its valid token and
+   its shadow record. The engine then starts no write in the row until the
+   rebuild releases it, so a command on a rule of that row waits for the
+   rebuild.
+3. The shadow record of every slot of the row is read, one read per cycle
+   except the cycles in which the shadow port serves the update engine or
+   writes back a corrected record. A record holds all 48 strides of its slot,
+   so one pass rebuilds every open word of the row, in any stage. A word of
+   the row found after the pass has started joins it, and the pass runs on
+   until that word has seen every slot.
+4. Each word is written with one token: a repair write for an array word,
+   whose 256 bits and check bits are held beside the slot stream until the
+   token has passed its stage, a valid repair for a valid word, and an action
+   write for an action word.
+5. A flag token clears the reason, and the row is released.
+
+The rebuilt words are given below.
+
+=============  ==============================================================
+Word           Contents
+=============  ==============================================================
+Array          Bit *s* is 1 when the record of slot *s* is not empty and its
+               stride in the word's stage matches the word address
+Valid          Bit *s* is 1 when the record of slot *s* is valid
+Action         The action and rule ID of the record at the position
+=============  ==============================================================
+
+Even rows are read from one shadow bank and odd rows from the other, so an
+even and an odd row are rebuilt at the same time. Further rows of one bank
+are read in the order their errors arrived. The shadow port gives the update
+engine one cycle in four while a rebuild reads, and the engine's requests wait
+in a queue of 4 for their turn. A rebuild therefore takes at most 4 cycles for
+every 3 slots, and each shadow access of the update engine waits at most 4
+cycles longer than it would without the rebuild. A rebuild ends within 850 cycles of the first read that found its
+error while at most two rows of each bank are under rebuild. Each further row
+of the same bank adds up to about 350 cycles at full size.
+``STAT_RBD_MAX`` holds the longest time from the first read that found an
+error to the end of its rebuild.
+
+A double-bit error in a shadow record loses that rule's source. The error is
+logged with its bank, record and word and sets ``IRQ_RAW.SHADOW_LOST``. Only
+DELETE and full MODIFY of the rule are accepted from then on (section 9.3). A
+rebuild whose pass meets the lost record still writes its array and valid
+words, with the bit of the lost slot as 0 and valid check bits, but keeps its
+reason set, releases the row and waits. An action word whose own record is
+lost is not written and keeps its error. When a DELETE or full MODIFY has
+rewritten a lost record of the row, the rebuild makes a new pass and then
+clears its reason. Until then the row stays marked and the waiting rebuild
+keeps one of the four places.
+
+The shadow side corrects its own tables. Every read of the rule shadow, the
+rule ID map or the priority index, by the update engine, by a rebuild or by
+the scrubber, corrects a single-bit error and writes the corrected word back
+in place, unless the word was written after the read. The row bounds and the
+free bitmaps are checked on every cycle and written back the same way. Each
+corrected or uncorrectable word is reported once per read, at most one word
+per record, and logged in the format of section 13.6. A double-bit error in a
+priority index entry, a row bound or a free bitmap word is rebuilt from the
+shadow records, reading one record for an index entry, the slots of the row
+for a row bound and the 64 slots of the word for a free bitmap word. A double-
+bit error in a rule ID map entry is rebuilt by reading every record of both
+banks, and the entry is written with the position of the valid record that
+holds the rule ID (the even row for a wide rule), or as unused when there is
+none. A rebuild of an index entry, a row bound or a map entry is dropped when
+the update engine writes that word first, and the sweep of a free bitmap word
+starts again when the engine writes a bit of it. No rebuild is written while a
+record it reads is lost, so the word keeps its error. Until its rebuild a rule
+ID map entry makes commands on that rule ID answer LOST_RECORD (section 9.3),
+and placement uses the corrected but unrepaired value of the other three
+tables.
+
+A scrub pass reads every shadow record of both banks, every rule ID map entry
+and every priority index entry in cycles that the update engine and the
+rebuilds leave free. A pass of the shadow side takes at least 4,096 cycles at
+full size and reports its end to the scrubber.
+
 12. Counters
 ============
 
-Each rule ID has a 64-bit packet counter and a 64-bit byte counter. A hit
-whose action has COUNT set adds one packet and the lookup's length. Hits on
-consecutive cycles are all counted. An INSERT clears the counters of its rule
-ID in the same slot that makes the rule valid, so no hit of an earlier rule
-with the same ID is counted against it and no hit of the new rule is lost. A
-MODIFY keeps the counters.
+12.1 Counting
+-------------
 
-A snapshot reads both counters of one rule ID at one instant, optionally
-clearing them, and holds the values in the snapshot registers. Hits in the
-cycles around the snapshot are counted exactly once, before or after it.
+Each rule ID has a 64-bit packet counter and a 64-bit byte counter. They are
+indexed by rule ID, so a move or a MODIFY keeps them. A result with HIT set
+whose action has COUNT set adds one packet and the lookup's LEN (section 7.1).
+Miss and fail-safe results are not counted. Every counted hit is taken in the
+cycle its result is formed, so hits of one rule on consecutive cycles, or at
+any spacing, are all counted. Counters wrap at 2^64.
 
-The current build has no counters (``FEATURES.COUNTERS`` is 0).
+An INSERT clears the counters of its rule ID in the slot of the token that
+sets the rule's valid bit. A hit in that slot or an earlier one counts toward
+the old value, and every hit in a later slot counts from zero. No hit of an
+earlier rule with the same ID is therefore counted against the new rule, and
+no hit of the new rule is lost. The clear also clears the rule ID's counter
+error bit (section 12.3).
+
+After reset the counters are written to zero, one rule ID per cycle, as part
+of initialization (section 3.2).
+
+12.2 Snapshots
+--------------
+
+Writing ``SNAP_CTRL`` with GO set reads both counters of the rule ID at one
+instant and loads ``SNAP_PKT``, ``SNAP_BYTE`` and ``SNAP_STATUS.ERR``. The
+instant is the first cycle after the write in which no counted hit reaches the
+counters. Every hit is counted exactly once, either in the snapshot values or
+after them. With CLEAR set the counters restart from zero at that instant, so
+the hits after it make up the next snapshot. GO reads 1 until the values are
+loaded, and ``SNAP_STATUS.DONE`` then reads 1. A snapshot waits while every
+cycle brings a counted hit. At the line rate of 297.6 Mpps at least 30% of
+cycles carry no lookup result.
+
+12.3 Errors
+-----------
+
+Each counter is one code word of 64 data bits and 8 check bits (section
+11.2). Every read corrects a single-bit error, and the corrected count is
+written back with the update. A double-bit error restarts that counter from
+zero, sets the sticky counter error bit of the rule ID and sets
+``IRQ_RAW.COUNTER_ERROR``. The error bit is returned in ``SNAP_STATUS.ERR`` by
+every snapshot of the rule ID and is cleared by a snapshot with CLEAR and by
+an INSERT of the rule ID. The other counter of the rule ID keeps its count.
+
+An error is reported under table 6 (section 13.6) by the first read that uses
+the stored count. The log address holds the rule ID in [11:0] and the counter
+in [12] (0 packets, 1 bytes), and injection uses the same address with bit
+positions 0 to 71. A read whose count is replaced by a newer one in flight
+reports nothing, because that newer count is written over the word. Error
+events wait in a queue of four per counter, and an event that finds its queue
+full is neither counted nor logged. Only errors in both counters of five
+consecutively read rule IDs can fill a queue.
+
+Cycles with no counted hit, snapshot or injection read and rewrite the
+counters in turn, one rule ID per cycle, whatever the value of
+``CTRL.SCRUB_EN``. Every counter word is read once in every 4,096 such
+cycles, well within the scrub interval at the line rate.
+
+An injection into a counter rewrites the word with its current count and the
+chosen bits flipped, in a cycle with no counted hit. A hit of the same rule ID
+within the next 4 cycles writes over the flipped word, and the error is then
+never reported.
 
 13. Registers
 =============
@@ -754,6 +971,10 @@ to each byte. Unmapped offsets read zero and ignore writes. Writes to
 read-only registers are ignored. Every access answers OKAY except the profile
 control and action writes listed in section 13.5, which answer SLVERR. The registers of
 a feature that ``FEATURES`` shows absent read zero and ignore writes.
+
+While GO of ``INJ_CTRL`` reads 1, writes to ``INJ_CTRL``, ``INJ_ADDR`` and
+``INJ_BITS`` are ignored. While GO of ``SNAP_CTRL`` reads 1, writes to
+``SNAP_CTRL`` are ignored.
 
 Access types: RO read only, RW read and write, W1C write one to clear, WO
 write only (reads zero).
@@ -801,6 +1022,7 @@ Offset           Name                 Access  Description
 0x0954           STAT_RBD_MAX         RO      Longest rebuild in cycles
 0x0958           STAT_BUBBLES         RO      Lookup slots held for maintenance
 0x095C           STAT_LOOKUPS         RO      Lookups accepted
+0x0960           STAT_RESTORE         RO      Restoration moves
 0x0A00           SNAP_CTRL            RW      Counter snapshot control
 0x0A04           SNAP_STATUS          RO      Snapshot status
 0x0A08           SNAP_PKT_LO          RO      Packets [31:0]
@@ -819,7 +1041,7 @@ Offset           Name                 Access  Description
 repair engine), [2] COUNTERS, [3] INJECT (injection into the array, valid
 matrix and action table), [4] ERRLOG (error counters and log). Injection into
 the configuration registers is always present. The current build reads
-0x00000011.
+0x0000001F.
 
 The control and status fields are listed below.
 
@@ -909,12 +1131,19 @@ t    Table            Log address
 0    Array            [21:18] row, [9:4] stage, [3:0] word
 1    Valid matrix     [21:18] row, [1:0] word
 2    Action table     [11:0] position
-3    Rule shadow      [23] bank, [15:0] word address
+3    Rule shadow      [23] bank, [15:3] pair x 256 + slot,
+                      [2:0] word (key words from 0, meta 7)
 4    Rule ID map      [11:0] rule ID
 5    Priority index   [11:0] position
+5    Row bounds       [16] 1, [21:18] row
+5    Free bitmaps     [17] 1, [21:18] row, [1:0] word
 6    Counters         [11:0] rule ID
 7    Configuration    [15:0] byte offset of the register
 ===  ===============  ==========================================
+
+Address bits not listed for a table are zero. The row bounds and the free
+bitmaps are counted and logged under the priority index, and bits [17:16] of
+the address tell the three apart.
 
 In the configuration table, the action staging register is reported at byte
 offset 0x0600 and the binding of pair *p* at the offset of ``BIND[p]``.
@@ -940,26 +1169,66 @@ table this is the byte offset of the register as the log reports it (the
 register), and any other address does nothing, the ``BIND`` offsets
 included. ``INJ_BITS`` holds the first bit position in [15:0] and the second
 in [31:16]. Bit positions count the data bits first, then the Hamming check
-bits in order, then the overall parity bit. Writing GO as 1 flips the first bit, and
-also the second when TWO is set. GO reads 1 until the injection is done, which
-for the configuration table is the cycle after the write. An
-injection into a table whose feature is absent is ignored and GO reads 0 at
-once.
+bits in order, then the overall parity bit, and a position past the end of
+the code word flips nothing. Writing GO as 1 flips the first bit, and also
+the second when TWO is set.
 
-13.8 Statistics
----------------
+GO reads 1 until the injection is done, which for the configuration table is
+the cycle after the write and for the other tables is given in section 11.4.
+An address of the array, the valid matrix or the action table with a bit set
+outside the fields of its format, or an array stage of 48 or more, names no
+word, so the injection does nothing and GO reads 0 at once. An injection into
+a table whose feature is absent is ignored and GO reads 0 at once.
 
-The STAT registers are 32-bit counters that wrap, cleared by
-``CTRL.STATS_CLEAR``. ``STAT_UPD_MAX`` holds the largest number of cycles from
-a command's first beat to its completion, saturating at 0xFFFF.
+13.8 Statistics and scrub control
+---------------------------------
+
+The statistics registers are listed below. Each is a 32-bit counter that
+wraps, or a 16-bit maximum that saturates at 0xFFFF, and all reset to 0 and
+are cleared by ``CTRL.STATS_CLEAR``. An event in the cycle of the clear is
+counted from zero.
+
+==============  ==================================================
+Register        Counts
+==============  ==================================================
+STAT_CMDS       Completions sent
+STAT_REFUSED    Completions with a status other than OK
+STAT_MOVES      Moves reported in the MOVES field of completions
+STAT_UPD_MAX    Largest number of cycles from a command's first
+                beat to its completion
+STAT_REBUILDS   Rebuilds completed
+STAT_RBD_MAX    Largest number of cycles from the first read that
+                flagged an error to the end of its rebuild
+STAT_BUBBLES    Lookup slots held for maintenance (section 11.3)
+STAT_LOOKUPS    Lookups accepted
+STAT_RESTORE    Restoration moves, which no completion reports
+SCRUB_PASSES    Completed scrub passes over every table
+==============  ==================================================
+
+``SCRUB_IVL`` holds the scrub interval in cycles and resets to 425,000 (1 ms
+at 425 MHz). ``STAT_REBUILDS``, ``STAT_RBD_MAX``, ``SCRUB_PASSES`` and
+``SCRUB_IVL`` belong to the SCRUB feature.
 
 13.9 Counter snapshot
 ---------------------
 
-``SNAP_CTRL`` holds the rule ID in [11:0], CLEAR in [16] and GO in [31].
-Writing GO as 1 reads both counters of the rule ID, clears them when CLEAR is
-set, and loads the four SNAP count registers. ``SNAP_STATUS`` holds DONE in
-[0] and the rule ID's sticky counter error in [1].
+The snapshot fields are listed below. All reset to 0. Their use is described
+in section 12.2.
+
+============  =====  =====  ==========================================
+Register      Bits   Name   Meaning
+============  =====  =====  ==========================================
+SNAP_CTRL     11:0   RID    Rule ID
+SNAP_CTRL     16     CLEAR  Clear the counters at the snapshot
+SNAP_CTRL     31     GO     Write 1 to take a snapshot, reads 1 until
+                            the values are loaded
+SNAP_STATUS   0      DONE   Values loaded, cleared by a write of GO
+SNAP_STATUS   1      ERR    Counter error bit of the rule ID
+============  =====  =====  ==========================================
+
+``SNAP_PKT_LO`` and ``SNAP_PKT_HI`` hold the packet count and
+``SNAP_BYTE_LO`` and ``SNAP_BYTE_HI`` the byte count. They keep their values
+until the next snapshot is loaded, so the halves can be read in any order.
 
 14. Concurrent requests
 =======================
@@ -976,7 +1245,14 @@ Register write to a range checker or profile   Old or new value (11.1)
 under traffic
 Two register writes                            Done in the order accepted
 Snapshot during hits of the same rule          Each hit counted once, before
-                                               or after the snapshot
+                                               or after the snapshot (12.2)
+Counted hit and INSERT clear in one slot       The hit counts to the old
+                                               value (12.1)
+Snapshot and INSERT clear of one rule ID       Done in slot order, the
+                                               snapshot taking the first
+                                               slot with no counted hit
+Counter injection and a hit of that rule ID    The hit's count replaces the
+within 4 cycles                                flipped word (12.3)
 Injection into a word being written            Slot order (11.4)
 Set and clear of one valid bit in one slot     The set wins (11.1)
 Write to a word whose error awaits write-back  Write-back dropped (11.3)
@@ -987,6 +1263,13 @@ Bind, then a lookup of the old profile         Lookups in slots after the
 Delete of a rule, then bind of its pair        No lookup of the new profile
                                                ever sees the deleted rule
 Command during a rebuild of its row            Waits for the rebuild (11.3)
+Command during a restoration move              Waits for the move (10.4)
+DELETE or MODIFY of a rule being moved by      Waits for the move, then acts
+restoration                                    on the rule at its new position
+BIND of an empty pair of a profile under       Restoration never fills the
+restoration                                    pair, so the bind is accepted
+Two inserts of equal priority                  Order free, given by PRED
+                                               (10.1)
 Error found twice before its write-back        Logged and counted once
 =============================================  ==============================
 

@@ -926,6 +926,7 @@ module tb_rg;
   // ==========================================================================
 
   task automatic inject(input bit [15:0] reg_addr, input int bit0, input int bit1, input bit two);
+    if (m_inj_busy) fail($sformatf("injection into 0x%04h while GO reads 1", reg_addr));
     reg_write(REG_INJ_ADDR, {16'h0, reg_addr});
     reg_write(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
     reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (int'(two) << INJ_TWO) | ET_CONFIG);
@@ -1421,12 +1422,25 @@ module tb_rg;
     check_outputs("after log overflow");
   endtask
 
+  // Injections into the other tables touch no configuration register. A
+  // present table holds GO until its unit answers, and while GO reads 1 the
+  // injection registers ignore writes, so each request is answered here.
   task automatic test_other_table_injection();
     watch_start();
     for (int t = 0; t < 7; t++) begin
+      int requests_before = inj_requests;
       reg_write(REG_INJ_ADDR, 32'h0000_0000);
       reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (1 << INJ_TWO) | t);
       reg_check(REG_INJ_CTRL);
+      if (inj_present(3'(t))) begin
+        if (inj_requests != requests_before + 1)
+          fail($sformatf("no injection request for table %0d", t));
+        answer_injection(1 + rnd_below(20));
+        repeat (2) @(posedge clk);
+        reg_check(REG_INJ_CTRL);
+      end else if (inj_requests != requests_before) begin
+        fail($sformatf("injection request for absent table %0d", t));
+      end
     end
     // A configuration injection at an offset that holds no register
     reg_write(REG_INJ_ADDR, 32'h0000_0404);
@@ -1435,7 +1449,7 @@ module tb_rg;
     watch_stop();
     reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
     reg_check(REG_LOG_STATUS);
-    check_outputs("injection into absent tables");
+    check_outputs("injection into other tables");
   endtask
 
   // ==========================================================================
