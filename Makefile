@@ -12,8 +12,9 @@ SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o 
 lint:
 	LINT_JOBS=$(JOBS) scripts/lint.sh
 
+# The small and proof top-level builds take up to half an hour each
 test:
-	python3 scripts/run_tests.py -j $(JOBS) --filter '$(TESTS)'
+	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --filter '$(TESTS)'
 
 # Full-size top-level build: about 10 minutes of Verilator, 27 CPU-minutes
 # of C++ and 6 GB of memory

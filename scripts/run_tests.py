@@ -32,6 +32,7 @@ TOP_DIR = "dv/top"
 TOP_BENCH = "tb_acl_top"
 TOP_TESTS = "dv/tests/top_tests.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
+CASES_DIR = "dv/tests/cases"
 BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/sim")
 BUILD_JOBS = 1
 TOP_BUILD_JOBS = 1
@@ -236,6 +237,8 @@ def run_test(test, build_timeout, run_timeout):
             seed = zlib.crc32(test.name.encode()) % 1000000 + 1
             arguments.insert(0, f"+verilator+seed+{seed}")
         arguments.insert(0, "+verilator+rand+reset+2")
+        if test.build.top == TOP_BENCH:
+            arguments.append("+cases=" + os.path.abspath(CASES_DIR))
         command = [os.path.abspath(test.build.binary)] + arguments
         try:
             with open(test.log, "w") as log:
