@@ -233,7 +233,7 @@ module tb_acl_model;
     rd(16'h0004, 32'h0001_0000);
     // small build: 4 rows, 32 slots, 4-bit stride, 192-bit row key
     rd(16'h0008, 32'hC004_0504);
-    rd(16'h000C, 32'h0000_0011);
+    rd(16'h000C, 32'h0000_001F);
     rd(16'h0100, 32'h0000_FFFF);
     rd(16'h017C, 32'h0000_FFFF);
     rd(16'h0200, 32'h0);
@@ -264,11 +264,12 @@ module tb_acl_model;
     wr(16'h0420, 32'h0000_00B2);
     rd(16'h0420, 32'h0000_00B2, 32'hF3);
 
-    // feature registers absent, unmapped writes ignored
+    // feature registers present, unmapped writes ignored
+    rd(16'h0920, 32'd425_000);
     wr(16'h0920, 32'h1234);
-    rd(16'h0920, 32'h0);
+    rd(16'h0920, 32'h1234);
     wr(16'h0A00, 32'h8000_0001);
-    rd(16'h0A00, 32'h0);
+    rd(16'h0A00, 32'h0000_0001, 32'h0001_0FFF);
     wr(16'h0030, 32'hFFFF_FFFF);
     rd(16'h0030, 32'h0);
     wr(16'h0024, 32'hFFFF_FFFF);
