@@ -21,39 +21,39 @@ The table below lists the findings of the first review.
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
-1      A rebuild reads a stale stride of slot 200    High      No token or shadow write for a row,    ``rebuild_during_moves`` (planned)
+1      A rebuild reads a stale stride of slot 200    High      No token or shadow write for a row,    ``ded_move_chain`` (fails, known issue)
        while a move writes that slot. The repair               valid row or action word under
        write lands last and restores the stale bit             rebuild. The rebuild snapshot is
        with good check bits, so the moved rule                 taken after the engine's earlier
        matches wrongly and unflagged.                          tokens for the row have entered.
 2      Parity on the valid matrix forced fail-safe   High      SECDED on every valid word (64 bits)   ``bv_row`` unit test (valid words),
-       answers for one upset, and two upsets in one            corrected inline, and on every         ``inject_valid_priority`` (planned)
+       answers for one upset, and two upsets in one            corrected inline, and on every         ``err_inject_valid``, ``err_inject_prio``
        group returned a deleted rule unflagged.                priority index entry.
-3      A counter clear lands after hits of the new   Medium    The valid set token sets a pending     ``counter_clear_under_hits`` (planned)
+3      A counter clear lands after hits of the new   Medium    The valid set token sets a pending     ``counter_clear_under_hits``
        rule and wipes them, or a deferred clear                clear for the rule ID in its own
        lets them read the old count.                           slot. A flagged count reads as zero.
 4      A wide move needs 32 column tokens, and a     Medium    One column token carries new and       ``ue`` unit test (wide token contents),
-       15-move wide insert misses 850 cycles.                  flip bits for both rows of the pair.   ``update_latency`` (planned)
+       15-move wide insert misses 850 cycles.                  flip bits for both rows of the pair.   ``update_rate_wide`` (fails, known issue)
 5      A move's valid swap overtakes its action      High      Action writes are tokens that ride     ``ue`` unit test (token order),
        write after an output stall, so lookups get             any slot, and a valid set or swap      ``move_after_stall`` (planned)
        the stale rule's action.                                always follows its slot's action
                                                                and column writes.
-6      One upset in a hot word is logged on every    Medium    A pending-error table merges repeats   ``single_upset_hot_word`` (planned),
-       lookup until written back and floods the                until the write-back passes, holds     ``two_ded_one_lookup`` (planned)
+6      One upset in a hot word is logged on every    Medium    A pending-error table merges repeats   ``every_lookup_upset``,
+       lookup until written back and floods the                until the write-back passes, holds     ``ded_two_rows``
        log. A DED that loses arbitration waits for             DEDs until rebuilt, and starts an
        the scrubber.                                           array scrub pass on overflow.
-7      A rebuild that needs a lost shadow record     High      The rebuild writes the other bits      ``shadow_ded_during_repair`` (planned)
+7      A rebuild that needs a lost shadow record     High      The rebuild writes the other bits      ``shadow_ded_rebuild``, ``lost_record_rewrite``
        waits for software, and the engine refuses              and releases the engine. Delete and
        the command that would supply the record.               full rewrite of a lost rule are
                                                                accepted and use read-verified
                                                                column writes.
-8      Vacancy restoration falls behind a train of   Medium    Restoration runs after the insert      ``restoration_sequence`` (planned)
+8      Vacancy restoration falls behind a train of   Medium    Restoration runs after the insert      ``restoration_sequence``
        equal-priority inserts and a chain reaches              that emptied a block, one move at a
        43 moves.                                               time, yielding to new commands.
-9      A rebuild holding the shadow port starves a   Medium    The rebuild yields the port one        ``rebuild_update_latency`` (planned)
+9      A rebuild holding the shadow port starves a   Medium    The rebuild yields the port one        ``rebuild_updates``
        queued update past 850 cycles.                          cycle in four. The datasheet gives
                                                                the delay a rebuild can add.
-10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``concurrent_ded_rebuild`` (planned)
+10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``ded_two_rows``, ``sr_rbd`` unit test
        repair engine.                                          pending DED in its 8 stages, and the
                                                                two banks rebuild two rows at once.
 =====  ============================================  ========  =====================================  ==========================================
@@ -67,7 +67,7 @@ current build.
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
-R1     A rebuild opens between the column writes of  High      The engine finishes the slot it is     ``rebuild_mid_insert`` (planned)
+R1     A rebuild opens between the column writes of  High      The engine finishes the slot it is     ``rebuild_mid_insert``
        an insert. The rebuilt word either restores             writing (action, every column, valid
        the old bit with good check bits, or a later            token and shadow record) before the
        column write flips check bits of a bit that             rebuild takes its snapshot.
@@ -78,25 +78,23 @@ R2     The profile table, range checkers, pair       High      Profile registers
        lookups return permit for deny, unflagged.              bitmaps carry SECDED, corrected on     ``rg`` and ``sh_occ`` unit
                                                                use. A DED makes the affected          tests
                                                                profiles fail-safe until rewritten.
-                                                               The engine's own binding table and
-                                                               the rebuild of a lost bitmap word
-                                                               are still open.
-R3     Inserts into a long run of equal priorities   Medium    The tie rule of the datasheet is       ``equal_priority_fill``,
-       must go after the run, so each freed slot               kept. Rules now move, but without      ``update_rate_small``
-       must travel to its end and updates miss 850             block restoration chains reach the     (both fail, known issue)
-       cycles.                                                 far end of the profile and the limit
-                                                               is still missed.
+                                                               The engine's own binding table is
+                                                               still open.
+R3     Inserts into a long run of equal priorities   Medium    The order among equal priorities is    ``equal_priority_fill``,
+       must go after the run, so each freed slot               free, and restoration keeps a free     ``update_rate_small``
+       must travel to its end and updates miss 850             slot in every 16-slot block. The       (both fail, known issue)
+       cycles.                                                 limit is still missed (README known
+                                                               issues).
 R4     An insert must move a rule whose shadow       High      A lost rule is never moved. Placement  ``ue`` unit test (lost rule on
-       record was lost. Copying it corrupts the                uses the other side's vacancy, or the  either side and on both);
-       rule unflagged, and waiting for it                      command ends with LOST_RECORD and      ``lost_record`` at the top
-       deadlocks the command port.                             changes nothing.                       level fails (no shadow
-                                                                                                      injection yet)
+       record was lost. Copying it corrupts the                uses the other side's vacancy, or the  either side and on both),
+       rule unflagged, and waiting for it                      command ends with LOST_RECORD and      ``lost_record``
+       deadlocks the command port.                             changes nothing.
 R5     A delete, then a bind of the pair to another  High      The bind is a token applied at array   ``bind_after_delete``
        profile. A lookup of the new profile in an              entry. Each lookup samples its row
        earlier slot reaches the merge after the                mask and pair modes there and
        binding changed and returns the old rule.               carries them to the merge.
-R6     A second rebuild of a row clears the repair   High      The repair flag keeps one reason per   ``second_rebuild_flag`` (planned)
-       flag while an earlier rebuild still lacks a             open rebuild and clears only when no
+R6     A second rebuild of a row clears the repair   High      The repair flag keeps one reason per   ``second_rebuild_flag`` (fails, known
+       flag while an earlier rebuild still lacks a             open rebuild and clears only when no   issue)
        lost record, so lookups return unflagged                reason remains. The flag token
        answers.                                                carries the reason.
 =====  ============================================  ========  =====================================  ==========================================
@@ -122,7 +120,7 @@ C2     Restoration that runs only in idle time       Medium    Restoration has a
        moves and 1,120 cycles.                                 and measured at full size. A burst at  ``burst_one_priority_full``
                                                                one priority is measured and
                                                                reported without a limit.
-C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_during_restoration``
+C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_restoration`` (fails, known issue)
        restoration move into a slot whose record               rebuild of its row waits until the
        still holds an old rule. One group of words             move, its valid swap and its shadow
        is rebuilt from the wrong rule, or a resumed            write are finished.

@@ -579,8 +579,7 @@ or more and moves the rules in between by one position each, one move at a
 time, until the full block has a free position. A restoration move is made
 exactly like a move of an insert, so lookups see the same answer before and
 after it, and it never moves a rule into a row pair that holds no valid rule.
-Each restoration move asserts ``ue_cpl_restore`` for one cycle and is counted
-in ``STAT_RESTORE``.
+Each restoration move is counted in ``STAT_RESTORE``.
 
 Restoration moves run while no command is being executed. In addition, the
 two restoration moves after each command are made ahead of a waiting command,
@@ -792,9 +791,9 @@ Reads return the corrected value.
 
 A register is rewritten by a write with every byte strobe set (byte 0 is
 enough for a profile control register), because a write with a strobe low
-keeps the damaged bytes. A binding is rewritten by a BIND command for its
-pair, and because a bind is accepted only while the pair holds no valid rule,
-the rules of a pair with a damaged binding must be deleted first. The damage
+keeps the damaged bytes. A damaged binding is rewritten by the update
+engine, which sends its own binding of the pair again (section 11.2), so the
+pair need not be emptied. The damage
 mark stays set for 128 cycles after the rewrite, and for a register the write
 response is held until it clears, so a lookup that read the damaged value is
 never answered without the flag. While the control register of a bound
