@@ -206,7 +206,7 @@ module dw_sh_evt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_v_q <= {EV_SOURCES{1'b0}};
+      for (i = 0; i < EV_SOURCES; i = i + 1) ev_v_q[i] <= 1'b0;
       sh_err_valid <= 1'b0;
       sh_err_ded <= 1'b0;
       sh_err_table <= {ERR_TABLE_W{1'b0}};

@@ -690,6 +690,34 @@ module dw_sh_mnt (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fs_found_pos_q <= {POS_W{1'b0}};
+      fs_high_q <= {PRIO_W{1'b0}};
+      fs_low_q <= {PRIO_W{1'b0}};
+      fs_occ_q <= {VAL_DATA_W{1'b0}};
+      fs_prio_q <= {PRIO_W{1'b0}};
+      ij_addr_q <= {SH_ADDR_W{1'b0}};
+      ij_bank_q <= 1'b0;
+      ij_bit0_q <= {INJ_BIT_W{1'b0}};
+      ij_bit1_q <= {INJ_BIT_W{1'b0}};
+      ij_key_q <= {SH_KEY_W{1'b0}};
+      ij_map_q <= {MAP_W{1'b0}};
+      ij_meta_q <= {META_CW{1'b0}};
+      ij_rid_q <= {RID_W{1'b0}};
+      ij_two_q <= 1'b0;
+      ij_word_q <= 3'b000;
+      occ_fx_data <= {VAL_DATA_W{1'b0}};
+      occ_fx_word <= {OCC_WORD_W{1'b0}};
+      occ_inj_flip <= {OCC_W{1'b0}};
+      occ_inj_word <= {OCC_WORD_W{1'b0}};
+      pb_fx_high <= {PRIO_W{1'b0}};
+      pb_fx_low <= {PRIO_W{1'b0}};
+      pb_fx_row <= {ROW_W{1'b0}};
+      pb_inj_flip <= {PB_W{1'b0}};
+      pb_inj_row <= {ROW_W{1'b0}};
+      pi_fx_pos <= {POS_W{1'b0}};
+      pi_fx_prio <= {PRIO_W{1'b0}};
+      pi_inj_flip <= {PI_W{1'b0}};
+      pi_inj_pos <= {POS_W{1'b0}};
       fq_v_q <= {FQ_DEPTH{1'b0}};
       pb_pend_q <= {ROWS{1'b0}};
       occ_pend_q <= {OCC_WORDS{1'b0}};

@@ -169,8 +169,9 @@ module dw_sh_occ (
 
   integer w;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) occ_lost_q <= {OCC_WORDS{1'b0}};
-    else begin
+    if (!rst_n) begin
+      for (w = 0; w < OCC_WORDS; w = w + 1) occ_lost_q[w] <= 1'b0;
+    end else begin
       for (w = 0; w < OCC_WORDS; w = w + 1) begin
         if (occ_fx_en && (occ_fx_word == w[OCC_WORD_W-1:0]) &&
             !(occ_wr_en && (occ_wr_word == w[OCC_WORD_W-1:0])))

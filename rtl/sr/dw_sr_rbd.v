@@ -484,6 +484,7 @@ module dw_sr_rbd (
   assign sd_take = ~sd_v_q & (|j_sending);
 
   always @(*) begin
+    kx          = 0;
     send_pick   = oldest_of(j_sending, older_q);
 
     // Flag set of a newly opened job goes out ahead of the sender
@@ -672,21 +673,29 @@ module dw_sr_rbd (
     end
   end
 
+  // Jobs whose slot pointer a read issued this cycle advances
+  reg [JOBS-1:0] jcur_inc;
+
+  always @(*) begin
+    jcur_inc = {JOBS{1'b0}};
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      if (issue[bx]) jcur_inc[own_q[bx]] = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       jflag_q  <= {JOBS{1'b0}};
       jfixed_q <= {JOBS{1'b0}};
-      older_q  <= {(JOBS * JOBS) {1'b0}};
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
+        for (kx = 0; kx < JOBS; kx = kx + 1) older_q[jx*JOBS+kx] <= 1'b0;
         js_q[jx]   <= JS_FREE;
         jrow_q[jx] <= {ROW_W{1'b0}};
         jcur_q[jx] <= {SLOT_W{1'b0}};
       end
     end else begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        for (bx = 0; bx < BANKS; bx = bx + 1) begin
-          if (issue[bx] && (own_q[bx] == jx[JOB_W-1:0])) jcur_q[jx] <= jcur_q[jx] + 1'b1;
-        end
+        if (jcur_inc[jx]) jcur_q[jx] <= jcur_q[jx] + 1'b1;
 
         if ((js_q[jx] == JS_SEND) || (js_q[jx] == JS_PARK)) begin
           if (fixed_now[jx]) jfixed_q[jx] <= 1'b1;
