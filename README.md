@@ -20,16 +20,23 @@ SystemVerilog. The interface is specified in `doc/interface.rst`.
  +---------+   +---------+   +---------+   +------------------+   +------+-----+   +-----------+   +--------+
  |   key   |-->|  range  |-->|  slot   |-->| bit-vector array |-->|  priority  |-->|  action   |-->| result |
  | builder |   | encoder |   |scheduler|   | 16 rows x 48     |   |  resolver  |   |  table    |   | output |
- +---------+   +---------+   +---------+   | stages, valid    |   +------------+   +-----------+   +--------+
-      ^             ^           ^   ^      | matrix           |                        ^              |
-      |             |           |   |      +------------------+                        |   credit     |
-      |             |           |   +--------------------------------------------------+--------------+
-      |             |      tokens (slot stream)
-      |             |           |
- +---------------------------+  |   +-------------------+
- |        registers          |  +---|   update engine   |<--> commands / completions
- |  (AXI4-Lite, 32 b)        |      |   and rule shadow |     (256 b, AXI4-S)
- +---------------------------+      +-------------------+
+ +---------+   +---------+   +---------+   | stages, valid    |   +------------+   +-----+-----+   +--------+
+      ^             ^           ^   ^      | matrix           |                        |  hits          |
+      |             |           |   |      +------------------+                        v                |
+      |             |           |   |                                            +-----------+  credit  |
+      |             |           |   |                                            | counters  |          |
+      |             |           |   |                                            +-----------+          |
+      |             |      tokens (slot stream)          <------------------------------------------------+
+      |             |           |   |
+ +---------------------------+  |   |   +-------------------+       +-------------------+
+ |        registers          |  |   +---|  scrubber and     |<----->|   rule shadow     |
+ |  (AXI4-Lite, 32 b), log,  |<-+-------|  repair engine    |       |                   |
+ |  counters, injection      |  |       +-------------------+       +---------+---------+
+ +---------------------------+  |                                             |
+                                |       +-------------------+                 |
+                                +-------|   update engine   |<----------------+
+                                        +-------------------+<--> commands / completions
+                                                                  (256 b, AXI4-S)
 ```
 
 ## Features
@@ -39,14 +46,20 @@ SystemVerilog. The interface is specified in `doc/interface.rst`.
   key) by its profile's key type.
 - Optional VLAN, DSCP, TCP flags and ingress port fields per profile.
 - 32 port-range checkers whose hit bits are part of the key.
-- Rules ordered by priority, ties by insertion order, placed by the update
-  engine in the middle of the gap between their neighbours, with rules moved
-  one position each when the gap has no free slot.
+- Rules ordered by priority, in free order among equal priorities. The update
+  engine places a rule nearest the middle of its gap, moves rules one position
+  each when the gap has no free slot, and restores a free slot in every
+  16-slot block in the background. A completion names the rule just ahead of
+  the new one.
 - Updates enter the lookup pipeline as tokens in slot order, so every lookup
   sees the table before or after each update.
-- SECDED on the array words, valid matrix, action table, rule shadow, rule ID
-  map, priority index, free bitmaps, configuration registers, the pair binding
-  copy at the array entry and the action staging register.
+- SECDED on every table, corrected inline. A scrubber reads every word once
+  per interval, single-bit errors are written back in place, and a word with
+  a double-bit error is rebuilt from the rule shadow while lookups of its row
+  return the fail-safe action with the error flag.
+- A 64-bit packet and byte counter per rule ID, with snapshot reads.
+- Error counters per table, a 16-entry syndrome log, interrupts and error
+  injection into every table.
 - AXI4-Lite registers with a C header in `sw/include/dw_acl_regs.h`.
 
 ## Layout
@@ -67,7 +80,8 @@ The test command is:
 make lint test elab mutants
 ```
 
-`.ci/run` installs what is missing and runs it with two jobs. Other targets:
+`.ci/run` installs what is missing and runs it with one job per core, at most
+eight. Other targets:
 
 | Target           | What it does                                                        |
 |------------------|---------------------------------------------------------------------|
@@ -77,68 +91,105 @@ make lint test elab mutants
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
+| `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
 
-`make test` leaves the full-size top-level tests out because their build alone
-would take most of the CI time on a two-core machine. It prints them as
-skipped.
+`make test` leaves the full-size top-level tests out for time and prints them
+as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
+failures are reported without failing the run.
 
-One run of `.ci/run` from a fresh clone, with an empty home folder and two
-jobs, passed in 64 minutes: lint 7, test 42, elab 1 and mutants 15. The test
-run reported 53 passes, the 4 listed known issues and 6 skipped full-size
-tests.
+One run of `.ci/run` from a fresh clone, with an empty home folder, on an
+eight-core machine (eight jobs) took 46 minutes. Lint passed, the tests gave
+83 passes, the 13 listed known issues and one failure, and the mutants gave
+27 killed, 6 proved equivalent and 1 waived. The failure (`acl_model`, whose
+own test still expected the old FEATURES value) and two elaboration warnings
+(registers without a reset value in the shadow maintenance logic, loop
+variables in reset blocks) were fixed after that run. `make elab`, the small
+and proof lint and the tests of the changed units were run again on the fixed
+tree and passed; the whole of `.ci/run` was not run again.
 
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
-column, on the tree of this commit unless the note says otherwise.
+column. The small-build figures come from one `make test` run on this tree
+before the last RTL fixes, which changed only the reset values and loop
+variables named above. The row figures come from `make synth-row` on the
+array as it is now, before the scrubber and counters were added to the top.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
-| Lookup latency, full build                      | 63 cycles, fixed             | 128 cycles     | `make test-full TESTS=latency_full`  |
-| Sustained rate at 70% offered load, full build  | 300.02 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
-| Initialization after reset, full build          | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
-| Update completion at 1 M updates/s, 90% full, small build | 2,508 cycles worst (42 of 1,500 over) | 850 cycles | `make test TESTS=update_rate_small` (fails) |
-| Update completion, equal-priority fill, small build | 3,411 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
-| Cost of one rule move                           | 21 cycles, plus about 52 per command | none     | `make test TESTS=ue`                 |
-| One full-size row and encoder, ASAP7 slow corner, after synthesis | +748 ps setup slack at 2,353 ps, 452,058 cells, 288 macros, 86,036 µm² | 0 ps | `make synth-row` |
-| RTL mutants                                     | 23 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
+| Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
+| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,169 cycles worst, 117 mean (4 over the limit) | 850 cycles | `make test TESTS=update_rate_small` (fails) |
+| The same on wide profiles, small build          | 1,031 cycles worst, 126 mean (4 over the limit) | 850 cycles | `make test TESTS=update_rate_wide` (fails) |
+| Update completion, equal-priority fill, small build | 2,172 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
+| First flagged lookup to flag clear, worst of the error tests, small build | 242 cycles (two rows at once) | 850 cycles | `make test TESTS=ded_two_rows` |
+| Rebuild with two rows per shadow bank and two stages of one row open, full-size unit | 736 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Scrub pass of every table, small build, 70% lookups and updates | 4,240 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
+| Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
+| One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
+| RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
-The row figure is taken after synthesis with ideal clocks and no placement, so
-wire delay is not in it. The update figures miss the limit because rule chains
-are not yet kept short (known issues below).
+No full-size top-level figure is given for this tree. The first `make
+test-full` run on it stopped when its build ran out of memory beside other
+builds, and a second run had not finished its build when this README was
+written. On the previous release tree the full-size build gave a latency of
+63 cycles, 300.02 Mpps at 70% offered load and initialization in 4,098
+cycles.
 
 ## Known issues
 
-- The scrubber and repair engine, the per-rule counters and injection into the
-  array, rule shadow and rule ID map are not built (`FEATURES` reads 0x11,
-  rule moves and the error log). An array double-bit error therefore stays
-  flagged until reset, and the top-level tests `lost_record` and
-  `lost_rid_map` fail because they cannot damage a shadow record.
-- Vacancies are not kept in every 16-slot block, so a move chain can run to
-  the far end of a profile. Updates then take up to 2,508 cycles at the
-  required load and 3,411 cycles in an equal-priority fill, over the
-  850-cycle limit (`update_rate_small` and `equal_priority_fill` fail).
-- The update engine's own binding table has no check bits. A double-bit error
-  in the binding copy at the array entry keeps every lookup fail-safe until
-  the pair is emptied and bound again, because the engine does not resend the
-  binding.
-- Double-bit errors in the priority index, the row priority bounds and the
-  free bitmaps are detected but nothing rebuilds them, and their single and
-  double errors are neither counted nor logged. Shadow errors are not logged.
-- An injection into an array word that the next slot writes loses its data
-  flips, and the slot scheduler does not keep the slot after a bubble token
-  empty. Neither can happen yet because nothing issues injection tokens.
-- The priority index keeps every entry in flops with its own decoder, and the
-  1R1W macro wrapper adds flops around every register file, so one row
-  synthesizes to about 452,000 cells. Area has not been reduced.
-- CI takes about an hour, twice its 30-minute aim. Most of it is the small
-  top-level build, which a second worker waits for, and the unit builds.
-- `make test` leaves the full-size top-level tests out for time. They passed
-  under `make test-full` on this tree, where the build took 15 minutes with
-  four compiler jobs.
-- Coverage, formal proofs of the block's properties and place and route have
-  not been run. The only SymbiYosys runs are the mutant equivalence proofs.
-- `rtl/ue/dw_ue_exec.v` is about 1,160 lines and should be split, and the two
-  ASAP7 RAM wrappers repeat their tiling code.
+- The update limit of 850 cycles is missed. A move still costs about 21
+  cycles against the planned 18, and restoration runs two moves after each
+  command and in idle time, a share that was set without measurement. The
+  full-size update-rate tests (`update_rate_full_narrow`,
+  `update_rate_full_wide`) and the one-priority burst
+  (`burst_one_priority_full`) are in `make test-full` but have not been run.
+- The update engine has no read-verified column writes, so it never tells the
+  rebuild engine that a lost shadow record was rewritten. A row whose rebuild
+  waits on a lost record stays marked for repair, and every lookup of its
+  profiles returns the fail-safe action, until reset (`lost_record_rewrite`).
+- `ded_move_chain` and `ded_restoration` see lookups that read an array word
+  with a double-bit error during moves through its row come back without the
+  error flag. Whether a column write repaired the word first or an unflagged
+  result is returned has not been analysed, so this is listed as possible
+  data corruption.
+- Double-bit errors injected into a shadow record or a priority index entry
+  are neither counted nor logged (`err_inject_shadow`, `err_inject_prio`), and
+  a single-bit error in a rule ID map entry is logged with an unexpected
+  syndrome and address (`err_inject_ridmap`). `second_rebuild_flag` and
+  `restore_lost` fail for causes not yet analysed.
+- The update engine's own binding table has no check bits. No injection
+  address reaches the binding copy at the array entry, so its repair by a
+  resent bind token is untested (`lost_binding_repair`).
+- The engine does not read the double-bit marks of the priority index, row
+  bounds and free bitmaps, so placement can use a wrong value until their
+  rebuild, a few hundred cycles later.
+- With more than two rows of one shadow bank under rebuild at once, each
+  further row adds about 350 cycles at full size and passes the 850-cycle
+  limit. Array error events are arbitrated lowest stage first, so a row with
+  two double-bit errors read by every lookup reports the higher stage only
+  after the lower one is rebuilt.
+- An array injection at full lookup load can land with a lookup or an update
+  token in the next slot, because the slot scheduler cannot make two empty
+  slots in a row (datasheet section 11.4).
+- An error event that finds the 8-entry pending-error table full, or a
+  counter error that finds its 4-entry queue full, is neither counted nor
+  logged until a later read finds the word again. A shadow record read logs
+  one damaged word per record.
+- The random section of the update engine's unit test (`ue`) reaches its
+  cycle watchdog. It has not been found whether restoration moves rules back
+  and forth without end or the testbench is too slow.
+- `make synth` has not completed on the whole block, so the block's cell
+  count and timing are not known. It times one row on its own and the block
+  with an extracted timing model of the row in place of the 16 rows, because
+  timing the whole netlist at two corners needs about 30 GB. The priority
+  index keeps every entry in flops with its own decoder.
+- `make pnr`, coverage and formal proofs of the block's properties have not
+  been built or run. The only SymbiYosys runs are the mutant equivalence
+  proofs.
+- `rtl/ct/dw_ct.v`, `rtl/sr/dw_sr_rbd.v`, `rtl/sh/dw_sh_mnt.v` and
+  `rtl/ue/dw_ue_exec.v` are 630 to 730 lines, over the 600-line guide.
+- The small top-level testbench takes about half an hour to compile, most of
+  it in one C++ file, which sets the CI time.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
