@@ -218,11 +218,7 @@ module dw_acl_top (
   wire [ROWS-1:0] ue_lock_ack;
   wire ue_lost_fixed_valid;
   wire [ROW_W-1:0] ue_lost_fixed_row;
-  // The restoration event waits for its statistics register
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ue_cpl_restore;
-  /* verilator lint_restore */
 
   assign acl_init_done = bv_init_done & at_init_done & ue_init_done & ct_init_done;
   assign s_lk_tready   = ss_lk_ready;
