@@ -4,6 +4,8 @@ rtl/sh/dw_sh_port.v
 rtl/sh/dw_sh_map.v
 rtl/sh/dw_sh_prio.v
 rtl/sh/dw_sh_occ.v
+rtl/sh/dw_sh_fix.v
+rtl/sh/dw_sh_inj.v
 rtl/sh/dw_sh_mnt.v
 rtl/sh/dw_sh_evt.v
 rtl/sh/dw_sh.v

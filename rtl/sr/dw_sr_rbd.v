@@ -51,8 +51,6 @@ module dw_sr_rbd (
   localparam integer TARGETS = 4;
   localparam integer TGT_W = 2;
   localparam integer ALL_TGTS = JOBS * TARGETS;
-  localparam integer TGT_LAST_INDEX = TARGETS - 1;
-  localparam [TGT_W-1:0] TGT_LAST = TGT_LAST_INDEX[TGT_W-1:0];
   localparam integer BANKS = 2;
 
   localparam integer CNT_W = SLOT_W + 1;
@@ -61,19 +59,7 @@ module dw_sr_rbd (
   localparam integer STAT_W = 16;
   localparam [STAT_W-1:0] STAT_MAX = {STAT_W{1'b1}};
 
-  // In-order record of the reads in flight on each bank
-  localparam integer RET_DEPTH = 4;
-  localparam integer RET_PTR_W = 2;
   localparam integer RET_W = SLOT_W + TARGETS;
-  localparam [RET_PTR_W:0] RET_FULL = RET_DEPTH[RET_PTR_W:0];
-
-  // The repair word must stay on rb_rep_data until its token has reached
-  // the stage it repairs, one cycle per stage after the array entry, so the
-  // next word waits this long after the token is taken.
-  localparam integer REP_HOLD_BASE = TOK_ENTRY_CYCLES + 6;
-  localparam integer REP_HOLD = REP_HOLD_BASE + STAGES;
-  localparam integer HOLD_W = $clog2(REP_HOLD + 1);
-  localparam [HOLD_W-1:0] HOLD_BASE = REP_HOLD_BASE[HOLD_W-1:0];
 
   // Target kinds
   localparam [1:0] TG_ARRAY = 2'd0;
@@ -88,12 +74,6 @@ module dw_sr_rbd (
   localparam [2:0] JS_SEND = 3'd4;
   localparam [2:0] JS_PARK = 3'd5;
   localparam [2:0] JS_DONE = 3'd6;
-
-  // Sender states
-  localparam [1:0] SD_STAGE = 2'd0;
-  localparam [1:0] SD_EMIT = 2'd1;
-  localparam [1:0] SD_CLEAR = 2'd2;
-  localparam [1:0] SD_DRAIN = 2'd3;
 
   // ==========================================================================
   // Ports
@@ -118,10 +98,10 @@ module dw_sr_rbd (
   output reg [WORD_W-1:0] rb_done_word;
   output reg [POS_W-1:0] rb_done_pos;
 
-  output reg rb_tok_valid;
+  output wire rb_tok_valid;
   input wire rb_tok_ready;
-  output reg [TOK_W-1:0] rb_tok_data;
-  output reg [ARR_CW_W-1:0] rb_rep_data;
+  output wire [TOK_W-1:0] rb_tok_data;
+  output wire [ARR_CW_W-1:0] rb_rep_data;
 
   output wire [ROWS-1:0] sr_lock_req;
   input wire [ROWS-1:0] ue_lock_ack;
@@ -166,23 +146,6 @@ module dw_sr_rbd (
   reg [ACT_W-1:0] tact_q[0:ALL_TGTS-1];
   reg [RID_W-1:0] trid_q[0:ALL_TGTS-1];
   reg [STAT_W-1:0] tcyc_q[0:ALL_TGTS-1];
-
-  reg [BANKS-1:0] own_v_q;
-  reg [JOB_W-1:0] own_q[0:BANKS-1];
-  reg [RET_W-1:0] ret_q[0:BANKS-1][0:RET_DEPTH-1];
-  reg [RET_PTR_W-1:0] ret_wr_q[0:BANKS-1];
-  reg [RET_PTR_W-1:0] ret_rd_q[0:BANKS-1];
-  reg [RET_PTR_W:0] ret_cnt_q[0:BANKS-1];
-
-  reg sd_v_q;
-  reg [1:0] sd_st_q;
-  reg [JOB_W-1:0] sd_job_q;
-  reg [TGT_W-1:0] sd_tgt_q;
-  reg [1:0] sd_kind_q;
-  reg [SLOTS-1:0] sd_word_q;
-  reg [VAL_DATA_W-1:0] sd_vdata_q;
-  reg [TOK_W-1:0] sd_tok_q;
-  reg [HOLD_W-1:0] hold_q;
 
   reg byp_v_q;
   reg [ERR_TABLE_W-1:0] byp_table_q;
@@ -364,130 +327,86 @@ module dw_sr_rbd (
   // ==========================================================================
 
   reg [JOBS-1:0] bank_set;
-  reg [JOBS-1:0] bank_pick;
-  reg [BANKS-1:0] own_take;
-  reg [JOB_W-1:0] own_next[0:BANKS-1];
-  reg [BANKS-1:0] own_done;
-  reg [BANKS-1:0] issue;
-  reg [BANKS-1:0] ret_pop;
+  reg [BANKS-1:0] rd_any;
+  reg [BANKS*JOB_W-1:0] rd_pick;
+  wire [BANKS-1:0] own_v;
+  wire [BANKS*JOB_W-1:0] own_job;
+  reg [JOB_W-1:0] own_q[0:BANKS-1];
+  reg [BANKS*ROW_W-1:0] own_row;
+  reg [BANKS*SLOT_W-1:0] own_cur;
+  reg [BANKS-1:0] own_need;
+  reg [BANKS*TARGETS-1:0] own_mask;
+  reg [BANKS-1:0] own_join;
+  wire [BANKS-1:0] issue;
+  wire [BANKS-1:0] own_done;
+  wire [BANKS-1:0] ret_pop;
+  wire [BANKS*RET_W-1:0] ret_head_all;
   reg [RET_W-1:0] ret_head[0:BANKS-1];
-  reg [ROW_W-1:0] own_row;
-  reg [SH_ADDR_W-1:0] own_addr;
-  // The base is formed wide and cut to the address
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [SH_ADDR_W+ROW_W-1:0] own_base;
-  /* verilator lint_restore */
+  reg [TARGETS-1:0] issue_mask[0:BANKS-1];
   integer bx;
 
+  // Fields of the job that owns each reader
   always @(*) begin
-    rb_sh_rd_req  = {BANKS{1'b0}};
-    rb_sh_rd_addr = {(BANKS * SH_ADDR_W) {1'b0}};
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
         bank_set[jx] = j_reading[jx] & (jrow_q[jx][0] == bx[0]);
       end
-      bank_pick = oldest_of(bank_set, older_q);
-      own_take[bx] = ~own_v_q[bx] & (|bank_set);
-      own_next[bx] = index_of(bank_pick);
-      ret_head[bx] = ret_q[bx][ret_rd_q[bx]];
-      ret_pop[bx] = sh_rb_rd_valid[bx] & (ret_cnt_q[bx] != {(RET_PTR_W + 1) {1'b0}});
-
-      own_row = jrow_q[own_q[bx]];
-      own_base = ({{SH_ADDR_W{1'b0}}, own_row} >> 1) << SLOT_W;
-      own_addr = own_base[SH_ADDR_W-1:0] | {{(SH_ADDR_W - SLOT_W) {1'b0}}, jcur_q[own_q[bx]]};
-      rb_sh_rd_req[bx] = own_v_q[bx] & j_need_read[own_q[bx]] & (ret_cnt_q[bx] != RET_FULL);
-      rb_sh_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W] = own_addr;
-
-
-      // The pass ends once every target has seen every slot and the last
-      // read has returned; a target joining in this cycle keeps it open
-      own_done[bx] = own_v_q[bx] & ~j_need_read[own_q[bx]] &
-                    (ret_cnt_q[bx] == {(RET_PTR_W + 1) {1'b0}}) & ~(in_join & (in_join_job == own_q[bx]));
-    end
-  end
-
-  // Reads granted this cycle
-  always @(*) begin
-    issue = rb_sh_rd_req & sh_rb_rd_gnt;
-  end
-
-
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      own_v_q <= {BANKS{1'b0}};
-      for (bx = 0; bx < BANKS; bx = bx + 1) begin
-        own_q[bx] <= {JOB_W{1'b0}};
-        ret_wr_q[bx] <= {RET_PTR_W{1'b0}};
-        ret_rd_q[bx] <= {RET_PTR_W{1'b0}};
-        ret_cnt_q[bx] <= {(RET_PTR_W + 1) {1'b0}};
-      end
-    end else begin
-      for (bx = 0; bx < BANKS; bx = bx + 1) begin
-        if (own_take[bx]) begin
-          own_v_q[bx] <= 1'b1;
-          own_q[bx]   <= own_next[bx];
-        end else if (own_done[bx]) begin
-          own_v_q[bx] <= 1'b0;
-        end
-        if (issue[bx]) ret_wr_q[bx] <= ret_wr_q[bx] + 1'b1;
-        if (ret_pop[bx]) ret_rd_q[bx] <= ret_rd_q[bx] + 1'b1;
-        if (issue[bx] && !ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] + 1'b1;
-        else if (!issue[bx] && ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] - 1'b1;
-      end
-    end
-  end
-
-  // Slot and target set of every read in flight
-  reg [TARGETS-1:0] issue_mask[0:BANKS-1];
-
-  always @(*) begin
-    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      rd_any[bx] = |bank_set;
+      rd_pick[bx*JOB_W+:JOB_W] = index_of(oldest_of(bank_set, older_q));
+      own_q[bx] = own_job[bx*JOB_W+:JOB_W];
+      ret_head[bx] = ret_head_all[bx*RET_W+:RET_W];
+      own_row[bx*ROW_W+:ROW_W] = jrow_q[own_q[bx]];
+      own_cur[bx*SLOT_W+:SLOT_W] = jcur_q[own_q[bx]];
+      own_need[bx] = j_need_read[own_q[bx]];
+      own_join[bx] = in_join & (in_join_job == own_q[bx]);
       for (kx = 0; kx < TARGETS; kx = kx + 1) begin
         issue_mask[bx][kx] = tv_q[own_q[bx]*TARGETS+kx] &
             (tcnt_q[own_q[bx]*TARGETS+kx] != CNT_FULL);
       end
+      own_mask[bx*TARGETS+:TARGETS] = issue_mask[bx];
     end
   end
 
-  always @(posedge clk) begin
-    for (bx = 0; bx < BANKS; bx = bx + 1) begin
-      if (issue[bx]) ret_q[bx][ret_wr_q[bx]] <= {issue_mask[bx], jcur_q[own_q[bx]]};
-    end
-  end
+  dw_sr_rbd_rd u_rd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_any        (rd_any),
+      .rd_pick       (rd_pick),
+      .own_v         (own_v),
+      .own_job       (own_job),
+      .own_row       (own_row),
+      .own_cur       (own_cur),
+      .own_need      (own_need),
+      .own_mask      (own_mask),
+      .own_join      (own_join),
+      .rb_sh_rd_req  (rb_sh_rd_req),
+      .rb_sh_rd_addr (rb_sh_rd_addr),
+      .sh_rb_rd_gnt  (sh_rb_rd_gnt),
+      .sh_rb_rd_valid(sh_rb_rd_valid),
+      .issue         (issue),
+      .own_done      (own_done),
+      .ret_pop       (ret_pop),
+      .ret_head      (ret_head_all)
+  );
 
   // ==========================================================================
   // Sender
   // ==========================================================================
 
-  reg [JOBS-1:0] send_pick;
+  reg snd_any;
+  reg [JOB_W-1:0] snd_job;
   reg flagset_any;
   reg [JOB_W-1:0] flagset_job;
-  wire tok_free;
-  wire rep_busy;
-  wire sd_take;
-  reg sd_load;
-  reg sd_clear_load;
-  reg sd_skip;
-  reg [TOK_W-1:0] tok_next;
-  reg tok_load;
+  wire flagset_sent;
+  wire [JOB_W-1:0] sd_job;
+  wire [TGT_W+JOB_W-1:0] sd_t;
+  wire sd_end;
   reg [ALL_TGTS-1:0] sd_tgt_end;
-  wire [ARR_CHK_W-1:0] sd_chk;
-  wire [VAL_CHK_W-1:0] sd_vchk;
   wire [ALL_TGTS-1:0] t_reported;
-  reg [TGT_W+JOB_W-1:0] sd_t;
-
-  assign tok_free = ~rb_tok_valid | rb_tok_ready;
-  assign rep_busy = (hold_q != {HOLD_W{1'b0}}) |
-      (rb_tok_valid & (rb_tok_data[TOK_KIND_W-1:0] == TK_REPAIR));
-  assign sd_take = ~sd_v_q & (|j_sending);
 
   always @(*) begin
-    kx          = 0;
-    send_pick   = oldest_of(j_sending, older_q);
-
-    // Flag set of a newly opened job goes out ahead of the sender
+    snd_any = |j_sending;
+    snd_job = index_of(oldest_of(j_sending, older_q));
     flagset_any = 1'b0;
     flagset_job = {JOB_W{1'b0}};
     for (jx = JOBS - 1; jx >= 0; jx = jx - 1) begin
@@ -496,157 +415,40 @@ module dw_sr_rbd (
         flagset_job = jx[JOB_W-1:0];
       end
     end
-
-    sd_t = {sd_job_q, sd_tgt_q};
-    sd_load = 1'b0;
-    sd_clear_load = 1'b0;
-    sd_skip = 1'b0;
-    tok_load = 1'b0;
-    tok_next = {TOK_W{1'b0}};
-    if (tok_free && flagset_any) begin
-      tok_load = 1'b1;
-      tok_next[TOK_KIND_W-1:0] = TK_FLAG;
-      tok_next[TF_ROW+:ROW_W] = jrow_q[flagset_job];
-      tok_next[TF_SET] = 1'b1;
-      tok_next[TF_REASON+:FLAG_REASON_W] = {{(FLAG_REASON_W - JOB_W) {1'b0}}, flagset_job};
-    end else if (tok_free && sd_v_q && (sd_st_q == SD_EMIT) &&
-                 !((sd_kind_q == TG_ARRAY) && rep_busy)) begin
-      tok_load = 1'b1;
-      sd_load  = 1'b1;
-      tok_next = sd_tok_q;
-      if (sd_kind_q == TG_VALID) tok_next[TVR_CHK+:VAL_CHK_W] = sd_vchk;
-    end else if (tok_free && sd_v_q && (sd_st_q == SD_CLEAR) && jflag_q[sd_job_q] &&
-                 !j_lost[sd_job_q]) begin
-      tok_load = 1'b1;
-      sd_clear_load = 1'b1;
-      tok_next[TOK_KIND_W-1:0] = TK_FLAG;
-      tok_next[TF_ROW+:ROW_W] = jrow_q[sd_job_q];
-      tok_next[TF_SET] = 1'b0;
-      tok_next[TF_REASON+:FLAG_REASON_W] = {{(FLAG_REASON_W - JOB_W) {1'b0}}, sd_job_q};
-    end
-
-    // Action words of lost records keep their error until the retry
-    sd_skip = ~tv_q[sd_t] | trep_q[sd_t] | ((tkind_q[sd_t] == TG_ACTION) & tlost_q[sd_t]);
-
     sd_tgt_end = {ALL_TGTS{1'b0}};
-    if (sd_v_q && (sd_st_q == SD_DRAIN) && !rb_tok_valid) begin
-      for (kx = 0; kx < TARGETS; kx = kx + 1) sd_tgt_end[sd_job_q*TARGETS+kx] = 1'b1;
-    end
+    for (kx = 0; kx < TARGETS; kx = kx + 1) sd_tgt_end[sd_job*TARGETS+kx] = sd_end;
   end
 
-  dw_secded_enc #(
-      .DATA_W(ARR_DATA_W)
-  ) u_enc (
-      .data (sd_word_q),
-      .check(sd_chk)
+  dw_sr_rbd_snd u_snd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .snd_any     (snd_any),
+      .snd_job     (snd_job),
+      .fset_any    (flagset_any),
+      .fset_job    (flagset_job),
+      .fset_row    (jrow_q[flagset_job]),
+      .fset_sent   (flagset_sent),
+      .sd_job      (sd_job),
+      .sd_sel      (sd_t),
+      .sd_end      (sd_end),
+      .cur_flag    (jflag_q[sd_job]),
+      .cur_lost    (j_lost[sd_job]),
+      .cur_row     (jrow_q[sd_job]),
+      .sel_valid   (tv_q[sd_t]),
+      .sel_rep     (trep_q[sd_t]),
+      .sel_lost    (tlost_q[sd_t]),
+      .sel_kind    (tkind_q[sd_t]),
+      .sel_stage   (tstage_q[sd_t]),
+      .sel_word    (tword_q[sd_t]),
+      .sel_pos     (tpos_q[sd_t]),
+      .sel_acc     (tacc_q[sd_t]),
+      .sel_act     (tact_q[sd_t]),
+      .sel_rid     (trid_q[sd_t]),
+      .rb_tok_valid(rb_tok_valid),
+      .rb_tok_ready(rb_tok_ready),
+      .rb_tok_data (rb_tok_data),
+      .rb_rep_data (rb_rep_data)
   );
-
-  dw_secded_enc #(
-      .DATA_W(VAL_DATA_W)
-  ) u_venc (
-      .data (sd_vdata_q),
-      .check(sd_vchk)
-  );
-
-  // Word and token of the staged target
-  reg [VAL_DATA_W-1:0] stage_vdata;
-  reg [VWORD_W-1:0] stage_vsel;
-  reg [TOK_W-1:0] stage_tok;
-
-  always @(*) begin
-    stage_vsel  = (VWORDS > 1) ? tword_q[sd_t][VWORD_W-1:0] : {VWORD_W{1'b0}};
-    stage_vdata = tacc_q[sd_t][stage_vsel*VAL_DATA_W+:VAL_DATA_W];
-    stage_tok   = {TOK_W{1'b0}};
-    case (tkind_q[sd_t])
-      TG_ARRAY: begin
-        stage_tok[TOK_KIND_W-1:0] = TK_REPAIR;
-        stage_tok[TR_ROW+:ROW_W] = jrow_q[sd_job_q];
-        stage_tok[TR_STAGE+:STAGE_W] = tstage_q[sd_t];
-        stage_tok[TR_WORD+:WORD_W] = tword_q[sd_t];
-      end
-      TG_VALID: begin
-        stage_tok[TOK_KIND_W-1:0] = TK_VREPAIR;
-        stage_tok[TVR_ROW+:ROW_W] = jrow_q[sd_job_q];
-        stage_tok[TVR_VWORD+:VWORD_W] = tword_q[sd_t][VWORD_W-1:0];
-        stage_tok[TVR_DATA+:VAL_DATA_W] = stage_vdata;
-      end
-      default: begin
-        stage_tok[TOK_KIND_W-1:0] = TK_ACT;
-        stage_tok[TA_POS+:POS_W]  = tpos_q[sd_t];
-        stage_tok[TA_ACT+:ACT_W]  = tact_q[sd_t];
-        stage_tok[TA_RID+:RID_W]  = trid_q[sd_t];
-      end
-    endcase
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sd_v_q <= 1'b0;
-      sd_st_q <= SD_STAGE;
-      sd_job_q <= {JOB_W{1'b0}};
-      sd_tgt_q <= {TGT_W{1'b0}};
-      sd_kind_q <= TG_ARRAY;
-      sd_tok_q <= {TOK_W{1'b0}};
-      sd_vdata_q <= {VAL_DATA_W{1'b0}};
-      rb_tok_valid <= 1'b0;
-      rb_tok_data <= {TOK_W{1'b0}};
-      hold_q <= {HOLD_W{1'b0}};
-    end else begin
-      if (tok_load) begin
-        rb_tok_valid <= 1'b1;
-        rb_tok_data  <= tok_next;
-      end else if (rb_tok_ready) begin
-        rb_tok_valid <= 1'b0;
-      end
-
-      if (rb_tok_valid && rb_tok_ready && (rb_tok_data[TOK_KIND_W-1:0] == TK_REPAIR))
-        hold_q <= HOLD_BASE + {{(HOLD_W - STAGE_W) {1'b0}}, rb_tok_data[TR_STAGE+:STAGE_W]};
-      else if (hold_q != {HOLD_W{1'b0}}) hold_q <= hold_q - 1'b1;
-
-      if (sd_take) begin
-        sd_v_q   <= 1'b1;
-        sd_st_q  <= SD_STAGE;
-        sd_job_q <= index_of(send_pick);
-        sd_tgt_q <= {TGT_W{1'b0}};
-      end else if (sd_v_q) begin
-        case (sd_st_q)
-          SD_STAGE: begin
-            if (!sd_skip) begin
-              sd_kind_q  <= tkind_q[sd_t];
-              sd_tok_q   <= stage_tok;
-              sd_vdata_q <= stage_vdata;
-              sd_st_q    <= SD_EMIT;
-            end else if (sd_tgt_q == TGT_LAST) begin
-              sd_st_q <= SD_CLEAR;
-            end else begin
-              sd_tgt_q <= sd_tgt_q + 1'b1;
-            end
-          end
-          SD_EMIT: begin
-            if (sd_load) begin
-              if (sd_tgt_q == TGT_LAST) sd_st_q <= SD_CLEAR;
-              else begin
-                sd_tgt_q <= sd_tgt_q + 1'b1;
-                sd_st_q  <= SD_STAGE;
-              end
-            end
-          end
-          SD_CLEAR: begin
-            if (sd_clear_load || !jflag_q[sd_job_q] || j_lost[sd_job_q]) sd_st_q <= SD_DRAIN;
-          end
-          default: begin
-            if (!rb_tok_valid) sd_v_q <= 1'b0;
-          end
-        endcase
-      end
-    end
-  end
-
-  // The array word is staged one cycle ahead so the encoder sees a register
-  always @(posedge clk) begin
-    if (sd_v_q && (sd_st_q == SD_STAGE) && !sd_skip) sd_word_q <= tacc_q[sd_t];
-    if (sd_load && (sd_kind_q == TG_ARRAY)) rb_rep_data <= {sd_chk, sd_word_q};
-  end
 
   // ==========================================================================
   // Jobs
@@ -715,7 +517,7 @@ module dw_sr_rbd (
             end
           end
           JS_FLAG: begin
-            if (!jflag_q[jx] || (tok_free && flagset_any && (flagset_job == jx[JOB_W-1:0])))
+            if (!jflag_q[jx] || (flagset_sent && (flagset_job == jx[JOB_W-1:0])))
               js_q[jx] <= JS_LOCK;
           end
           JS_LOCK: begin
@@ -782,7 +584,7 @@ module dw_sr_rbd (
       tk = tx[TGT_W-1:0];
       tb = {31'd0, jrow_q[tj][0]};
       ret_mask = ret_head[tb][SLOT_W+:TARGETS];
-      t_capture[tx] = ret_pop[tb] & own_v_q[tb] & (own_q[tb] == tj) & ret_mask[tk] & tv_q[tx];
+      t_capture[tx] = ret_pop[tb] & own_v[tb] & (own_q[tb] == tj) & ret_mask[tk] & tv_q[tx];
       t_slot[tx] = ret_head[tb][SLOT_W-1:0];
       nib_value = rd_value[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];
       nib_mask = rd_mask[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];

@@ -445,6 +445,10 @@ module tb_sh_port;
       a[17] = 1'b1;
       a[18+:ROW_W] = ROW_W'(row);
       inject(ET_PRIO, a, 2, 11, 1'b1);
+      inject(ET_PRIO, 24'(slot), 0, 9, 1'b1);
+      inject(ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 2, 7), 1, 70, 1'b1);
+      inject(ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 3, 1), 4, 50, 1'b1);
+      lost_pulses = 0;
       @(negedge clk);
       sr_sh_scrub_go = 1'b1;
       scrub_start = cycle;
@@ -487,6 +491,13 @@ module tb_sh_port;
       if (!saw_event(1'b1, ET_PRIO, a)) fail("no double-bit event for the row bounds");
       if (!saw_event(1'b1, ET_PRIO, 24'(row * SLOTS + slot)))
         fail("no double-bit event for the index entry");
+      if (!saw_event(1'b1, ET_PRIO, 24'(slot)))
+        fail("no double-bit event for the index entry found by the scrub");
+      if (!saw_event(1'b1, ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 2, 7)))
+        fail("no double-bit event for the meta word found by the scrub");
+      if (!saw_event(1'b1, ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 3, 1)))
+        fail("no double-bit event for the key word found by the scrub");
+      if (lost_pulses < 2) fail("no shadow-lost pulse for the records found by the scrub");
     end
 
     repair_pct = 0;

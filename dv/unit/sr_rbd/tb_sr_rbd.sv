@@ -10,6 +10,10 @@ module tb_sr_rbd;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int BANKS = 2;
   localparam int REBUILD_LIMIT = 850;
+
+  // Each row of a bank past the second waits for one more pass over a row,
+  // one read in each of 3 cycles out of 4 under full engine traffic
+  localparam int ROW_EXTRA = (4 * SLOTS + 2) / 3 + 32;
   localparam int READ_LATENCY = 2;
   localparam int REP_REACH = TOK_ENTRY_CYCLES + 2;
   localparam int REASONS = 1 << FLAG_REASON_W;
@@ -609,6 +613,32 @@ module tb_sr_rbd;
     wait_idle(20000, "concurrent");
     check_quiet("concurrent");
     $display("concurrent array rebuilds: worst %0d cycles so far", worst_cycles);
+
+    // More than two rows of one bank found together. The rows past the
+    // second are read in arrival order once a reader is free.
+    begin
+      int bank_rows[$];
+      for (int r = 0; r < ROWS && bank_rows.size() < 4; r += 2) bank_rows.push_back(r);
+      measure_limit = 1'b0;
+      for (int n = 3; n <= bank_rows.size(); n++) begin
+        worst_queued = 0;
+        for (int i = 0; i < n; i++)
+        to_send.push_back(array_ded(bank_rows[i], STAGES - 1 - i, (i + 5) % WORDS));
+        wait_idle(20000, "one bank");
+        check_quiet("one bank");
+        $display("%0d rows of one bank found together: last rebuilt after %0d cycles", n,
+                 worst_queued);
+        if (worst_queued > REBUILD_LIMIT + (n - 2) * ROW_EXTRA)
+          fail($sformatf(
+               "%0d rows of one bank took %0d cycles, over %0d",
+               n,
+               worst_queued,
+               REBUILD_LIMIT + (n - 2) * ROW_EXTRA
+               ));
+      end
+      worst_queued  = 0;
+      measure_limit = 1'b1;
+    end
 
     // Valid and action words beside array words
     to_send.push_back(valid_ded(ROWS - 1, VWORDS - 1));

@@ -1,0 +1,511 @@
+// ============================================================================
+// dw_sh_fix.v: placement table rebuild from the records
+// ============================================================================
+
+module dw_sh_fix (
+    clk,
+    rst_n,
+    mt_active,
+    pb_ded,
+    occ_ded,
+    pb_new,
+    occ_new,
+    ld_ded_any,
+    ld_ded_pos,
+    sc_ded,
+    sc_ded_pos,
+    map_ev_valid,
+    map_ev_ded,
+    map_ev_rid,
+    ue_sh_pi_wr_en,
+    ue_sh_pi_wr_pos,
+    ue_sh_pb_wr_en,
+    ue_sh_pb_wr_row,
+    ue_sh_map_en,
+    ue_sh_map_we,
+    ue_sh_map_rid,
+    ue_sh_occ_wr_en,
+    ue_sh_occ_wr_pos,
+    fs_req,
+    fs_addr,
+    fs_gnt,
+    fs_rd_valid,
+    fs_bank_busy,
+    rec_rd_addr,
+    rec_rd_meta,
+    rec_rd_ded,
+    fs_map_req,
+    fs_map_rid,
+    fs_map_data,
+    fs_map_gnt,
+    fs_pi_wr,
+    fs_pi_pos,
+    fs_pi_prio,
+    pb_fx_en,
+    pb_fx_row,
+    pb_fx_high,
+    pb_fx_low,
+    occ_fx_en,
+    occ_fx_word,
+    occ_fx_data
+);
+
+  `include "dw_acl_defs.vh"
+
+  localparam integer BANKS = 2;
+  localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
+  localparam integer OCC_BIT_W = $clog2(VAL_DATA_W);
+  localparam integer DEPTH_W = SH_ADDR_W + 1;
+  localparam [DEPTH_W-1:0] DEPTH_END = SH_BANK_DEPTH[DEPTH_W-1:0];
+  localparam [SLOT_W:0] ROW_END = SLOTS[SLOT_W:0];
+  localparam [SLOT_W:0] OCC_END = VAL_DATA_W[SLOT_W:0];
+
+  localparam integer FQ_DEPTH = 4;
+  localparam integer FQ_PTR_W = $clog2(FQ_DEPTH);
+  localparam integer FQ_IDX_W = (POS_W > RID_W) ? POS_W : RID_W;
+  localparam integer FQ_W = 2 + FQ_IDX_W;
+  localparam [1:0] FX_PI = 2'd0;
+  localparam [1:0] FX_PB = 2'd1;
+  localparam [1:0] FX_OCC = 2'd2;
+  localparam [1:0] FX_MAP = 2'd3;
+
+  localparam [2:0] FS_IDLE = 3'd0;
+  localparam [2:0] FS_READ = 3'd1;
+  localparam [2:0] FS_WRITE = 3'd2;
+  localparam [2:0] FS_MAP_WRITE = 3'd3;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+  input wire mt_active;
+
+  input wire [ROWS-1:0] pb_ded;
+  input wire [OCC_WORDS-1:0] occ_ded;
+  output reg [ROWS-1:0] pb_new;
+  output reg [OCC_WORDS-1:0] occ_new;
+  input wire ld_ded_any;
+  input wire [POS_W-1:0] ld_ded_pos;
+  input wire sc_ded;
+  input wire [POS_W-1:0] sc_ded_pos;
+  input wire map_ev_valid;
+  input wire map_ev_ded;
+  input wire [RID_W-1:0] map_ev_rid;
+
+  input wire ue_sh_pi_wr_en;
+  input wire [POS_W-1:0] ue_sh_pi_wr_pos;
+  input wire ue_sh_pb_wr_en;
+  input wire [ROW_W-1:0] ue_sh_pb_wr_row;
+  input wire ue_sh_map_en;
+  input wire ue_sh_map_we;
+  input wire [RID_W-1:0] ue_sh_map_rid;
+  input wire ue_sh_occ_wr_en;
+  // Only the word index of an occupancy write is needed
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [POS_W-1:0] ue_sh_occ_wr_pos;
+  /* verilator lint_restore */
+
+  output reg [BANKS-1:0] fs_req;
+  output reg [BANKS*SH_ADDR_W-1:0] fs_addr;
+  input wire [BANKS-1:0] fs_gnt;
+  input wire [BANKS-1:0] fs_rd_valid;
+  output wire [BANKS-1:0] fs_bank_busy;
+  input wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
+  input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
+  input wire [BANKS-1:0] rec_rd_ded;
+
+  output wire fs_map_req;
+  output wire [RID_W-1:0] fs_map_rid;
+  output wire [RM_DATA_W-1:0] fs_map_data;
+  input wire fs_map_gnt;
+
+  output wire fs_pi_wr;
+  output wire [POS_W-1:0] fs_pi_pos;
+  output wire [PRIO_W-1:0] fs_pi_prio;
+  output reg pb_fx_en;
+  output reg [ROW_W-1:0] pb_fx_row;
+  output reg [PRIO_W-1:0] pb_fx_high;
+  output reg [PRIO_W-1:0] pb_fx_low;
+  output reg occ_fx_en;
+  output reg [OCC_WORD_W-1:0] occ_fx_word;
+  output reg [VAL_DATA_W-1:0] occ_fx_data;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+
+  // Positions and addresses are formed wide and cut to size
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [SH_ADDR_W-1:0] rec_addr_of;
+    input [ROW_W-1:0] row;
+    input [SLOT_W-1:0] slot;
+    reg [SH_ADDR_W+ROW_W-1:0] base;
+    begin
+      base = ({{SH_ADDR_W{1'b0}}, row} >> 1) << SLOT_W;
+      rec_addr_of = base[SH_ADDR_W-1:0] | {{(SH_ADDR_W - SLOT_W) {1'b0}}, slot};
+    end
+  endfunction
+
+  function automatic [POS_W-1:0] pos_of;
+    input bank;
+    input [SH_ADDR_W-1:0] addr;
+    reg [POS_W+SH_ADDR_W-1:0] wide_pos;
+    begin
+      wide_pos = ((({{POS_W{1'b0}}, addr} >> SLOT_W) << 1) |
+                  {{(POS_W + SH_ADDR_W - 1) {1'b0}}, bank}) << SLOT_W;
+      pos_of = wide_pos[POS_W-1:0] | {{(POS_W - SLOT_W) {1'b0}}, addr[SLOT_W-1:0]};
+    end
+  endfunction
+  /* verilator lint_restore */
+
+  // A position's occupancy bit, as the engine keeps it: set for a valid rule,
+  // except in the odd row of a wide pair, whose rules sit at the even row
+  function automatic occ_of;
+    input [SH_META_W-1:0] meta;
+    input odd_row;
+    begin
+      occ_of = (meta[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) & ~(meta[SH_WIDE] & odd_row);
+    end
+  endfunction
+
+  // ==========================================================================
+  // Job queue
+  // ==========================================================================
+
+  reg [FQ_W-1:0] fq_q[0:FQ_DEPTH-1];
+  reg [FQ_DEPTH-1:0] fq_v_q;
+  reg [ROWS-1:0] pb_pend_q;
+  reg [OCC_WORDS-1:0] occ_pend_q;
+  reg fq_push;
+  reg [FQ_W-1:0] fq_push_data;
+  reg fq_pop;
+  reg fq_dup;
+  reg fq_free_any;
+  reg [FQ_PTR_W-1:0] fq_free;
+  reg fq_head_any;
+  reg [FQ_PTR_W-1:0] fq_head;
+  reg [FQ_IDX_W-1:0] pb_new_idx;
+  reg [FQ_IDX_W-1:0] occ_new_idx;
+  reg pb_new_any;
+  reg occ_new_any;
+
+  reg [2:0] fs_q;
+  reg [1:0] fs_kind_q;
+  reg [FQ_IDX_W-1:0] fs_idx_q;
+  integer i;
+
+  // One new job per cycle: a newly found word of the row bounds or the
+  // occupancy first, then the index and the map
+  always @(*) begin
+    pb_new = pb_ded & ~pb_pend_q;
+    occ_new = occ_ded & ~occ_pend_q;
+    pb_new_any = 1'b0;
+    occ_new_any = 1'b0;
+    pb_new_idx = {FQ_IDX_W{1'b0}};
+    occ_new_idx = {FQ_IDX_W{1'b0}};
+    for (i = ROWS - 1; i >= 0; i = i - 1) begin
+      if (pb_new[i]) begin
+        pb_new_any = 1'b1;
+        pb_new_idx = i[FQ_IDX_W-1:0];
+      end
+    end
+    for (i = OCC_WORDS - 1; i >= 0; i = i - 1) begin
+      if (occ_new[i]) begin
+        occ_new_any = 1'b1;
+        occ_new_idx = i[FQ_IDX_W-1:0];
+      end
+    end
+
+    fq_push_data = {FQ_W{1'b0}};
+    if (pb_new_any) fq_push_data = {FX_PB, pb_new_idx};
+    else if (occ_new_any) fq_push_data = {FX_OCC, occ_new_idx};
+    else if (ld_ded_any) fq_push_data = {FX_PI, {(FQ_IDX_W - POS_W) {1'b0}}, ld_ded_pos};
+    else if (sc_ded) fq_push_data = {FX_PI, {(FQ_IDX_W - POS_W) {1'b0}}, sc_ded_pos};
+    else if (map_ev_valid && map_ev_ded)
+      fq_push_data = {FX_MAP, {(FQ_IDX_W - RID_W) {1'b0}}, map_ev_rid};
+
+    fq_free_any = 1'b0;
+    fq_free = {FQ_PTR_W{1'b0}};
+    fq_head_any = 1'b0;
+    fq_head = {FQ_PTR_W{1'b0}};
+    fq_dup = (fs_q != FS_IDLE) && ({fs_kind_q, fs_idx_q} == fq_push_data);
+    for (i = FQ_DEPTH - 1; i >= 0; i = i - 1) begin
+      if (!fq_v_q[i]) begin
+        fq_free_any = 1'b1;
+        fq_free = i[FQ_PTR_W-1:0];
+      end else begin
+        fq_head_any = 1'b1;
+        fq_head = i[FQ_PTR_W-1:0];
+      end
+      if (fq_v_q[i] && (fq_q[i] == fq_push_data)) fq_dup = 1'b1;
+    end
+    fq_push = mt_active & fq_free_any & ~fq_dup &
+        (pb_new_any | occ_new_any | ld_ded_any | sc_ded | (map_ev_valid & map_ev_ded));
+    fq_pop = (fs_q == FS_IDLE) & fq_head_any & mt_active;
+  end
+
+  always @(posedge clk) begin
+    if (fq_push) fq_q[fq_free] <= fq_push_data;
+  end
+
+  // ==========================================================================
+  // Record reads of the job
+  // ==========================================================================
+
+  reg [BANKS-1:0] fs_banks_q;
+  reg [DEPTH_W-1:0] fs_issue_q[0:BANKS-1];
+  reg [DEPTH_W-1:0] fs_ret_q[0:BANKS-1];
+  reg fs_lost_q;
+  reg fs_drop_q;
+  reg fs_redo_q;
+  reg fs_found_q;
+  reg [POS_W-1:0] fs_found_pos_q;
+  reg fs_first_q;
+  reg [PRIO_W-1:0] fs_high_q;
+  reg [PRIO_W-1:0] fs_low_q;
+  reg [VAL_DATA_W-1:0] fs_occ_q;
+  reg [PRIO_W-1:0] fs_prio_q;
+
+  wire [ROW_W-1:0] fs_row;
+  wire [SLOT_W-1:0] fs_slot;
+  wire [SLOT_W-1:0] fs_base;
+  wire fs_restart;
+  wire [ROW_W-1:0] fs_occ_row;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OCC_WORD_W-1:0] fs_occ_shift;
+  /* verilator lint_restore */
+
+  assign fs_occ_shift = fs_idx_q[OCC_WORD_W-1:0] >> (SLOT_W - OCC_BIT_W);
+  assign fs_occ_row = fs_occ_shift[ROW_W-1:0];
+
+  assign fs_row = (fs_kind_q == FX_PB) ? fs_idx_q[ROW_W-1:0] :
+      ((fs_kind_q == FX_OCC) ? fs_occ_row :
+                               fs_idx_q[POS_W-1:SLOT_W]);
+  assign fs_slot = fs_idx_q[SLOT_W-1:0];
+  generate
+    if (SLOT_W > OCC_BIT_W) begin : g_occ_base
+      wire [SLOT_W-OCC_BIT_W-1:0] word_in_row;
+      assign word_in_row = fs_idx_q[SLOT_W-OCC_BIT_W-1:0];
+      assign fs_base = (fs_kind_q == FX_OCC) ? {word_in_row, {OCC_BIT_W{1'b0}}} : {SLOT_W{1'b0}};
+    end else begin : g_occ_row
+      assign fs_base = {SLOT_W{1'b0}};
+    end
+  endgenerate
+
+  // An engine write to the word under rebuild: the index, bounds and map
+  // entries are then whole and correct, while an occupancy write keeps the
+  // wrong bits of the word, so its sweep runs again once the reads in flight
+  // have returned
+  assign fs_restart = (fs_q == FS_READ) && (fs_kind_q == FX_OCC) && ue_sh_occ_wr_en &&
+      (ue_sh_occ_wr_pos[POS_W-1:OCC_BIT_W] == fs_idx_q[OCC_WORD_W-1:0]);
+
+  assign fs_bank_busy = {BANKS{fs_q == FS_READ}} & fs_banks_q;
+
+  reg [DEPTH_W-1:0] fs_need;
+  reg [BANKS-1:0] fs_ret;
+  reg fs_read_end;
+  reg [SH_META_W-1:0] ret_meta_b[0:BANKS-1];
+  reg [POS_W-1:0] ret_pos_b[0:BANKS-1];
+  reg [OCC_BIT_W-1:0] ret_slot_b[0:BANKS-1];
+  integer b;
+
+  always @(*) begin
+    case (fs_kind_q)
+      FX_PI:   fs_need = {{(DEPTH_W - 1) {1'b0}}, 1'b1};
+      FX_PB:   fs_need = {{(DEPTH_W - SLOT_W - 1) {1'b0}}, ROW_END};
+      FX_OCC:  fs_need = {{(DEPTH_W - SLOT_W - 1) {1'b0}}, OCC_END};
+      default: fs_need = DEPTH_END;
+    endcase
+    fs_req = {BANKS{1'b0}};
+    fs_addr = {(BANKS * SH_ADDR_W) {1'b0}};
+    fs_read_end = (fs_q == FS_READ);
+    for (b = 0; b < BANKS; b = b + 1) begin
+      fs_ret[b] = fs_rd_valid[b] & (fs_q == FS_READ);
+      if (fs_kind_q == FX_MAP) begin
+        fs_addr[b*SH_ADDR_W+:SH_ADDR_W] = fs_issue_q[b][SH_ADDR_W-1:0];
+      end else if (fs_kind_q == FX_PI) begin
+        fs_addr[b*SH_ADDR_W+:SH_ADDR_W] = rec_addr_of(fs_row, fs_slot);
+      end else begin
+        fs_addr[b*SH_ADDR_W+:SH_ADDR_W] = rec_addr_of(fs_row, fs_base + fs_issue_q[b][SLOT_W-1:0]);
+      end
+      fs_req[b] = (fs_q == FS_READ) & fs_banks_q[b] & (fs_issue_q[b] != fs_need);
+      if (fs_banks_q[b] && (fs_ret_q[b] != fs_need)) fs_read_end = 1'b0;
+      ret_meta_b[b] = rec_rd_meta[b*SH_META_W+:SH_META_W];
+      ret_pos_b[b]  = pos_of(b[0], rec_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]);
+      ret_slot_b[b] = fs_ret_q[b][OCC_BIT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Writes of the rebuilt word
+  // ==========================================================================
+
+  assign fs_map_req = (fs_q == FS_MAP_WRITE) & ~fs_lost_q & ~fs_drop_q;
+  assign fs_map_rid = fs_idx_q[RID_W-1:0];
+  assign fs_map_data = {fs_found_q, fs_found_pos_q};
+
+  // A lost record leaves the word as it is, still flagged
+  assign fs_pi_wr = (fs_q == FS_WRITE) & (fs_kind_q == FX_PI) & ~fs_lost_q & ~fs_drop_q;
+  assign fs_pi_pos = fs_idx_q[POS_W-1:0];
+  assign fs_pi_prio = fs_prio_q;
+
+  // ==========================================================================
+  // Sequencer
+  // ==========================================================================
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_v_q <= {FQ_DEPTH{1'b0}};
+      pb_pend_q <= {ROWS{1'b0}};
+      occ_pend_q <= {OCC_WORDS{1'b0}};
+      fs_q <= FS_IDLE;
+      fs_kind_q <= FX_PI;
+      fs_idx_q <= {FQ_IDX_W{1'b0}};
+      fs_banks_q <= {BANKS{1'b0}};
+      fs_lost_q <= 1'b0;
+      fs_drop_q <= 1'b0;
+      fs_redo_q <= 1'b0;
+      fs_found_q <= 1'b0;
+      fs_found_pos_q <= {POS_W{1'b0}};
+      fs_first_q <= 1'b0;
+      fs_high_q <= {PRIO_W{1'b0}};
+      fs_low_q <= {PRIO_W{1'b0}};
+      fs_occ_q <= {VAL_DATA_W{1'b0}};
+      fs_prio_q <= {PRIO_W{1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin
+        fs_issue_q[b] <= {DEPTH_W{1'b0}};
+        fs_ret_q[b]   <= {DEPTH_W{1'b0}};
+      end
+      pb_fx_en <= 1'b0;
+      pb_fx_row <= {ROW_W{1'b0}};
+      pb_fx_high <= {PRIO_W{1'b0}};
+      pb_fx_low <= {PRIO_W{1'b0}};
+      occ_fx_en <= 1'b0;
+      occ_fx_word <= {OCC_WORD_W{1'b0}};
+      occ_fx_data <= {VAL_DATA_W{1'b0}};
+    end else begin
+      pb_fx_en  <= 1'b0;
+      occ_fx_en <= 1'b0;
+
+      // Queue
+      if (fq_push) begin
+        fq_v_q[fq_free] <= 1'b1;
+        if (fq_push_data[FQ_W-1-:2] == FX_PB) pb_pend_q[fq_push_data[ROW_W-1:0]] <= 1'b1;
+        if (fq_push_data[FQ_W-1-:2] == FX_OCC) occ_pend_q[fq_push_data[OCC_WORD_W-1:0]] <= 1'b1;
+      end
+      if (fq_pop) fq_v_q[fq_head] <= 1'b0;
+
+      case (fs_q)
+        FS_IDLE: begin
+          if (fq_head_any && mt_active) begin
+            fs_kind_q  <= fq_q[fq_head][FQ_W-1-:2];
+            fs_idx_q   <= fq_q[fq_head][FQ_IDX_W-1:0];
+            fs_lost_q  <= 1'b0;
+            fs_drop_q  <= 1'b0;
+            fs_redo_q  <= 1'b0;
+            fs_found_q <= 1'b0;
+            fs_first_q <= 1'b1;
+            fs_high_q  <= {PRIO_W{1'b0}};
+            fs_low_q   <= {PRIO_W{1'b0}};
+            fs_occ_q   <= {VAL_DATA_W{1'b0}};
+            for (b = 0; b < BANKS; b = b + 1) begin
+              fs_issue_q[b] <= {DEPTH_W{1'b0}};
+              fs_ret_q[b]   <= {DEPTH_W{1'b0}};
+            end
+            case (fq_q[fq_head][FQ_W-1-:2])
+              FX_MAP: fs_banks_q <= 2'b11;
+              FX_PB: fs_banks_q <= {fq_q[fq_head][0], ~fq_q[fq_head][0]};
+              FX_OCC:
+              fs_banks_q <= {fq_q[fq_head][SLOT_W-OCC_BIT_W], ~fq_q[fq_head][SLOT_W-OCC_BIT_W]};
+              default: fs_banks_q <= {fq_q[fq_head][SLOT_W], ~fq_q[fq_head][SLOT_W]};
+            endcase
+            fs_q <= FS_READ;
+          end
+        end
+        FS_READ: begin
+          for (b = 0; b < BANKS; b = b + 1) begin
+            if (fs_gnt[b]) fs_issue_q[b] <= fs_issue_q[b] + 1'b1;
+            if (fs_ret[b]) fs_ret_q[b] <= fs_ret_q[b] + 1'b1;
+          end
+          if (fs_restart) fs_redo_q <= 1'b1;
+          if (fs_read_end && (fs_redo_q || fs_restart)) begin
+            for (b = 0; b < BANKS; b = b + 1) begin
+              fs_issue_q[b] <= {DEPTH_W{1'b0}};
+              fs_ret_q[b]   <= {DEPTH_W{1'b0}};
+            end
+            fs_redo_q  <= 1'b0;
+            fs_lost_q  <= 1'b0;
+            fs_first_q <= 1'b1;
+            fs_occ_q   <= {VAL_DATA_W{1'b0}};
+          end else if (fs_read_end) begin
+            fs_q <= (fs_kind_q == FX_MAP) ? FS_MAP_WRITE : FS_WRITE;
+          end
+          for (b = 0; b < BANKS; b = b + 1) begin
+            if (fs_ret[b]) begin
+              if (rec_rd_ded[b]) fs_lost_q <= 1'b1;
+              case (fs_kind_q)
+                FX_PI: fs_prio_q <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
+                FX_PB: begin
+                  if (occ_of(ret_meta_b[b], fs_row[0])) begin
+                    if (fs_first_q) fs_high_q <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
+                    fs_first_q <= 1'b0;
+                    fs_low_q   <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
+                  end
+                end
+                FX_OCC: begin
+                  fs_occ_q[ret_slot_b[b]] <= occ_of(ret_meta_b[b], fs_row[0]);
+                end
+                default: begin
+                  if ((ret_meta_b[b][SH_RID_LSB+:RID_W] == fs_idx_q[RID_W-1:0]) &&
+                      (ret_meta_b[b][SH_STATE_LSB+:SH_STATE_W] == SH_VALID) &&
+                      ((b == 0) || !ret_meta_b[b][SH_WIDE])) begin
+                    fs_found_q <= 1'b1;
+                    fs_found_pos_q <= ret_pos_b[b];
+                  end
+                end
+              endcase
+            end
+          end
+        end
+        FS_WRITE: begin
+          if (!fs_lost_q && !fs_drop_q) begin
+            if (fs_kind_q == FX_PB) begin
+              pb_fx_en   <= 1'b1;
+              pb_fx_row  <= fs_idx_q[ROW_W-1:0];
+              pb_fx_high <= fs_high_q;
+              pb_fx_low  <= fs_low_q;
+            end else if (fs_kind_q == FX_OCC) begin
+              occ_fx_en   <= 1'b1;
+              occ_fx_word <= fs_idx_q[OCC_WORD_W-1:0];
+              occ_fx_data <= fs_occ_q;
+            end
+          end
+          if (fs_kind_q == FX_PB) pb_pend_q[fs_idx_q[ROW_W-1:0]] <= 1'b0;
+          if (fs_kind_q == FX_OCC) occ_pend_q[fs_idx_q[OCC_WORD_W-1:0]] <= 1'b0;
+          fs_q <= FS_IDLE;
+        end
+        default: begin
+          if (fs_lost_q || fs_drop_q || fs_map_gnt) fs_q <= FS_IDLE;
+        end
+      endcase
+
+      // Engine writes that make a rebuild unnecessary
+      if (fs_q != FS_IDLE) begin
+        if ((fs_kind_q == FX_PI) && ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == fs_idx_q[POS_W-1:0]))
+          fs_drop_q <= 1'b1;
+        if ((fs_kind_q == FX_PB) && ue_sh_pb_wr_en && (ue_sh_pb_wr_row == fs_idx_q[ROW_W-1:0]))
+          fs_drop_q <= 1'b1;
+        if ((fs_kind_q == FX_MAP) && ue_sh_map_en && ue_sh_map_we &&
+            (ue_sh_map_rid == fs_idx_q[RID_W-1:0]))
+          fs_drop_q <= 1'b1;
+      end
+    end
+  end
+
+endmodule
