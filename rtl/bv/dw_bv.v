@@ -348,7 +348,7 @@ module dw_bv (
   assign bv_out_side = bv_side_q[BV_LATENCY-1];
 
   // ==========================================================================
-  // Error events, lowest row first
+  // Error events, rows taken in round-robin order
   // ==========================================================================
 
   localparam integer BV_REC_W = 1 + 1 + STAGE_W + WORD_W + ARR_CHK_W + 1;
@@ -362,7 +362,20 @@ module dw_bv (
   wire [BV_REC_W-1:0] bv_pick;
   wire [ROW_W-1:0] bv_pick_row;
 
-  assign bv_first = bv_row_ev_valid & (~bv_row_ev_valid + BV_ROW_ONE);
+  reg [ROWS-1:0] bv_after_q;
+  wire [ROWS-1:0] bv_cand_after;
+  wire [ROWS-1:0] bv_first_after;
+  wire [ROWS-1:0] bv_first_any;
+
+  assign bv_cand_after = bv_row_ev_valid & bv_after_q;
+  assign bv_first_after = bv_cand_after & (~bv_cand_after + BV_ROW_ONE);
+  assign bv_first_any = bv_row_ev_valid & (~bv_row_ev_valid + BV_ROW_ONE);
+  assign bv_first = (|bv_cand_after) ? bv_first_after : bv_first_any;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bv_after_q <= {ROWS{1'b1}};
+    else if (|bv_row_ev_valid) bv_after_q <= ~(bv_first | (bv_first - BV_ROW_ONE));
+  end
 
   genvar field;
   genvar bit_index;

@@ -68,7 +68,7 @@ module dw_bv_row (
   output wire [SLOTS-1:0] bv_row_vec;
   output wire bv_row_ded;
 
-  // error event, lowest stage first, valid matrix ahead of stage 0
+  // error event of the row, stages taken in round-robin order
   output reg bv_row_ev_valid_q;
   output reg bv_row_ev_valid_table_q;
   output reg bv_row_ev_ded_q;
@@ -262,8 +262,24 @@ module dw_bv_row (
   wire [BV_CANDIDATES*BV_REC_W-1:0] bv_rec;
   wire [BV_REC_W-1:0] bv_pick;
 
-  assign bv_cand  = {bv_ev_valid, bv_vev_valid};
-  assign bv_first = bv_cand & (~bv_cand + BV_CAND_ONE);
+  // Round robin: the search starts after the candidate taken last, so a
+  // word that every lookup reads cannot hide the errors of other stages.
+  reg [BV_CANDIDATES-1:0] bv_after_q;
+  wire [BV_CANDIDATES-1:0] bv_cand_after;
+  wire [BV_CANDIDATES-1:0] bv_first_after;
+  wire [BV_CANDIDATES-1:0] bv_first_any;
+
+  assign bv_cand = {bv_ev_valid, bv_vev_valid};
+  assign bv_cand_after = bv_cand & bv_after_q;
+  assign bv_first_after = bv_cand_after & (~bv_cand_after + BV_CAND_ONE);
+  assign bv_first_any = bv_cand & (~bv_cand + BV_CAND_ONE);
+  assign bv_first = (|bv_cand_after) ? bv_first_after : bv_first_any;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bv_after_q <= {BV_CANDIDATES{1'b1}};
+    else if (|bv_cand) bv_after_q <= ~(bv_first | (bv_first - BV_CAND_ONE));
+  end
+
   wire [WORD_W-1:0] bv_vev_word_wide;
   wire [ARR_CHK_W-1:0] bv_vev_syn_wide;
 

@@ -91,6 +91,7 @@ module dw_bv_stage (
   reg [ARR_CHK_W-1:0] bv_check_rd_s1;
 
   wire [SLOTS-1:0] bv_raw_s1;
+  wire [SLOTS-1:0] bv_read_s1;
   wire [SLOTS-1:0] bv_fixed_s1;
   wire [ARR_CHK_W-1:0] bv_syndrome_s1;
   wire bv_sec_s1;
@@ -131,46 +132,169 @@ module dw_bv_stage (
   wire bv_wr_bit_s0;
   wire bv_wr_word_s0;
   wire bv_bit_value_s0;
-  wire bv_inj_op_s1;
-  wire [ARR_CW_W-1:0] bv_inj_flip_s1;
-  wire bv_inj_wr_s1;
-  wire bv_inj_en0_s1;
-  wire bv_inj_en1_s1;
-  wire bv_wr_en;
-  wire [WORD_W-1:0] bv_wr_addr;
-  wire [SLOT_W-1:0] bv_wr_index0;
-  wire bv_wr_en0;
-  wire bv_wr_value0;
-  wire bv_wr_en1;
+  wire bv_port_busy_s0;
+  wire [SLOT_W-1:0] bv_wr_slot_s0;
 
   assign bv_wr_bit_s0 = bv_col_op_s0 | bv_colrv_op_s0 |
       (bv_secwb_op_s0 & (|bv_bit0_hot_s0[SLOTS-1:0]));
   assign bv_wr_word_s0 = bv_rep_op_s0 | bv_init_op_s0;
   assign bv_bit_value_s0 = (bv_col_op_s0 | bv_colrv_op_s0) ? bv_new_s0 : bv_flag_s0;
+  assign bv_port_busy_s0 = bv_wr_bit_s0 | bv_wr_word_s0;
+  assign bv_wr_slot_s0 = bv_bit0_s0[SLOT_W-1:0];
 
-  // An injection reads its word in its own slot and writes the flipped bits
-  // one cycle later, in the write cycle of the next slot. The next slot must
-  // carry no write to this stage; if it does, that write wins the port.
-  assign bv_inj_op_s1 = (bv_op_s1 == BV_OP_INJ) & (bv_tgt_s1 == bv_stage_index);
-  assign bv_inj_flip_s1 = (BV_CW_ONE << bv_bit0_s1) ^
-      ({ARR_CW_W{bv_flag_s1}} & (BV_CW_ONE << bv_bit1_s1));
-  assign bv_inj_wr_s1 = bv_inj_op_s1 & (|bv_inj_flip_s1[SLOTS-1:0]) &
-      ~(bv_wr_bit_s0 | bv_wr_word_s0);
-
-  // Data bits of the flip, two equal bits cancelling
+  // Injection flips, two equal bits cancelling
   localparam [WB_BIT_W-1:0] BV_FIRST_CHECK_BIT = SLOTS[WB_BIT_W-1:0];
 
-  assign bv_inj_en0_s1 = (bv_bit0_s1 < BV_FIRST_CHECK_BIT) &
-      ~(bv_flag_s1 & (bv_bit1_s1 == bv_bit0_s1));
-  assign bv_inj_en1_s1 = bv_flag_s1 & (bv_bit1_s1 < BV_FIRST_CHECK_BIT) &
-      (bv_bit1_s1 != bv_bit0_s1);
+  wire bv_inj_op_s1;
+  wire [ARR_CHK_W-1:0] bv_inj_check_s1;
+  wire bv_inj_en0_s1;
+  wire bv_inj_en1_s1;
+  wire bv_inj_data_s1;
+  wire [SLOT_W-1:0] bv_inj_slot0_s1;
+  wire [SLOT_W-1:0] bv_inj_slot1_s1;
+  wire bv_inj_value0_s1;
+  wire bv_inj_value1_s1;
 
-  assign bv_wr_en = bv_wr_bit_s0 | bv_wr_word_s0 | bv_inj_wr_s1;
-  assign bv_wr_addr = bv_inj_wr_s1 ? bv_word_s1 : bv_word_s0;
-  assign bv_wr_index0 = bv_inj_wr_s1 ? bv_bit0_s1[SLOT_W-1:0] : bv_bit0_s0[SLOT_W-1:0];
-  assign bv_wr_en0 = bv_inj_wr_s1 ? bv_inj_en0_s1 : bv_wr_bit_s0;
-  assign bv_wr_value0 = bv_inj_wr_s1 ? ~bv_raw_s1[bv_bit0_s1[SLOT_W-1:0]] : bv_bit_value_s0;
-  assign bv_wr_en1 = bv_inj_wr_s1 & bv_inj_en1_s1;
+  assign bv_inj_op_s1 = (bv_op_s1 == BV_OP_INJ) & (bv_tgt_s1 == bv_stage_index);
+  genvar check_bit;
+  generate
+    for (check_bit = 0; check_bit < ARR_CHK_W; check_bit = check_bit + 1) begin : g_inj_check
+      localparam integer CODE_INDEX = SLOTS + check_bit;
+      localparam [WB_BIT_W-1:0] CODE_BIT = CODE_INDEX[WB_BIT_W-1:0];
+      assign bv_inj_check_s1[check_bit] = (bv_bit0_s1 == CODE_BIT) ^
+          (bv_flag_s1 & (bv_bit1_s1 == CODE_BIT));
+    end
+  endgenerate
+  assign bv_inj_en0_s1 = bv_inj_op_s1 & (bv_bit0_s1 < BV_FIRST_CHECK_BIT) &
+      ~(bv_flag_s1 & (bv_bit1_s1 == bv_bit0_s1));
+  assign bv_inj_en1_s1 = bv_inj_op_s1 & bv_flag_s1 & (bv_bit1_s1 < BV_FIRST_CHECK_BIT) &
+      (bv_bit1_s1 != bv_bit0_s1);
+  assign bv_inj_data_s1 = bv_inj_en0_s1 | bv_inj_en1_s1;
+  assign bv_inj_slot0_s1 = bv_bit0_s1[SLOT_W-1:0];
+  assign bv_inj_slot1_s1 = bv_bit1_s1[SLOT_W-1:0];
+  assign bv_inj_value0_s1 = ~bv_read_s1[bv_inj_slot0_s1];
+  assign bv_inj_value1_s1 = ~bv_read_s1[bv_inj_slot1_s1];
+
+  // Deferred injection. An injection writes its data flips one cycle after
+  // its read. When a write of a later slot holds the port in that cycle, the
+  // flips wait here for the first free cycle, and reads of the word take
+  // them from here. A later write of a flipped bit or of the whole word
+  // replaces them, as slot order requires.
+  reg bv_def_valid_q;
+  reg [WORD_W-1:0] bv_def_word_q;
+  reg [SLOT_W-1:0] bv_def_slot0_q;
+  reg bv_def_en0_q;
+  reg bv_def_value0_q;
+  reg [SLOT_W-1:0] bv_def_slot1_q;
+  reg bv_def_en1_q;
+  reg bv_def_value1_q;
+
+  wire bv_def_go;
+  wire bv_inj_go;
+  wire bv_inj_defer;
+  wire bv_def_keep;
+  wire bv_def_src_inj;
+  wire [WORD_W-1:0] bv_def_word_in;
+  wire [SLOT_W-1:0] bv_def_slot0_in;
+  wire bv_def_en0_in;
+  wire bv_def_value0_in;
+  wire [SLOT_W-1:0] bv_def_slot1_in;
+  wire bv_def_en1_in;
+  wire bv_def_value1_in;
+  wire bv_later_word;
+  wire bv_def_en0_next;
+  wire bv_def_en1_next;
+
+  // Port order: this slot's write, then the deferred flips, then the
+  // injection of the slot before
+  assign bv_def_go = bv_def_valid_q & ~bv_port_busy_s0;
+  assign bv_inj_go = bv_inj_data_s1 & ~bv_port_busy_s0 & ~bv_def_valid_q;
+  assign bv_inj_defer = bv_inj_data_s1 & ~bv_inj_go & (~bv_def_valid_q | bv_def_go);
+  assign bv_def_keep = bv_def_valid_q & ~bv_def_go;
+
+  assign bv_def_src_inj = bv_inj_defer;
+  assign bv_def_word_in = bv_def_src_inj ? bv_word_s1 : bv_def_word_q;
+  assign bv_def_slot0_in = bv_def_src_inj ? bv_inj_slot0_s1 : bv_def_slot0_q;
+  assign bv_def_en0_in = bv_def_src_inj ? bv_inj_en0_s1 : bv_def_en0_q;
+  assign bv_def_value0_in = bv_def_src_inj ? bv_inj_value0_s1 : bv_def_value0_q;
+  assign bv_def_slot1_in = bv_def_src_inj ? bv_inj_slot1_s1 : bv_def_slot1_q;
+  assign bv_def_en1_in = bv_def_src_inj ? bv_inj_en1_s1 : bv_def_en1_q;
+  assign bv_def_value1_in = bv_def_src_inj ? bv_inj_value1_s1 : bv_def_value1_q;
+
+  assign bv_later_word = bv_word_s0 == bv_def_word_in;
+  assign bv_def_en0_next = bv_def_en0_in & ~(bv_later_word &
+      (bv_wr_word_s0 | (bv_wr_bit_s0 & (bv_wr_slot_s0 == bv_def_slot0_in))));
+  assign bv_def_en1_next = bv_def_en1_in & ~(bv_later_word &
+      (bv_wr_word_s0 | (bv_wr_bit_s0 & (bv_wr_slot_s0 == bv_def_slot1_in))));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bv_def_valid_q <= 1'b0;
+    else bv_def_valid_q <= (bv_def_src_inj | bv_def_keep) & (bv_def_en0_next | bv_def_en1_next);
+  end
+
+  always @(posedge clk) begin
+    bv_def_word_q   <= bv_def_word_in;
+    bv_def_slot0_q  <= bv_def_slot0_in;
+    bv_def_en0_q    <= bv_def_en0_next;
+    bv_def_value0_q <= bv_def_value0_in;
+    bv_def_slot1_q  <= bv_def_slot1_in;
+    bv_def_en1_q    <= bv_def_en1_next;
+    bv_def_value1_q <= bv_def_value1_in;
+  end
+
+  // Write mux
+  wire bv_wr_en;
+  wire [WORD_W-1:0] bv_wr_addr;
+  wire [SLOT_W-1:0] bv_wr_index0;
+  wire bv_wr_en0;
+  wire bv_wr_value0;
+  wire [SLOT_W-1:0] bv_wr_index1;
+  wire bv_wr_en1;
+  wire bv_wr_value1;
+
+  assign bv_wr_en = bv_port_busy_s0 | bv_def_go | bv_inj_go;
+  assign bv_wr_addr = bv_def_go ? bv_def_word_q : (bv_inj_go ? bv_word_s1 : bv_word_s0);
+  assign bv_wr_index0 = bv_def_go ? bv_def_slot0_q : (bv_inj_go ? bv_inj_slot0_s1 : bv_wr_slot_s0);
+  assign bv_wr_en0 = bv_def_go ? bv_def_en0_q : (bv_inj_go ? bv_inj_en0_s1 : bv_wr_bit_s0);
+  assign bv_wr_value0 = bv_def_go ? bv_def_value0_q :
+      (bv_inj_go ? bv_inj_value0_s1 : bv_bit_value_s0);
+  assign bv_wr_index1 = bv_def_go ? bv_def_slot1_q : bv_inj_slot1_s1;
+  assign bv_wr_en1 = bv_def_go ? bv_def_en1_q : (bv_inj_go & bv_inj_en1_s1);
+  assign bv_wr_value1 = bv_def_go ? bv_def_value1_q : bv_inj_value1_s1;
+
+  // Flips a read of this slot must see: those of the injection in the slot
+  // before, which are not yet in the macro, or else the deferred ones
+  reg bv_patch_en0_s1;
+  reg [SLOT_W-1:0] bv_patch_slot0_s1;
+  reg bv_patch_value0_s1;
+  reg bv_patch_en1_s1;
+  reg [SLOT_W-1:0] bv_patch_slot1_s1;
+  reg bv_patch_value1_s1;
+
+  wire bv_patch_inj_s0;
+  wire bv_patch_def_s0;
+
+  assign bv_patch_inj_s0 = bv_inj_data_s1 & (bv_word_s1 == bv_rd_addr_s0);
+  assign bv_patch_def_s0 = bv_def_valid_q & (bv_def_word_q == bv_rd_addr_s0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bv_patch_en0_s1 <= 1'b0;
+      bv_patch_en1_s1 <= 1'b0;
+    end else if (bv_rd_en_s0) begin
+      bv_patch_en0_s1 <= bv_patch_inj_s0 ? bv_inj_en0_s1 : (bv_patch_def_s0 & bv_def_en0_q);
+      bv_patch_en1_s1 <= bv_patch_inj_s0 ? bv_inj_en1_s1 : (bv_patch_def_s0 & bv_def_en1_q);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bv_rd_en_s0) begin
+      bv_patch_slot0_s1  <= bv_patch_inj_s0 ? bv_inj_slot0_s1 : bv_def_slot0_q;
+      bv_patch_value0_s1 <= bv_patch_inj_s0 ? bv_inj_value0_s1 : bv_def_value0_q;
+      bv_patch_slot1_s1  <= bv_patch_inj_s0 ? bv_inj_slot1_s1 : bv_def_slot1_q;
+      bv_patch_value1_s1 <= bv_patch_inj_s0 ? bv_inj_value1_s1 : bv_def_value1_q;
+    end
+  end
 
   // Compact write registers. A whole-word write takes the repair word, which
   // the sender still holds, or zero.
@@ -197,9 +321,9 @@ module dw_bv_stage (
     bv_wr_index0_q <= bv_wr_index0;
     bv_wr_en0_q    <= bv_wr_en0;
     bv_wr_value0_q <= bv_wr_value0;
-    bv_wr_index1_q <= bv_bit1_s1[SLOT_W-1:0];
+    bv_wr_index1_q <= bv_wr_index1;
     bv_wr_en1_q    <= bv_wr_en1;
-    bv_wr_value1_q <= ~bv_raw_s1[bv_bit1_s1[SLOT_W-1:0]];
+    bv_wr_value1_q <= bv_wr_value1;
   end
 
   // Mask and data expansion on the macro side, from predecoded index halves
@@ -257,6 +381,31 @@ module dw_bv_stage (
       .wr_mask(bv_wr_mask)
   );
 
+  // Read patch from the same predecoded halves
+  wire [ BV_LOW_N-1:0] bv_patch_low0_hot;
+  wire [BV_HIGH_N-1:0] bv_patch_high0_hot;
+  wire [ BV_LOW_N-1:0] bv_patch_low1_hot;
+  wire [BV_HIGH_N-1:0] bv_patch_high1_hot;
+
+  assign bv_patch_low0_hot = BV_LOW_ONE << bv_patch_slot0_s1[BV_LOW_W-1:0];
+  assign bv_patch_high0_hot = {BV_HIGH_N{bv_patch_en0_s1}} &
+      (BV_HIGH_ONE << bv_patch_slot0_s1[SLOT_W-1:BV_LOW_W]);
+  assign bv_patch_low1_hot = BV_LOW_ONE << bv_patch_slot1_s1[BV_LOW_W-1:0];
+  assign bv_patch_high1_hot = {BV_HIGH_N{bv_patch_en1_s1}} &
+      (BV_HIGH_ONE << bv_patch_slot1_s1[SLOT_W-1:BV_LOW_W]);
+
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_patch_bit
+      wire bv_hit0;
+      wire bv_hit1;
+
+      assign bv_hit0 = bv_patch_low0_hot[slot%BV_LOW_N] & bv_patch_high0_hot[slot/BV_LOW_N];
+      assign bv_hit1 = bv_patch_low1_hot[slot%BV_LOW_N] & bv_patch_high1_hot[slot/BV_LOW_N];
+      assign bv_read_s1[slot] = bv_hit0 ? bv_patch_value0_s1 :
+          (bv_hit1 ? bv_patch_value1_s1 : bv_raw_s1[slot]);
+    end
+  endgenerate
+
   // ==========================================================================
   // Check bits
   // ==========================================================================
@@ -274,7 +423,7 @@ module dw_bv_stage (
   assign bv_colrv_op_s1 = (bv_op_s1 == BV_OP_COLRV);
   assign bv_old_bit_s1 = bv_fixed_s1[bv_bit0_s1[SLOT_W-1:0]];
   assign bv_pend_en_s1 = (bv_colrv_op_s1 & (bv_new_s1 ^ bv_old_bit_s1)) | bv_inj_op_s1;
-  assign bv_pend_delta_s1 = bv_colrv_op_s1 ? bv_column_s1 : bv_inj_flip_s1[ARR_CW_W-1:SLOTS];
+  assign bv_pend_delta_s1 = bv_colrv_op_s1 ? bv_column_s1 : bv_inj_check_s1;
 
   genvar word;
   generate
@@ -343,7 +492,7 @@ module dw_bv_stage (
   dw_secded_dec #(
       .DATA_W(SLOTS)
   ) u_dec (
-      .data_in     (bv_raw_s1),
+      .data_in     (bv_read_s1),
       .check_in    (bv_check_rd_s1),
       .data_out    (bv_fixed_s1),
       .syndrome    (bv_syndrome_s1),
@@ -381,7 +530,7 @@ module dw_bv_stage (
       (bv_syndrome_s1[BV_HAMMING_W-1:0] == {BV_HAMMING_W{1'b0}});
 
   assign bv_report_s1 = bv_lk_s1 | (bv_op_s1 == BV_OP_SCRUB) | bv_colrv_op_s1;
-  assign bv_value_s1 = (|(bv_fixed_s1 & ~bv_raw_s1)) | (|(bv_check_fix_s1 & ~bv_check_rd_s1));
+  assign bv_value_s1 = (|(bv_fixed_s1 & ~bv_read_s1)) | (|(bv_check_fix_s1 & ~bv_check_rd_s1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bv_ev_valid_s2 <= 1'b0;

@@ -73,10 +73,9 @@ module dw_bv_chk (
   assert property (@(posedge clk) disable iff (!rst_n) needs_bubble |-> !lookup)
   else $error("token kind %0d that reads the array arrived beside a lookup", kind);
 
-  // An injection writes its flipped bits in the next slot's write cycle
-  a_inj_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) array_inj_q |-> !lookup && !writes_array)
-  else $error("slot after an array injection carries a lookup or an array write");
+  // Writes may follow an injection at once, and the stage defers its flips
+  c_inj_then_write :
+  cover property (@(posedge clk) disable iff (!rst_n) array_inj_q && writes_array);
 
   a_idle_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !bv_init_done |-> !lookup && kind == TK_NONE)
@@ -133,23 +132,45 @@ module dw_bv_chk (
   else $error("repair word changed while its token was in the array");
 
   // ==========================================================================
-  // Error events: one per cycle, lowest row first
+  // Error events: one per cycle, rows taken in round-robin order
   // ==========================================================================
 
-  function automatic int lowest(logic [ROWS-1:0] rows);
-    for (int r = 0; r < ROWS; r++) if (rows[r]) return r;
-    return 0;
-  endfunction
+  // Consecutive cycles in which a row offered an event and another row was
+  // taken. Round robin bounds the run below the row count.
+  int unsigned lost_run[ROWS];
+  logic [ROWS-1:0] row_ev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) row_ev_q <= '0;
+    else row_ev_q <= bv_row_ev_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < ROWS; r++) lost_run[r] <= 0;
+    end else begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (bv_err_valid && row_ev_q[r] && int'(bv_err_row) != r) lost_run[r] <= lost_run[r] + 1;
+        else lost_run[r] <= 0;
+      end
+    end
+  end
 
   a_event_kept :
   assert property (@(posedge clk) disable iff (!rst_n) bv_err_valid == $past(|bv_row_ev_valid))
   else $error("a cycle with row events gave no array event, or the reverse");
 
   a_event_row :
-  assert property (@(posedge clk) disable iff (!rst_n) bv_err_valid |-> int'(bv_err_row) == lowest(
-      $past(bv_row_ev_valid)
-  ))
-  else $error("array event is not from the lowest row with an event");
+  assert property (@(posedge clk) disable iff (!rst_n) bv_err_valid |-> row_ev_q[bv_err_row])
+  else $error("array event taken from a row that offered none");
+
+  generate
+    for (genvar r = 0; r < ROWS; r++) begin : g_fair
+      a_event_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) lost_run[r] < ROWS)
+      else $error("row %0d offered an event in %0d cycles in a row without being taken", r, ROWS);
+    end
+  endgenerate
 
   a_event_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

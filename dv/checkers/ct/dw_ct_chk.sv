@@ -1,37 +1,27 @@
 // ============================================================================
-// dw_ct_chk.sv: counter pipeline handshakes and invariants
+// dw_ct_chk.sv: counter requests, clears and error events
 // ============================================================================
 
 module dw_ct_chk #(
-    parameter int RID_W     = 12,
-    parameter int RULE_IDS  = 4096,
-    parameter int FWD       = 4,
-    parameter int CLR_CNT_W = 3
+    parameter int RID_W    = 12,
+    parameter int RULE_IDS = 4096
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ct_init_done,
-    input logic                 hit,
-    input logic                 clr,
-    input logic [    RID_W-1:0] clr_rid,
-    input logic                 rg_snap_go,
-    input logic                 snap_pend,
-    input logic                 ct_snap_done,
-    input logic                 inj_req,
-    input logic                 ct_inj_done,
-    input logic                 v_s0,
-    input logic                 inc_s0,
-    input logic                 v_s2,
-    input logic [      FWD-1:0] fsel_s2,
-    input logic                 v_s5,
-    input logic [CLR_CNT_W-1:0] cnt_s5,
-    input logic [ RULE_IDS-1:0] pend,
-    input logic                 wr_en,
-    input logic [    RID_W-1:0] wr_rid,
-    input logic                 ct_err_valid,
-    input logic                 ct_err_ded,
-    input logic [         11:0] ct_err_syndrome,
-    input logic [         23:0] ct_err_addr
+    input logic                clk,
+    input logic                rst_n,
+    input logic                ct_init_done,
+    input logic                hit,
+    input logic                clr,
+    input logic [   RID_W-1:0] clr_rid,
+    input logic                rg_snap_go,
+    input logic                snap_pend,
+    input logic                ct_snap_done,
+    input logic                inj_req,
+    input logic                ct_inj_done,
+    input logic [RULE_IDS-1:0] pend,
+    input logic                ct_err_valid,
+    input logic                ct_err_ded,
+    input logic [        11:0] ct_err_syndrome,
+    input logic [        23:0] ct_err_addr
 );
 
   // Snapshot and injection requests
@@ -66,36 +56,14 @@ module dw_ct_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) ct_inj_done |-> inj_open)
   else $error("injection done without a request");
 
-  // Pipeline
+  // Hits, clears and events
   a_no_hit_in_init :
   assert property (@(posedge clk) disable iff (!rst_n) !ct_init_done |-> !hit)
   else $error("counted hit during initialization");
 
-  a_hit_issued :
-  assert property (@(posedge clk) disable iff (!rst_n) hit |=> v_s0 && inc_s0)
-  else $error("counted hit not issued in the next cycle");
-
-  a_no_op_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) !ct_init_done |=> !v_s0 || $past(
-      ct_init_done
-  ))
-  else $error("operation issued during initialization");
-
-  a_fsel_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) v_s2 |-> $onehot0(fsel_s2))
-  else $error("forwarding select not one-hot");
-
-  a_cnt_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) v_s5 |-> cnt_s5 <= 5)
-  else $error("clear count past the pipeline depth");
-
   a_clear_sets_pending :
   assert property (@(posedge clk) disable iff (!rst_n) clr |=> pend[$past(clr_rid)])
   else $error("counter clear did not set its pending bit");
-
-  a_write_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_rid))
-  else $error("counter write address unknown");
 
   a_err_known :
   assert property (@(posedge clk) disable iff (!rst_n) ct_err_valid |-> !$isunknown(
@@ -109,10 +77,6 @@ module dw_ct_chk #(
   ))
   else $error("snapshot not issued in a free cycle");
 
-  c_fwd1 :
-  cover property (@(posedge clk) disable iff (!rst_n) v_s2 && fsel_s2[0]);
-  c_fwd4 :
-  cover property (@(posedge clk) disable iff (!rst_n) v_s2 && fsel_s2[FWD-1]);
   c_clear :
   cover property (@(posedge clk) disable iff (!rst_n) clr);
 

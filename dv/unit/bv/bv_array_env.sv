@@ -496,6 +496,17 @@ module bv_array_env #(
     end
   endfunction
 
+  // Round-robin order of the event arbiters: the search starts after the
+  // index taken last
+  int rank_after[ROWS];
+  int row_after = -1;
+
+  function automatic bit rr_before(int a, int b, int after, int count);
+    int da = (a - after - 1 + 2 * count) % count;
+    int db = (b - after - 1 + 2 * count) % count;
+    return da < db;
+  endfunction
+
   // ==========================================================================
   // Output checks
   // ==========================================================================
@@ -525,11 +536,28 @@ module bv_array_env #(
     end
 
     if (events.exists(cycle)) begin
-      event_t best = events[cycle][0];
-      foreach (events[cycle][n]) begin
-        event_t e = events[cycle][n];
-        if (e.row < best.row || (e.row == best.row && e.rank < best.rank)) best = e;
+      event_t best;
+      event_t picks[int];
+      for (int r = 0; r < ROWS; r++) begin
+        int chosen = -1;
+        foreach (events[cycle][n]) begin
+          event_t e = events[cycle][n];
+          if (e.row != r) continue;
+          if (chosen < 0 || rr_before(
+                  e.rank, events[cycle][chosen].rank, rank_after[r], STAGES + 1
+              ))
+            chosen = n;
+        end
+        if (chosen >= 0) begin
+          picks[r] = events[cycle][chosen];
+          rank_after[r] = picks[r].rank;
+        end
       end
+      best.row = -1;
+      foreach (picks[r]) begin
+        if (best.row < 0 || rr_before(r, best.row, row_after, ROWS)) best = picks[r];
+      end
+      row_after = best.row;
       events.delete(cycle);
       events_checked++;
       if (!bv_err_valid || bv_err_ded !== best.ded || int'(bv_err_row) != best.row ||
@@ -939,6 +967,48 @@ module bv_array_env #(
     end
   endtask
 
+  // Injection with no quiet slot after it: the next slots carry the column
+  // writes of an insert into the same row, which hold the stage write port
+  // in the cycle the injection writes its flips. Lookups beside the writes
+  // and after them read the damaged word. Sometimes the insert writes one of
+  // the flipped bits, which then takes the written value.
+  int inj_write_cases = 0;
+
+  task automatic inj_write_case(bit hit_flipped);
+    int r = $urandom_range(ROWS - 1);
+    int s = find_slot(r, 0);
+    int j = $urandom_range(STAGES - 1);
+    int w = $urandom_range(WORDS - 1);
+    int bit0;
+    int bit1;
+    logic [ROWS*KEY_BITS-1:0] keys;
+    if (s < 0) return;
+    bit0 = hit_flipped ? s : $urandom_range(SLOTS - 1);
+    bit1 = (bit0 + 1 + $urandom_range(SLOTS - 2)) % SLOTS;
+    while (tok_queue.size() > 0 || quiet_next) slot_step();
+    push_tok(tok_inj(ET_ARRAY, r, j, w, bit0, bit1, 1), 1, 0);
+    insert_rule(r, s, 0);
+    for (int row = 0; row < ROWS; row++) keys[row*KEY_BITS+:KEY_BITS] = row_key(row);
+    keys[r*KEY_BITS+j*STRIDE+:STRIDE] = STRIDE'(w);
+    while (tok_queue.size() > 0) begin
+      forced_keys   = keys;
+      forced_lookup = 1;
+      slot_step();
+    end
+    repeat (4) begin
+      forced_keys   = keys;
+      forced_lookup = 1;
+      slot_step();
+    end
+    inj_write_cases++;
+    begin
+      decode_t d = arr_read(r, j, w);
+      if (d.sec) push_tok(tok_secwb(ET_ARRAY, r, j, w, d.error_bit, d.value));
+      else if (d.ded) push_repair(r, j, w, shadow_bits[r][j][w]);
+    end
+    run_slots(4);
+  endtask
+
   // Every word of every table matches the shadow, with no error left
   function automatic void check_clean();
     for (int r = 0; r < ROWS; r++) begin
@@ -971,7 +1041,8 @@ module bv_array_env #(
       else if (pick < 60) slot_order_cases(1);
       else if (pick < 70) array_error_case($urandom_range(1) != 0);
       else if (pick < 80) valid_error_case($urandom_range(1) != 0);
-      else if (pick < 85) colrv_case();
+      else if (pick < 83) colrv_case();
+      else if (pick < 85) inj_write_case($urandom_range(1) != 0);
       else if (pick < 90) push_tok(tok_scrub($urandom_range(WORDS - 1)), 1);
       else run_slots(16);
     end
@@ -994,6 +1065,8 @@ module bv_array_env #(
     tok_queue.delete();
     quiet_next = 0;
     rep_hold   = 0;
+    row_after  = -1;
+    foreach (rank_after[r]) rank_after[r] = -1;
     model_clear();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1044,6 +1117,7 @@ module bv_array_env #(
       array_error_case(n % 2 != 0);
       valid_error_case(n % 2 != 0);
       colrv_case();
+      inj_write_case(n % 3 == 0);
     end
     drain();
     check_clean();
@@ -1065,13 +1139,14 @@ module bv_array_env #(
     check_clean();
 
     driving = 0;
-    $display("lookups %0d with hits %0d, ternary checks %0d, order cases %0d", lookups_checked,
-             hits_checked, ternary_checks, order_cases);
+    $display(
+        "lookups %0d with hits %0d, ternary checks %0d, order cases %0d, injections beside writes %0d",
+        lookups_checked, hits_checked, ternary_checks, order_cases, inj_write_cases);
     $display("events %0d: array sec %0d ded %0d, valid sec %0d ded %0d, flagged lookups %0d",
              events_checked, sec_seen, ded_seen, valid_sec_seen, valid_ded_seen, ded_lookups);
     if (errors == 0 && lookups_checked > 1000 && hits_checked > 100 && sec_seen > 10 &&
         ded_seen > 5 && valid_sec_seen > 5 && valid_ded_seen > 3 && ded_lookups > 5 &&
-        order_cases > 20)
+        order_cases > 20 && inj_write_cases > 8)
       $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
