@@ -57,6 +57,15 @@ VERILATOR = [
     "--x-assign", "unique", "--x-initial", "unique",
 ]
 
+# The top-level build verilates first and compiles after, with no grouping
+# of the generated files
+VERILATOR_TOP = [
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique",
+]
+LONG_FUNCTION_LINES = 1000
+LONG_FUNCTION_OPT = "-O0"
+
 # Unit tests run for seconds, so their C++ is compiled without optimization,
 # which halves the build time
 UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -88,24 +97,76 @@ class Build:
 
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
-        # Top-level builds start first and hold up everything after them, so
-        # they take more compiler jobs than a unit build
-        jobs = TOP_BUILD_JOBS if self.top == TOP_BENCH else BUILD_JOBS
-        command = VERILATOR + ["-j", str(jobs), "--top-module", self.top, "-Mdir", self.directory,
-                               "-o", "sim"] + self.arguments
+        if self.top == TOP_BENCH:
+            return self._compile_top(timeout)
+        command = VERILATOR + ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir",
+                               self.directory, "-o", "sim"] + self.arguments
+        with open(self.log, "w") as log:
+            return self._step(command, log, timeout) or self._check_binary()
+
+    def _compile_top(self, timeout):
+        # The testbench's tasks are all inlined into a few coroutines of tens
+        # of thousands of lines, and the compiler spends most of the build on
+        # them. Those files are compiled without optimization, the rest as
+        # usual, each file on its own so that the jobs share the work.
+        deadline = time.time() + timeout
+        command = (VERILATOR_TOP + ["--top-module", self.top, "-Mdir", self.directory,
+                                    "-o", "sim"] + self.arguments)
+        with open(self.log, "w") as log:
+            error = self._step(command, log, timeout)
+            if error:
+                return error
+            slow_files = long_function_files(self.directory)
+            with open(os.path.join(self.directory, "long_functions.mk"), "w") as extra:
+                for name in slow_files:
+                    extra.write(f"{name[:-4]}.o: OPT_FAST = {LONG_FUNCTION_OPT}\n")
+                    extra.write(f"{name[:-4]}.o: VK_PCH_I_FAST =\n")
+            log.write(f"compiled with {LONG_FUNCTION_OPT}: {' '.join(slow_files) or 'none'}\n")
+            command = ["make", "-C", self.directory, "-j", str(TOP_BUILD_JOBS), "-f",
+                       f"V{self.top}.mk", "-f", "long_functions.mk", "sim"]
+            error = self._step(command, log, max(1, deadline - time.time()))
+            return error or self._check_binary()
+
+    def _step(self, command, log, timeout):
+        log.write(" ".join(command) + "\n")
+        log.flush()
         try:
-            with open(self.log, "w") as log:
-                log.write(" ".join(command) + "\n")
-                log.flush()
-                result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                        timeout=timeout)
+            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
         except subprocess.TimeoutExpired:
-            return f"build timed out after {timeout} s"
+            return f"build timed out after {timeout:.0f} s"
         except OSError as error:
             return f"build could not start: {error}"
-        if result.returncode != 0 or not os.path.isfile(self.binary):
+        if result.returncode != 0:
             return f"build failed (log: {self.log})"
         return None
+
+    def _check_binary(self):
+        if not os.path.isfile(self.binary):
+            return f"build failed, no binary (log: {self.log})"
+        return None
+
+
+def long_function_files(directory):
+    """Generated C++ files that hold long testbench coroutines and no long
+    function of the design."""
+    found = []
+    for name in sorted(os.listdir(directory)):
+        if not name.endswith(".cpp") or "__Slow" in name:
+            continue
+        longest = {True: 0, False: 0}
+        header = None
+        with open(os.path.join(directory, name)) as handle:
+            for number, line in enumerate(handle):
+                if line.endswith("{\n") and line[:1].isalpha():
+                    header, start = line, number
+                elif line.startswith("}") and header is not None:
+                    coroutine = header.startswith("VlCoroutine")
+                    longest[coroutine] = max(longest[coroutine], number - start)
+                    header = None
+        if longest[True] > LONG_FUNCTION_LINES and longest[False] <= LONG_FUNCTION_LINES:
+            found.append(name)
+    return found
 
 
 class Test:
