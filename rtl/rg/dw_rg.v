@@ -45,6 +45,10 @@ module dw_rg (
     ss_bind_err_ded,
     ss_bind_err_syndrome,
     ss_bind_err_addr,
+    ue_bind_err_valid,
+    ue_bind_err_ded,
+    ue_bind_err_syndrome,
+    ue_bind_err_addr,
     ue_cpl_restore,
     rg_scrub_en,
     rg_scrub_ivl,
@@ -54,6 +58,8 @@ module dw_rg (
     rg_inj_bit0,
     rg_inj_bit1,
     rg_inj_two,
+    rg_bind_inj_ss,
+    rg_bind_inj_ue,
     sr_inj_done,
     ct_inj_done,
     sr_err_valid,
@@ -154,6 +160,10 @@ module dw_rg (
   input wire ss_bind_err_ded;
   input wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
   input wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  input wire ue_bind_err_valid;
+  input wire ue_bind_err_ded;
+  input wire [LOG_SYN_W-1:0] ue_bind_err_syndrome;
+  input wire [LOG_ADDR_W-1:0] ue_bind_err_addr;
   input wire ue_cpl_restore;
 
   // scrubber and injection requests
@@ -165,6 +175,8 @@ module dw_rg (
   output wire [INJ_BIT_W-1:0] rg_inj_bit0;
   output wire [INJ_BIT_W-1:0] rg_inj_bit1;
   output wire rg_inj_two;
+  output wire rg_bind_inj_ss;
+  output wire rg_bind_inj_ue;
   input wire sr_inj_done;
   input wire ct_inj_done;
 
@@ -334,6 +346,19 @@ module dw_rg (
   assign rg_inj_bit1 = rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W];
   assign rg_inj_two = rg_inj_two_q;
 
+  // A configuration injection at a BIND offset goes to the lookup copy of
+  // that pair's binding, and with the engine bit set to the engine's copy
+  wire rg_inj_cfg;
+  wire rg_inj_at_bind;
+
+  assign rg_inj_cfg = rg_inj_go_q & (rg_inj_table_q == ET_CONFIG);
+  assign rg_inj_at_bind = (rg_inj_addr_q[LOG_ADDR_W-1:CFG_ADDR_ENGINE+1] ==
+                           {(LOG_ADDR_W - CFG_ADDR_ENGINE - 1) {1'b0}}) &
+      ((rg_inj_addr_q[AXIL_ADDR_W-1:0] >> BIND_REGION_LSB) == BIND_REGION) &
+      (rg_inj_addr_q[1:0] == 2'b00);
+  assign rg_bind_inj_ss = rg_inj_cfg & rg_inj_at_bind & ~rg_inj_addr_q[CFG_ADDR_ENGINE];
+  assign rg_bind_inj_ue = rg_inj_cfg & rg_inj_at_bind & rg_inj_addr_q[CFG_ADDR_ENGINE];
+
   assign rg_scrub_en = rg_scrub_en_q;
   assign rg_scrub_ivl = rg_scrub_ivl_q;
 
@@ -399,6 +424,10 @@ module dw_rg (
 
   wire [AXIL_DATA_W-1:0] rg_cfg_rd_data;
   wire [PROFILES-1:0] rg_cfg_prof_bad;
+  wire rg_bind_ev_valid;
+  wire rg_bind_ev_ded;
+  wire [LOG_SYN_W-1:0] rg_bind_ev_syndrome;
+  wire [LOG_ADDR_W-1:0] rg_bind_ev_addr;
   wire rg_cfg_ev_valid;
   wire rg_cfg_ev_ded;
   wire [LOG_SYN_W-1:0] rg_cfg_ev_syndrome;
@@ -420,7 +449,7 @@ module dw_rg (
       .cfg_inj_bit0   (rg_inj_bits_q[0+:INJ_BIT_W]),
       .cfg_inj_bit1   (rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W]),
       .cfg_inj_two    (rg_inj_two_q),
-      .cfg_ev_stall   (ss_bind_err_valid),
+      .cfg_ev_stall   (rg_bind_ev_valid),
       .ue_prof_bound  (ue_prof_bound),
       .cfg_ev_valid   (rg_cfg_ev_valid),
       .cfg_ev_ded     (rg_cfg_ev_ded),
@@ -433,11 +462,17 @@ module dw_rg (
       .rg_cfg_bad     (rg_cfg_prof_bad)
   );
 
+  assign rg_bind_ev_valid = ss_bind_err_valid | ue_bind_err_valid;
+  assign rg_bind_ev_ded = ss_bind_err_valid ? ss_bind_err_ded : ue_bind_err_ded;
+  assign rg_bind_ev_syndrome = ss_bind_err_valid ? ss_bind_err_syndrome : ue_bind_err_syndrome;
+  assign rg_bind_ev_addr = ss_bind_err_valid ? ss_bind_err_addr : ue_bind_err_addr;
+
   // A damaged pair binding leaves every lookup's rows unknown
   assign rg_cfg_bad = rg_cfg_prof_bad | {PROFILES{ss_bind_bad}};
 
-  // Binding errors share the configuration table. Each one stalls the
-  // register pick for one cycle and is delayed to the event slot it freed.
+  // Binding errors of both copies share the configuration table. Each one
+  // stalls the register pick for one cycle and is delayed to the event slot
+  // it freed. The engine's copy reports only when the lookup copy does not.
   reg [1:0] rg_bind_ev_valid_q;
   reg [1:0] rg_bind_ev_ded_q;
   reg [2*LOG_SYN_W-1:0] rg_bind_ev_syndrome_q;
@@ -450,10 +485,10 @@ module dw_rg (
       rg_bind_ev_syndrome_q <= {(2 * LOG_SYN_W) {1'b0}};
       rg_bind_ev_addr_q     <= {(2 * LOG_ADDR_W) {1'b0}};
     end else begin
-      rg_bind_ev_valid_q    <= {rg_bind_ev_valid_q[0], ss_bind_err_valid};
-      rg_bind_ev_ded_q      <= {rg_bind_ev_ded_q[0], ss_bind_err_ded};
-      rg_bind_ev_syndrome_q <= {rg_bind_ev_syndrome_q[0+:LOG_SYN_W], ss_bind_err_syndrome};
-      rg_bind_ev_addr_q     <= {rg_bind_ev_addr_q[0+:LOG_ADDR_W], ss_bind_err_addr};
+      rg_bind_ev_valid_q    <= {rg_bind_ev_valid_q[0], rg_bind_ev_valid};
+      rg_bind_ev_ded_q      <= {rg_bind_ev_ded_q[0], rg_bind_ev_ded};
+      rg_bind_ev_syndrome_q <= {rg_bind_ev_syndrome_q[0+:LOG_SYN_W], rg_bind_ev_syndrome};
+      rg_bind_ev_addr_q     <= {rg_bind_ev_addr_q[0+:LOG_ADDR_W], rg_bind_ev_addr};
     end
   end
 

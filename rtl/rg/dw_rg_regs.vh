@@ -27,6 +27,9 @@ localparam integer INJ_TABLE_LSB     = 0;
 localparam integer INJ_TWO           = 4;
 localparam integer INJ_GO            = 31;
 
+// configuration log and injection address: engine copy of a binding
+localparam integer CFG_ADDR_ENGINE   = 16;
+
 // scrub interval: 1 ms at 425 MHz
 localparam [31:0] SCRUB_IVL_RESET    = 32'd425000;
 

@@ -8,6 +8,7 @@ module dw_ss (
     acl_init_done,
     ro_credit_ok,
     ss_lk_ready,
+    kb_accept,
     re_valid,
     re_key,
     re_wide,
@@ -31,19 +32,32 @@ module dw_ss (
     ss_bind_err_valid,
     ss_bind_err_ded,
     ss_bind_err_syndrome,
-    ss_bind_err_addr
+    ss_bind_err_addr,
+    ss_bind_pick,
+    ss_bind_copy,
+    ss_bind_copy_ok,
+    ss_bind_written,
+    ue_bind_lost,
+    rg_bind_inj_ss,
+    rg_inj_addr,
+    rg_inj_bit0,
+    rg_inj_bit1,
+    rg_inj_two
 );
 
   `include "dw_acl_defs.vh"
 
   localparam integer UE_WAIT_W = 3;
   localparam integer BUB_WAIT_W = 4;
-  localparam integer FORCE_GAP_W = 3;
+  localparam integer FORCE_GAP_W = 4;
+  localparam integer LK_AHEAD = 3;
+  localparam integer INJ_POS_W = 16;
 
   localparam [UE_WAIT_W-1:0] UE_WAIT_MAX = 3'd4;
   localparam [BUB_WAIT_W-1:0] BUB_WAIT_MAX = 4'd8;
   localparam [BUB_WAIT_W-1:0] BUB_FORCE_AT = BUB_WAIT_MAX - 4'd1;
-  localparam [FORCE_GAP_W-1:0] FORCE_HOLD = 3'd7;
+  localparam [FORCE_GAP_W-1:0] FORCE_HOLD = 4'd15;
+  localparam [FORCE_GAP_W-1:0] FORCE_SINGLE_OPEN = 4'd8;
 
   // Binding copy code and damage hold
   localparam integer BIND_CHK_W = dw_chk_w(BIND_W);
@@ -51,7 +65,6 @@ module dw_ss (
   localparam integer BIND_HOLD_W = $clog2(LATENCY_MAX + 1);
   localparam [BIND_HOLD_W-1:0] BIND_HOLD_LOAD = LATENCY_MAX[BIND_HOLD_W-1:0];
   localparam [BIND_CW_W-1:0] BIND_CW_ONE = 1;
-  localparam [POS_W-1:0] PAIRS_POS = PAIRS[POS_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -63,6 +76,7 @@ module dw_ss (
   input wire acl_init_done;
   input wire ro_credit_ok;
   output wire ss_lk_ready;
+  input wire kb_accept;
 
   input wire re_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -96,41 +110,94 @@ module dw_ss (
   output reg [LOG_SYN_W-1:0] ss_bind_err_syndrome;
   output reg [LOG_ADDR_W-1:0] ss_bind_err_addr;
 
+  output wire ss_bind_pick;
+  output wire [PAIRS*BIND_W-1:0] ss_bind_copy;
+  output wire [PAIRS-1:0] ss_bind_copy_ok;
+  output wire [PAIRS-1:0] ss_bind_written;
+  input wire [PAIRS-1:0] ue_bind_lost;
+
+  input wire rg_bind_inj_ss;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the pair field of the BIND offset is read
+  input wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [INJ_POS_W-1:0] rg_inj_bit0;
+  input wire [INJ_POS_W-1:0] rg_inj_bit1;
+  input wire rg_inj_two;
+
+  // ==========================================================================
+  // Lookup look-ahead
+  // ==========================================================================
+
+  // A lookup accepted in cycle t is on re_valid in cycle t+4, so the accept
+  // three cycles back tells whether the next slot holds a lookup.
+  reg [LK_AHEAD-1:0] ss_lk_ahead_q;
+  wire ss_lk_next;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ss_lk_ahead_q <= {LK_AHEAD{1'b0}};
+    end else begin
+      ss_lk_ahead_q <= {ss_lk_ahead_q[LK_AHEAD-2:0], kb_accept};
+    end
+  end
+
+  assign ss_lk_next = ss_lk_ahead_q[LK_AHEAD-1];
+
   // ==========================================================================
   // Token arbitration
   // ==========================================================================
 
   reg ss_run_q;
+  reg ss_hold_q;
   reg [UE_WAIT_W-1:0] ss_ue_wait_q;
   reg [BUB_WAIT_W-1:0] ss_bub_wait_q;
 
+  wire ss_pair_tok;
+  wire ss_bub_fit;
+  wire ss_open;
   wire ss_ue_due;
   wire ss_bub_due;
+  wire ss_pair_due;
   wire ss_pri_go;
   wire ss_ue_go;
   wire ss_bub_go;
 
-  // An update token that has waited its limit goes first. A bubble token
-  // that has waited its limit takes the next empty slot ahead of the other
-  // sources, so a forced bubble is not spent on a token that needs none.
-  assign ss_ue_due = ue_tok_valid & (ss_ue_wait_q >= UE_WAIT_MAX);
-  assign ss_bub_due = sr_tok_bub_valid & ~re_valid & ~ss_ue_due & (ss_bub_wait_q >= BUB_WAIT_MAX);
+  // An array injection writes its flipped bits in the next slot's cycle, so
+  // it needs an empty slot whose successor has no lookup, and that successor
+  // is then held free of tokens too.
+  assign ss_pair_tok = (sr_tok_bub_data[0+:TOK_KIND_W] == TK_INJ) &&
+      (sr_tok_bub_data[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY);
+  assign ss_bub_fit = ~re_valid & ~(ss_pair_tok & ss_lk_next);
+  assign ss_open = ss_run_q & ~ss_hold_q;
 
-  assign sr_tok_pri_ready = ss_run_q & ~ss_ue_due & ~ss_bub_due;
-  assign ue_tok_ready = ss_run_q & (ss_ue_due | (~sr_tok_pri_valid & ~ss_bub_due));
+  // An update token that has waited its limit goes first. A bubble token
+  // that has waited its limit takes the next fitting slot ahead of the other
+  // sources, so a forced bubble is not spent on a token that needs none. An
+  // overdue array injection also goes ahead of an overdue update, because
+  // its forced slots cannot be made again for 16 cycles.
+  assign ss_ue_due = ue_tok_valid & (ss_ue_wait_q >= UE_WAIT_MAX);
+  assign ss_bub_due = sr_tok_bub_valid & ss_bub_fit & (ss_bub_wait_q >= BUB_WAIT_MAX) &
+      (ss_pair_tok | ~ss_ue_due);
+  assign ss_pair_due = ss_bub_due & ss_pair_tok;
+
+  assign sr_tok_pri_ready = ss_open & ~ss_ue_due & ~ss_bub_due;
+  assign ue_tok_ready = ss_open & ~ss_pair_due & (ss_ue_due | (~sr_tok_pri_valid & ~ss_bub_due));
   assign ss_pri_go = sr_tok_pri_valid & sr_tok_pri_ready;
   assign ss_ue_go = ue_tok_valid & ue_tok_ready;
-  assign sr_tok_bub_ready = ss_run_q & ~re_valid & ~ss_pri_go & ~ss_ue_go;
+  assign sr_tok_bub_ready = ss_open & ss_bub_fit & ~ss_pri_go & ~ss_ue_go;
   assign ss_bub_go = sr_tok_bub_valid & sr_tok_bub_ready;
 
-  // run flag and wait counts
+  // run flag, held slot and wait counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_run_q      <= 1'b0;
+      ss_hold_q     <= 1'b0;
       ss_ue_wait_q  <= {UE_WAIT_W{1'b0}};
       ss_bub_wait_q <= {BUB_WAIT_W{1'b0}};
     end else begin
-      ss_run_q <= 1'b1;
+      ss_run_q  <= 1'b1;
+      ss_hold_q <= ss_bub_go & ss_pair_tok;
 
       if (!ue_tok_valid || ss_ue_go) begin
         ss_ue_wait_q <= {UE_WAIT_W{1'b0}};
@@ -151,23 +218,32 @@ module dw_ss (
   // ==========================================================================
 
   reg ss_force_q;
+  reg ss_force_next_q;
+  reg ss_force_pair_q;
   reg [FORCE_GAP_W-1:0] ss_force_gap_q;
+  wire ss_force_want;
   wire ss_force_d;
 
-  // The slot a forced bubble opens reaches the merge four cycles later, inside
-  // the eight-cycle gap, so at most one forced bubble is ever in flight.
-  assign ss_force_d = sr_tok_bub_valid & ~ss_bub_go &
-      (ss_bub_wait_q >= BUB_FORCE_AT) &
-      (ss_force_gap_q == {FORCE_GAP_W{1'b0}});
+  // A single forced cycle may follow the last one after 8 cycles. An array
+  // injection forces two adjacent cycles, and only 16 cycles after the last
+  // forced one and 16 before the next, so no 16 cycles hold more than two.
+  assign ss_force_want = sr_tok_bub_valid & ~ss_bub_go & ~ss_force_next_q &
+      (ss_bub_wait_q >= BUB_FORCE_AT);
+  assign ss_force_d = ss_force_want & ((ss_force_gap_q == {FORCE_GAP_W{1'b0}}) |
+      (~ss_pair_tok & ~ss_force_pair_q & (ss_force_gap_q <= FORCE_SINGLE_OPEN)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ss_force_q     <= 1'b0;
-      ss_force_gap_q <= {FORCE_GAP_W{1'b0}};
+      ss_force_q      <= 1'b0;
+      ss_force_next_q <= 1'b0;
+      ss_force_pair_q <= 1'b0;
+      ss_force_gap_q  <= {FORCE_GAP_W{1'b0}};
     end else begin
-      ss_force_q <= ss_force_d;
+      ss_force_q      <= ss_force_d | ss_force_next_q;
+      ss_force_next_q <= ss_force_d & ss_pair_tok;
       if (ss_force_d) begin
-        ss_force_gap_q <= FORCE_HOLD;
+        ss_force_pair_q <= ss_pair_tok;
+        ss_force_gap_q  <= FORCE_HOLD;
       end else if (ss_force_gap_q != {FORCE_GAP_W{1'b0}}) begin
         ss_force_gap_q <= ss_force_gap_q - 1'b1;
       end
@@ -231,14 +307,16 @@ module dw_ss (
 
   wire [TOK_KIND_W-1:0] ss_kind_s1;
   wire ss_bind_s1;
-  wire ss_inj_s1;
   wire [PAIR_W-1:0] ss_tok_pair_s1;
+  wire [PAIR_W-1:0] ss_inj_pair;
   wire [BIND_W-1:0] ss_bind_new_s1;
   wire [BIND_CHK_W-1:0] ss_bind_new_chk_s1;
-  wire [BIND_CW_W-1:0] ss_inj_flip_s1;
+  wire [BIND_CW_W-1:0] ss_inj_flip;
   wire [ROWS-1:0] ss_rowmask_s1;
   wire [PAIRS-1:0] ss_wide_s1;
 
+  wire [PAIRS-1:0] ss_bind_written_s1;
+  wire [PAIRS-1:0] ss_bind_inj;
   wire [PAIRS-1:0] ss_bind_touch;
   wire [PAIRS-1:0] ss_bind_single;
   wire [PAIRS-1:0] ss_bind_double;
@@ -254,15 +332,10 @@ module dw_ss (
   reg [PAIR_W-1:0] ss_pick_pair;
   reg [PAIRS-1:0] ss_bind_wb;
   reg [PAIRS-1:0] ss_bind_ded_pick;
-  wire [PAIRS-1:0] ss_bind_written;
 
   assign ss_kind_s1 = ss_tok_s1[0+:TOK_KIND_W];
   assign ss_bind_s1 = (ss_kind_s1 == TK_BIND);
-
-  // Injection into the binding copy uses the pair number as its position
-  assign ss_inj_s1 = (ss_kind_s1 == TK_INJ) && (ss_tok_s1[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) &&
-      (ss_tok_s1[TI_POS+:POS_W] < PAIRS_POS);
-  assign ss_tok_pair_s1 = ss_bind_s1 ? ss_tok_s1[TB_PAIR+:PAIR_W] : ss_tok_s1[TI_POS+:PAIR_W];
+  assign ss_tok_pair_s1 = ss_tok_s1[TB_PAIR+:PAIR_W];
 
   assign ss_bind_new_s1[BD_PROF_LSB+:PROF_W] = ss_tok_s1[TB_PROF+:PROF_W];
   assign ss_bind_new_s1[BD_BOUND] = ss_tok_s1[TB_BOUND];
@@ -275,9 +348,12 @@ module dw_ss (
       .check(ss_bind_new_chk_s1)
   );
 
-  // Positions past the code word flip nothing
-  assign ss_inj_flip_s1 = (BIND_CW_ONE << ss_tok_s1[TI_BIT0+:WB_BIT_W]) |
-      ({BIND_CW_W{ss_tok_s1[TI_TWO]}} & (BIND_CW_ONE << ss_tok_s1[TI_BIT1+:WB_BIT_W]));
+  // Injection from the register block, applied to the slot entering now.
+  // The address is the pair's BIND offset. A bit named twice flips nothing,
+  // and positions past the code word flip nothing.
+  assign ss_inj_pair = rg_inj_addr[2+:PAIR_W];
+  assign ss_inj_flip = (BIND_CW_ONE << rg_inj_bit0) ^
+      ({BIND_CW_W{rg_inj_two}} & (BIND_CW_ONE << rg_inj_bit1));
 
   genvar p;
   generate
@@ -288,9 +364,12 @@ module dw_ss (
       reg [BIND_CHK_W-1:0] ss_bind_chk_q;
       wire [BIND_W-1:0] ss_bind_value;
       wire [BIND_CHK_W-1:0] ss_bind_value_chk;
+      wire [BIND_CW_W-1:0] ss_bind_base;
       wire ss_hit_s1;
 
-      assign ss_bind_touch[p] = (ss_bind_s1 | ss_inj_s1) & (ss_tok_pair_s1 == PAIR_ID);
+      assign ss_bind_written_s1[p] = ss_bind_s1 & (ss_tok_pair_s1 == PAIR_ID);
+      assign ss_bind_inj[p] = rg_bind_inj_ss & (ss_inj_pair == PAIR_ID);
+      assign ss_bind_touch[p] = ss_bind_written_s1[p] | ss_bind_inj[p];
 
       dw_secded_dec #(
           .DATA_W(BIND_W)
@@ -310,22 +389,25 @@ module dw_ss (
           .check(ss_bind_value_chk)
       );
 
-      // A lookup in the bind or injection token's own slot still reads the
-      // old word. A token for the pair wins over its write-back.
+      // A lookup in the bind token's own slot still reads the old word. An
+      // injection in the slot of a bind token flips bits of the new word.
+      assign ss_bind_base = ss_bind_written_s1[p] ? {ss_bind_new_chk_s1, ss_bind_new_s1} :
+          {ss_bind_chk_q, ss_bind_q};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ss_bind_q     <= {BIND_W{1'b0}};
           ss_bind_chk_q <= {BIND_CHK_W{1'b0}};
-        end else if (ss_bind_touch[p] && ss_bind_s1) begin
-          ss_bind_q     <= ss_bind_new_s1;
-          ss_bind_chk_q <= ss_bind_new_chk_s1;
         end else if (ss_bind_touch[p]) begin
-          {ss_bind_chk_q, ss_bind_q} <= {ss_bind_chk_q, ss_bind_q} ^ ss_inj_flip_s1;
+          {ss_bind_chk_q, ss_bind_q} <= ss_bind_base ^ (ss_bind_inj[p] ? ss_inj_flip :
+              {BIND_CW_W{1'b0}});
         end else if (ss_bind_wb[p]) begin
           ss_bind_q     <= ss_bind_value;
           ss_bind_chk_q <= ss_bind_value_chk;
         end
       end
+
+      assign ss_bind_copy[p*BIND_W+:BIND_W] = ss_bind_value;
 
       assign ss_hit_s1 = ss_bind_value[BD_BOUND] &
           (ss_bind_value[BD_PROF_LSB+:PROF_W] == ss_prof_s1);
@@ -372,8 +454,7 @@ module dw_ss (
   // profile it is bound to, so the mark covers every lookup. A lookup that
   // sampled the damaged word can reach its result up to LATENCY_MAX cycles
   // after the bind token that repairs it, so the mark is held that long.
-  assign ss_bind_written  = ss_bind_touch & {PAIRS{ss_bind_s1}};
-  assign ss_bind_repaired = ss_bind_written & (ss_bind_bad_q | ss_bind_double);
+  assign ss_bind_repaired = ss_bind_written_s1 & (ss_bind_bad_q | ss_bind_double);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,9 +462,9 @@ module dw_ss (
       ss_bind_reported_q <= {PAIRS{1'b0}};
       ss_bind_hold_q     <= {BIND_HOLD_W{1'b0}};
     end else begin
-      ss_bind_bad_q <= (ss_bind_bad_q | ss_bind_double) & ~ss_bind_written;
+      ss_bind_bad_q <= (ss_bind_bad_q | ss_bind_double) & ~ss_bind_written_s1;
       ss_bind_reported_q <= (ss_bind_reported_q | ss_bind_ded_pick) & ss_bind_double &
-          ~ss_bind_written;
+          ~ss_bind_written_s1;
       if (ss_bind_repaired != {PAIRS{1'b0}}) begin
         ss_bind_hold_q <= BIND_HOLD_LOAD;
       end else if (ss_bind_hold_q != {BIND_HOLD_W{1'b0}}) begin
@@ -392,8 +473,17 @@ module dw_ss (
     end
   end
 
-  assign ss_bind_bad  = (ss_bind_bad_q != {PAIRS{1'b0}}) | (ss_bind_hold_q != {BIND_HOLD_W{1'b0}});
-  assign ss_bind_lost = ss_bind_bad_q;
+  assign ss_bind_bad = (ss_bind_bad_q != {PAIRS{1'b0}}) | (ss_bind_hold_q != {BIND_HOLD_W{1'b0}});
+
+  // The engine resends its binding of a lost pair unless its own copy of
+  // that pair is lost too, so a damaged word is never sent back as good.
+  assign ss_bind_lost = ss_bind_bad_q & ~ue_bind_lost;
+
+  // The engine rebuilds a damaged word of its own copy from this one, and
+  // reports its own errors only in cycles in which this copy reports none
+  assign ss_bind_copy_ok = ~ss_bind_double & ~ss_bind_bad_q;
+  assign ss_bind_written = ss_bind_written_s1;
+  assign ss_bind_pick = ss_pick_found;
 
   // Events carry the byte offset of the pair's BIND register
   always @(posedge clk or negedge rst_n) begin

@@ -166,6 +166,21 @@ module dw_acl_top (
   wire ss_bind_err_ded;
   wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
   wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  wire ss_bind_pick;
+  wire [PAIRS*BIND_W-1:0] ss_bind_copy;
+  wire [PAIRS-1:0] ss_bind_copy_ok;
+  wire [PAIRS-1:0] ss_bind_written;
+  wire [PAIRS-1:0] ue_bind_lost;
+  wire ue_bind_err_valid;
+  wire ue_bind_err_ded;
+  wire [LOG_SYN_W-1:0] ue_bind_err_syndrome;
+  wire [LOG_ADDR_W-1:0] ue_bind_err_addr;
+  wire rg_bind_inj_ss;
+  wire rg_bind_inj_ue;
+  wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  wire [15:0] rg_inj_bit0;
+  wire [15:0] rg_inj_bit1;
+  wire rg_inj_two;
 
   // array to resolver
   wire [ROWS*SLOTS-1:0] bv_out_vec;
@@ -266,6 +281,17 @@ module dw_acl_top (
   );
 
   dw_ss u_ss (
+      .kb_accept           (kb_accept),
+      .ss_bind_pick        (ss_bind_pick),
+      .ss_bind_copy        (ss_bind_copy),
+      .ss_bind_copy_ok     (ss_bind_copy_ok),
+      .ss_bind_written     (ss_bind_written),
+      .ue_bind_lost        (ue_bind_lost),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
       .clk                 (clk),
       .rst_n               (acl_rst_n),
       .acl_init_done       (acl_init_done),
@@ -427,71 +453,85 @@ module dw_acl_top (
   /* verilator lint_restore */
 
   dw_ue u_ue (
-      .clk                (clk),
-      .rst_n              (acl_rst_n),
-      .acl_init_done      (acl_init_done),
-      .rg_prof_ctrl       (rg_prof_ctrl),
-      .s_cmd_tvalid       (s_cmd_tvalid),
-      .s_cmd_tready       (s_cmd_tready),
-      .s_cmd_tdata        (s_cmd_tdata),
-      .s_cmd_tlast        (s_cmd_tlast),
-      .m_cpl_tvalid       (m_cpl_tvalid),
-      .m_cpl_tready       (m_cpl_tready),
-      .m_cpl_tdata        (m_cpl_tdata),
-      .m_cpl_tlast        (m_cpl_tlast),
-      .ue_tok_valid       (ue_tok_valid),
-      .ue_tok_ready       (ue_tok_ready),
-      .ue_tok_data        (ue_tok_data),
-      .ue_init_done       (ue_init_done),
-      .ue_bind_state      (ue_bind_state),
-      .ue_prof_bound      (ue_prof_bound),
-      .ue_cpl_event       (ue_cpl_event),
-      .ue_cpl_refused     (ue_cpl_refused),
-      .ue_cpl_moves       (ue_cpl_moves),
-      .ue_cpl_latency     (ue_cpl_latency),
-      .ue_busy            (ue_busy),
-      .ue_cpl_restore     (ue_cpl_restore),
-      .sr_lock_req        (ue_sr_lock_req),
-      .ue_lock_ack        (ue_lock_ack),
-      .ue_lost_fixed_valid(ue_lost_fixed_valid),
-      .ue_lost_fixed_row  (ue_lost_fixed_row),
-      .ss_bind_lost       (ss_bind_lost),
-      .sh_init_done       (sh_init_done),
-      .ue_sh_rec_en       (ue_sh_rec_en),
-      .ue_sh_rec_key_we   (ue_sh_rec_key_we),
-      .ue_sh_rec_meta_we  (ue_sh_rec_meta_we),
-      .ue_sh_rec_addr     (ue_sh_rec_addr),
-      .ue_sh_rec_value    (ue_sh_rec_value),
-      .ue_sh_rec_mask     (ue_sh_rec_mask),
-      .ue_sh_rec_meta     (ue_sh_rec_meta),
-      .sh_rec_rd_valid    (sh_rec_rd_valid),
-      .sh_rec_rd_value    (sh_rec_rd_value),
-      .sh_rec_rd_mask     (sh_rec_rd_mask),
-      .sh_rec_rd_meta     (sh_rec_rd_meta),
-      .sh_rec_rd_ded      (sh_rec_rd_ded),
-      .ue_sh_map_en       (ue_sh_map_en),
-      .ue_sh_map_we       (ue_sh_map_we),
-      .ue_sh_map_rid      (ue_sh_map_rid),
-      .ue_sh_map_data     (ue_sh_map_data),
-      .sh_map_rd_valid    (sh_map_rd_valid),
-      .sh_map_rd_data     (sh_map_rd_data),
-      .sh_map_rd_ded      (sh_map_rd_ded),
-      .ue_sh_pi_wr_en     (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos    (ue_sh_pi_wr_pos),
-      .ue_sh_pi_wr_prio   (ue_sh_pi_wr_prio),
-      .ue_sh_pi_ld_en     (ue_sh_pi_ld_en),
-      .ue_sh_pi_ld_row    (ue_sh_pi_ld_row),
-      .sh_pi_row_prio     (sh_pi_row_prio),
-      .ue_sh_pb_wr_en     (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row    (ue_sh_pb_wr_row),
-      .ue_sh_pb_wr_high   (ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low    (ue_sh_pb_wr_low),
-      .sh_pb_high         (sh_pb_high),
-      .sh_pb_low          (sh_pb_low),
-      .ue_sh_occ_wr_en    (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos   (ue_sh_occ_wr_pos),
-      .ue_sh_occ_wr_value (ue_sh_occ_wr_value),
-      .sh_occ_bits        (sh_occ_bits)
+      .rg_bind_inj_ue      (rg_bind_inj_ue),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .ss_bind_pick        (ss_bind_pick),
+      .ss_bind_copy        (ss_bind_copy),
+      .ss_bind_copy_ok     (ss_bind_copy_ok),
+      .ss_bind_written     (ss_bind_written),
+      .ue_bind_lost        (ue_bind_lost),
+      .ue_bind_err_valid   (ue_bind_err_valid),
+      .ue_bind_err_ded     (ue_bind_err_ded),
+      .ue_bind_err_syndrome(ue_bind_err_syndrome),
+      .ue_bind_err_addr    (ue_bind_err_addr),
+      .clk                 (clk),
+      .rst_n               (acl_rst_n),
+      .acl_init_done       (acl_init_done),
+      .rg_prof_ctrl        (rg_prof_ctrl),
+      .s_cmd_tvalid        (s_cmd_tvalid),
+      .s_cmd_tready        (s_cmd_tready),
+      .s_cmd_tdata         (s_cmd_tdata),
+      .s_cmd_tlast         (s_cmd_tlast),
+      .m_cpl_tvalid        (m_cpl_tvalid),
+      .m_cpl_tready        (m_cpl_tready),
+      .m_cpl_tdata         (m_cpl_tdata),
+      .m_cpl_tlast         (m_cpl_tlast),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready),
+      .ue_tok_data         (ue_tok_data),
+      .ue_init_done        (ue_init_done),
+      .ue_bind_state       (ue_bind_state),
+      .ue_prof_bound       (ue_prof_bound),
+      .ue_cpl_event        (ue_cpl_event),
+      .ue_cpl_refused      (ue_cpl_refused),
+      .ue_cpl_moves        (ue_cpl_moves),
+      .ue_cpl_latency      (ue_cpl_latency),
+      .ue_busy             (ue_busy),
+      .ue_cpl_restore      (ue_cpl_restore),
+      .sr_lock_req         (ue_sr_lock_req),
+      .ue_lock_ack         (ue_lock_ack),
+      .ue_lost_fixed_valid (ue_lost_fixed_valid),
+      .ue_lost_fixed_row   (ue_lost_fixed_row),
+      .ss_bind_lost        (ss_bind_lost),
+      .sh_init_done        (sh_init_done),
+      .ue_sh_rec_en        (ue_sh_rec_en),
+      .ue_sh_rec_key_we    (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we   (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr      (ue_sh_rec_addr),
+      .ue_sh_rec_value     (ue_sh_rec_value),
+      .ue_sh_rec_mask      (ue_sh_rec_mask),
+      .ue_sh_rec_meta      (ue_sh_rec_meta),
+      .sh_rec_rd_valid     (sh_rec_rd_valid),
+      .sh_rec_rd_value     (sh_rec_rd_value),
+      .sh_rec_rd_mask      (sh_rec_rd_mask),
+      .sh_rec_rd_meta      (sh_rec_rd_meta),
+      .sh_rec_rd_ded       (sh_rec_rd_ded),
+      .ue_sh_map_en        (ue_sh_map_en),
+      .ue_sh_map_we        (ue_sh_map_we),
+      .ue_sh_map_rid       (ue_sh_map_rid),
+      .ue_sh_map_data      (ue_sh_map_data),
+      .sh_map_rd_valid     (sh_map_rd_valid),
+      .sh_map_rd_data      (sh_map_rd_data),
+      .sh_map_rd_ded       (sh_map_rd_ded),
+      .ue_sh_pi_wr_en      (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos     (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio    (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en      (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
+      .sh_pi_row_prio      (sh_pi_row_prio),
+      .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
+      .sh_pb_high          (sh_pb_high),
+      .sh_pb_low           (sh_pb_low),
+      .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
+      .sh_occ_bits         (sh_occ_bits)
   );
 
   // ==========================================================================
@@ -505,10 +545,6 @@ module dw_acl_top (
   wire [AXIL_DATA_W-1:0] rg_scrub_ivl;
   wire rg_inj_go;
   wire [ERR_TABLE_W-1:0] rg_inj_table;
-  wire [LOG_ADDR_W-1:0] rg_inj_addr;
-  wire [15:0] rg_inj_bit0;
-  wire [15:0] rg_inj_bit1;
-  wire rg_inj_two;
   wire rg_snap_go;
   wire [RID_W-1:0] rg_snap_rid;
   wire rg_snap_clear;
@@ -755,6 +791,12 @@ module dw_acl_top (
   // ==========================================================================
 
   dw_rg u_rg (
+      .ue_bind_err_valid   (ue_bind_err_valid),
+      .ue_bind_err_ded     (ue_bind_err_ded),
+      .ue_bind_err_syndrome(ue_bind_err_syndrome),
+      .ue_bind_err_addr    (ue_bind_err_addr),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_bind_inj_ue      (rg_bind_inj_ue),
       .clk                 (clk),
       .rst_n               (acl_rst_n),
       .s_axil_awvalid      (s_axil_awvalid),

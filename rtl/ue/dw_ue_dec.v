@@ -46,13 +46,28 @@ module dw_ue_dec (
     ex_new_mask,
     ex_new_meta,
     ue_bind_state,
-    ue_prof_bound
+    ue_prof_bound,
+    rg_bind_inj_ue,
+    rg_inj_addr,
+    rg_inj_bit0,
+    rg_inj_bit1,
+    rg_inj_two,
+    ss_bind_pick,
+    ss_bind_copy,
+    ss_bind_copy_ok,
+    ss_bind_written,
+    ue_bind_lost,
+    ue_bind_err_valid,
+    ue_bind_err_ded,
+    ue_bind_err_syndrome,
+    ue_bind_err_addr
 );
 
   `include "dw_acl_defs.vh"
 
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
+  localparam integer INJ_POS_W = 16;
   localparam [CMD_RID_W:0] RID_LIMIT = RULE_IDS[CMD_RID_W:0];
   localparam [CMD_PAIR_W:0] PAIR_LIMIT = PAIRS[CMD_PAIR_W:0];
 
@@ -106,8 +121,23 @@ module dw_ue_dec (
   output reg [2*KEY_BITS-1:0] ex_new_mask;
   output reg [SH_META_W-1:0] ex_new_meta;
 
-  output reg [PAIRS*BIND_W-1:0] ue_bind_state;
+  output wire [PAIRS*BIND_W-1:0] ue_bind_state;
   output reg [PROFILES-1:0] ue_prof_bound;
+
+  input wire rg_bind_inj_ue;
+  input wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  input wire [INJ_POS_W-1:0] rg_inj_bit0;
+  input wire [INJ_POS_W-1:0] rg_inj_bit1;
+  input wire rg_inj_two;
+  input wire ss_bind_pick;
+  input wire [PAIRS*BIND_W-1:0] ss_bind_copy;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ss_bind_written;
+  output wire [PAIRS-1:0] ue_bind_lost;
+  output wire ue_bind_err_valid;
+  output wire ue_bind_err_ded;
+  output wire [LOG_SYN_W-1:0] ue_bind_err_syndrome;
+  output wire [LOG_ADDR_W-1:0] ue_bind_err_addr;
 
   // ==========================================================================
   // Command fields
@@ -237,14 +267,34 @@ module dw_ue_dec (
   // Pair bindings
   // ==========================================================================
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ue_bind_state <= {(PAIRS * BIND_W) {1'b0}};
-    end else if (dc_bind_we) begin
-      ue_bind_state[ex_pair*BIND_W+:BIND_W] <= ex_unbind_q ? {BIND_W{1'b0}} :
-          {ex_prof_wide, 1'b1, ex_prof_q};
-    end
-  end
+  wire [BIND_W-1:0] dc_bind_value;
+
+  assign dc_bind_value = ex_unbind_q ? {BIND_W{1'b0}} : {ex_prof_wide, 1'b1, ex_prof_q};
+
+  dw_ue_bind u_bind (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .bd_wr_en            (dc_bind_we),
+      .bd_wr_pair          (ex_pair),
+      .bd_wr_value         (dc_bind_value),
+      .bd_resend_take      (bd_take),
+      .bd_resend_pair      (bd_pair),
+      .rg_bind_inj_ue      (rg_bind_inj_ue),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .ss_bind_pick        (ss_bind_pick),
+      .ss_bind_copy        (ss_bind_copy),
+      .ss_bind_copy_ok     (ss_bind_copy_ok),
+      .ss_bind_written     (ss_bind_written),
+      .ue_bind_state       (ue_bind_state),
+      .ue_bind_lost        (ue_bind_lost),
+      .ue_bind_err_valid   (ue_bind_err_valid),
+      .ue_bind_err_ded     (ue_bind_err_ded),
+      .ue_bind_err_syndrome(ue_bind_err_syndrome),
+      .ue_bind_err_addr    (ue_bind_err_addr)
+  );
 
   integer bind_pair;
   integer bind_prof;

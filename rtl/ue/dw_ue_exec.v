@@ -102,6 +102,20 @@ module dw_ue_exec (
     ue_lock_ack,
     ue_cpl_restore,
     ss_bind_lost,
+    rg_bind_inj_ue,
+    rg_inj_addr,
+    rg_inj_bit0,
+    rg_inj_bit1,
+    rg_inj_two,
+    ss_bind_pick,
+    ss_bind_copy,
+    ss_bind_copy_ok,
+    ss_bind_written,
+    ue_bind_lost,
+    ue_bind_err_valid,
+    ue_bind_err_ded,
+    ue_bind_err_syndrome,
+    ue_bind_err_addr,
     cp_load,
     cp_resend,
     cp_ntok,
@@ -137,29 +151,7 @@ module dw_ue_exec (
   localparam [NTOK_W-1:0] NTOK_RULE = NTOK_RULE_COUNT[NTOK_W-1:0];
   localparam [NTOK_W-1:0] NTOK_ONE = 1;
 
-  localparam [4:0] EX_IDLE = 5'd0;
-  localparam [4:0] EX_DECODE = 5'd1;
-  localparam [4:0] EX_MAP = 5'd2;
-  localparam [4:0] EX_REC = 5'd3;
-  localparam [4:0] EX_PLACE = 5'd4;
-  localparam [4:0] EX_TARGET = 5'd5;
-  localparam [4:0] EX_BIND = 5'd6;
-  localparam [4:0] EX_ISSUE = 5'd7;
-  localparam [4:0] EX_WRITE = 5'd8;
-  localparam [4:0] EX_RETIRE = 5'd9;
-  localparam [4:0] EX_BOUND = 5'd10;
-  localparam [4:0] EX_SCAN = 5'd11;
-  localparam [4:0] EX_MV_SRC = 5'd12;
-  localparam [4:0] EX_MV_ISSUE = 5'd13;
-  localparam [4:0] EX_MV_DST = 5'd14;
-  localparam [4:0] EX_MV_OLD = 5'd15;
-  localparam [4:0] EX_PRED = 5'd16;
-  localparam [4:0] EX_PRED_REC = 5'd17;
-  localparam [4:0] EX_RS_VAC = 5'd18;
-  localparam [4:0] EX_RESEND = 5'd19;
-
   localparam [POS_W-1:0] POS_ONE = 1;
-  localparam [CPL_MOVES_W-1:0] MOVES_MAX = {CPL_MOVES_W{1'b1}};
 
   // Restoration moves owed after each command
   localparam integer RS_SHARE_W = 2;
@@ -180,34 +172,34 @@ module dw_ue_exec (
   input wire [DATA_BEATS*BEAT_W-1:0] cm_data;
   input wire [15:0] cm_age;
 
-  output reg [1:0] ue_sh_rec_en;
-  output reg [1:0] ue_sh_rec_key_we;
-  output reg [1:0] ue_sh_rec_meta_we;
-  output reg [SH_ADDR_W-1:0] ue_sh_rec_addr;
-  output reg [2*KEY_BITS-1:0] ue_sh_rec_value;
-  output reg [2*KEY_BITS-1:0] ue_sh_rec_mask;
-  output reg [2*SH_META_W-1:0] ue_sh_rec_meta;
+  output wire [1:0] ue_sh_rec_en;
+  output wire [1:0] ue_sh_rec_key_we;
+  output wire [1:0] ue_sh_rec_meta_we;
+  output wire [SH_ADDR_W-1:0] ue_sh_rec_addr;
+  output wire [2*KEY_BITS-1:0] ue_sh_rec_value;
+  output wire [2*KEY_BITS-1:0] ue_sh_rec_mask;
+  output wire [2*SH_META_W-1:0] ue_sh_rec_meta;
   input wire sh_rec_rd_valid;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
   input wire [2*SH_META_W-1:0] sh_rec_rd_meta;
   input wire [1:0] sh_rec_rd_ded;
 
-  output reg ue_sh_map_en;
-  output reg ue_sh_map_we;
-  output reg [RID_W-1:0] ue_sh_map_rid;
-  output reg [RM_DATA_W-1:0] ue_sh_map_data;
+  output wire ue_sh_map_en;
+  output wire ue_sh_map_we;
+  output wire [RID_W-1:0] ue_sh_map_rid;
+  output wire [RM_DATA_W-1:0] ue_sh_map_data;
   input wire sh_map_rd_valid;
   input wire [RM_DATA_W-1:0] sh_map_rd_data;
   input wire sh_map_rd_ded;
 
-  output reg ue_sh_pi_wr_en;
-  output reg [POS_W-1:0] ue_sh_pi_wr_pos;
-  output reg [PRIO_W-1:0] ue_sh_pi_wr_prio;
+  output wire ue_sh_pi_wr_en;
+  output wire [POS_W-1:0] ue_sh_pi_wr_pos;
+  output wire [PRIO_W-1:0] ue_sh_pi_wr_prio;
 
-  output reg ue_sh_occ_wr_en;
-  output reg [POS_W-1:0] ue_sh_occ_wr_pos;
-  output reg ue_sh_occ_wr_value;
+  output wire ue_sh_occ_wr_en;
+  output wire [POS_W-1:0] ue_sh_occ_wr_pos;
+  output wire ue_sh_occ_wr_value;
   input wire [POSITIONS-1:0] sh_occ_bits;
 
   output wire pl_start;
@@ -278,6 +270,20 @@ module dw_ue_exec (
   output reg [ROWS-1:0] ue_lock_ack;
   output wire ue_cpl_restore;
   input wire [PAIRS-1:0] ss_bind_lost;
+  input wire rg_bind_inj_ue;
+  input wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  input wire [15:0] rg_inj_bit0;
+  input wire [15:0] rg_inj_bit1;
+  input wire rg_inj_two;
+  input wire ss_bind_pick;
+  input wire [PAIRS*BIND_W-1:0] ss_bind_copy;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ss_bind_written;
+  output wire [PAIRS-1:0] ue_bind_lost;
+  output wire ue_bind_err_valid;
+  output wire ue_bind_err_ded;
+  output wire [LOG_SYN_W-1:0] ue_bind_err_syndrome;
+  output wire [LOG_ADDR_W-1:0] ue_bind_err_addr;
 
   output wire cp_load;
   output wire cp_resend;
@@ -344,50 +350,64 @@ module dw_ue_exec (
   wire lk_hold;
 
   dw_ue_dec u_dec (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rg_prof_ctrl (rg_prof_ctrl),
-      .sh_occ_bits  (sh_occ_bits),
-      .cm_take      (cm_take),
-      .cm_header    (cm_header),
-      .cm_beats     (cm_beats),
-      .cm_data      (cm_data),
-      .cm_age       (cm_age),
-      .rs_take      (rs_take),
-      .rs_prof      (rs_prof),
-      .rs_wide      (rs_wide),
-      .bd_take      (bd_take),
-      .bd_pair      (ex_lost_pair),
-      .dc_age_run   (ex_state_q != EX_IDLE),
-      .dc_bind_we   (ex_bind_we),
-      .dc_tgt_odd   (ex_tgt_row_q[0]),
-      .ex_op_q      (ex_op_q),
-      .ex_tag_q     (ex_tag_q),
-      .ex_rid_q     (ex_rid_q),
-      .ex_prof_q    (ex_prof_q),
-      .ex_wide_q    (ex_wide_q),
-      .ex_actonly_q (ex_actonly_q),
-      .ex_unbind_q  (ex_unbind_q),
-      .ex_prio_q    (ex_prio_q),
-      .ex_act_q     (ex_act_q),
-      .ex_age_q     (ex_age_q),
-      .ex_is_insert (ex_is_insert),
-      .ex_is_delete (ex_is_delete),
-      .ex_is_modify (ex_is_modify),
-      .ex_is_read   (ex_is_read),
-      .ex_is_bind   (ex_is_bind),
-      .ex_is_fence  (ex_is_fence),
-      .ex_malformed (ex_malformed),
-      .ex_rid       (ex_rid),
-      .ex_pair      (ex_pair),
-      .ex_prof_wide (ex_prof_wide),
-      .ex_rows      (ex_rows),
-      .ex_step_rows (ex_step_rows),
-      .ex_new_value (ex_new_value),
-      .ex_new_mask  (ex_new_mask),
-      .ex_new_meta  (ex_new_meta),
-      .ue_bind_state(ue_bind_state),
-      .ue_prof_bound(ue_prof_bound)
+      .rg_bind_inj_ue      (rg_bind_inj_ue),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .ss_bind_pick        (ss_bind_pick),
+      .ss_bind_copy        (ss_bind_copy),
+      .ss_bind_copy_ok     (ss_bind_copy_ok),
+      .ss_bind_written     (ss_bind_written),
+      .ue_bind_lost        (ue_bind_lost),
+      .ue_bind_err_valid   (ue_bind_err_valid),
+      .ue_bind_err_ded     (ue_bind_err_ded),
+      .ue_bind_err_syndrome(ue_bind_err_syndrome),
+      .ue_bind_err_addr    (ue_bind_err_addr),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rg_prof_ctrl        (rg_prof_ctrl),
+      .sh_occ_bits         (sh_occ_bits),
+      .cm_take             (cm_take),
+      .cm_header           (cm_header),
+      .cm_beats            (cm_beats),
+      .cm_data             (cm_data),
+      .cm_age              (cm_age),
+      .rs_take             (rs_take),
+      .rs_prof             (rs_prof),
+      .rs_wide             (rs_wide),
+      .bd_take             (bd_take),
+      .bd_pair             (ex_lost_pair),
+      .dc_age_run          (ex_state_q != EX_IDLE),
+      .dc_bind_we          (ex_bind_we),
+      .dc_tgt_odd          (ex_tgt_row_q[0]),
+      .ex_op_q             (ex_op_q),
+      .ex_tag_q            (ex_tag_q),
+      .ex_rid_q            (ex_rid_q),
+      .ex_prof_q           (ex_prof_q),
+      .ex_wide_q           (ex_wide_q),
+      .ex_actonly_q        (ex_actonly_q),
+      .ex_unbind_q         (ex_unbind_q),
+      .ex_prio_q           (ex_prio_q),
+      .ex_act_q            (ex_act_q),
+      .ex_age_q            (ex_age_q),
+      .ex_is_insert        (ex_is_insert),
+      .ex_is_delete        (ex_is_delete),
+      .ex_is_modify        (ex_is_modify),
+      .ex_is_read          (ex_is_read),
+      .ex_is_bind          (ex_is_bind),
+      .ex_is_fence         (ex_is_fence),
+      .ex_malformed        (ex_malformed),
+      .ex_rid              (ex_rid),
+      .ex_pair             (ex_pair),
+      .ex_prof_wide        (ex_prof_wide),
+      .ex_rows             (ex_rows),
+      .ex_step_rows        (ex_step_rows),
+      .ex_new_value        (ex_new_value),
+      .ex_new_mask         (ex_new_mask),
+      .ex_new_meta         (ex_new_meta),
+      .ue_bind_state       (ue_bind_state),
+      .ue_prof_bound       (ue_prof_bound)
   );
 
   always @(*) pl_rows = ex_rows;
@@ -424,20 +444,6 @@ module dw_ue_exec (
   endfunction
   /* verilator lint_restore */
 
-  // With a single pair the pair field is a constant zero and drops out
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic [SH_ADDR_W-1:0] addr_of;
-    input [ROW_W-1:0] row;
-    input [SLOT_W-1:0] slot;
-    reg [PAIR_W+SLOT_W-1:0] full;
-    begin
-      full = {pair_of(row), slot};
-      addr_of = full[SH_ADDR_W-1:0];
-    end
-  endfunction
-  /* verilator lint_restore */
-
   assign ex_pos_row   = ex_pos_q[POS_W-1:SLOT_W];
   assign ex_pos_slot  = ex_pos_q[SLOT_W-1:0];
   assign ex_pos_pair  = pair_of(ex_pos_row);
@@ -468,7 +474,6 @@ module dw_ue_exec (
   wire [3:0] ex_rd_state;
   wire ex_tgt_bad;
 
-
   assign ex_tgt_banks = ex_wide_q ? 2'b11 : (ex_tgt_row_q[0] ? 2'b10 : 2'b01);
   assign ex_rd_state = {
     sh_rec_rd_meta[SH_META_W+SH_STATE_LSB+:SH_STATE_W], sh_rec_rd_meta[SH_STATE_LSB+:SH_STATE_W]
@@ -493,41 +498,20 @@ module dw_ue_exec (
   // Rule moves
   // ==========================================================================
 
-  // Side 0 has its vacancy before the boundary in position order and walks
-  // its chain toward higher positions. Side 1 walks the other way.
-  reg mv_side_q;
-  reg mv_alt_ok_q;
-  reg [ROW_W-1:0] mv_vac_row_q;
-  reg [SLOT_W-1:0] mv_vac_slot_q;
-  reg [POS_W-1:0] mv_moves_q;
-  reg [ROW_W-1:0] mv_alt_row_q;
-  reg [SLOT_W-1:0] mv_alt_slot_q;
-  reg [POS_W-1:0] mv_alt_moves_q;
-  reg mv_at_vac_q;
-  reg [ROW_W-1:0] mv_cur_row_q;
-  reg [SLOT_W-1:0] mv_cur_slot_q;
-  reg [POS_W-1:0] mv_left_q;
-  reg [CPL_MOVES_W-1:0] mv_done_q;
-  reg [2*KEY_BITS-1:0] mv_value_q;
-  reg [2*KEY_BITS-1:0] mv_mask_q;
-  reg [2*SH_META_W-1:0] mv_meta_q;
-  reg [ROWS-1:0] ex_bnd_rows_q;
-  reg ex_restore_q;
-  reg [ROW_W-1:0] mv_rs_row_q;
-  reg [SLOT_W-1:0] mv_rs_slot_q;
-
-  // Predecessor of the new rule
-  reg ex_chain_q;
-  reg ex_predv_q;
-  reg [RID_W-1:0] ex_pred_q;
-  reg [ROW_W-1:0] ex_pred_row_q;
-  reg [SLOT_W-1:0] ex_pred_slot_q;
-
+  wire mv_side_q;
+  wire mv_alt_ok_q;
+  wire mv_at_vac_q;
+  wire [ROW_W-1:0] mv_cur_row_q;
+  wire [SLOT_W-1:0] mv_cur_slot_q;
+  wire [POS_W-1:0] mv_left_q;
+  wire [CPL_MOVES_W-1:0] mv_done_q;
+  wire [2*KEY_BITS-1:0] mv_value_q;
+  wire [2*KEY_BITS-1:0] mv_mask_q;
+  wire [2*SH_META_W-1:0] mv_meta_q;
   wire [ROW_W-1:0] mv_src_row;
   wire [SLOT_W-1:0] mv_src_slot;
   wire [1:0] mv_cur_banks;
   wire [1:0] mv_src_banks;
-  wire mv_rd_live;
   wire mv_rd_free;
   wire mv_src_live;
   wire ex_pred_live;
@@ -536,41 +520,85 @@ module dw_ue_exec (
   wire [SH_META_W-1:0] mv_meta;
   wire [2*KEY_BITS-1:0] mv_new_value;
   wire [2*KEY_BITS-1:0] mv_new_mask;
+  wire sc_issue;
+  wire [ROW_W-1:0] sc_row_q;
+  wire [SLOT_W-1:0] sc_slot_q;
+  wire sc_check;
+  wire sc_bad;
+  wire sc_end;
+  wire sc_drained;
   wire mv_issue;
-  wire mv_pick_down;
+  reg [ROWS-1:0] ex_bnd_rows_q;
+  reg ex_restore_q;
 
-  dw_ue_move u_move (
-      .ex_wide_q     (ex_wide_q),
-      .ex_restore_q  (ex_restore_q),
-      .ex_step_rows  (ex_step_rows),
-      .mv_side_q     (mv_side_q),
-      .mv_cur_row_q  (mv_cur_row_q),
-      .mv_cur_slot_q (mv_cur_slot_q),
-      .mv_rs_row_q   (mv_rs_row_q),
-      .mv_rs_slot_q  (mv_rs_slot_q),
-      .mv_value_q    (mv_value_q),
-      .mv_mask_q     (mv_mask_q),
-      .mv_meta_q     (mv_meta_q),
-      .ex_pred_odd   (ex_pred_row_q[0]),
-      .sh_rec_rd_meta(sh_rec_rd_meta),
-      .sh_rec_rd_ded (sh_rec_rd_ded),
-      .mv_src_row    (mv_src_row),
-      .mv_src_slot   (mv_src_slot),
-      .mv_cur_banks  (mv_cur_banks),
-      .mv_src_banks  (mv_src_banks),
-      .mv_rd_live    (mv_rd_live),
-      .mv_rd_free    (mv_rd_free),
-      .mv_src_live   (mv_src_live),
-      .ex_pred_live  (ex_pred_live),
-      .ex_rd_rid     (ex_rd_rid),
-      .ex_pred_rid   (ex_pred_rid),
-      .mv_meta       (mv_meta),
-      .mv_new_value  (mv_new_value),
-      .mv_new_mask   (mv_new_mask)
+  // Predecessor of the new rule
+  reg ex_chain_q;
+  reg ex_predv_q;
+  reg [RID_W-1:0] ex_pred_q;
+  reg [ROW_W-1:0] ex_pred_row_q;
+  reg [SLOT_W-1:0] ex_pred_slot_q;
+
+  dw_ue_chain u_chain (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ex_state_q     (ex_state_q),
+      .ex_wide_q      (ex_wide_q),
+      .ex_restore_q   (ex_restore_q),
+      .ex_step_rows   (ex_step_rows),
+      .ex_pred_odd    (ex_pred_row_q[0]),
+      .cm_take        (cm_take),
+      .rs_take        (rs_take),
+      .rs_side        (rs_side),
+      .rs_dst_row     (rs_dst_row),
+      .rs_dst_slot    (rs_dst_slot),
+      .rs_src_row     (rs_src_row),
+      .rs_src_slot    (rs_src_slot),
+      .pl_done        (pl_done),
+      .pl_status      (pl_status),
+      .pl_down_ok     (pl_down_ok),
+      .pl_down_row    (pl_down_row),
+      .pl_down_slot   (pl_down_slot),
+      .pl_down_moves  (pl_down_moves),
+      .pl_up_ok       (pl_up_ok),
+      .pl_up_row      (pl_up_row),
+      .pl_up_slot     (pl_up_slot),
+      .pl_up_moves    (pl_up_moves),
+      .sh_rec_rd_valid(sh_rec_rd_valid),
+      .sh_rec_rd_value(sh_rec_rd_value),
+      .sh_rec_rd_mask (sh_rec_rd_mask),
+      .sh_rec_rd_meta (sh_rec_rd_meta),
+      .sh_rec_rd_ded  (sh_rec_rd_ded),
+      .mv_side_q      (mv_side_q),
+      .mv_alt_ok_q    (mv_alt_ok_q),
+      .mv_at_vac_q    (mv_at_vac_q),
+      .mv_cur_row_q   (mv_cur_row_q),
+      .mv_cur_slot_q  (mv_cur_slot_q),
+      .mv_left_q      (mv_left_q),
+      .mv_done_q      (mv_done_q),
+      .mv_value_q     (mv_value_q),
+      .mv_mask_q      (mv_mask_q),
+      .mv_meta_q      (mv_meta_q),
+      .mv_src_row     (mv_src_row),
+      .mv_src_slot    (mv_src_slot),
+      .mv_cur_banks   (mv_cur_banks),
+      .mv_src_banks   (mv_src_banks),
+      .mv_rd_free     (mv_rd_free),
+      .mv_src_live    (mv_src_live),
+      .ex_pred_live   (ex_pred_live),
+      .ex_rd_rid      (ex_rd_rid),
+      .ex_pred_rid    (ex_pred_rid),
+      .mv_meta        (mv_meta),
+      .mv_new_value   (mv_new_value),
+      .mv_new_mask    (mv_new_mask),
+      .sc_issue       (sc_issue),
+      .sc_row_q       (sc_row_q),
+      .sc_slot_q      (sc_slot_q),
+      .sc_check       (sc_check),
+      .sc_bad         (sc_bad),
+      .sc_end         (sc_end),
+      .sc_drained     (sc_drained)
   );
 
-  // Nearer vacancy first, the one before the boundary on a tie
-  assign mv_pick_down = pl_down_ok & (~pl_up_ok | (pl_down_moves <= pl_up_moves));
   assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free & ~lk_hold;
 
   // Lowest row whose bounds are still to refresh
@@ -638,7 +666,10 @@ module dw_ue_exec (
 
   // Restoration takes the engine between commands while idle, and ahead of
   // a waiting command while it is owed moves
-  reg [RS_SHARE_W-1:0] rs_owed_q;
+  reg  [RS_SHARE_W-1:0] rs_owed_q;
+  wire [RS_SHARE_W-1:0] rs_share;
+
+  assign rs_share = RS_SHARE;
 
   assign rs_take = (ex_state_q == EX_IDLE) & ~bd_take & rs_req &
       (~cm_valid | (rs_owed_q != {RS_SHARE_W{1'b0}}));
@@ -667,26 +698,8 @@ module dw_ue_exec (
       ex_tgt_value_q <= {(2 * KEY_BITS) {1'b0}};
       ex_tgt_mask_q <= {(2 * KEY_BITS) {1'b0}};
       ex_tgt_state_q <= 4'd0;
-      mv_side_q <= 1'b0;
-      mv_alt_ok_q <= 1'b0;
-      mv_vac_row_q <= {ROW_W{1'b0}};
-      mv_vac_slot_q <= {SLOT_W{1'b0}};
-      mv_moves_q <= {POS_W{1'b0}};
-      mv_alt_row_q <= {ROW_W{1'b0}};
-      mv_alt_slot_q <= {SLOT_W{1'b0}};
-      mv_alt_moves_q <= {POS_W{1'b0}};
-      mv_at_vac_q <= 1'b0;
-      mv_cur_row_q <= {ROW_W{1'b0}};
-      mv_cur_slot_q <= {SLOT_W{1'b0}};
-      mv_left_q <= {POS_W{1'b0}};
-      mv_done_q <= {CPL_MOVES_W{1'b0}};
-      mv_value_q <= {(2 * KEY_BITS) {1'b0}};
-      mv_mask_q <= {(2 * KEY_BITS) {1'b0}};
-      mv_meta_q <= {(2 * SH_META_W) {1'b0}};
       ex_bnd_rows_q <= {ROWS{1'b0}};
       ex_restore_q <= 1'b0;
-      mv_rs_row_q <= {ROW_W{1'b0}};
-      mv_rs_slot_q <= {SLOT_W{1'b0}};
       ex_chain_q <= 1'b0;
       ex_predv_q <= 1'b0;
       ex_pred_q <= {RID_W{1'b0}};
@@ -709,12 +722,6 @@ module dw_ue_exec (
             ex_resend_q <= 1'b0;
             ex_restore_q <= 1'b1;
             ex_prog_q <= PRG_NONE;
-            mv_side_q <= rs_side;
-            mv_cur_row_q <= rs_dst_row;
-            mv_cur_slot_q <= rs_dst_slot;
-            mv_rs_row_q <= rs_src_row;
-            mv_rs_slot_q <= rs_src_slot;
-            mv_left_q <= POS_ONE;
             ex_bnd_rows_q <= {ROWS{1'b0}};
             if (rs_owed_q != {RS_SHARE_W{1'b0}}) rs_owed_q <= rs_owed_q - 1'b1;
             ex_state_q <= EX_RS_VAC;
@@ -725,10 +732,9 @@ module dw_ue_exec (
             ex_chain_q <= 1'b0;
             ex_predv_q <= 1'b0;
             ex_pred_q <= {RID_W{1'b0}};
-            rs_owed_q <= RS_SHARE;
+            rs_owed_q <= rs_share;
             ex_status_q <= ST_OK;
             ex_prog_q <= PRG_NONE;
-            mv_done_q <= {CPL_MOVES_W{1'b0}};
             ex_bnd_rows_q <= {ROWS{1'b0}};
             ex_state_q <= EX_DECODE;
             ex_first_q <= 1'b1;
@@ -820,18 +826,6 @@ module dw_ue_exec (
               ex_status_q <= ST_TABLE_FULL;
               ex_state_q  <= EX_ISSUE;
             end else if (pl_status == PL_MOVE) begin
-              mv_side_q <= ~mv_pick_down;
-              mv_alt_ok_q <= mv_pick_down ? pl_up_ok : pl_down_ok;
-              mv_vac_row_q <= mv_pick_down ? pl_down_row : pl_up_row;
-              mv_vac_slot_q <= mv_pick_down ? pl_down_slot : pl_up_slot;
-              mv_moves_q <= mv_pick_down ? pl_down_moves : pl_up_moves;
-              mv_alt_row_q <= mv_pick_down ? pl_up_row : pl_down_row;
-              mv_alt_slot_q <= mv_pick_down ? pl_up_slot : pl_down_slot;
-              mv_alt_moves_q <= mv_pick_down ? pl_up_moves : pl_down_moves;
-              mv_cur_row_q <= mv_pick_down ? pl_down_row : pl_up_row;
-              mv_cur_slot_q <= mv_pick_down ? pl_down_slot : pl_up_slot;
-              mv_left_q <= mv_pick_down ? pl_down_moves : pl_up_moves;
-              mv_at_vac_q <= 1'b1;
               ex_state_q <= EX_SCAN;
             end else begin
               ex_state_q <= EX_TARGET;
@@ -908,34 +902,24 @@ module dw_ue_exec (
         end
 
         // Every record of the chain is read before anything moves, so a lost
-        // record refuses the command with nothing changed
+        // record refuses the command with nothing changed. The reads are
+        // issued back to back and checked in order as they return.
         EX_SCAN: begin
-          if (sh_rec_rd_valid) begin
+          if (sc_drained) begin
+            ex_first_q <= 1'b1;
+            if (ex_status_q != ST_OK) ex_state_q <= EX_ISSUE;
+          end
+
+          if (sc_check) begin
             ex_first_q <= 1'b1;
             if (mv_at_vac_q) begin
               ex_tgt_value_q <= sh_rec_rd_value;
               ex_tgt_mask_q  <= sh_rec_rd_mask;
               ex_tgt_state_q <= ex_rd_state;
             end
-            if (mv_at_vac_q ? !mv_rd_free : !mv_rd_live) begin
-              if (mv_alt_ok_q) begin
-                mv_side_q <= ~mv_side_q;
-                mv_alt_ok_q <= 1'b0;
-                mv_vac_row_q <= mv_alt_row_q;
-                mv_vac_slot_q <= mv_alt_slot_q;
-                mv_moves_q <= mv_alt_moves_q;
-                mv_cur_row_q <= mv_alt_row_q;
-                mv_cur_slot_q <= mv_alt_slot_q;
-                mv_left_q <= mv_alt_moves_q;
-                mv_at_vac_q <= 1'b1;
-              end else begin
-                ex_status_q <= ST_LOST_RECORD;
-                ex_state_q  <= EX_ISSUE;
-              end
-            end else if (mv_left_q == {POS_W{1'b0}}) begin
-              mv_cur_row_q <= mv_vac_row_q;
-              mv_cur_slot_q <= mv_vac_slot_q;
-              mv_left_q <= mv_moves_q;
+            if (sc_bad) begin
+              if (!mv_alt_ok_q) ex_status_q <= ST_LOST_RECORD;
+            end else if (sc_end) begin
               ex_chain_q <= 1'b1;
               ex_pred_q <= ex_rd_rid;
               ex_predv_q <= 1'b1;
@@ -943,11 +927,6 @@ module dw_ue_exec (
               ex_pred_slot_q <= mv_cur_slot_q;
               if (mv_side_q) ex_state_q <= EX_PRED;
               else ex_state_q <= EX_MV_SRC;
-            end else begin
-              mv_cur_row_q <= mv_src_row;
-              mv_cur_slot_q <= mv_src_slot;
-              mv_left_q <= mv_left_q - POS_ONE;
-              mv_at_vac_q <= 1'b0;
             end
           end
         end
@@ -957,9 +936,6 @@ module dw_ue_exec (
         EX_MV_SRC: begin
           if (sh_rec_rd_valid) begin
             ex_first_q <= 1'b1;
-            mv_value_q <= sh_rec_rd_value;
-            mv_mask_q  <= sh_rec_rd_mask;
-            mv_meta_q  <= sh_rec_rd_meta;
             if (ex_restore_q && !mv_src_live) ex_state_q <= EX_IDLE;
             else ex_state_q <= EX_MV_ISSUE;
           end
@@ -988,10 +964,6 @@ module dw_ue_exec (
           ex_tgt_value_q <= mv_value_q;
           ex_tgt_mask_q <= mv_mask_q;
           ex_tgt_state_q <= {SH_STALE, SH_STALE};
-          if (mv_done_q != MOVES_MAX) mv_done_q <= mv_done_q + 1'b1;
-          mv_cur_row_q <= mv_src_row;
-          mv_cur_slot_q <= mv_src_slot;
-          mv_left_q <= mv_left_q - POS_ONE;
           if (ex_restore_q) begin
             ex_state_q <= EX_BOUND;
           end else if (mv_left_q == POS_ONE) begin
@@ -1071,137 +1043,56 @@ module dw_ue_exec (
 
   assign ex_write_rule = (ex_prog_q == PRG_INSERT) | (ex_prog_q == PRG_MODIFY);
 
-  always @(*) begin
-    ue_sh_map_rid = ex_rid;
-    ue_sh_pi_wr_pos = {ex_tgt_row_q, ex_tgt_slot_q};
-    ue_sh_pi_wr_prio = ex_prio_q;
-    ue_sh_map_en = 1'b0;
-    ue_sh_map_we = 1'b0;
-    ue_sh_map_data = {RM_DATA_W{1'b0}};
-    ue_sh_rec_en = 2'b00;
-    ue_sh_rec_key_we = 2'b00;
-    ue_sh_rec_meta_we = 2'b00;
-    ue_sh_rec_addr = addr_of(ex_pos_row, ex_pos_slot);
-    ue_sh_rec_value = ex_new_value;
-    ue_sh_rec_mask = ex_new_mask;
-    ue_sh_rec_meta = {ex_new_meta, ex_new_meta};
-    ue_sh_pi_wr_en = 1'b0;
-    ue_sh_occ_wr_en = 1'b0;
-    ue_sh_occ_wr_pos = ex_pos_q;
-    ue_sh_occ_wr_value = 1'b0;
-
-    case (ex_state_q)
-      EX_MAP: ue_sh_map_en = ex_first_q;
-
-      EX_REC: ue_sh_rec_en = {2{ex_first_q}};
-
-      EX_TARGET: begin
-        ue_sh_rec_en   = {2{ex_first_q}};
-        ue_sh_rec_addr = addr_of(ex_tgt_row_q, ex_tgt_slot_q);
-      end
-
-      EX_SCAN, EX_RS_VAC: begin
-        ue_sh_rec_en   = {2{ex_first_q}};
-        ue_sh_rec_addr = addr_of(mv_cur_row_q, mv_cur_slot_q);
-      end
-
-      EX_PRED_REC: begin
-        ue_sh_rec_en   = {2{ex_first_q}};
-        ue_sh_rec_addr = addr_of(ex_pred_row_q, ex_pred_slot_q);
-      end
-
-      EX_MV_SRC: begin
-        ue_sh_rec_en   = {2{ex_first_q}};
-        ue_sh_rec_addr = addr_of(mv_src_row, mv_src_slot);
-      end
-
-      EX_MV_DST: begin
-        ue_sh_map_en = 1'b1;
-        ue_sh_map_we = 1'b1;
-        ue_sh_map_rid = mv_meta[SH_RID_LSB+:RID_W];
-        ue_sh_map_data[RM_INUSE] = 1'b1;
-        ue_sh_map_data[RM_POS_LSB+:POS_W] = {mv_cur_row_q, mv_cur_slot_q};
-        ue_sh_rec_en = mv_cur_banks;
-        ue_sh_rec_key_we = mv_cur_banks;
-        ue_sh_rec_meta_we = mv_cur_banks;
-        ue_sh_rec_addr = addr_of(mv_cur_row_q, mv_cur_slot_q);
-        ue_sh_rec_value = mv_new_value;
-        ue_sh_rec_mask = mv_new_mask;
-        ue_sh_rec_meta = {mv_meta, mv_meta};
-        ue_sh_pi_wr_en = 1'b1;
-        ue_sh_pi_wr_pos = {mv_cur_row_q, mv_cur_slot_q};
-        ue_sh_pi_wr_prio = mv_meta[SH_PRIO_LSB+:PRIO_W];
-        ue_sh_occ_wr_en = 1'b1;
-        ue_sh_occ_wr_pos = {mv_cur_row_q, mv_cur_slot_q};
-        ue_sh_occ_wr_value = 1'b1;
-      end
-
-      EX_MV_OLD: begin
-        ue_sh_rec_en = mv_src_banks;
-        ue_sh_rec_meta_we = mv_src_banks;
-        ue_sh_rec_addr = addr_of(mv_src_row, mv_src_slot);
-        ue_sh_rec_meta = stale_meta(mv_meta_q);
-        ue_sh_occ_wr_en = 1'b1;
-        ue_sh_occ_wr_pos = {mv_src_row, mv_src_slot};
-      end
-
-      EX_WRITE: begin
-        if (ex_write_rule) begin
-          ue_sh_map_en = 1'b1;
-          ue_sh_map_we = 1'b1;
-          ue_sh_map_data[RM_INUSE] = 1'b1;
-          ue_sh_map_data[RM_POS_LSB+:POS_W] = {ex_tgt_row_q, ex_tgt_slot_q};
-          ue_sh_rec_en = ex_tgt_banks;
-          ue_sh_rec_key_we = ex_tgt_banks;
-          ue_sh_rec_meta_we = ex_tgt_banks;
-          ue_sh_rec_addr = addr_of(ex_tgt_row_q, ex_tgt_slot_q);
-          ue_sh_pi_wr_en = 1'b1;
-          ue_sh_occ_wr_en = 1'b1;
-          ue_sh_occ_wr_pos = {ex_tgt_row_q, ex_tgt_slot_q};
-          ue_sh_occ_wr_value = 1'b1;
-        end else if (ex_prog_q == PRG_DELETE) begin
-          ue_sh_map_en = 1'b1;
-          ue_sh_map_we = 1'b1;
-          ue_sh_rec_en = ex_pos_banks & {2{ex_live_q}};
-          ue_sh_rec_meta_we = ex_pos_banks & {2{ex_live_q}};
-          ue_sh_rec_meta = stale_meta(ex_meta_q);
-          ue_sh_occ_wr_en = 1'b1;
-        end else if (ex_prog_q == PRG_ACTION) begin
-          ue_sh_rec_en = ex_pos_banks;
-          ue_sh_rec_meta_we = ex_pos_banks;
-          ue_sh_rec_meta = action_meta(ex_meta_q);
-        end
-      end
-
-      EX_RETIRE: begin
-        ue_sh_rec_en = ex_pos_banks & {2{ex_live_q}};
-        ue_sh_rec_meta_we = ex_pos_banks & {2{ex_live_q}};
-        ue_sh_rec_meta = stale_meta(ex_meta_q);
-        ue_sh_occ_wr_en = 1'b1;
-      end
-
-      default: ;
-    endcase
-  end
-
-  // Old record meta with the state set to stale, or with the new action
-  function automatic [2*SH_META_W-1:0] stale_meta;
-    input [2*SH_META_W-1:0] meta;
-    begin
-      stale_meta = meta;
-      stale_meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
-      stale_meta[SH_META_W+SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
-    end
-  endfunction
-
-  function automatic [2*SH_META_W-1:0] action_meta;
-    input [2*SH_META_W-1:0] meta;
-    begin
-      action_meta = meta;
-      action_meta[SH_ACT_LSB+:ACT_W] = ex_act_q;
-      action_meta[SH_META_W+SH_ACT_LSB+:ACT_W] = ex_act_q;
-    end
-  endfunction
+  dw_ue_shio u_shio (
+      .ex_state_q        (ex_state_q),
+      .ex_first_q        (ex_first_q),
+      .ex_prog_q         (ex_prog_q),
+      .ex_rid            (ex_rid),
+      .ex_prio_q         (ex_prio_q),
+      .ex_act_q          (ex_act_q),
+      .ex_new_value      (ex_new_value),
+      .ex_new_mask       (ex_new_mask),
+      .ex_new_meta       (ex_new_meta),
+      .ex_pos_q          (ex_pos_q),
+      .ex_pos_banks      (ex_pos_banks),
+      .ex_meta_q         (ex_meta_q),
+      .ex_live_q         (ex_live_q),
+      .ex_tgt_row_q      (ex_tgt_row_q),
+      .ex_tgt_slot_q     (ex_tgt_slot_q),
+      .ex_tgt_banks      (ex_tgt_banks),
+      .ex_pred_row_q     (ex_pred_row_q),
+      .ex_pred_slot_q    (ex_pred_slot_q),
+      .sc_issue          (sc_issue),
+      .sc_row_q          (sc_row_q),
+      .sc_slot_q         (sc_slot_q),
+      .mv_cur_row_q      (mv_cur_row_q),
+      .mv_cur_slot_q     (mv_cur_slot_q),
+      .mv_cur_banks      (mv_cur_banks),
+      .mv_src_row        (mv_src_row),
+      .mv_src_slot       (mv_src_slot),
+      .mv_src_banks      (mv_src_banks),
+      .mv_meta           (mv_meta),
+      .mv_meta_q         (mv_meta_q),
+      .mv_new_value      (mv_new_value),
+      .mv_new_mask       (mv_new_mask),
+      .ue_sh_rec_en      (ue_sh_rec_en),
+      .ue_sh_rec_key_we  (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr    (ue_sh_rec_addr),
+      .ue_sh_rec_value   (ue_sh_rec_value),
+      .ue_sh_rec_mask    (ue_sh_rec_mask),
+      .ue_sh_rec_meta    (ue_sh_rec_meta),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .ue_sh_map_data    (ue_sh_map_data),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio  (ue_sh_pi_wr_prio),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value)
+  );
 
   // ==========================================================================
   // Placement and bounds requests

@@ -11,6 +11,8 @@ module dw_ue_move (
     mv_cur_slot_q,
     mv_rs_row_q,
     mv_rs_slot_q,
+    sc_row_q,
+    sc_slot_q,
     mv_value_q,
     mv_mask_q,
     mv_meta_q,
@@ -19,6 +21,8 @@ module dw_ue_move (
     sh_rec_rd_ded,
     mv_src_row,
     mv_src_slot,
+    sc_next_row,
+    sc_next_slot,
     mv_cur_banks,
     mv_src_banks,
     mv_rd_live,
@@ -49,6 +53,8 @@ module dw_ue_move (
   input wire [SLOT_W-1:0] mv_cur_slot_q;
   input wire [ROW_W-1:0] mv_rs_row_q;
   input wire [SLOT_W-1:0] mv_rs_slot_q;
+  input wire [ROW_W-1:0] sc_row_q;
+  input wire [SLOT_W-1:0] sc_slot_q;
   input wire [2*KEY_BITS-1:0] mv_value_q;
   input wire [2*KEY_BITS-1:0] mv_mask_q;
   input wire [2*SH_META_W-1:0] mv_meta_q;
@@ -58,6 +64,8 @@ module dw_ue_move (
 
   output wire [ROW_W-1:0] mv_src_row;
   output wire [SLOT_W-1:0] mv_src_slot;
+  output wire [ROW_W-1:0] sc_next_row;
+  output wire [SLOT_W-1:0] sc_next_slot;
   output wire [1:0] mv_cur_banks;
   output wire [1:0] mv_src_banks;
   output wire mv_rd_live;
@@ -118,6 +126,9 @@ module dw_ue_move (
   assign {mv_step_row, mv_step_slot} = step_of(mv_side_q, mv_cur_row_q, mv_cur_slot_q);
   assign mv_src_row = ex_restore_q ? mv_rs_row_q : mv_step_row;
   assign mv_src_slot = ex_restore_q ? mv_rs_slot_q : mv_step_slot;
+
+  // The scan reads run ahead of the checks on the same walk
+  assign {sc_next_row, sc_next_slot} = step_of(mv_side_q, sc_row_q, sc_slot_q);
   assign mv_cur_banks = banks_of(mv_cur_row_q[0]);
   assign mv_src_banks = banks_of(mv_src_row[0]);
 

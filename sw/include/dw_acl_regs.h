@@ -186,6 +186,10 @@ enum dw_acl_err_table {
 #define DW_ACL_INJ_BITS_BIT1_MASK       0xFFFF0000u
 #define DW_ACL_CT_ADDR_WORD_BYTES       (1u << 12)
 
+/* Configuration log and injection address of the engine copy of a binding:
+ * DW_ACL_REG_BIND(p) | DW_ACL_CFG_ADDR_BIND_ENGINE */
+#define DW_ACL_CFG_ADDR_BIND_ENGINE     (1u << 16)
+
 /* Scrub interval: 1 ms at 425 MHz */
 #define DW_ACL_SCRUB_IVL_RESET          425000u
 

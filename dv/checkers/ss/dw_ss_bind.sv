@@ -8,6 +8,7 @@ bind dw_ss dw_ss_sched_chk u_ss_sched_chk (
     .acl_init_done   (acl_init_done),
     .ro_credit_ok    (ro_credit_ok),
     .ss_lk_ready     (ss_lk_ready),
+    .kb_accept       (kb_accept),
     .re_valid        (re_valid),
     .re_prof         (re_prof),
     .re_len          (re_len),
@@ -35,5 +36,9 @@ bind dw_ss dw_ss_pair_chk u_ss_pair_chk (
     .ss_bind_bad      (ss_bind_bad),
     .ss_bind_err_valid(ss_bind_err_valid),
     .ss_bind_err_ded  (ss_bind_err_ded),
-    .ss_bind_err_addr (ss_bind_err_addr)
+    .ss_bind_err_addr (ss_bind_err_addr),
+    .ss_bind_pick     (ss_bind_pick),
+    .bind_bad_q       (ss_bind_bad_q),
+    .ss_bind_lost     (ss_bind_lost),
+    .ue_bind_lost     (ue_bind_lost)
 );

@@ -12,7 +12,11 @@ module dw_ss_pair_chk (
     ss_bind_bad,
     ss_bind_err_valid,
     ss_bind_err_ded,
-    ss_bind_err_addr
+    ss_bind_err_addr,
+    ss_bind_pick,
+    bind_bad_q,
+    ss_bind_lost,
+    ue_bind_lost
 );
 
   `include "dw_acl_defs.vh"
@@ -29,6 +33,10 @@ module dw_ss_pair_chk (
   input logic ss_bind_err_valid;
   input logic ss_bind_err_ded;
   input logic [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  input logic ss_bind_pick;
+  input logic [PAIRS-1:0] bind_bad_q;
+  input logic [PAIRS-1:0] ss_bind_lost;
+  input logic [PAIRS-1:0] ue_bind_lost;
 
   // ==========================================================================
   // Write-back
@@ -48,6 +56,14 @@ module dw_ss_pair_chk (
                             int'(ss_bind_err_addr) <= BIND_LAST &&
                             ss_bind_err_addr[1:0] == 2'b00)
   else $error("binding error event with address 0x%06h", ss_bind_err_addr);
+
+  a_pick_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) ss_bind_pick |=> ss_bind_err_valid)
+  else $error("binding error picked and not reported");
+
+  a_report_picked :
+  assert property (@(posedge clk) disable iff (!rst_n) ss_bind_err_valid |-> $past(ss_bind_pick))
+  else $error("binding error reported without a pick");
 
   // ==========================================================================
   // Damage mark
@@ -74,6 +90,10 @@ module dw_ss_pair_chk (
   a_hold_after_repair :
   assert property (@(posedge clk) disable iff (!rst_n) hold_left != 0 |-> ss_bind_bad)
   else $error("binding damage mark dropped %0d cycles early", hold_left);
+
+  a_lost_resent :
+  assert property (@(posedge clk) disable iff (!rst_n) ss_bind_lost == (bind_bad_q & ~ue_bind_lost))
+  else $error("binding resend request differs from the lost pairs the engine still holds");
 
   c_sec_event :
   cover property (@(posedge clk) disable iff (!rst_n) ss_bind_err_valid && !ss_bind_err_ded);

@@ -8,6 +8,7 @@ module dw_ss_sched_chk (
     acl_init_done,
     ro_credit_ok,
     ss_lk_ready,
+    kb_accept,
     re_valid,
     re_prof,
     re_len,
@@ -28,14 +29,18 @@ module dw_ss_sched_chk (
   `include "dw_acl_defs.vh"
 
   localparam int UE_WAIT_MAX = 4;
+  localparam int UE_WAIT_BOUND = 6;
   localparam int BUB_WAIT_MAX = 8;
   localparam int FORCE_GAP = 8;
+  localparam int FORCE_PAIR_GAP = 16;
+  localparam int ACCEPT_TO_MERGE = 4;
 
   input logic clk;
   input logic rst_n;
   input logic acl_init_done;
   input logic ro_credit_ok;
   input logic ss_lk_ready;
+  input logic kb_accept;
   input logic re_valid;
   input logic [PROF_W-1:0] re_prof;
   input logic [LEN_W-1:0] re_len;
@@ -59,31 +64,64 @@ module dw_ss_sched_chk (
   logic pri_go;
   logic ue_go;
   logic bub_go;
+  logic pair_tok;
+  logic lk_next;
+  logic hold;
+  logic bub_fit;
   logic ue_due;
   logic bub_due;
+  logic pair_due;
+  logic [ACCEPT_TO_MERGE-1:0] accept_q;
+  int unsigned run_cycles_q;
   int unsigned ue_wait_q;
   int unsigned bub_wait_q;
-  int unsigned force_age_q;
+  int unsigned start_age_q;
+  logic last_pair_q;
+  logic [FORCE_PAIR_GAP-2:0] force_hist_q;
+  int unsigned force_count;
   logic run_q;
 
-  // ss takes nothing before the first clock edge after reset
-  assign pri_go  = sr_tok_pri_valid && sr_tok_pri_ready;
-  assign ue_go   = ue_tok_valid && ue_tok_ready;
-  assign bub_go  = sr_tok_bub_valid && sr_tok_bub_ready;
-  assign ue_due  = ue_tok_valid && ue_wait_q >= UE_WAIT_MAX;
-  assign bub_due = sr_tok_bub_valid && !re_valid && !ue_due && bub_wait_q >= BUB_WAIT_MAX;
+  // An array injection needs its next slot empty, which the accept three
+  // cycles back tells
+  assign pri_go = sr_tok_pri_valid && sr_tok_pri_ready;
+  assign ue_go = ue_tok_valid && ue_tok_ready;
+  assign bub_go = sr_tok_bub_valid && sr_tok_bub_ready;
+  assign pair_tok = sr_tok_bub_data[TOK_KIND_W-1:0] == TK_INJ &&
+      sr_tok_bub_data[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY;
+  assign lk_next = accept_q[ACCEPT_TO_MERGE-2];
+  assign bub_fit = !re_valid && !(pair_tok && lk_next);
+  assign ue_due = ue_tok_valid && ue_wait_q >= UE_WAIT_MAX;
+  assign bub_due = sr_tok_bub_valid && bub_fit && bub_wait_q >= BUB_WAIT_MAX &&
+      (pair_tok || !ue_due);
+  assign pair_due = bub_due && pair_tok;
+  assign force_count = $countones(force_hist_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ue_wait_q   <= 0;
-      bub_wait_q  <= 0;
-      force_age_q <= FORCE_GAP;
-      run_q       <= 1'b0;
+      ue_wait_q    <= 0;
+      bub_wait_q   <= 0;
+      start_age_q  <= FORCE_PAIR_GAP;
+      last_pair_q  <= 1'b0;
+      force_hist_q <= '0;
+      accept_q     <= '0;
+      run_cycles_q <= 0;
+      hold         <= 1'b0;
+      run_q        <= 1'b0;
     end else begin
       run_q <= 1'b1;
+      run_cycles_q <= run_cycles_q + 1;
+      accept_q <= {accept_q[ACCEPT_TO_MERGE-2:0], kb_accept};
+      hold <= bub_go && pair_tok;
       ue_wait_q <= (ue_tok_valid && !ue_go) ? ue_wait_q + 1 : 0;
       bub_wait_q <= (sr_tok_bub_valid && !bub_go) ? bub_wait_q + 1 : 0;
-      force_age_q <= ss_forced_bubble ? 1 : (force_age_q < FORCE_GAP ? force_age_q + 1 : FORCE_GAP);
+      force_hist_q <= {force_hist_q[FORCE_PAIR_GAP-3:0], ss_forced_bubble};
+      if (ss_forced_bubble && !force_hist_q[0]) begin
+        start_age_q <= 1;
+        last_pair_q <= 1'b0;
+      end else begin
+        start_age_q <= (start_age_q < FORCE_PAIR_GAP) ? start_age_q + 1 : FORCE_PAIR_GAP;
+        if (ss_forced_bubble) last_pair_q <= 1'b1;
+      end
     end
   end
 
@@ -130,32 +168,55 @@ module dw_ss_sched_chk (
   else $error("more than one token taken in one slot");
 
   a_ue_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) run_q && ue_due |-> ue_tok_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q && ue_due && !pair_due && !hold |-> ue_tok_ready)
   else $error("update token waited past %0d slots", UE_WAIT_MAX);
+
+  a_ue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_wait_q <= UE_WAIT_BOUND)
+  else $error("update token waited %0d slots", ue_wait_q);
 
   a_bub_empty_slot :
   assert property (@(posedge clk) disable iff (!rst_n) bub_go |-> !re_valid)
   else $error("bubble token taken beside a lookup");
 
   a_bub_due :
-  assert property (@(posedge clk) disable iff (!rst_n) run_q && bub_due |-> sr_tok_bub_ready)
-  else $error("overdue bubble token passed over in an empty slot");
+  assert property (@(posedge clk) disable iff (!rst_n) run_q && bub_due && !hold |-> sr_tok_bub_ready)
+  else $error("overdue bubble token passed over in a fitting slot");
 
   a_pri_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && sr_tok_pri_valid && !ue_due && !bub_due |-> sr_tok_pri_ready)
+      run_q && sr_tok_pri_valid && !ue_due && !bub_due && !hold |-> sr_tok_pri_ready)
   else $error("repair token held without an overdue token ahead of it");
 
   a_ue_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && ue_tok_valid && !sr_tok_pri_valid && !bub_due |-> ue_tok_ready)
+      run_q && ue_tok_valid && !sr_tok_pri_valid && !bub_due && !hold |-> ue_tok_ready)
   else $error("update token held in a free slot");
 
   a_bub_natural :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && sr_tok_bub_valid && !re_valid && !sr_tok_pri_valid && !ue_tok_valid
+      run_q && sr_tok_bub_valid && bub_fit && !sr_tok_pri_valid && !ue_tok_valid && !hold
       |-> sr_tok_bub_ready)
   else $error("bubble token held in a natural bubble");
+
+  // ==========================================================================
+  // Array injection pair
+  // ==========================================================================
+
+  a_lookahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_cycles_q >= ACCEPT_TO_MERGE |-> re_valid == accept_q[ACCEPT_TO_MERGE-1])
+  else $error("lookup on re_valid differs from the accept %0d cycles before", ACCEPT_TO_MERGE);
+
+  a_pair_next_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) bub_go && pair_tok |=> !re_valid)
+  else $error("array injection taken with a lookup in the next slot");
+
+  a_pair_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold |-> !sr_tok_pri_ready && !ue_tok_ready && !sr_tok_bub_ready)
+  else $error("token taken in the slot after an array injection");
 
   // ==========================================================================
   // Forced bubbles
@@ -171,21 +232,46 @@ module dw_ss_sched_chk (
       run_q && acl_init_done && ro_credit_ok && !ss_forced_bubble |-> ss_lk_ready)
   else $error("lookup ready low with init, credit and no forced bubble");
 
-  a_force_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) ss_forced_bubble |-> force_age_q >= FORCE_GAP)
+  // A single forced cycle has none in the 7 before it. The second cycle of
+  // an array injection's pair has no other in the 14 before its first.
+  a_force_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && !force_hist_q[0] |-> force_hist_q[FORCE_GAP-2:0] == '0 &&
+      force_count <= 1)
   else $error("two forced bubbles within %0d cycles", FORCE_GAP);
 
+  a_force_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && force_hist_q[0] |-> force_hist_q[FORCE_PAIR_GAP-2:1] == '0)
+  else $error("more than two forced bubbles within %0d cycles", FORCE_PAIR_GAP);
+
   a_force_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) ss_forced_bubble |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && !force_hist_q[0] |-> $past(
       sr_tok_bub_valid && !bub_go && bub_wait_q + 1 >= BUB_WAIT_MAX
   ))
   else $error("forced bubble without a bubble token waiting %0d slots", BUB_WAIT_MAX);
 
+  a_force_pair_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && force_hist_q[0] |-> $past(
+      pair_tok, 2
+  ))
+  else $error("second forced bubble without an array injection");
+
   a_force_made :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sr_tok_bub_valid && !bub_go && bub_wait_q + 1 >= BUB_WAIT_MAX && !ss_forced_bubble
-      && force_age_q + 1 >= FORCE_GAP |=> ss_forced_bubble)
+      sr_tok_bub_valid && !bub_go && bub_wait_q + 1 >= BUB_WAIT_MAX && !ss_forced_bubble &&
+      (start_age_q + 1 >= FORCE_PAIR_GAP ||
+       (!pair_tok && !last_pair_q && start_age_q + 1 >= FORCE_GAP)) |=> ss_forced_bubble)
   else $error("bubble token waited %0d slots and no bubble was forced", BUB_WAIT_MAX);
+
+  a_force_pair_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && !force_hist_q[0] && $past(
+      pair_tok
+  ) |=> ss_forced_bubble)
+  else $error("array injection forced one bubble instead of two");
 
   // ==========================================================================
   // Slot stream
@@ -266,5 +352,11 @@ module dw_ss_sched_chk (
   cover property (@(posedge clk) disable iff (!rst_n) bub_go && bub_wait_q == 0);
   c_tok_beside_lookup :
   cover property (@(posedge clk) disable iff (!rst_n) re_valid && (pri_go || ue_go));
+  c_pair_natural :
+  cover property (@(posedge clk) disable iff (!rst_n) bub_go && pair_tok && bub_wait_q == 0);
+  c_pair_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) ss_forced_bubble && force_hist_q[0]);
+  c_pair_over_ue :
+  cover property (@(posedge clk) disable iff (!rst_n) pair_due && ue_due);
 
 endmodule

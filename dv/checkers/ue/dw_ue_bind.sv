@@ -56,3 +56,13 @@ bind dw_ue dw_ue_lock_chk #(
     .m_cpl_tdata      (m_cpl_tdata),
     .m_cpl_tlast      (m_cpl_tlast)
 );
+
+bind dw_ue_chain dw_ue_chain_chk #(
+    .ScanState(EX_SCAN)
+) u_chain_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ex_state_q     (ex_state_q),
+    .sh_rec_rd_valid(sh_rec_rd_valid),
+    .sc_out_q       (sc_out_q)
+);

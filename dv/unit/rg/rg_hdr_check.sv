@@ -143,7 +143,8 @@ module rg_hdr_check (
       1 << STATUS_REPAIR,
       1 << STATUS_LOG,
       1 << INJ_TWO,
-      1 << INJ_GO
+      1 << INJ_GO,
+      1 << CFG_ADDR_ENGINE
   };
   /* verilator lint_on WIDTHEXPAND */
 

@@ -134,7 +134,8 @@ static const unsigned int rg_regs_table[] = {
     DW_ACL_STATUS_REPAIR,
     DW_ACL_STATUS_LOG_NONEMPTY,
     DW_ACL_INJ_CTRL_TWO,
-    DW_ACL_INJ_CTRL_GO};
+    DW_ACL_INJ_CTRL_GO,
+    DW_ACL_CFG_ADDR_BIND_ENGINE};
 
 int rg_regs_count(void);
 unsigned int rg_regs_value(int index);

@@ -94,6 +94,12 @@ module tb_rg;
   logic ss_bind_err_ded = 1'b0;
   logic [11:0] ss_bind_err_syndrome = '0;
   logic [23:0] ss_bind_err_addr = '0;
+  logic ue_bind_err_valid = 1'b0;
+  logic ue_bind_err_ded = 1'b0;
+  logic [11:0] ue_bind_err_syndrome = '0;
+  logic [23:0] ue_bind_err_addr = '0;
+  logic rg_bind_inj_ss;
+  logic rg_bind_inj_ue;
   logic ue_cpl_restore = 1'b0;
   logic rg_scrub_en;
   logic [31:0] rg_scrub_ivl;
@@ -171,6 +177,10 @@ module tb_rg;
       .ss_bind_err_ded     (ss_bind_err_ded),
       .ss_bind_err_syndrome(ss_bind_err_syndrome),
       .ss_bind_err_addr    (ss_bind_err_addr),
+      .ue_bind_err_valid   (ue_bind_err_valid),
+      .ue_bind_err_ded     (ue_bind_err_ded),
+      .ue_bind_err_syndrome(ue_bind_err_syndrome),
+      .ue_bind_err_addr    (ue_bind_err_addr),
       .ue_cpl_restore      (ue_cpl_restore),
       .rg_scrub_en         (rg_scrub_en),
       .rg_scrub_ivl        (rg_scrub_ivl),
@@ -180,6 +190,8 @@ module tb_rg;
       .rg_inj_bit0         (rg_inj_bit0),
       .rg_inj_bit1         (rg_inj_bit1),
       .rg_inj_two          (rg_inj_two),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_bind_inj_ue      (rg_bind_inj_ue),
       .sr_inj_done         (sr_inj_done),
       .ct_inj_done         (ct_inj_done),
       .sr_err_valid        (sr_err_valid),
@@ -876,6 +888,23 @@ module tb_rg;
     end
   end
 
+  // Binding injections leave as one pulse for one copy, with the fields of
+  // the registers
+  int bind_inj_ss_pulses = 0;
+  int bind_inj_ue_pulses = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (rg_bind_inj_ss || rg_bind_inj_ue)) begin
+      if (rg_bind_inj_ss && rg_bind_inj_ue) fail("binding injection sent to both copies");
+      if (rg_bind_inj_ss) bind_inj_ss_pulses++;
+      if (rg_bind_inj_ue) bind_inj_ue_pulses++;
+      if (m_inj_table != ET_CONFIG || rg_inj_addr !== m_inj_addr ||
+          {rg_inj_bit1, rg_inj_bit0} !== m_inj_bits || rg_inj_two !== m_inj_two)
+        fail("binding injection fields differ from the registers");
+    end
+    if (!rst_n && (rg_bind_inj_ss || rg_bind_inj_ue)) fail("binding injection in reset");
+  end
+
   // Configuration outputs must not move while only single-bit errors occur,
   // and while a double-bit error shows, the affected profiles must be marked.
   logic watch_stable = 1'b0;
@@ -1540,15 +1569,26 @@ module tb_rg;
   // Pair binding errors
   // ==========================================================================
 
-  task automatic bind_event(input bit ded, input int pair, input bit [11:0] syndrome);
+  // The engine copy reports with bit 16 of the address set
+  task automatic bind_event(input bit ded, input int pair, input bit [11:0] syndrome,
+                            input bit engine = 1'b0);
+    bit [23:0] addr = 24'(REG_BIND_BASE + 4 * pair) | (24'(engine) << 16);
     @(negedge clk);
-    ss_bind_err_valid = 1'b1;
-    ss_bind_err_ded = ded;
-    ss_bind_err_syndrome = syndrome;
-    ss_bind_err_addr = 24'(REG_BIND_BASE + 4 * pair);
-    model_error(ded, syndrome, 24'(REG_BIND_BASE + 4 * pair));
+    if (engine) begin
+      ue_bind_err_valid = 1'b1;
+      ue_bind_err_ded = ded;
+      ue_bind_err_syndrome = syndrome;
+      ue_bind_err_addr = addr;
+    end else begin
+      ss_bind_err_valid = 1'b1;
+      ss_bind_err_ded = ded;
+      ss_bind_err_syndrome = syndrome;
+      ss_bind_err_addr = addr;
+    end
+    model_error(ded, syndrome, addr);
     @(negedge clk);
     ss_bind_err_valid = 1'b0;
+    ue_bind_err_valid = 1'b0;
   endtask
 
   // Binding errors are counted and logged under the configuration table, and
@@ -1557,6 +1597,8 @@ module tb_rg;
     drain_log();
     bind_event(1'b0, 0, 12'h013);
     bind_event(1'b1, PAIRS - 1, 12'h006);
+    bind_event(1'b0, PAIRS - 1, 12'h01C, 1'b1);
+    bind_event(1'b1, 0, 12'h003, 1'b1);
     repeat (EVENT_SETTLE) @(posedge clk);
     reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
     reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG + 4);
@@ -1580,7 +1622,7 @@ module tb_rg;
   int unsigned stalled_picks = 0;
 
   always @(posedge clk) begin
-    if (rst_n && ss_bind_err_valid &&
+    if (rst_n && (ss_bind_err_valid || ue_bind_err_valid) &&
         (u_dut.u_cfg.cfg_ded_found || u_dut.u_cfg.cfg_sec_found)) begin
       stalled_picks <= stalled_picks + 1;
     end
@@ -1596,16 +1638,26 @@ module tb_rg;
     reg_write(REG_INJ_BITS, 32'h0000_0004);
     fork
       begin
+        // the two copies alternate, never in the same cycle
         for (int n = 0; n < BIND_BURST; n++) begin
           @(negedge clk);
-          ss_bind_err_valid = 1'b1;
+          ss_bind_err_valid = n % 2 == 0;
           ss_bind_err_ded = n % 3 == 0;
           ss_bind_err_syndrome = 12'(rnd());
           ss_bind_err_addr = 24'(REG_BIND_BASE + 4 * (n % PAIRS));
-          model_error(ss_bind_err_ded, ss_bind_err_syndrome, ss_bind_err_addr);
+          ue_bind_err_valid = n % 2 == 1;
+          ue_bind_err_ded = n % 3 == 0;
+          ue_bind_err_syndrome = 12'(rnd());
+          ue_bind_err_addr = 24'(REG_BIND_BASE + 4 * (n % PAIRS)) | 24'h01_0000;
+          if (ss_bind_err_valid) begin
+            model_error(ss_bind_err_ded, ss_bind_err_syndrome, ss_bind_err_addr);
+          end else begin
+            model_error(ue_bind_err_ded, ue_bind_err_syndrome, ue_bind_err_addr);
+          end
         end
         @(negedge clk);
         ss_bind_err_valid = 1'b0;
+        ue_bind_err_valid = 1'b0;
         done = 1'b1;
       end
       begin
@@ -1711,6 +1763,53 @@ module tb_rg;
     @(negedge clk);
     ct_inj_done = 1'b0;
     sr_inj_done = 1'b0;
+  endtask
+
+  // A configuration injection at a BIND offset goes to the lookup copy, and
+  // with bit 16 set to the engine copy, as one pulse in the cycle after the
+  // GO write. Other addresses near them send nothing, and other tables never
+  // reach the binding copies.
+  task automatic bind_inject(input bit [23:0] addr, input bit [2:0] table_id, input int ss_want,
+                             input int ue_want);
+    int ss_before = bind_inj_ss_pulses;
+    int ue_before = bind_inj_ue_pulses;
+    reg_write(REG_INJ_ADDR, {8'h0, addr});
+    reg_write(REG_INJ_BITS, rnd());
+    reg_write(REG_INJ_CTRL, (1 << INJ_GO) | (rnd_below(2) << INJ_TWO) | table_id);
+    repeat (EVENT_SETTLE) @(posedge clk);
+    if (table_id != ET_CONFIG && inj_present(table_id)) begin
+      answer_injection(1 + rnd_below(5));
+      repeat (2) @(posedge clk);
+    end
+    reg_check(REG_INJ_CTRL);
+    if (bind_inj_ss_pulses - ss_before != ss_want || bind_inj_ue_pulses - ue_before != ue_want) begin
+      fail($sformatf(
+           "binding injection at 0x%06h table %0d: %0d lookup and %0d engine pulses",
+           addr,
+           table_id,
+           bind_inj_ss_pulses - ss_before,
+           bind_inj_ue_pulses - ue_before
+           ));
+    end
+  endtask
+
+  task automatic test_bind_injection();
+    watch_start();
+    for (int p = 0; p < PAIRS; p++) begin
+      bind_inject(24'(REG_BIND_BASE + 4 * p), ET_CONFIG, 1, 0);
+      bind_inject(24'(REG_BIND_BASE + 4 * p) | 24'h01_0000, ET_CONFIG, 0, 1);
+    end
+    bind_inject(24'(REG_BIND_BASE + 4 * PAIRS), ET_CONFIG, 0, 0);
+    bind_inject(24'(REG_BIND_BASE + 1), ET_CONFIG, 0, 0);
+    bind_inject(24'(REG_BIND_BASE) | 24'h02_0000, ET_CONFIG, 0, 0);
+    bind_inject(24'(REG_BIND_BASE) | 24'h03_0000, ET_CONFIG, 0, 0);
+    bind_inject(24'h01_0000 | 24'(REG_RANGE_BASE), ET_CONFIG, 0, 0);
+    bind_inject(24'(REG_BIND_BASE), ET_ACTION, 0, 0);
+    bind_inject(24'(REG_BIND_BASE) | 24'h01_0000, ET_SHADOW, 0, 0);
+    watch_stop();
+    reg_check(REG_ERR_BASE + ERR_STRIDE * ET_CONFIG);
+    reg_check(REG_LOG_STATUS);
+    check_outputs("binding injection");
   endtask
 
   // GO is held until the unit answers, and the fields hold meanwhile. A table
@@ -1839,6 +1938,8 @@ module tb_rg;
     test_sources();
     $display("[%0d] test_injection_requests", cycle);
     test_injection_requests();
+    $display("[%0d] test_bind_injection", cycle);
+    test_bind_injection();
     $display("[%0d] test_snapshot", cycle);
     test_snapshot();
     max_delay_mode = 1'b0;

@@ -16,8 +16,10 @@ module tb_ss;
   localparam int TOK_ENTRY = 2;
   localparam int ACCEPT_TO_MERGE = LK_ENTRY - TOK_ENTRY;
   localparam int UE_WAIT_LIMIT = 4;
+  localparam int UE_WAIT_BOUND = 6;
   localparam int BUB_WAIT_LIMIT = 8;
   localparam int FORCE_SPACING = 8;
+  localparam int PAIR_SPACING = 16;
 
   // binding copy code: 6 data bits, 4 Hamming bits and overall parity
   localparam int BIND_DATA_BITS = 6;
@@ -75,6 +77,16 @@ module tb_ss;
   logic ss_bind_err_ded;
   logic [LOG_SYN_W-1:0] ss_bind_err_syndrome;
   logic [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  logic ss_bind_pick;
+  logic [PAIRS*BIND_W-1:0] ss_bind_copy;
+  logic [PAIRS-1:0] ss_bind_copy_ok;
+  logic [PAIRS-1:0] ss_bind_written;
+  logic [PAIRS-1:0] ue_bind_lost;
+  logic rg_bind_inj_ss;
+  logic [LOG_ADDR_W-1:0] rg_inj_addr;
+  logic [15:0] rg_inj_bit0;
+  logic [15:0] rg_inj_bit1;
+  logic rg_inj_two;
 
   always #5 clk = ~clk;
 
@@ -122,6 +134,7 @@ module tb_ss;
       .acl_init_done       (acl_init_done),
       .ro_credit_ok        (ro_credit_ok),
       .ss_lk_ready         (ss_lk_ready),
+      .kb_accept           (kb_accept),
       .re_valid            (re_valid),
       .re_key              (re_key),
       .re_wide             (re_wide),
@@ -145,7 +158,17 @@ module tb_ss;
       .ss_bind_err_valid   (ss_bind_err_valid),
       .ss_bind_err_ded     (ss_bind_err_ded),
       .ss_bind_err_syndrome(ss_bind_err_syndrome),
-      .ss_bind_err_addr    (ss_bind_err_addr)
+      .ss_bind_err_addr    (ss_bind_err_addr),
+      .ss_bind_pick        (ss_bind_pick),
+      .ss_bind_copy        (ss_bind_copy),
+      .ss_bind_copy_ok     (ss_bind_copy_ok),
+      .ss_bind_written     (ss_bind_written),
+      .ue_bind_lost        (ue_bind_lost),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two)
   );
 
   dw_ss_entry_chk u_entry_chk (
@@ -181,19 +204,38 @@ module tb_ss;
     int bub_rate;
   } phase_t;
 
+  typedef struct {
+    int pair;
+    int bit0;
+    int bit1;
+    bit two;
+  } bind_inj_t;
+
   prof_ctrl_t prof_ctrl[PROFILES];
   range_reg_t ranges[32];
 
   // lookups by accept cycle, tokens by entry cycle
   lookup_t accepted[int];
   logic [TOK_W-1:0] tok_at_entry[int];
+  bit bub_at_entry[int];
 
   // scheduler rule state
   int m_ue_wait;
   int m_bub_wait;
   int m_force_age;
   bit m_force;
+  bit m_force_second;
+  bit m_last_pair;
+  bit m_hold;
   bit m_run;
+
+  // the slot after an array injection must be empty
+  int pair_empty_at;
+  int pairs_checked;
+  int pairs_natural;
+  int forced_pairs;
+  int forced_prev;
+  int forced_prev2;
 
   // pair binding copy
   logic [PROF_W-1:0] m_bind_prof[PAIRS];
@@ -219,6 +261,13 @@ module tb_ss;
   // directed tokens, taken ahead of random ones
   logic [TOK_W-1:0] pri_queue[$];
   logic [TOK_W-1:0] ue_queue[$];
+
+  // binding injections from the register block, applied with the slot that
+  // enters in the cycle after the pulse
+  bind_inj_t inj_queue[$];
+  bind_inj_t inj_at_entry[int];
+  bit lost_mask_random;
+  bit prev_pick;
 
   int cycle;
   int errors;
@@ -291,10 +340,11 @@ module tb_ss;
       end
       default: begin
         case ($urandom_range(
-            0, 2
+            0, 3
         ))
           0: kind = TK_SCRUB;
           1: kind = TK_ASCRUB;
+          2: kind = TK_INJ;
           default: kind = TK_COLRV;
         endcase
       end
@@ -306,9 +356,8 @@ module tb_ss;
       tok[TW_TABLE+:ERR_TABLE_W] = ET_ACTION;
     end
 
-    // Injections into the binding copy are directed only, so the model knows
-    // every flipped bit
-    if (kind == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) begin
+    // Bubble-port injections go to the array or the action table
+    if (source == SRC_BUB && kind == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] != ET_ACTION) begin
       tok[TI_TABLE+:ERR_TABLE_W] = ET_ARRAY;
     end
 
@@ -335,6 +384,14 @@ module tb_ss;
     return 1'b0;
   endfunction
 
+  function automatic bit tok_source_bub(int at);
+    return bub_at_entry.exists(at);
+  endfunction
+
+  function automatic bit pair_kind(logic [TOK_W-1:0] tok);
+    return tok[0+:TOK_KIND_W] == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY;
+  endfunction
+
   // ==========================================================================
   // Binding copy code
   // ==========================================================================
@@ -357,15 +414,15 @@ module tb_ss;
     return LOG_ADDR_W'(REG_BIND_BASE + 4 * pair);
   endfunction
 
-  function automatic void model_bind_injection(logic [TOK_W-1:0] tok);
-    int pair = int'(tok[TI_POS+:POS_W]);
-    int bit0 = int'(tok[TI_BIT0+:WB_BIT_W]);
-    int bit1 = int'(tok[TI_BIT1+:WB_BIT_W]);
-    bit two = tok[TI_TWO];
-    bit hit0 = bit0 < BIND_CODE_BITS;
-    bit hit1 = two && bit1 < BIND_CODE_BITS && bit1 != bit0;
+  // A bit named twice cancels, and a position past the code word flips nothing
+  function automatic void model_bind_injection(bind_inj_t inj);
+    int pair = inj.pair;
+    int bit0 = inj.bit0;
+    int bit1 = inj.bit1;
+    bit hit0 = bit0 < BIND_CODE_BITS && !(inj.two && bit1 == bit0);
+    bit hit1 = inj.two && bit1 < BIND_CODE_BITS && bit1 != bit0;
     bind_event_t item;
-    if (pair >= PAIRS || m_bind_unknown[pair] || !(hit0 || hit1)) return;
+    if (m_bind_unknown[pair] || !(hit0 || hit1)) return;
     item.addr = bind_addr(pair);
     if (hit0 && hit1) begin
       item.ded = 1'b1;
@@ -389,22 +446,41 @@ module tb_ss;
     bind_event_t item;
     int rebind;
     bit lost;
+    logic [TOK_W-1:0] next_tok;
     if (ss_bind_bad !== expected_bind_bad()) begin
       fail($sformatf("ss_bind_bad %b, expected %b", ss_bind_bad, expected_bind_bad()));
     end
     if (ss_bind_bad) bad_cycles_checked++;
 
-    // A pair's loss clears when its bind enters, ahead of the hold
+    // A pair's loss clears when its bind enters, ahead of the hold. The
+    // engine's own loss of the pair holds the resend back.
     rebind = -1;
     if (tok_at_entry.exists(cycle) && tok_at_entry[cycle][0+:TOK_KIND_W] == TK_BIND) begin
       rebind = int'(tok_at_entry[cycle][TB_PAIR+:PAIR_W]);
     end
     for (int p = 0; p < PAIRS; p++) begin
       lost = m_bad_from[p] >= 0 && cycle >= m_bad_from[p] && p != rebind;
-      if (ss_bind_lost[p] !== lost) begin
-        fail($sformatf("ss_bind_lost[%0d] %b, expected %b", p, ss_bind_lost[p], lost));
+      if (ss_bind_lost[p] !== (lost && !ue_bind_lost[p])) begin
+        fail($sformatf(
+             "ss_bind_lost[%0d] %b, expected %b (engine lost %b)",
+             p,
+             ss_bind_lost[p],
+             lost,
+             ue_bind_lost[p]
+             ));
       end
     end
+
+    // the bind token now one stage ahead of slot entry writes its pair
+    next_tok = tok_at_entry.exists(cycle + 1) ? tok_at_entry[cycle+1] : '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      bit written = next_tok[0+:TOK_KIND_W] == TK_BIND && int'(next_tok[TB_PAIR+:PAIR_W]) == p;
+      if (ss_bind_written[p] !== written) begin
+        fail($sformatf("ss_bind_written[%0d] %b, expected %b", p, ss_bind_written[p], written));
+      end
+    end
+    if (ss_bind_err_valid !== prev_pick) fail("binding event does not follow the pick");
+    prev_pick = ss_bind_pick;
     if (ss_bind_err_valid === 1'b1) begin
       item.ded = ss_bind_err_ded;
       item.syndrome = ss_bind_err_syndrome;
@@ -412,6 +488,25 @@ module tb_ss;
       observed_events.push_back(item);
     end else if (ss_bind_err_valid !== 1'b0) begin
       fail("ss_bind_err_valid unknown");
+    end
+  endtask
+
+  // The copy read by the engine, checked after the slot's own bind
+  task automatic check_bind_copy();
+    logic [BIND_W-1:0] value;
+    for (int p = 0; p < PAIRS; p++) begin
+      if (m_bind_unknown[p]) begin
+        if (ss_bind_copy_ok[p] !== 1'b0) fail($sformatf("damaged pair %0d offered as a source", p));
+        continue;
+      end
+      if (ss_bind_copy_ok[p] !== (m_bad_from[p] < 0)) begin
+        fail($sformatf("ss_bind_copy_ok[%0d] %b", p, ss_bind_copy_ok[p]));
+      end
+      value = ss_bind_copy[p*BIND_W+:BIND_W];
+      if (value[BD_PROF_LSB+:PROF_W] !== m_bind_prof[p] || value[BD_BOUND] !== m_bind_bound[p] ||
+          value[BD_WIDE] !== m_bind_wide[p]) begin
+        fail($sformatf("lookup copy of pair %0d reads %0x", p, value));
+      end
     end
   endtask
 
@@ -494,6 +589,12 @@ module tb_ss;
     if (lk && (ss_slot_row_key & key_mask) !== (row_key & key_mask)) begin
       fail("row key fan-out differs from the model");
     end
+    if (cycle == pair_empty_at) begin
+      if (lk || tok[0+:TOK_KIND_W] != TK_NONE) fail("slot after an array injection not empty");
+      else pairs_checked++;
+    end
+    if (pair_kind(tok) && tok_source_bub(cycle)) pair_empty_at = cycle + 1;
+
     if (lk) lookups_checked++;
     if (tok[0+:TOK_KIND_W] != TK_NONE) tokens_checked++;
     if (lk && tok[0+:TOK_KIND_W] == TK_BIND) bind_beside_lookup++;
@@ -512,12 +613,14 @@ module tb_ss;
         end
       end
     end
-    if (tok[0+:TOK_KIND_W] == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_CONFIG) begin
-      model_bind_injection(tok);
+    if (inj_at_entry.exists(cycle)) begin
+      model_bind_injection(inj_at_entry[cycle]);
+      inj_at_entry.delete(cycle);
     end
 
     accepted.delete(cycle - LK_ENTRY);
     tok_at_entry.delete(cycle);
+    bub_at_entry.delete(cycle);
   endtask
 
   // ==========================================================================
@@ -527,13 +630,21 @@ module tb_ss;
   // The merge gives the slot to an update token that has waited 4 slots,
   // then to a bubble token that has waited 8 in an empty slot, then to
   // repair, update and bubble tokens in that order.
-  function automatic source_t rule_winner(bit lk);
-    if (!m_run) return SRC_NONE;
-    if (ue_tok_valid && m_ue_wait >= UE_WAIT_LIMIT) return SRC_UE;
-    if (sr_tok_bub_valid && !lk && m_bub_wait >= BUB_WAIT_LIMIT) return SRC_BUB;
+  // An array injection on the bubble port also needs the next slot free of
+  // lookups, and once overdue it goes ahead of an overdue update. The slot
+  // after it carries nothing.
+  function automatic source_t rule_winner(bit lk, bit lk_next);
+    bit pair = pair_kind(sr_tok_bub_data);
+    bit fit = !lk && !(pair && lk_next);
+    bit ue_due = ue_tok_valid && m_ue_wait >= UE_WAIT_LIMIT;
+    bit bub_due = sr_tok_bub_valid && fit && m_bub_wait >= BUB_WAIT_LIMIT;
+    if (!m_run || m_hold) return SRC_NONE;
+    if (bub_due && pair) return SRC_BUB;
+    if (ue_due) return SRC_UE;
+    if (bub_due) return SRC_BUB;
     if (sr_tok_pri_valid) return SRC_PRI;
     if (ue_tok_valid) return SRC_UE;
-    if (sr_tok_bub_valid && !lk) return SRC_BUB;
+    if (sr_tok_bub_valid && fit) return SRC_BUB;
     return SRC_NONE;
   endfunction
 
@@ -546,6 +657,9 @@ module tb_ss;
     bit ue_go;
     bit bub_go;
     bit force_next;
+    bit force_allowed;
+    bit lk_next;
+    bit pair;
     lookup_t item;
 
     // lookup handshake
@@ -567,7 +681,9 @@ module tb_ss;
 
     // token merge
     lk_merge = accepted.exists(cycle - ACCEPT_TO_MERGE);
-    winner = rule_winner(lk_merge);
+    lk_next = accepted.exists(cycle - ACCEPT_TO_MERGE + 1);
+    pair = pair_kind(sr_tok_bub_data);
+    winner = rule_winner(lk_merge, lk_next);
     pri_go = sr_tok_pri_valid && sr_tok_pri_ready;
     ue_go = ue_tok_valid && ue_tok_ready;
     bub_go = sr_tok_bub_valid && sr_tok_bub_ready;
@@ -590,35 +706,57 @@ module tb_ss;
     case (winner)
       SRC_PRI: tok_at_entry[cycle+TOK_ENTRY] = sr_tok_pri_data;
       SRC_UE:  tok_at_entry[cycle+TOK_ENTRY] = ue_tok_data;
-      SRC_BUB: tok_at_entry[cycle+TOK_ENTRY] = sr_tok_bub_data;
+      SRC_BUB: begin
+        tok_at_entry[cycle+TOK_ENTRY] = sr_tok_bub_data;
+        bub_at_entry[cycle+TOK_ENTRY] = 1'b1;
+        if (pair && m_bub_wait == 0) pairs_natural++;
+      end
       default: ;
     endcase
 
-    // forced bubble after 8 slots of waiting, at most one in 8 cycles
+    // Forced bubble after 8 slots of waiting. A single one comes at least 8
+    // cycles after the last start, or 16 after a pair. An array injection
+    // forces two adjacent cycles, 16 after the last start.
+    force_allowed = pair ? (m_force_age + 1 >= PAIR_SPACING) :
+        (m_force_age + 1 >= PAIR_SPACING || (!m_last_pair && m_force_age + 1 >= FORCE_SPACING));
     force_next = sr_tok_bub_valid && winner != SRC_BUB && m_bub_wait + 1 >= BUB_WAIT_LIMIT &&
-        m_force_age + 1 >= FORCE_SPACING;
+        !m_force_second && force_allowed;
 
     // independent waits
     ue_wait_run = (ue_tok_valid && !ue_go) ? ue_wait_run + 1 : 0;
     bub_wait_run = (sr_tok_bub_valid && !bub_go) ? bub_wait_run + 1 : 0;
     if (ue_wait_run > ue_wait_worst) ue_wait_worst = ue_wait_run;
     if (bub_wait_run > bub_wait_worst) bub_wait_worst = bub_wait_run;
+    // No 8 cycles hold two forced bubbles unless they are adjacent, and no
+    // 16 hold three
     if (ss_forced_bubble) begin
       forced_bubbles++;
-      if (cycle - last_force_cycle < force_spacing_min) begin
-        force_spacing_min = cycle - last_force_cycle;
+      if (last_force_cycle == cycle - 1) begin
+        forced_pairs++;
+        if (forced_prev2 > cycle - PAIR_SPACING) fail("three forced bubbles within 16 cycles");
+      end else begin
+        if (cycle - last_force_cycle < force_spacing_min) begin
+          force_spacing_min = cycle - last_force_cycle;
+        end
+        if (forced_prev > cycle - PAIR_SPACING) fail("three forced bubbles within 16 cycles");
       end
+      forced_prev2 = forced_prev;
+      forced_prev = last_force_cycle;
       last_force_cycle = cycle;
     end
 
     check_bind_outputs();
     check_entry();
+    check_bind_copy();
 
     // next-cycle rule state
     m_ue_wait = (ue_tok_valid && winner != SRC_UE) ? m_ue_wait + 1 : 0;
     m_bub_wait = (sr_tok_bub_valid && winner != SRC_BUB) ? m_bub_wait + 1 : 0;
     m_force_age = force_next ? 0 : m_force_age + 1;
-    m_force = force_next;
+    m_force = force_next || m_force_second;
+    if (force_next) m_last_pair = pair;
+    m_force_second = force_next && pair;
+    m_hold = m_run && winner == SRC_BUB && pair;
     m_run = rst_n;
 
     taken_pri = pri_go;
@@ -634,11 +772,21 @@ module tb_ss;
   task automatic model_reset();
     accepted.delete();
     tok_at_entry.delete();
+    bub_at_entry.delete();
+    inj_at_entry.delete();
+    inj_queue.delete();
     m_ue_wait = 0;
     m_bub_wait = 0;
-    m_force_age = FORCE_SPACING;
+    m_force_age = PAIR_SPACING;
     m_force = 1'b0;
+    m_force_second = 1'b0;
+    m_last_pair = 1'b0;
+    m_hold = 1'b0;
     m_run = 1'b0;
+    pair_empty_at = -1;
+    prev_pick = 1'b0;
+    forced_prev = -1000;
+    forced_prev2 = -1000;
     ue_wait_run = 0;
     bub_wait_run = 0;
     last_force_cycle = -1000;
@@ -655,6 +803,8 @@ module tb_ss;
     pri_queue.delete();
     ue_queue.delete();
     s_lk_tvalid = 1'b0;
+    rg_bind_inj_ss = 1'b0;
+    ue_bind_lost = '0;
     ue_tok_valid = 1'b0;
     sr_tok_pri_valid = 1'b0;
     sr_tok_bub_valid = 1'b0;
@@ -676,7 +826,8 @@ module tb_ss;
         fail("ready asserted in reset");
       end
       if (ss_slot_side != '0 || ss_slot_tok != '0 || ss_forced_bubble) fail("slot active in reset");
-      if (ss_bind_bad || ss_bind_lost != '0 || ss_bind_err_valid) begin
+      if (ss_bind_bad || ss_bind_lost != '0 || ss_bind_err_valid || ss_bind_pick ||
+          ss_bind_written != '0) begin
         fail("binding damage or event in reset");
       end
       @(negedge clk);
@@ -728,6 +879,23 @@ module tb_ss;
         sr_tok_bub_data  = random_token(SRC_BUB);
       end
 
+      // injection port, with noise on its fields while idle
+      rg_bind_inj_ss = 1'b0;
+      rg_inj_addr = LOG_ADDR_W'($urandom);
+      rg_inj_bit0 = 16'($urandom);
+      rg_inj_bit1 = 16'($urandom);
+      rg_inj_two = 1'($urandom);
+      if (rst_n && inj_queue.size() > 0) begin
+        bind_inj_t inj = inj_queue.pop_front();
+        rg_bind_inj_ss = 1'b1;
+        rg_inj_addr = bind_addr(inj.pair);
+        rg_inj_bit0 = 16'(inj.bit0);
+        rg_inj_bit1 = 16'(inj.bit1);
+        rg_inj_two = inj.two;
+        inj_at_entry[cycle+1] = inj;
+      end
+      ue_bind_lost = lost_mask_random ? PAIRS'($urandom) : '0;
+
       #1;
       check_cycle();
       if (cycle > WATCHDOG_CYCLES) begin
@@ -772,6 +940,15 @@ module tb_ss;
     return tok;
   endfunction
 
+  task automatic inj_push(int pair, int bit0, int bit1, bit two);
+    bind_inj_t inj;
+    inj.pair = pair;
+    inj.bit0 = bit0;
+    inj.bit1 = bit1;
+    inj.two  = two;
+    inj_queue.push_back(inj);
+  endtask
+
   // Full lookup load with only directed tokens
   task automatic run_directed(int cycles);
     phase_t ph;
@@ -792,22 +969,22 @@ module tb_ss;
     bind_all_pairs();
     for (int p = 0; p < PAIRS; p++) begin
       for (int b = 0; b < BIND_CODE_BITS; b++) begin
-        pri_queue.push_back(inj_token(ET_CONFIG, p, b, 0, 1'b0));
+        inj_push(p, b, 0, 1'b0);
         run_directed(4);
       end
     end
     run_directed(20);
     compare_events("single-bit injection");
 
-    // A two-bit injection that names one bit twice flips it once. An
+    // A two-bit injection that names one bit twice flips nothing. An
     // injection in the slot after a single-bit error meets it before its
     // write-back, so consecutive slots go to different pairs.
-    pri_queue.push_back(inj_token(ET_CONFIG, 0, 4, 4, 1'b1));
+    inj_push(0, 4, 4, 1'b1);
     run_directed(4);
     if (PAIRS > 1) begin
-      pri_queue.push_back(inj_token(ET_CONFIG, 0, 2, 0, 1'b0));
-      pri_queue.push_back(inj_token(ET_CONFIG, PAIRS - 1, 8, 0, 1'b0));
-      pri_queue.push_back(inj_token(ET_CONFIG, 0, 9, 0, 1'b0));
+      inj_push(0, 2, 0, 1'b0);
+      inj_push(PAIRS - 1, 8, 0, 1'b0);
+      inj_push(0, 9, 0, 1'b0);
     end
     run_directed(20);
     compare_events("back-to-back single-bit injection");
@@ -815,8 +992,9 @@ module tb_ss;
 
   // Injections that must not touch the binding copy
   task automatic test_bind_ignored();
-    pri_queue.push_back(inj_token(ET_CONFIG, PAIRS, 1, 2, 1'b1));
-    pri_queue.push_back(inj_token(ET_CONFIG, 0, BIND_CODE_BITS, BIND_CODE_BITS + 3, 1'b1));
+    inj_push(0, BIND_CODE_BITS, BIND_CODE_BITS + 3, 1'b1);
+    inj_push(PAIRS - 1, 16'hFFFF, 40, 1'b0);
+    pri_queue.push_back(inj_token(ET_CONFIG, 0, 1, 2, 1'b1));
     pri_queue.push_back(inj_token(ET_ARRAY, 0, 1, 2, 1'b1));
     pri_queue.push_back(inj_token(ET_ACTION, 0, 1, 2, 1'b1));
     run_directed(30);
@@ -829,14 +1007,18 @@ module tb_ss;
     int pair = PAIRS - 1;
     int other = 0;
 
-    pri_queue.push_back(inj_token(ET_CONFIG, pair, 1, 7, 1'b1));
-    run_directed(200);
+    // the engine's loss of the same pair holds the resend request back
+    inj_push(pair, 1, 7, 1'b1);
+    lost_mask_random = 1'b1;
+    run_directed(100);
+    lost_mask_random = 1'b0;
+    run_directed(100);
     compare_events("double-bit injection");
     if (!ss_bind_bad) fail("double-bit damage not marked");
 
     // other pairs still correct and write back
     if (PAIRS > 1) begin
-      pri_queue.push_back(inj_token(ET_CONFIG, other, 5, 0, 1'b0));
+      inj_push(other, 5, 0, 1'b0);
       run_directed(10);
       compare_events("single-bit injection beside a damaged pair");
     end
@@ -847,16 +1029,16 @@ module tb_ss;
     if (ss_bind_bad) fail("damage mark left after the hold");
 
     // repair in the slot right after the damage
-    pri_queue.push_back(inj_token(ET_CONFIG, pair, 0, BIND_CODE_BITS - 1, 1'b1));
+    inj_push(pair, 0, BIND_CODE_BITS - 1, 1'b1);
     ue_queue.push_back(bind_token(pair, 1, 1'b1, 1'b1));
     run_directed(BIND_HOLD + 20);
     compare_events("bind right after the damage");
 
     // two damaged pairs need two binds
     if (PAIRS > 1) begin
-      pri_queue.push_back(inj_token(ET_CONFIG, 0, 3, 9, 1'b1));
+      inj_push(0, 3, 9, 1'b1);
       run_directed(4);
-      pri_queue.push_back(inj_token(ET_CONFIG, pair, 6, 10, 1'b1));
+      inj_push(pair, 6, 10, 1'b1);
       run_directed(40);
       ue_queue.push_back(bind_token(0, 2, 1'b1, 1'b0));
       run_directed(BIND_HOLD + 40);
@@ -867,7 +1049,7 @@ module tb_ss;
     end
 
     // a reset clears the damage
-    pri_queue.push_back(inj_token(ET_CONFIG, 0, 2, 3, 1'b1));
+    inj_push(0, 2, 3, 1'b1);
     run_directed(20);
     compare_events("double-bit injection before reset");
     pulse_reset(2);
@@ -892,6 +1074,10 @@ module tb_ss;
     bub_wait_worst = 0;
     last_force_cycle = -1000;
     force_spacing_min = 1000;
+    pairs_checked = 0;
+    pairs_natural = 0;
+    forced_pairs = 0;
+    lost_mask_random = 1'b0;
     ue_overdue_seen = 0;
     bub_overdue_seen = 0;
     bind_beside_lookup = 0;
@@ -970,7 +1156,12 @@ module tb_ss;
     $display("update over repair %0d, bubble over repair %0d, bind beside lookup %0d",
              ue_overdue_seen, bub_overdue_seen, bind_beside_lookup);
 
-    if (ue_wait_worst > UE_WAIT_LIMIT) fail("update token waited past 4 slots");
+    $display("array injections with an empty next slot %0d (%0d natural), forced pairs %0d",
+             pairs_checked, pairs_natural, forced_pairs);
+    if (ue_wait_worst > UE_WAIT_BOUND) fail("update token waited past 6 slots");
+    if (pairs_checked < 200 || pairs_natural < 20 || forced_pairs < 20) begin
+      fail("array injection pairs not exercised");
+    end
     if (force_spacing_min < FORCE_SPACING) fail("two forced bubbles closer than 8 cycles");
     if (forced_bubbles < 100) fail("too few forced bubbles exercised");
     if (ue_overdue_seen < 10 || bub_overdue_seen < 10) fail("overdue cases not exercised");

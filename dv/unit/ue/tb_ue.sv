@@ -102,71 +102,85 @@ module tb_ue;
   assign acl_init_done = ue_init_done;
 
   dw_ue u_ue (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .acl_init_done      (acl_init_done),
-      .rg_prof_ctrl       (rg_prof_ctrl),
-      .s_cmd_tvalid       (s_cmd_tvalid),
-      .s_cmd_tready       (s_cmd_tready),
-      .s_cmd_tdata        (s_cmd_tdata),
-      .s_cmd_tlast        (s_cmd_tlast),
-      .m_cpl_tvalid       (m_cpl_tvalid),
-      .m_cpl_tready       (m_cpl_tready),
-      .m_cpl_tdata        (m_cpl_tdata),
-      .m_cpl_tlast        (m_cpl_tlast),
-      .ue_tok_valid       (ue_tok_valid),
-      .ue_tok_ready       (ue_tok_ready),
-      .ue_tok_data        (ue_tok_data),
-      .ue_init_done       (ue_init_done),
-      .ue_bind_state      (ue_bind_state),
-      .ue_prof_bound      (ue_prof_bound),
-      .ue_cpl_event       (ue_cpl_event),
-      .ue_cpl_refused     (ue_cpl_refused),
-      .ue_cpl_moves       (ue_cpl_moves),
-      .ue_cpl_latency     (ue_cpl_latency),
-      .ue_busy            (ue_busy),
-      .ue_cpl_restore     (ue_cpl_restore),
-      .sr_lock_req        (sr_lock_req),
-      .ue_lock_ack        (ue_lock_ack),
-      .ue_lost_fixed_valid(ue_lost_fixed_valid),
-      .ue_lost_fixed_row  (ue_lost_fixed_row),
-      .ss_bind_lost       (ss_bind_lost),
-      .sh_init_done       (sh_init_done),
-      .ue_sh_rec_en       (ue_sh_rec_en),
-      .ue_sh_rec_key_we   (ue_sh_rec_key_we),
-      .ue_sh_rec_meta_we  (ue_sh_rec_meta_we),
-      .ue_sh_rec_addr     (ue_sh_rec_addr),
-      .ue_sh_rec_value    (ue_sh_rec_value),
-      .ue_sh_rec_mask     (ue_sh_rec_mask),
-      .ue_sh_rec_meta     (ue_sh_rec_meta),
-      .sh_rec_rd_valid    (sh_rec_rd_valid),
-      .sh_rec_rd_value    (sh_rec_rd_value),
-      .sh_rec_rd_mask     (sh_rec_rd_mask),
-      .sh_rec_rd_meta     (sh_rec_rd_meta),
-      .sh_rec_rd_ded      (sh_rec_rd_ded),
-      .ue_sh_map_en       (ue_sh_map_en),
-      .ue_sh_map_we       (ue_sh_map_we),
-      .ue_sh_map_rid      (ue_sh_map_rid),
-      .ue_sh_map_data     (ue_sh_map_data),
-      .sh_map_rd_valid    (sh_map_rd_valid),
-      .sh_map_rd_data     (sh_map_rd_data),
-      .sh_map_rd_ded      (sh_map_rd_ded),
-      .ue_sh_pi_wr_en     (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos    (ue_sh_pi_wr_pos),
-      .ue_sh_pi_wr_prio   (ue_sh_pi_wr_prio),
-      .ue_sh_pi_ld_en     (ue_sh_pi_ld_en),
-      .ue_sh_pi_ld_row    (ue_sh_pi_ld_row),
-      .sh_pi_row_prio     (sh_pi_row_prio),
-      .ue_sh_pb_wr_en     (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row    (ue_sh_pb_wr_row),
-      .ue_sh_pb_wr_high   (ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low    (ue_sh_pb_wr_low),
-      .sh_pb_high         (sh_pb_high),
-      .sh_pb_low          (sh_pb_low),
-      .ue_sh_occ_wr_en    (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos   (ue_sh_occ_wr_pos),
-      .ue_sh_occ_wr_value (ue_sh_occ_wr_value),
-      .sh_occ_bits        (sh_occ_bits)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .acl_init_done       (acl_init_done),
+      .rg_prof_ctrl        (rg_prof_ctrl),
+      .s_cmd_tvalid        (s_cmd_tvalid),
+      .s_cmd_tready        (s_cmd_tready),
+      .s_cmd_tdata         (s_cmd_tdata),
+      .s_cmd_tlast         (s_cmd_tlast),
+      .m_cpl_tvalid        (m_cpl_tvalid),
+      .m_cpl_tready        (m_cpl_tready),
+      .m_cpl_tdata         (m_cpl_tdata),
+      .m_cpl_tlast         (m_cpl_tlast),
+      .ue_tok_valid        (ue_tok_valid),
+      .ue_tok_ready        (ue_tok_ready),
+      .ue_tok_data         (ue_tok_data),
+      .ue_init_done        (ue_init_done),
+      .ue_bind_state       (ue_bind_state),
+      .ue_prof_bound       (ue_prof_bound),
+      .ue_cpl_event        (ue_cpl_event),
+      .ue_cpl_refused      (ue_cpl_refused),
+      .ue_cpl_moves        (ue_cpl_moves),
+      .ue_cpl_latency      (ue_cpl_latency),
+      .ue_busy             (ue_busy),
+      .ue_cpl_restore      (ue_cpl_restore),
+      .sr_lock_req         (sr_lock_req),
+      .ue_lock_ack         (ue_lock_ack),
+      .ue_lost_fixed_valid (ue_lost_fixed_valid),
+      .ue_lost_fixed_row   (ue_lost_fixed_row),
+      .ss_bind_lost        (ss_bind_lost),
+      .rg_bind_inj_ue      (1'b0),
+      .rg_inj_addr         ('0),
+      .rg_inj_bit0         (16'd0),
+      .rg_inj_bit1         (16'd0),
+      .rg_inj_two          (1'b0),
+      .ss_bind_pick        (1'b0),
+      .ss_bind_copy        ('0),
+      .ss_bind_copy_ok     ('0),
+      .ss_bind_written     ('0),
+      .ue_bind_lost        (),
+      .ue_bind_err_valid   (),
+      .ue_bind_err_ded     (),
+      .ue_bind_err_syndrome(),
+      .ue_bind_err_addr    (),
+      .sh_init_done        (sh_init_done),
+      .ue_sh_rec_en        (ue_sh_rec_en),
+      .ue_sh_rec_key_we    (ue_sh_rec_key_we),
+      .ue_sh_rec_meta_we   (ue_sh_rec_meta_we),
+      .ue_sh_rec_addr      (ue_sh_rec_addr),
+      .ue_sh_rec_value     (ue_sh_rec_value),
+      .ue_sh_rec_mask      (ue_sh_rec_mask),
+      .ue_sh_rec_meta      (ue_sh_rec_meta),
+      .sh_rec_rd_valid     (sh_rec_rd_valid),
+      .sh_rec_rd_value     (sh_rec_rd_value),
+      .sh_rec_rd_mask      (sh_rec_rd_mask),
+      .sh_rec_rd_meta      (sh_rec_rd_meta),
+      .sh_rec_rd_ded       (sh_rec_rd_ded),
+      .ue_sh_map_en        (ue_sh_map_en),
+      .ue_sh_map_we        (ue_sh_map_we),
+      .ue_sh_map_rid       (ue_sh_map_rid),
+      .ue_sh_map_data      (ue_sh_map_data),
+      .sh_map_rd_valid     (sh_map_rd_valid),
+      .sh_map_rd_data      (sh_map_rd_data),
+      .sh_map_rd_ded       (sh_map_rd_ded),
+      .ue_sh_pi_wr_en      (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos     (ue_sh_pi_wr_pos),
+      .ue_sh_pi_wr_prio    (ue_sh_pi_wr_prio),
+      .ue_sh_pi_ld_en      (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
+      .sh_pi_row_prio      (sh_pi_row_prio),
+      .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
+      .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
+      .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
+      .sh_pb_high          (sh_pb_high),
+      .sh_pb_low           (sh_pb_low),
+      .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
+      .sh_occ_bits         (sh_occ_bits)
   );
 
   dw_sh u_sh (
@@ -215,7 +229,30 @@ module tb_ue;
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
       .sh_occ_bits       (sh_occ_bits),
       .sh_occ_sec        (sh_occ_sec),
-      .sh_occ_ded        (sh_occ_ded)
+      .sh_occ_ded        (sh_occ_ded),
+      .sr_sh_rd_req      (2'b00),
+      .sr_sh_rd_addr     ('0),
+      .sh_sr_rd_gnt      (),
+      .sh_sr_rd_valid    (),
+      .sh_sr_rd_value    (),
+      .sh_sr_rd_mask     (),
+      .sh_sr_rd_meta     (),
+      .sh_sr_rd_ded      (),
+      .sh_err_valid      (),
+      .sh_err_ded        (),
+      .sh_err_table      (),
+      .sh_err_syndrome   (),
+      .sh_err_addr       (),
+      .sh_shadow_lost    (),
+      .sr_sh_scrub_go    (1'b0),
+      .sh_scrub_done     (),
+      .sr_sh_inj_go      (1'b0),
+      .sr_sh_inj_table   ('0),
+      .sr_sh_inj_addr    ('0),
+      .sr_sh_inj_bit0    ('0),
+      .sr_sh_inj_bit1    ('0),
+      .sr_sh_inj_two     (1'b0),
+      .sh_inj_done       ()
   );
 
   // ==========================================================================
@@ -2006,6 +2043,104 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // Update load: the profile filled to 90% with spread priorities, then
+  // INSERT, DELETE and full MODIFY with random priorities and rule IDs,
+  // spaced uniformly from 0 to 850 cycles, with the slot stream always ready
+  int load_updates = 400;
+  int rs_share;
+  localparam int UpdateLimit = 850;
+
+  task automatic load_rate(int prof, int rid_base);
+    int list[$];
+    int lo[$];
+    int hi[$];
+    int order[$];
+    int n;
+    int target;
+    int first_cmd;
+    int count[3];
+    int slow = 0;
+    longint worst = 0;
+    longint sum = 0;
+    int timed = 0;
+    int moves_before;
+    longint next_at;
+
+    profile_positions(prof, list);
+    n = list.size();
+    target = (n * 90 + 99) / 100;
+    lo.push_back(-1);
+    hi.push_back(n);
+    while (lo.size() != 0) begin
+      int a = lo.pop_front();
+      int b = hi.pop_front();
+      int mid = (a + b) / 2;
+      if (b - a < 2) continue;
+      order.push_back(mid);
+      lo.push_back(a);
+      hi.push_back(mid);
+      lo.push_back(mid);
+      hi.push_back(b);
+    end
+    for (int i = 0; i < target; i++)
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65000 - order[i] * (64000 / n)), ST_OK);
+    wait_idle();
+    repeat (40 * n) @(posedge clk);
+
+    tok_ready_pct = 100;
+    first_cmd = cmd_count;
+    moves_before = moves_restore;
+    next_at = cycle;
+    for (int i = 0; i < load_updates; i++) begin
+      int rules = prof_rules[prof];
+      int insert_w = (rules < target) ? 50 : (rules > target) ? 17 : 34;
+      int delete_w = (rules > target) ? 50 : (rules < target) ? 17 : 33;
+      int pick = $urandom_range(0, 99);
+      int held[$];
+      int rid;
+      for (int r = rid_base; r < rid_base + 2 * n; r++)
+      if (rid_used[r] && rid_prof[r] == prof) held.push_back(r);
+      next_at += longint'($urandom_range(0, UpdateLimit));
+      while (cycle < next_at) @(negedge clk);
+      if (held.size() == 0 || pick < insert_w) begin
+        do rid = $urandom_range(rid_base, rid_base + 2 * n - 1); while (rid_used[rid]);
+        count[0]++;
+        issue(rule_cmd(OP_INSERT, rid, prof, $urandom_range(0, 65535)));
+      end else if (pick < insert_w + delete_w) begin
+        cmd_t c = new_cmd(OP_DELETE);
+        c.rid = held[$urandom_range(0, held.size()-1)];
+        count[1]++;
+        issue(c);
+      end else begin
+        count[2]++;
+        issue(rule_cmd(
+              OP_MODIFY, held[$urandom_range(0, held.size()-1)], prof, $urandom_range(0, 65535)));
+      end
+    end
+    wait_idle();
+    tok_ready_pct = 70;
+
+    for (int cmd = first_cmd; cmd < cmd_count; cmd++) begin
+      if (!cmd_latency.exists(cmd)) continue;
+      timed++;
+      sum += cmd_latency[cmd];
+      if (cmd_latency[cmd] > worst) worst = cmd_latency[cmd];
+      if (cmd_latency[cmd] > UpdateLimit) begin
+        slow++;
+        $display(
+            "update load: command %0d (op %0d) took %0d cycles with %0d moves, %0d cycles after the one before (%0d cycles, %0d moves)",
+            cmd, cmds[cmd].c.op, cmd_latency[cmd], cmds[cmd].moves,
+            cmd_first_hs[cmd] - cmd_first_hs[cmd-1], cmd_latency[cmd-1], cmds[cmd-1].moves);
+      end
+    end
+    $display("update load: profile %0d, %0d positions, %0d inserts, %0d deletes, %0d modifies",
+             prof, n, count[0], count[1], count[2]);
+    $display("update load: worst %0d cycles, mean %0d, %0d over %0d, %0d restoration moves", worst,
+             timed ? sum / timed : 0, slow, UpdateLimit, moves_restore - moves_before);
+    for (int r = rid_base; r < rid_base + 2 * n; r++) if (rid_used[r]) delete_rule(r);
+    wait_idle();
+  endtask
+
   // Random mix on a narrow and a wide profile
   // Rule IDs of the random mix, fewer than the positions so tables fill
   int rid_span = (RULE_IDS < 128) ? RULE_IDS : 128;
@@ -2054,6 +2189,9 @@ module tb_ue;
       issue(c);
       if (i % 500 == 499) begin
         wait_idle();
+        $display(
+            "random mix: %0d of %0d commands by cycle %0d, %0d chain and %0d restoration moves",
+            i + 1, count, cycle, moves_chain, moves_restore);
         check_bindings();
         lose_binding($urandom_range(0, PAIRS - 1));
       end
@@ -2118,6 +2256,16 @@ module tb_ue;
     bind_pair(1, 1);
     directed_gap(1, 3600);
 
+    // Update load over both pairs, narrow then wide
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    load_rate(0, 3800);
+    reset_dut();
+    bind_pair(0, 1);
+    bind_pair(1, 1);
+    load_rate(1, 3800);
+
     // Reset in the middle of traffic, then random commands under rebuild locks
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
     repeat (12) @(posedge clk);
@@ -2160,6 +2308,8 @@ module tb_ue;
     array_reset();
     ss_bind_lost = '0;
     void'($urandom(32'h5eed_0ace));
+    void'($value$plusargs("load_updates=%d", load_updates));
+    if ($value$plusargs("rs_share=%d", rs_share)) force u_ue.u_exec.rs_share = 2'(rs_share);
 
     // Reset starts with a falling edge so that the asynchronous reset acts
     // before the first clock
