@@ -98,7 +98,9 @@ at         default, small, proof    Action table against a slot-order model, wit
                                     hit and scrub reads, write tokens and
                                     single and double errors
 bv         small, proof             Array top: token decode, initialization,
-                                    sideband delay and error events
+                                    sideband delay, round-robin error events,
+                                    and injections followed at once by the
+                                    column writes of an insert in their row
 bv_row     proof                    One row pair with its valid matrix and event
                                     arbitration
 bv_stage   default, proof, macro    One stage against a bit-level code word
@@ -382,6 +384,9 @@ err_inject_ridmap      The same for the rule's rule ID map entry, with READs
                        OK once the entry has been rebuilt from the records
 err_inject_prio        The same for the rule's priority entry, with inserts of
                        the neighbouring priorities after each error
+err_inject_bounds      The same for the row bounds of the rule's row
+err_inject_bitmap      The same for the free bitmap word of the rule's slot
+err_inject_shadow_key  The same for a key word of the rule's shadow record
 err_inject_counter     A counter injection while ``FEATURES.COUNTERS`` is 0 is
                        ignored at once, else the sequence above
 every_lookup_upset     A single-bit error in word 0 of stage 30, which every
@@ -392,16 +397,18 @@ rebuild_mid_insert     Eight inserts, each with double-bit errors injected
                        into word 0 of stage 30 of both rows of the pair at a
                        varied delay after the command, so a rebuild opens
                        between the insert's column writes
-second_rebuild_flag    A second double-bit error in a row while the first
-                       rebuild is open. The profile must stay flagged from
-                       64 cycles after its first flagged lookup until both
-                       are rebuilt
+second_rebuild_flag    A lost shadow record holds the first rebuild of a row
+                       open after its pass, and a second double-bit error in
+                       the row is injected while it waits. The profile must
+                       stay flagged from 64 cycles after its first flagged
+                       lookup until a DELETE rewrites the record, and both
+                       words must then be rebuilt
 ded_move_chain         Inserts into a pair filled to its last free positions
                        next to a rule of equal priority, with a double-bit
                        error in that rule's row while the moves run
 ded_restoration        Double-bit errors in both rows of the pair right after
                        an insert, while restoration moves run
-                       (``STAT_MOVES`` read around the injection)
+                       (``STAT_RESTORE`` read around the injection)
 lost_record_rewrite    A lost shadow record, then a rebuild of its row. The
                        row stays flagged until a DELETE of the rule, and for a
                        second rule until a full MODIFY, with no command hung
@@ -415,6 +422,13 @@ ded_two_rows           Double-bit errors injected back to back into every row
                        of both banks and a second stage of one row
 lost_binding_repair    A double-bit error in the lookup copy of a pair
                        binding, repaired without deleting the pair's rules
+err_random_stress      Thirty single and double flips at random times into
+                       random words of one pair's tables, in batches of six,
+                       while updates run on the other pair. Shadow records
+                       and configuration registers get single flips only.
+                       Each batch is checked like the tests above, and the
+                       counters of every injected rule ID are read by
+                       snapshot at the end. Four seeds
 full_scrub_pass        Back-to-back scrub passes (``SCRUB_IVL`` of 1) with
                        lookups at 297.6 Mpps and updates running. The longest
                        time that the ``SCRUB_PASSES`` reads allow for one pass
@@ -427,6 +441,67 @@ optional fields, whose key bits are always zero there, so that every lookup of
 the profile reads the damaged word and every move or insert writes it. The
 shadow word address follows the log format of the datasheet with the pair
 counted in units of 256 slots, also in the small build.
+
+A column write replaces the data bit it writes, so a move into an injected
+slot turns a double-bit error into a single-bit one. ``ded_move_chain`` and
+``ded_restoration`` therefore flip two Hamming check bits, which column writes
+keep. The random stress injects only into the pair that no command writes for
+the same reason, and a counter injection is made while no lookup aims at the
+rule, because a hit within 4 cycles writes over the flipped word.
+
+The tables of the datasheet's error protection are covered as listed below.
+Every test runs lookups at the line rate. Every result is checked by the
+scoreboard, so a single-bit error that changes a result fails the test. Count
+and log are checked exactly after each step, a missing write-back shows as a
+double-bit error when the second flip lands, and a double-bit error read by a
+lookup is judged from its first read until a lookup reads the word clean.
+
+===================  ========================  ========================  ==========
+Table                One bit                   Two bits                  Updates
+===================  ========================  ========================  ==========
+Array                err_inject_array,         err_inject_array,         Other pair,
+                     every_lookup_upset,       every_lookup_upset,       same row in
+                     err_random_stress         rebuild_mid_insert,       the review
+                                               ded_move_chain,           cases
+                                               ded_restoration,
+                                               rebuild_updates,
+                                               ded_two_rows,
+                                               second_rebuild_flag,
+                                               err_random_stress
+Valid matrix         err_inject_valid,         err_inject_valid,         Other pair
+                     err_random_stress         err_random_stress
+Action table         err_inject_action,        err_inject_action,        Other pair
+                     err_random_stress         err_random_stress
+Rule shadow, key     err_inject_shadow_key,    err_inject_shadow_key     Other pair
+                     err_random_stress
+Rule shadow, meta    err_inject_shadow,        err_inject_shadow,        Other pair,
+                     err_random_stress         lost_record_rewrite,      same rule
+                                               shadow_ded_rebuild,       after loss
+                                               second_rebuild_flag
+Rule ID map          err_inject_ridmap,        err_inject_ridmap,        Other pair
+                     err_random_stress         err_random_stress
+Priority index       err_inject_prio,          err_inject_prio,          Other pair,
+                     err_random_stress         err_random_stress         neighbours
+Row bounds           err_inject_bounds,        err_inject_bounds,        Other pair,
+                     err_random_stress         err_random_stress         neighbours
+Free bitmaps         err_inject_bitmap,        err_inject_bitmap,        Other pair,
+                     err_random_stress         err_random_stress         neighbours
+Lookup binding copy  None                      lost_binding_repair       None
+Engine binding copy  None                      None                      None
+Configuration        cfg_inject_range,         cfg_inject_range,         None
+                     cfg_inject_profile,       cfg_inject_profile,
+                     pair_protect,             pair_protect
+                     err_random_stress
+Action staging       pair_protect, registers   pair_protect, registers   None
+Counters             err_inject_counter,       err_inject_counter,       Other pair
+                     counter_inject,           counter_inject,
+                     err_random_stress         err_random_stress
+===================  ========================  ========================  ==========
+
+The datasheet gives no injection address for either copy of a pair binding,
+and the engine's copy carries no check bits in the current build, so neither
+copy has a single-bit test and ``lost_binding_repair`` fails. The
+configuration and staging tests run no command while they inject.
 
 5. Review cases
 ===============

@@ -110,16 +110,28 @@ class acl_err_model;
   // ==========================================================================
 
   // data bits of one word of each table in this build
-  static function int data_width(bit [2:0] table_id);
+  static function int data_width(bit [2:0] table_id, bit [23:0] addr = '0);
+    bit [15:0] offset = addr[15:0];
     case (table_id)
       ET_ARRAY:   return SLOTS;
       ET_VALID:   return (SLOTS < 64) ? SLOTS : 64;
       ET_ACTION:  return 76;
-      ET_SHADOW:  return 99;
-      ET_RIDMAP:  return 13;
-      ET_PRIO:    return 16;
+      ET_SHADOW:  return (addr[2:0] == 3'd7) ? 99 : 64;
+      ET_RIDMAP:  return $clog2(POSITIONS) + 1;
+      ET_PRIO: begin
+        if (addr[16]) return 32;
+        if (addr[17]) return (SLOTS < 64) ? SLOTS : 64;
+        return 16;
+      end
       ET_COUNTER: return 64;
-      default:    return 32;
+      default: begin
+        if (offset >= REG_PROF_BASE && offset < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES)
+          case ((offset - REG_PROF_BASE) % REG_PROF_STRIDE)
+            REG_PROF_CTRL: return 8;
+            default:       return 64;
+          endcase
+        return 32;
+      end
     endcase
   endfunction
 
@@ -145,9 +157,9 @@ class acl_err_model;
 
   // Only the Hamming part and the overall parity bit are compared, because
   // the datasheet gives word widths for the full-size build only.
-  static function void syndrome_of(bit [2:0] table_id, int flips, int bit0, int bit1,
-                                   output bit [11:0] syndrome, output bit [11:0] care);
-    int d = data_width(table_id);
+  static function void syndrome_of(bit [2:0] table_id, bit [23:0] addr, int flips, int bit0,
+                                   int bit1, output bit [11:0] syndrome, output bit [11:0] care);
+    int d = data_width(table_id, addr);
     int r = hamming_width(d);
     int p0 = code_position(d, bit0);
     int p1 = code_position(d, bit1);
@@ -194,7 +206,7 @@ class acl_err_model;
     l.table_id = table_id;
     l.kind     = (flips == 2);
     l.addr     = addr;
-    syndrome_of(table_id, flips, bit0, bit1, l.syndrome, l.syndrome_care);
+    syndrome_of(table_id, addr, flips, bit0, bit1, l.syndrome, l.syndrome_care);
     log_q.push_back(l);
     return e;
   endfunction

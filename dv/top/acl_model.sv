@@ -1194,9 +1194,11 @@ package acl_model_pkg;
     // ========================================================================
 
     // Shadow log address: [23] bank (the row within its pair), [15:3]
-    // pair x 256 + slot, [2:0] word (key words from 0, the meta record 7).
+    // pair x slots + slot, [2:0] word (key words from 0, the meta record 7).
+    // A reduced build numbers records with its own slot count, as it does
+    // positions.
     static function bit [23:0] shadow_addr(int row, int slot, int word = 7);
-      return {row[0], 7'd0, 13'((row / 2) * 256 + slot), 3'(word)};
+      return {row[0], 7'd0, 13'((row / 2) * SLOTS + slot), 3'(word)};
     endfunction
 
     function void inject_rule_tables(bit [2:0] table_id, int flips);
@@ -1214,14 +1216,16 @@ package acl_model_pkg;
         int rid = inj_addr[11:0];
         if (flips == 2 && rid < RULE_IDS) rid_lost[rid] = 1'b1;
       end else begin
-        int row = 2 * (inj_addr[15:3] / 256) + inj_addr[23];
-        int slot = inj_addr[15:3] % 256;
+        int row = 2 * (inj_addr[15:3] / SLOTS) + inj_addr[23];
+        int slot = inj_addr[15:3] % SLOTS;
         if (row >= ROWS || slot >= SLOTS) return;
         if (flips == 2) rec_lost[row*SLOTS+slot] = 1'b1;
-        // the datasheet has shadow errors both logged and not reported
+        // The datasheet has shadow errors both logged and not reported, and
+        // a lost record is logged again by later reads, which can fill the log.
         irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
         irq_unknown[IRQ_SEC] = 1'b1;
         irq_unknown[IRQ_DED] = 1'b1;
+        irq_unknown[IRQ_LOG_OVERFLOW] = 1'b1;
         log_unknown = 1'b1;
       end
     endfunction
@@ -1583,6 +1587,29 @@ package acl_model_pkg;
     function void rules_of(int prof, ref acl_rule q[$]);
       q.delete();
       foreach (rid_rule[r]) if (rid_rule[r].prof == prof) q.push_back(rid_rule[r]);
+    endfunction
+
+    // Empty when the reported positions of the profile's rules follow its
+    // rule order. Only meaningful right after every rule has been read back
+    // with no move in between, because moves change positions unreported.
+    function string position_order_fault(int prof);
+      acl_rule last = null;
+      foreach (prof_rules[prof][i]) begin
+        acl_rule o = prof_rules[prof][i];
+        if (!o.alive(cver_now) || o.pos < 0) continue;
+        if (last != null && o.pos <= last.pos)
+          return $sformatf(
+              "rule %0d (priority %0d) at position %0d follows rule %0d (priority %0d) at %0d",
+              o.rid,
+              o.prio,
+              o.pos,
+              last.rid,
+              last.prio,
+              last.pos
+          );
+        last = o;
+      end
+      return "";
     endfunction
 
     function int free_positions(int prof);

@@ -16,6 +16,9 @@ localparam int ER_REPAIR_WAIT = 20_000;
 localparam int ER_STAGE_ALL = 30;
 localparam int ER_STAGE_ALL2 = 38;
 
+// key words of a shadow record (48 strides of value and mask)
+localparam int ER_KEY_WORDS = 6;
+
 localparam int ER_PROF_A = 1;
 localparam int ER_PROF_B = 2;
 
@@ -27,6 +30,7 @@ int er_profiles[$];
 acl_lk_item er_kept[$];
 bit er_keep;
 int er_rid_next;
+int er_quiet_rid = -1;
 
 // ============================================================================
 // Registers
@@ -77,6 +81,21 @@ endfunction
 function automatic bit [23:0] er_valid_addr(int row, int slot);
   return 24'((row << 18) | (slot / 64));
 endfunction
+
+function automatic bit [23:0] er_bounds_addr(int row);
+  return 24'((row << 18) | (1 << 16));
+endfunction
+
+function automatic bit [23:0] er_bitmap_addr(int row, int slot);
+  return 24'((row << 18) | (1 << 17) | (slot / 64));
+endfunction
+
+// A hit of the rule within 4 cycles of a counter injection writes over the
+// flipped word, so lookups leave the rule alone until the injection is done.
+task automatic er_counter_quiet(int rid);
+  er_quiet_rid = rid;
+  env_idle(LATENCY_LIMIT + 32);
+endtask
 
 // waits upto every expected count has been reached
 task automatic er_wait_counts(string what, int limit);
@@ -206,6 +225,7 @@ task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
   er_profiles.delete();
   er_kept.delete();
   er_keep = 1'b0;
+  er_quiet_rid = -1;
   er_read_pct = 50;
   er_rid_next = 16;
   rnd_fields_init();
@@ -319,6 +339,7 @@ task automatic er_lookups();
       r = er_targets[rnd_pick(er_targets.size())];
       prof = r.prof;
     end else if ($urandom_range(99, 0) < 80) r = rnd_some_rule(prof);
+    if (r != null && int'(r.rid) == er_quiet_rid) r = null;
     if (r != null) d = rnd_beat_for(r, model.prof_ctrl(prof), $urandom_range(99, 0) < 5);
     else d = hdr_pack(hdr_random());
     item = lk.send(d, lk_user(prof, $urandom_range(1518, 60)));
@@ -409,8 +430,9 @@ endtask
 
 // Two single-bit errors in one word, the second after the first is found, so
 // a missing write-back shows as a double-bit error. Then a double-bit error.
-task automatic er_table(bit [2:0] table_id);
-  string name = $sformatf("err_inject_t%0d", table_id);
+// Part 1 picks a shadow key word or the row bounds, part 2 the free bitmap.
+task automatic er_table(bit [2:0] table_id, int part = 0);
+  string name = $sformatf("err_inject_t%0d_%0d", table_id, part);
   acl_rule all[$];
   acl_rule target;
   int pos;
@@ -460,7 +482,7 @@ task automatic er_table(bit [2:0] table_id);
       er_targets.push_back(target);
     end
     ET_SHADOW: begin
-      addr = er_shadow_addr(row, slot);
+      addr = er_shadow_addr(row, slot, (part == 1) ? $urandom_range(ER_KEY_WORDS - 1, 0) : 7);
       sec_bits = '{3, 60};
       ded_bits = '{1, 70};
       model.inject_present[ET_SHADOW] = 1'b1;
@@ -471,9 +493,23 @@ task automatic er_table(bit [2:0] table_id);
       ded_bits = '{1, 7};
     end
     ET_PRIO: begin
-      addr = 24'(pos);
-      sec_bits = '{2, 11};
-      ded_bits = '{0, 9};
+      case (part)
+        1: begin
+          addr = er_bounds_addr(row);
+          sec_bits = '{3, 20};
+          ded_bits = '{1, 30};
+        end
+        2: begin
+          addr = er_bitmap_addr(row, slot);
+          sec_bits = '{slot % 64, other % 64};
+          ded_bits = '{slot % 64, other % 64};
+        end
+        default: begin
+          addr = 24'(pos);
+          sec_bits = '{2, 11};
+          ded_bits = '{0, 9};
+        end
+      endcase
     end
     default: begin
       addr = 24'(target.rid);
@@ -506,8 +542,10 @@ task automatic er_table(bit [2:0] table_id);
       if (!er_stop) begin
         // commands read the shadow side's words, lookups and the scrubber the rest
         for (int n = 0; n < 2; n++) begin
+          if (table_id == ET_COUNTER) er_counter_quiet(target.rid);
           er_inject($sformatf("single-bit error %0d", n), table_id, addr, sec_bits[n], sec_bits[n],
                     1, e);
+          er_quiet_rid = -1;
           if (table_id inside {ET_SHADOW, ET_RIDMAP})
             rv_command("READ over a single-bit error", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
           if (table_id == ET_PRIO) er_neighbours(target, 4);
@@ -516,7 +554,9 @@ task automatic er_table(bit [2:0] table_id);
         end
         er_check_counts("single-bit errors");
 
+        if (table_id == ET_COUNTER) er_counter_quiet(target.rid);
         er_inject("double-bit error", table_id, addr, ded_bits[0], ded_bits[1], 2, e);
+        er_quiet_rid = -1;
         case (table_id)
           ET_ARRAY:  er.reach_word(e, row, stage, word);
           ET_VALID:  er.reach_row(e, row);
@@ -684,46 +724,61 @@ endtask
 // Review case: a second rebuild of a row while the first's flag is set
 // ============================================================================
 
+// A rebuild of a small row ends in about 100 cycles, before a second
+// injection can follow it. The shadow record of a rule in the row is lost
+// first, so the first rebuild keeps its reason after its pass and the second
+// error always finds it open. A DELETE of the rule then lets both end.
 task automatic er_second_rebuild();
-  acl_rule             all    [$];
-  acl_rule             target;
+  acl_rule             all        [$];
+  acl_rule             victim;
   int                  pos;
   int                  row;
-  int                  stage2;
+  acl_err_event        lost;
   acl_err_event        e1;
   acl_err_event        e2;
   bit           [31:0] data;
-  longint              first;
-  longint              last;
+  longint              release_at;
 
   er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
   er_profile(ER_PROF_A, 0);
   er_fill(ER_PROF_A, 20);
   model.rules_of(ER_PROF_A, all);
-  target = all[rnd_pick(all.size())];
-  er_pos_of(target.rid, pos);
+  victim = all[rnd_pick(all.size())];
+  er_pos_of(victim.rid, pos);
   row = pos / SLOTS;
-  stage2 = $urandom_range(7, 0);
-  er_targets.push_back(target);
   er_keep = 1'b1;
+  er_read_pct = 0;
 
   env_set_line_rate();
   fork
     er_lookups();
     begin
       env_idle(300);
-      er_inject("first rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), pos % SLOTS,
-                (pos + 7) % SLOTS, 2, e1);
+      er_inject($sformatf("lost record of rule %0d", victim.rid), ET_SHADOW, er_shadow_addr(
+                row, pos % SLOTS), 0, 5, 2, lost);
+      env_idle(200);
+      er_inject("first rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), (pos + 1) % SLOTS,
+                (pos + 4) % SLOTS, 2, e1);
       er.reach_word(e1, row, ER_STAGE_ALL, 0);
       er_wait_flag(e1);
-      env_idle(60);
-      er_inject("second rebuild", ET_ARRAY, er_array_addr(row, stage2, er_nibble(target, stage2)),
-                pos % SLOTS, (pos + 2) % SLOTS, 2, e2);
-      er.reach_word(e2, row, stage2, er_nibble(target, stage2));
+      env_idle(2 * ER_RBD_LIMIT);
+
       er_read(REG_STATUS, data);
       checks++;
       if (!data[STATUS_REPAIR])
         env_fail("the first rebuild was over before the second error was injected");
+      er_inject("second rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL2, 0), (pos + 2) % SLOTS,
+                (pos + 7) % SLOTS, 2, e2);
+      er.reach_word(e2, row, ER_STAGE_ALL2, 0);
+      er_wait_flag(e2);
+      env_idle(2 * ER_RBD_LIMIT);
+      er_read(REG_STATUS, data);
+      checks++;
+      if (!data[STATUS_REPAIR]) env_fail("no rebuild open while the lost record is unwritten");
+
+      release_at = sys.cycle;
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
       er_wait_clean(e1);
       er_wait_clean(e2);
       env_idle(1000);
@@ -733,31 +788,39 @@ task automatic er_second_rebuild();
   join
   env_drain();
 
-  // once flagged, the profile stays flagged upto both are rebuilt
-  first = e1.first_fail;
-  last  = (e1.last_fail > e2.last_fail) ? e1.last_fail : e2.last_fail;
-  $display("second_rebuild_flag: profile flagged from %0d to %0d", first, last);
-  er_expect_flagged("second_rebuild_flag", ER_PROF_A, first + 64, last);
+  // once flagged, the profile stays flagged until the record is rewritten
+  $display("second_rebuild_flag: profile flagged from %0d, record rewritten from %0d",
+           e1.first_fail, release_at);
+  er_expect_flagged("second_rebuild_flag", ER_PROF_A, e1.first_fail + 64, release_at);
   er_expect_idle_repair("second_rebuild_flag");
   er_readback();
-  er_finish("second_rebuild_flag");
+  er_finish("second_rebuild_flag", 1'b0);
+  model.inject_present[ET_SHADOW] = 1'b0;
 endtask
 
 // ============================================================================
-// Review case: double-bit errors in a row while a move chain runs through it
+// Review cases: double-bit errors while rules move through the row
 // ============================================================================
 
-// The profile holds one pair filled to its last free positions, so an
-// insert next to a placed rule of the same priority moves rules. The error
-// goes into the word that every lookup reads and every move writes, in the
-// row of that rule.
-task automatic er_move_chain(int rounds);
+// A column write replaces the data bit it writes, so a move into an injected
+// slot would leave a single-bit error. The two flipped bits are check bits,
+// which column writes keep, to keep the expected counts exact.
+function automatic int er_check_bit(int index);
+  return SLOTS + index;
+endfunction
+
+// Each round makes room, picks a placed rule and inserts a rule of the same
+// priority next to it. With restoration clear, the error goes into the row
+// of that rule while the insert's moves run. With restoration set, the
+// insert completes first and the errors go into both rows of the pair while
+// restoration moves rules, which STAT_RESTORE shows.
+task automatic er_move_rounds(string name, bit restoration, int rounds, int spare, int rid_base);
   int positions;
-  int chains = 0;
+  int busy_rounds = 0;
   er_begin();
   er_profile(ER_PROF_A, 0);
   positions = model.position_count(ER_PROF_A);
-  er_fill(ER_PROF_A, positions - 6);
+  er_fill(ER_PROF_A, positions - spare);
   er_read_pct = 0;
 
   env_set_line_rate();
@@ -765,14 +828,16 @@ task automatic er_move_chain(int rounds);
     er_lookups();
     begin
       for (int n = 0; n < rounds; n++) begin
-        acl_rule      all            [$];
-        acl_rule      a;
-        acl_cmd_item  item;
-        int           rid = 1000 + n;
-        int           pos;
-        int           row;
-        int           moves;
-        acl_err_event e;
+        acl_rule             all                [$];
+        acl_rule             a;
+        acl_cmd_item         item;
+        int                  rid = rid_base + n;
+        int                  pos;
+        int                  moves;
+        bit           [31:0] restored_before;
+        bit           [31:0] restored_after;
+        acl_err_event        e                  [$];
+        acl_err_event        x;
 
         if (model.free_positions(ER_PROF_A) <= 1) begin
           acl_rule victim = rnd_some_rule(ER_PROF_A);
@@ -781,86 +846,36 @@ task automatic er_move_chain(int rounds);
         model.rules_of(ER_PROF_A, all);
         a = all[rnd_pick(all.size())];
         er_pos_of(a.rid, pos);
-        row = pos / SLOTS;
 
         env_cmd_start(er_insert_cmd(rid, ER_PROF_A, a.prio, $urandom()), item);
         env.cmd_sent(item);
-        er_inject($sformatf("round %0d: row %0d during the insert of rule %0d", n, row, rid),
-                  ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), n % (SLOTS / 2),
-                  SLOTS / 2 + n % (SLOTS / 2), 2, e);
-        er.reach_word(e, row, ER_STAGE_ALL, 0);
-        env_cmd_done(item);
-        moves = item.cpl_seen ? int'(item.cpl_beats[0][CPL_MOVES_LSB+:8]) : 0;
-        if (moves > 0) chains++;
-        $display("ded_move_chain: round %0d, %0d moves, injection %0d cycles after the first beat",
-                 n, moves, e.from - item.first_beat);
-        er_wait_flag(e);
-        er_wait_clean(e);
-        env_idle(300);
-        er_check_counts($sformatf("round %0d", n));
-      end
-      er_stop = 1'b1;
-    end
-  join
-  env_drain();
-  checks++;
-  if (chains < rounds / 2)
-    env_fail($sformatf("only %0d of %0d inserts needed moves", chains, rounds));
-  $display("ded_move_chain: %0d inserts with moves", chains);
-  er_expect_idle_repair("ded_move_chain");
-  er_readback();
-  er_finish("ded_move_chain");
-endtask
-
-// ============================================================================
-// Review case: double-bit errors while restoration moves rules
-// ============================================================================
-
-// After an insert with moves completes, restoration moves rules with no
-// command in flight, which STAT_MOVES shows. An error is injected in that
-// window into the word that every lookup reads, in both rows of the pair.
-task automatic er_restoration(int rounds);
-  int positions;
-  int seen = 0;
-  er_begin();
-  er_profile(ER_PROF_A, 0);
-  positions = model.position_count(ER_PROF_A);
-  er_fill(ER_PROF_A, positions - 8);
-  er_read_pct = 0;
-
-  env_set_line_rate();
-  fork
-    er_lookups();
-    begin
-      for (int n = 0; n < rounds; n++) begin
-        acl_rule             all            [$];
-        acl_rule             a;
-        int                  rid = 1100 + n;
-        bit           [31:0] moves_before;
-        bit           [31:0] moves_after;
-        acl_err_event        e0;
-        acl_err_event        e1;
-
-        if (model.free_positions(ER_PROF_A) <= 1) begin
-          acl_rule victim = rnd_some_rule(ER_PROF_A);
-          rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        if (restoration) begin
+          rv_status($sformatf("round %0d insert", n), item, ST_OK);
+          er_read(REG_STAT_RESTORE, restored_before);
         end
-        model.rules_of(ER_PROF_A, all);
-        a = all[rnd_pick(all.size())];
-        rv_command($sformatf("round %0d insert", n), er_insert_cmd(
-                   rid, ER_PROF_A, a.prio, $urandom()), ST_OK);
-        er_read(REG_STAT_MOVES, moves_before);
-        er_inject($sformatf("round %0d: row 0", n), ET_ARRAY, er_array_addr(0, ER_STAGE_ALL, 0), 1,
-                  4, 2, e0);
-        er.reach_word(e0, 0, ER_STAGE_ALL, 0);
-        er_inject($sformatf("round %0d: row 1", n), ET_ARRAY, er_array_addr(1, ER_STAGE_ALL, 0), 2,
-                  9, 2, e1);
-        er.reach_word(e1, 1, ER_STAGE_ALL, 0);
-        er_read(REG_STAT_MOVES, moves_after);
-        if (moves_after != moves_before) seen++;
-        er_wait_flag(e0);
-        er_wait_clean(e0);
-        er_wait_clean(e1);
+        for (int row = 0; row < 2; row++) begin
+          if (!restoration && row != pos / SLOTS) continue;
+          er_inject($sformatf("round %0d: row %0d after the insert of rule %0d", n, row, rid),
+                    ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), er_check_bit((n + row) % 3),
+                    er_check_bit(3 + (n + 2 * row) % 3), 2, x);
+          er.reach_word(x, row, ER_STAGE_ALL, 0);
+          e.push_back(x);
+        end
+        if (restoration) begin
+          er_read(REG_STAT_RESTORE, restored_after);
+          if (restored_after != restored_before) busy_rounds++;
+          $display("%s: round %0d, %0d restoration moves while the errors were injected", name, n,
+                   restored_after - restored_before);
+        end else begin
+          env_cmd_done(item);
+          moves = item.cpl_seen ? int'(item.cpl_beats[0][CPL_MOVES_LSB+:8]) : 0;
+          if (moves > 0) busy_rounds++;
+          $display("%s: round %0d, %0d moves, injection %0d cycles after the first beat", name, n,
+                   moves, e[0].from - item.first_beat);
+        end
+
+        er_wait_flag(e[0]);
+        foreach (e[i]) er_wait_clean(e[i]);
         env_idle(300);
         er_check_counts($sformatf("round %0d", n));
       end
@@ -868,12 +883,18 @@ task automatic er_restoration(int rounds);
     end
   join
   env_drain();
-  $display("ded_restoration: restoration moved rules during %0d of %0d injections", seen, rounds);
   checks++;
-  if (seen == 0) env_fail("no restoration move was seen while errors were injected");
-  er_expect_idle_repair("ded_restoration");
+  if (restoration) begin
+    $display("%s: restoration moved rules during %0d of %0d injections", name, busy_rounds, rounds);
+    if (busy_rounds == 0) env_fail("no restoration move was seen while errors were injected");
+  end else begin
+    $display("%s: %0d inserts with moves", name, busy_rounds);
+    if (busy_rounds < rounds / 2)
+      env_fail($sformatf("only %0d of %0d inserts needed moves", busy_rounds, rounds));
+  end
+  er_expect_idle_repair(name);
   er_readback();
-  er_finish("ded_restoration");
+  er_finish(name);
 endtask
 
 // ============================================================================
@@ -1207,30 +1228,240 @@ task automatic er_scrub_pass();
 endtask
 
 // ============================================================================
+// Random error stress
+// ============================================================================
+
+localparam int ER_STRESS_IVL = 2000;
+localparam int ER_STRESS_BATCH = 6;
+localparam int ER_STAGE_ZERO_FIRST = 26;
+localparam int ER_STAGE_ZERO_LAST = 39;
+
+// one random code word bit, data or check
+function automatic int er_random_bit(bit [2:0] table_id, bit [23:0] addr, int avoid = -1);
+  int d = acl_err_model::data_width(table_id, addr);
+  int last = d + acl_err_model::hamming_width(d);
+  int b;
+  do b = $urandom_range(last, 0); while (b == avoid);
+  return b;
+endfunction
+
+// waits for every double-bit error of a batch to be flagged and repaired,
+// then checks the batch's counts and log entries
+task automatic er_stress_settle(string what, ref acl_err_event batch[$]);
+  foreach (batch[i]) begin
+    if (batch[i].flips != 2 || batch[i].reach == ER_READ_NONE) continue;
+    er_wait_flag(batch[i]);
+    er_wait_clean(batch[i]);
+  end
+  er_wait_counts(what, ER_REPAIR_WAIT + 4 * ER_STRESS_IVL);
+  env_idle(500);
+  er_check_counts(what);
+  batch.delete();
+endtask
+
+// Single and double flips at random times into random tables under
+// line-rate lookups and updates. Profile A on pair 0 takes the errors and no
+// command, so its words change only by injection, write-back and repair.
+// Profile B on pair 1 takes the updates. Shadow records and configuration
+// registers get single flips only, because a lost record or a damaged
+// register waits for software.
+task automatic er_stress(int events);
+  acl_rule      rules         [$];
+  int           rule_pos      [int];
+  bit           busy          [string];
+  acl_err_event batch         [$];
+  int           counter_rids  [$];
+  int           per_table     [8];
+  int           singles = 0;
+  int           doubles = 0;
+  int           tries = 0;
+  int           checks_before;
+
+  er_begin(ER_STRESS_IVL);
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 24);
+  er_fill(ER_PROF_B, 20);
+  model.rules_of(ER_PROF_A, rules);
+  foreach (rules[i]) begin
+    int pos;
+    er_pos_of(rules[i].rid, pos);
+    rule_pos[rules[i].rid] = pos;
+  end
+  er_read_pct   = 40;
+  checks_before = checks;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_B, UPDATE_PERIOD, 80);
+    begin
+      int n = 0;
+      while (n < events && tries < 20 * events) begin
+        acl_rule             r = rules[rnd_pick(rules.size())];
+        int                  pos = rule_pos[r.rid];
+        int                  row = pos / SLOTS;
+        int                  kind = $urandom_range(9, 0);
+        bit                  two = $urandom_range(99, 0) < 35;
+        bit           [ 2:0] table_id;
+        bit           [23:0] addr;
+        int                  stage = 0;
+        int                  word = 0;
+        int                  bit0;
+        int                  bit1;
+        string               key;
+        acl_err_event        e;
+
+        tries++;
+        case (kind)
+          0, 1: begin
+            table_id = ET_ARRAY;
+            if ($urandom_range(1, 0) == 0) begin
+              stage = $urandom_range(ER_STAGE_ZERO_LAST, ER_STAGE_ZERO_FIRST);
+              word  = 0;
+            end else begin
+              stage = $urandom_range(7, 0);
+              word  = er_nibble(r, stage);
+            end
+            addr = er_array_addr(row, stage, word);
+          end
+          2: begin
+            table_id = ET_VALID;
+            addr = er_valid_addr(row, pos % SLOTS);
+          end
+          3: begin
+            table_id = ET_ACTION;
+            addr = 24'(pos);
+          end
+          4: begin
+            table_id = ET_SHADOW;
+            addr = er_shadow_addr(
+                row,
+                pos % SLOTS,
+                ($urandom_range(
+                    ER_KEY_WORDS, 0
+                ) == ER_KEY_WORDS) ? 7 : $urandom_range(
+                    ER_KEY_WORDS - 1, 0)
+            );
+            two = 1'b0;
+          end
+          5: begin
+            table_id = ET_RIDMAP;
+            addr = 24'(($urandom_range(3, 0) == 0) ? rnd_free_rid() : int'(r.rid));
+          end
+          6: begin
+            table_id = ET_PRIO;
+            case ($urandom_range(
+                2, 0
+            ))
+              0: addr = 24'(pos);
+              1: addr = er_bounds_addr(row);
+              default: addr = er_bitmap_addr(row, pos % SLOTS);
+            endcase
+          end
+          7: begin
+            table_id = ET_COUNTER;
+            addr = {11'd0, 1'($urandom_range(1, 0)), 12'(r.rid)};
+          end
+          default: begin
+            table_id = ET_CONFIG;
+            addr = {
+              8'd0,
+              ($urandom_range(
+                  1, 0
+              ) == 0) ? reg_range(
+                  $urandom_range(RANGES - 1, 0)
+              ) : reg_prof(
+                  ER_PROF_A, REG_PROF_CTRL
+              )
+            };
+            two = 1'b0;
+          end
+        endcase
+        key = $sformatf("%0d:%06h", table_id, addr);
+        if (busy.exists(key)) continue;
+        busy[key] = 1'b1;
+
+        bit0 = er_random_bit(table_id, addr);
+        bit1 = two ? er_random_bit(table_id, addr, bit0) : bit0;
+        env_idle($urandom_range(400, 20));
+        if (table_id == ET_COUNTER) er_counter_quiet(r.rid);
+        er_inject($sformatf("stress %0d", n), table_id, addr, bit0, bit1, two ? 2 : 1, e);
+        er_quiet_rid = -1;
+        if (two) begin
+          case (table_id)
+            ET_ARRAY: begin
+              er.reach_word(e, row, stage, word);
+              if (word != 0) er_targets.push_back(r);
+            end
+            ET_VALID: er.reach_row(e, row);
+            ET_ACTION: begin
+              er.reach_winner(e, row, r.rid);
+              er_targets.push_back(r);
+            end
+            default:  ;
+          endcase
+        end
+        if (table_id == ET_COUNTER) counter_rids.push_back(r.rid);
+        batch.push_back(e);
+        per_table[table_id]++;
+        if (two) doubles++;
+        else singles++;
+        n++;
+
+        if (n % ER_STRESS_BATCH == 0 || n == events) begin
+          er_stress_settle($sformatf("injections %0d to %0d", n - batch.size(), n - 1), batch);
+          busy.delete();
+        end
+      end
+      checks++;
+      if (n < events)
+        env_fail($sformatf("only %0d of %0d injections found a free word", n, events));
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("err_random_stress");
+  er_readback();
+  foreach (counter_rids[i]) ct_snapshot_check(counter_rids[i], 1'b0);
+  er_finish("err_random_stress");
+  $display("err_random_stress: %0d injections, %0d single and %0d double", singles + doubles,
+           singles, doubles);
+  for (int t = 0; t < 8; t++) $display("err_random_stress: table %0d took %0d", t, per_table[t]);
+  $display(
+      "err_random_stress: %0d register and count checks, %0d results and %0d completions checked",
+      checks - checks_before, sb.results_checked, sb.completions_checked);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 
 task automatic error_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "err_inject_array":    er_table(ET_ARRAY);
-    "err_inject_valid":    er_table(ET_VALID);
-    "err_inject_action":   er_table(ET_ACTION);
-    "err_inject_shadow":   er_table(ET_SHADOW);
-    "err_inject_ridmap":   er_table(ET_RIDMAP);
-    "err_inject_prio":     er_table(ET_PRIO);
-    "err_inject_counter":  er_table(ET_COUNTER);
-    "every_lookup_upset":  er_every_lookup();
-    "rebuild_mid_insert":  er_mid_insert(8);
-    "second_rebuild_flag": er_second_rebuild();
-    "ded_move_chain":      er_move_chain(8);
-    "ded_restoration":     er_restoration(6);
-    "lost_record_rewrite": er_lost_then_rewrite();
-    "shadow_ded_rebuild":  er_shadow_in_rebuild();
-    "rebuild_updates":     er_rebuild_updates(8);
-    "ded_two_rows":        er_two_rows();
-    "lost_binding_repair": er_lost_binding();
-    "full_scrub_pass":     er_scrub_pass();
-    default:               known = 1'b0;
+    "err_inject_array":      er_table(ET_ARRAY);
+    "err_inject_valid":      er_table(ET_VALID);
+    "err_inject_action":     er_table(ET_ACTION);
+    "err_inject_shadow":     er_table(ET_SHADOW);
+    "err_inject_ridmap":     er_table(ET_RIDMAP);
+    "err_inject_prio":       er_table(ET_PRIO);
+    "err_inject_bounds":     er_table(ET_PRIO, 1);
+    "err_inject_bitmap":     er_table(ET_PRIO, 2);
+    "err_inject_shadow_key": er_table(ET_SHADOW, 1);
+    "err_inject_counter":    er_table(ET_COUNTER);
+    "every_lookup_upset":    er_every_lookup();
+    "rebuild_mid_insert":    er_mid_insert(8);
+    "second_rebuild_flag":   er_second_rebuild();
+    "ded_move_chain":        er_move_rounds("ded_move_chain", 1'b0, 8, 6, 1000);
+    "ded_restoration":       er_move_rounds("ded_restoration", 1'b1, 6, 8, 1100);
+    "lost_record_rewrite":   er_lost_then_rewrite();
+    "shadow_ded_rebuild":    er_shadow_in_rebuild();
+    "rebuild_updates":       er_rebuild_updates(8);
+    "ded_two_rows":          er_two_rows();
+    "lost_binding_repair":   er_lost_binding();
+    "full_scrub_pass":       er_scrub_pass();
+    "err_random_stress":     er_stress(30);
+    default:                 known = 1'b0;
   endcase
 endtask

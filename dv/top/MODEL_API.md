@@ -69,6 +69,7 @@ rs_beat_t r = m.expected(tdata, tuser, cver, gver);
 bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reason);
 
 m.retire(cver_min, gver_min);                // history below is no longer needed
+string f = m.position_order_fault(prof);     // empty when reported positions follow rule order
 bit b = m.irq_expected();                    // level of irq when settled
 
 // counters: every checked result, with the cycles it was accepted and valid
@@ -156,6 +157,10 @@ feature read zero.
 
 - Rule order per profile as the block reports it through PRED, checked to
   keep priorities, and every lookup answered by a linear scan in that order.
+  `position_order_fault()` compares that order with the last reported
+  positions. Moves change positions without a report, so a test calls it
+  only after reading every rule back while restoration is at rest
+  (`STAT_RESTORE` steady).
 - Key building for IPv4, IPv6 and L2 profiles with every optional field and
   the header-valid rules, and the 32 range checkers (section 4 and 6).
 - Every command with every check of section 9.3 in order. TABLE_FULL when
@@ -200,10 +205,11 @@ feature read zero.
 than the configuration table and the counters (when `FEATURES.COUNTERS` is
 1). A test sets `inject_present[table]` to 1 to
 have injections into the rule ID map (table 4) or the rule shadow (table 3)
-modelled; it survives `reset()`. After a shadow injection the SEC, DED and
-SHADOW_LOST interrupt bits, the log and ERR of tables other than 7 are no
-longer compared, because the datasheet both logs shadow errors and says only
-the configuration table is reported.
+modelled; it survives `reset()`. After a shadow injection the SEC, DED,
+SHADOW_LOST and LOG_OVERFLOW interrupt bits, the log and ERR of tables other
+than 7 are no longer compared, because the datasheet both logs shadow errors
+and says only the configuration table is reported, and a lost record is
+logged again by each later read of it.
 
 Array, valid and action errors are not modelled.
 
@@ -211,8 +217,10 @@ Array, valid and action errors are not modelled.
 
 - Shadow word addresses follow the log format of the datasheet:
   `acl_model::shadow_addr(row, slot, word)` gives bank = row bit 0, pair x
-  256 + slot in [15:3] and the word in [2:0] (7, the meta record, by
-  default). A double-bit error in any word of the record loses the rule.
+  slots + slot in [15:3] and the word in [2:0] (7, the meta record, by
+  default). The datasheet writes 256 for the slot count, and a reduced build
+  uses its own (32 in the small build), as it does for positions. A
+  double-bit error in any word of the record loses the rule.
 - A single-bit injection is taken as corrected and written back before the
   next injection into the same word. Tests leave room for a read in between.
 - A counter injection addresses the rule ID in [11:0]. The model logs it at
@@ -236,7 +244,8 @@ review-case and load tests) and sets `known` to 1, or sets `known` to 0 for a
 name it does not own. dv/top/tests_review.sv is included after it and
 defines `review_test()` in the same way for `modify_rerank`, `pair_protect`,
 `lost_record` and `lost_rid_map`, dv/top/tests_update.sv defines
-`update_test()` for the update load, burst and restoration tests, and
+`update_test()` for the update load, burst, restoration, meeting and
+random update stress tests, and
 dv/top/tests_counters.sv defines `counter_test()` for the counter and
 register tests. The top testbench calls them in turn for any name it does
 not know itself, and prints TEST PASSED or TEST FAILED from its own counters
