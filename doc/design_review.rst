@@ -76,10 +76,11 @@ R2     The profile table, range checkers, pair       High      Profile registers
        bindings and free bitmaps have no check                 the staging register, the binding      ``cfg_inject_profile``,
        bits. One upset moves a range bound and                 copy at the array entry and the free   ``pair_protect``, ``ss``,
        lookups return permit for deny, unflagged.              bitmaps carry SECDED, corrected on     ``rg`` and ``sh_occ`` unit
-                                                               use. A DED makes the affected          tests
+                                                               use. A DED makes the affected          tests, ``lost_binding_repair``
                                                                profiles fail-safe until rewritten.
-                                                               The engine's own binding table is
-                                                               still open.
+                                                               The engine's binding table carries
+                                                               the same code, and each copy of a
+                                                               binding is rebuilt from the other.
 R3     Inserts into a long run of equal priorities   Medium    The order among equal priorities is    ``equal_priority_fill``,
        must go after the run, so each freed slot               free, and restoration keeps a free     ``update_rate_small``
        must travel to its end and updates miss 850             slot in every 16-slot block. The       (both fail, known issue)

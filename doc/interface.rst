@@ -563,9 +563,12 @@ position is damaged or still reads as valid, the other side is used. When
 neither side can be used, the command answers LOST_RECORD and changes
 nothing.
 
-Each move takes about 21 cycles (one action write, 16 column writes, one valid
-swap and a 3-cycle record read). An insert that needs *m* moves completes
-about 60 + 21 *m* cycles after its first command beat.
+Each move takes 18 cycles while the slot stream accepts a token in every
+cycle: one action write, 16 column writes and one valid swap, sent back to
+back. The shadow record of the next rule on the chain is read while these
+tokens are sent. Before the first move, the records of the whole chain are
+read at one per cycle. An insert that needs *m* moves completes about
+50 + 19 *m* cycles after its first command beat.
 
 10.4 Restoration
 ----------------
@@ -587,6 +590,25 @@ so restoration keeps pace under a steady command load. A command that arrives
 while the block is idle waits at most for the restoration move in progress,
 and a command queued behind another waits at most for two restoration moves
 more. The update limit of section 16 includes these waits.
+
+The share of two moves per command was set by measurement. The update
+engine's unit test offered the load of section 16 (400 commands spaced
+uniformly from 0 to 850 cycles, with the slot stream always ready) to one
+profile over both pairs of the small build at 90% fill, once narrow (128
+positions) and once wide (64 positions), with the share forced to each value
+from 0 to 3. The longest completion times, counted from the first command
+beat, are listed below.
+
+=======  ===================  ===================
+Share    Narrow (cycles)      Wide (cycles)
+=======  ===================  ===================
+0        1,148                1,507
+1        608                  928
+2        570                  648
+3        1,154                684
+=======  ===================  ===================
+
+Only a share of two kept every command of both runs within 850 cycles.
 
 11. Updates, errors and repair
 ==============================
@@ -656,6 +678,11 @@ Action staging       32                     7           Register
 Pair bindings        6, profile and mode    5           Pair
 ===================  =====================  ==========  =====================
 
+The table gives the full-size widths. The array and valid words hold one bit
+per slot (at most 64 in a valid word), and a rule ID map entry holds a
+position and the in-use bit, so in the small build these words have 32, 32
+and 8 data bits.
+
 The code is fixed as follows. Data bit *k* sits at the *k*-th code word
 position *p*, counting from *p* = 3 upward and skipping powers of two. Check
 bit *i*, for *i* below the Hamming width *r*, is the parity of the data bits
@@ -670,14 +697,12 @@ written back in place. A double-bit error in an array word, a valid word or
 an action word read by a lookup makes that lookup return the fail-safe
 action with the error flag.
 
-The pair bindings in the table above are the copy read by lookups at the
-entry of the array pipeline. The following state carries no check bits in the
-current build: the pair bindings held by the update engine, which
-``BIND[p]`` reads and placement uses, and the result buffer. An upset in one
-of them is neither corrected nor flagged. The engine's copy also repairs the
-copy at the array entry: when a double-bit error is found there, the engine
-sends its binding of that pair again as a bind token, with no command and no
-completion, so the pair need not be emptied.
+The pair bindings are held twice with the code of the table above: once by
+the update engine, where ``BIND[p]`` and placement read them, and once at the
+entry of the array pipeline, where lookups read them. Both copies are checked
+on every cycle, so a scrub pass does not visit them, and each copy is rebuilt
+from the other (section 11.5). The result buffer carries no check bits in the
+current build, and an upset in it is neither corrected nor flagged.
 
 Errors in the array, the valid matrix and the action table are reported
 under their own tables, and errors in the configuration registers, the action
@@ -701,8 +726,11 @@ ends when all three walks are done, and ``SCRUB_PASSES`` counts it.
 The interval is timed from the end of initialization, and its timer runs only
 while ``CTRL.SCRUB_EN`` is set. A pass that comes due while one is running
 starts when that one ends, and an interval of 0 or 1 runs passes back to
-back. A new ``SCRUB_IVL`` value is used from the next pass start. Clearing
-``SCRUB_EN`` starts no new pass, and a pass in progress runs to its end.
+back. The timer is compared with ``SCRUB_IVL`` in every cycle, so a new
+value applies at once, counted from the start of the last pass (or from the
+end of initialization), and a value already exceeded starts a pass in the
+next cycle. Clearing ``SCRUB_EN`` starts no new pass, and a
+pass in progress runs to its end.
 Every scrub read needs an empty slot, so with no natural one a pass takes
 about 8 x 4,112 = 32,900 cycles (77 us).
 
@@ -722,6 +750,13 @@ rebuild engine without its write-back. An entry is freed 128 cycles after its
 write-back was taken or its rebuild ended, so reads already in flight merge
 into it. The shadow side corrects its own words, and its reports enter the
 same table only to be merged for 128 cycles.
+
+The array passes on at most one report per cycle. The reports of the stages
+and the valid matrix of a row are taken in round-robin order, starting after
+the one taken last, and the reports of the rows are taken the same way. A
+report that is not taken is found again by a later read. A stage or row that
+reports in consecutive cycles is taken before any other is taken twice, so a
+word that every lookup reads cannot hide the errors of other words.
 
 The table takes one new word per cycle. When the array, the action table and
 the shadow side report new words in one cycle, the array's is taken, then the
@@ -744,10 +779,19 @@ at most one wrong bit, which the next read corrects.
 Array and action table scrub reads, injections into those tables, and column
 writes over a lost shadow record need a slot with no lookup. When such a token
 has waited 8 slots, the block holds ``s_lk_tready`` low for one cycle to make
-one, and it does so for at most one cycle in any eight. The count of slots
-waited advances on every slot, whether or not a lookup is offered, so a
-forced bubble can fall in a cycle in which no lookup was offered.
-``STAT_BUBBLES`` counts every forced bubble.
+one. An array injection needs two empty slots in a row (section 11.4), so for
+it the block holds ``s_lk_tready`` low for two adjacent cycles. A single forced
+cycle comes at least 8 cycles after the start of the previous forced cycles,
+or 16 when those were a pair, and a pair comes at least 16 cycles after it.
+No 16 cycles therefore hold more than two forced cycles, and no 8 cycles hold
+two unless they are the adjacent pair. The count of slots waited advances on
+every slot, whether or not a lookup is offered, so a forced bubble can fall in
+a cycle in which no lookup was offered. ``STAT_BUBBLES`` counts every forced
+cycle, two for a pair.
+
+A token of the update engine takes a slot within 4 slots of being offered,
+or within 6 when an overdue array injection takes the slot and holds the next
+one empty.
 
 11.4 Error injection
 --------------------
@@ -761,16 +805,23 @@ slot replaces the bits it writes. An injection into a word that is being
 written in the same slot is applied after the write.
 
 An injection into the array, the valid matrix or the action table is sent as
-a token in a slot with no lookup. The array stage writes the flipped bits in
-the next slot's cycle, so an array injection waits for an empty slot whose
-next slot holds no lookup either, and no repair token or write-back is sent
-in that next slot. An array injection that has waited 64 cycles for such a
-pair takes the next empty slot. A lookup in the slot right after it then
-reads the data bits as they were before the injection and the check bits as
-they are after it, and an update token in that slot that writes the same
-stage takes the write port, so the flipped data bits are lost. An injection
+a token in a slot with no lookup. An array injection is sent only in an empty
+slot whose next slot holds no lookup either, and that next slot carries no
+token. When it has waited 8 slots without such a pair, the block forces two
+adjacent empty slots for it (section 11.3). The array stage reads the word in the
+injection's slot and writes the flipped data bits in the first cycle in
+which no write of a later slot holds its write port. Every read of the word
+from the next slot on sees the flipped bits, so the injection takes effect in
+its own slot whatever tokens or lookups follow it. While flipped bits wait
+for the port, a second injection into the same stage loses its data bits, so
+injections into one stage are made at least 64 cycles apart. An injection
 into the rule shadow, the rule ID map or the priority index, including the
 row bounds and free bitmaps, is made by the shadow side.
+
+An injection into a pair binding flips bits of the chosen copy (section 13.7)
+in the cycle after the write of ``GO``. In the lookup copy it takes effect in
+the slot that enters the array in that cycle, after a bind token of the same
+pair in that slot.
 
 An injection is done, and ``INJ_CTRL.GO`` reads 0, when its token has entered
 the pipeline or the shadow side has flipped the bits. A lookup accepted after
@@ -791,15 +842,30 @@ Reads return the corrected value.
 
 A register is rewritten by a write with every byte strobe set (byte 0 is
 enough for a profile control register), because a write with a strobe low
-keeps the damaged bytes. A damaged binding is rewritten by the update
-engine, which sends its own binding of the pair again (section 11.2), so the
-pair need not be emptied. The damage
-mark stays set for 128 cycles after the rewrite, and for a register the write
+keeps the damaged bytes. A damaged binding in the lookup copy is rewritten by
+the update engine, which sends its own binding of the pair again as a bind
+token, with no command and no completion, so the pair need not be emptied.
+The damage mark stays set for 128 cycles after the rewrite, and for a register the write
 response is held until it clears, so a lookup that read the damaged value is
 never answered without the flag. While the control register of a bound
 profile is damaged, a rewrite is refused only when it sets KTYPE to 3, so the
 register can always be repaired. A double-bit error in the action staging
 register affects no lookup (section 13.5).
+
+The engine's copy of the bindings is corrected the same way. A single-bit
+error is written back, and a double-bit error is rebuilt from the lookup copy
+of the pair one cycle after it is reported. Until then ``BIND[p]`` and
+placement read the lookup copy, so no command sees the damaged value, and no
+lookup is affected. While a bind token of the pair has not yet reached the
+array entry, the lookup copy still holds the old binding, so the rebuild
+waits until the token has been applied. Both copies report under the
+configuration table, the lookup copy first when both report in one cycle,
+and an error that waits is reported in a later cycle.
+
+A double-bit error in both copies of one pair at once cannot be rebuilt. The
+lookup copy keeps every profile damaged and the engine does not resend the
+pair, until a BIND command rewrites both copies, which the engine accepts
+only while the pair holds no valid rule, or until the block is reset.
 
 11.6 Rebuild
 ------------
@@ -850,9 +916,26 @@ are read in the order their errors arrived. The shadow port gives the update
 engine one cycle in four while a rebuild reads, and the engine's requests wait
 in a queue of 4 for their turn. A rebuild therefore takes at most 4 cycles for
 every 3 slots, and each shadow access of the update engine waits at most 4
-cycles longer than it would without the rebuild. A rebuild ends within 850 cycles of the first read that found its
-error while at most two rows of each bank are under rebuild. Each further row
-of the same bank adds up to about 350 cycles at full size.
+cycles longer than it would without the rebuild.
+
+A rebuild ends within 850 cycles of the first read that found its error while
+at most two rows of each bank are under rebuild. The rows of one bank share
+its read port, so each further row of a bank under rebuild at the same time
+adds one pass of at most 4 cycles for every 3 slots plus 32 cycles (373
+cycles at full size), and such a row can miss the 850-cycle limit. The time
+from the first read that found an error to the clearing of its reason was
+measured at full size with the update engine asking for the shadow port in
+every fourth cycle and every error handed to the rebuild engine in one cycle.
+The results are listed below.
+
+=============================================  ===========================
+Errors found together                          Longest time (cycles)
+=============================================  ===========================
+Two rows of each bank, two words in one row    733
+Three rows of one bank                         1,055
+Four rows of one bank                          1,401
+=============================================  ===========================
+
 ``STAT_RBD_MAX`` holds the longest time from the first read that found an
 error to the end of its rebuild.
 
@@ -1130,22 +1213,26 @@ t    Table            Log address
 0    Array            [21:18] row, [9:4] stage, [3:0] word
 1    Valid matrix     [21:18] row, [1:0] word
 2    Action table     [11:0] position
-3    Rule shadow      [23] bank, [15:3] pair x 256 + slot,
+3    Rule shadow      [23] bank, [15:3] pair x slots + slot,
                       [2:0] word (key words from 0, meta 7)
 4    Rule ID map      [11:0] rule ID
 5    Priority index   [11:0] position
 5    Row bounds       [16] 1, [21:18] row
 5    Free bitmaps     [17] 1, [21:18] row, [1:0] word
 6    Counters         [11:0] rule ID
-7    Configuration    [15:0] byte offset of the register
+7    Configuration    [15:0] byte offset of the register,
+                      [16] engine copy of a binding
 ===  ===============  ==========================================
 
 Address bits not listed for a table are zero. The row bounds and the free
 bitmaps are counted and logged under the priority index, and bits [17:16] of
-the address tell the three apart.
+the address tell the three apart. The record of slot *s* in row *r* lies in
+bank *r* mod 2 at record *p* x slots + *s*, where *p* is the pair of the row and
+slots is 256 at full size and 32 in the small build.
 
 In the configuration table, the action staging register is reported at byte
-offset 0x0600 and the binding of pair *p* at the offset of ``BIND[p]``.
+offset 0x0600. The lookup copy of the binding of pair *p* is reported at the
+offset of ``BIND[p]``, and the engine copy at that offset with bit 16 set.
 
 The error log holds 16 entries, oldest first. ``LOG_STATUS`` holds the number
 of entries in [7:0] and the number of dropped entries in [31:16], saturating.
@@ -1165,8 +1252,9 @@ full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
 ``INJ_ADDR`` holds the address in the log format. For the configuration
 table this is the byte offset of the register as the log reports it (the
 ``_LO`` offset for a miss or fail-safe action, 0x0600 for the staging
-register), and any other address does nothing, the ``BIND`` offsets
-included. ``INJ_BITS`` holds the first bit position in [15:0] and the second
+register, the offset of ``BIND[p]`` for the lookup copy of a binding and that
+offset with bit 16 set for the engine copy), and any other address does
+nothing. ``INJ_BITS`` holds the first bit position in [15:0] and the second
 in [31:16]. Bit positions count the data bits first, then the Hamming check
 bits in order, then the overall parity bit, and a position past the end of
 the code word flips nothing. Writing GO as 1 flips the first bit, and also

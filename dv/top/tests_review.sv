@@ -303,8 +303,8 @@ task automatic rv_damage(string what, bit [15:0] offset, int width, int prof, bi
   env_idle(300);
 endtask
 
-// Injections addressed to a BIND register or a _HI offset reach no code word
-// and must count, log and change nothing.
+// Injections addressed to a _HI offset reach no code word and must count, log
+// and change nothing.
 task automatic rv_no_effect(string what, bit [15:0] offset);
   bit [31:0] sec_before;
   bit [31:0] ded_before;
@@ -394,8 +394,8 @@ task automatic review_pair_protect();
       rv_damage("source port checker", reg_range(3), 32 + 7, 0, 1'b0, 1'b0);
       rv_damage("destination port checker", reg_range(RG_DPORT_FIRST + 1), 32 + 7, 0, 1'b0, 1'b0);
 
-      // injections that reach no code word
-      for (int q = 0; q < PAIRS; q++) rv_no_effect($sformatf("BIND[%0d]", q), reg_bind(q));
+      // Injections that reach no code word. The BIND offsets reach the pair
+      // binding copies and are tested by lost_binding_repair.
       rv_no_effect("miss action high half", reg_prof(prof_a, REG_PROF_MISS_HI));
       rv_no_effect("fail-safe action high half", reg_prof(prof_b, REG_PROF_FAIL_HI));
 

@@ -53,7 +53,8 @@ module dw_sr_scrub (
   // The first pass starts one interval after initialization. An interval of
   // 0 or 1 runs passes back to back.
   reg sc_loaded_q;
-  reg [IVL_W-1:0] sc_timer_q;
+  reg [IVL_W-1:0] sc_elapsed_q;
+  wire [IVL_W:0] sc_elapsed_next;
   reg sc_due_q;
   wire sc_run;
   wire sc_expire;
@@ -61,20 +62,23 @@ module dw_sr_scrub (
   reg sc_pass_q;
 
   assign sc_run = acl_init_done & rg_scrub_en;
-  assign sc_expire = sc_run & sc_loaded_q & (sc_timer_q == {IVL_W{1'b0}});
+  // The interval is compared every cycle, so a new SCRUB_IVL value counts
+  // from the last pass start at once rather than after the next pass
+  assign sc_elapsed_next = {1'b0, sc_elapsed_q} + {1'b0, IVL_ONE};
+  assign sc_expire = sc_run & sc_loaded_q & (sc_elapsed_next >= {1'b0, rg_scrub_ivl});
   assign sc_start = sc_run & (sc_due_q | sc_expire) & ~sc_pass_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sc_loaded_q <= 1'b0;
-      sc_timer_q  <= {IVL_W{1'b0}};
+      sc_elapsed_q <= {IVL_W{1'b0}};
       sc_due_q    <= 1'b0;
     end else begin
       if (sc_run && (!sc_loaded_q || sc_expire)) begin
-        sc_loaded_q <= 1'b1;
-        sc_timer_q  <= (rg_scrub_ivl == {IVL_W{1'b0}}) ? {IVL_W{1'b0}} : rg_scrub_ivl - IVL_ONE;
+        sc_loaded_q  <= 1'b1;
+        sc_elapsed_q <= {IVL_W{1'b0}};
       end else if (sc_run) begin
-        sc_timer_q <= sc_timer_q - IVL_ONE;
+        sc_elapsed_q <= sc_elapsed_next[IVL_W-1:0];
       end
 
       // A pass that comes due while one is running starts when it ends
