@@ -73,13 +73,23 @@ lint_build() {
   echo "$status $((SECONDS - start))" > "$log_dir/slang_$build.status"
 }
 
-# The builds run side by side, LINT_JOBS at a time, slowest first
-builds=${LINT_BUILDS:-macro full small proof}
+# The builds run side by side, LINT_JOBS at a time, slowest first. The two
+# full-size builds take 8 and 14 GB in Verilator, so they never run together.
+builds=${LINT_BUILDS:-macro small proof full}
 jobs=${LINT_JOBS:-2}
+heavy_pid=""
 for build in $builds; do
   rm -f "$log_dir/verilator_$build.status" "$log_dir/slang_$build.status"
+  case $build in
+    macro | full)
+      if [ -n "$heavy_pid" ]; then wait "$heavy_pid"; fi
+      ;;
+  esac
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   lint_build "$build" &
+  case $build in
+    macro | full) heavy_pid=$! ;;
+  esac
 done
 wait
 

@@ -17,7 +17,14 @@ module m22 (
     sr_tok_pri_valid,
     sr_tok_pri_data,
     sr_tok_bub_valid,
-    sr_tok_bub_data
+    sr_tok_bub_data,
+    kb_accept,
+    ue_bind_lost,
+    rg_bind_inj_ss,
+    rg_inj_addr,
+    rg_inj_bit0,
+    rg_inj_bit1,
+    rg_inj_two
 );
 
   `include "dw_acl_defs.vh"
@@ -37,6 +44,13 @@ module m22 (
   input wire [TOK_W-1:0] sr_tok_pri_data;
   input wire sr_tok_bub_valid;
   input wire [TOK_W-1:0] sr_tok_bub_data;
+  input wire kb_accept;
+  input wire [PAIRS-1:0] ue_bind_lost;
+  input wire rg_bind_inj_ss;
+  input wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  input wire [15:0] rg_inj_bit0;
+  input wire [15:0] rg_inj_bit1;
+  input wire rg_inj_two;
 
   // Outputs of both copies, gold first
   wire ss_lk_ready_copy[0:1];
@@ -53,6 +67,10 @@ module m22 (
   wire [LOG_SYN_W-1:0] ss_bind_err_syndrome_copy[0:1];
   wire [LOG_ADDR_W-1:0] ss_bind_err_addr_copy[0:1];
   wire [PAIRS-1:0] ss_bind_lost_copy[0:1];
+  wire ss_bind_pick_copy[0:1];
+  wire [PAIRS*BIND_W-1:0] ss_bind_copy_copy[0:1];
+  wire [PAIRS-1:0] ss_bind_copy_ok_copy[0:1];
+  wire [PAIRS-1:0] ss_bind_written_copy[0:1];
 
   gold u_gold (
       .clk                 (clk),
@@ -83,7 +101,18 @@ module m22 (
       .ss_bind_err_ded     (ss_bind_err_ded_copy[0]),
       .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[0]),
       .ss_bind_err_addr    (ss_bind_err_addr_copy[0]),
-      .ss_bind_lost        (ss_bind_lost_copy[0])
+      .ss_bind_lost        (ss_bind_lost_copy[0]),
+      .kb_accept           (kb_accept),
+      .ue_bind_lost        (ue_bind_lost),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .ss_bind_pick        (ss_bind_pick_copy[0]),
+      .ss_bind_copy        (ss_bind_copy_copy[0]),
+      .ss_bind_copy_ok     (ss_bind_copy_ok_copy[0]),
+      .ss_bind_written     (ss_bind_written_copy[0])
   );
 
   mutant u_mutant (
@@ -115,7 +144,18 @@ module m22 (
       .ss_bind_err_ded     (ss_bind_err_ded_copy[1]),
       .ss_bind_err_syndrome(ss_bind_err_syndrome_copy[1]),
       .ss_bind_err_addr    (ss_bind_err_addr_copy[1]),
-      .ss_bind_lost        (ss_bind_lost_copy[1])
+      .ss_bind_lost        (ss_bind_lost_copy[1]),
+      .kb_accept           (kb_accept),
+      .ue_bind_lost        (ue_bind_lost),
+      .rg_bind_inj_ss      (rg_bind_inj_ss),
+      .rg_inj_addr         (rg_inj_addr),
+      .rg_inj_bit0         (rg_inj_bit0),
+      .rg_inj_bit1         (rg_inj_bit1),
+      .rg_inj_two          (rg_inj_two),
+      .ss_bind_pick        (ss_bind_pick_copy[1]),
+      .ss_bind_copy        (ss_bind_copy_copy[1]),
+      .ss_bind_copy_ok     (ss_bind_copy_ok_copy[1]),
+      .ss_bind_written     (ss_bind_written_copy[1])
   );
 
   // Reset first
@@ -137,6 +177,10 @@ module m22 (
     assert (ss_bind_err_syndrome_copy[0] == ss_bind_err_syndrome_copy[1]);
     assert (ss_bind_err_addr_copy[0] == ss_bind_err_addr_copy[1]);
     assert (ss_bind_lost_copy[0] == ss_bind_lost_copy[1]);
+    assert (ss_bind_pick_copy[0] == ss_bind_pick_copy[1]);
+    assert (ss_bind_copy_copy[0] == ss_bind_copy_copy[1]);
+    assert (ss_bind_copy_ok_copy[0] == ss_bind_copy_ok_copy[1]);
+    assert (ss_bind_written_copy[0] == ss_bind_written_copy[1]);
   end
 
 endmodule

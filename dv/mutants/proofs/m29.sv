@@ -193,6 +193,20 @@ module m29 (
       .ue_lock_ack       (mutant_ue_lock_ack),
       .ue_cpl_restore    (mutant_ue_cpl_restore),
       .ss_bind_lost      (u_gold.ss_bind_lost),
+      .rg_bind_inj_ue    (u_gold.rg_bind_inj_ue),
+      .rg_inj_addr       (u_gold.rg_inj_addr),
+      .rg_inj_bit0       (u_gold.rg_inj_bit0),
+      .rg_inj_bit1       (u_gold.rg_inj_bit1),
+      .rg_inj_two        (u_gold.rg_inj_two),
+      .ss_bind_pick      (u_gold.ss_bind_pick),
+      .ss_bind_copy      (u_gold.ss_bind_copy),
+      .ss_bind_copy_ok   (u_gold.ss_bind_copy_ok),
+      .ss_bind_written   (u_gold.ss_bind_written),
+      .ue_bind_lost      (),
+      .ue_bind_err_valid (),
+      .ue_bind_err_ded   (),
+      .ue_bind_err_syndrome(),
+      .ue_bind_err_addr  (),
       .cp_load           (mutant_cp_load),
       .cp_resend         (mutant_cp_resend),
       .cp_ntok           (mutant_cp_ntok),
@@ -326,6 +340,24 @@ module m29 (
     assert (mutant_ex_busy == u_gold.ex_busy);
   end
 
+  // Induction lemmas of the binding table
+  for (genvar q = 0; q < PAIRS; q++) begin : g_bind_lemma
+    always @(*) begin
+      if (!first) begin
+        assert (u_mutant.u_dec.u_bind.g_pair[q].bd_data_q ==
+                u_gold.u_exec.u_dec.u_bind.g_pair[q].bd_data_q);
+        assert (u_mutant.u_dec.u_bind.g_pair[q].bd_chk_q ==
+                u_gold.u_exec.u_dec.u_bind.g_pair[q].bd_chk_q);
+        assert (u_mutant.u_dec.u_bind.g_pair[q].bd_flight_q ==
+                u_gold.u_exec.u_dec.u_bind.g_pair[q].bd_flight_q);
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!first) assert (u_mutant.u_dec.u_bind.bd_reported_q == u_gold.u_exec.u_dec.u_bind.bd_reported_q);
+  end
+
   // Induction lemmas. Only ex_tgt_row_q may differ, and only before its first load.
   always @(*) begin
     if (!first) begin
@@ -358,12 +390,12 @@ module m29 (
       assert (u_mutant.ex_tgt_state_q == u_gold.u_exec.ex_tgt_state_q);
       assert (u_mutant.mv_side_q == u_gold.u_exec.mv_side_q);
       assert (u_mutant.mv_alt_ok_q == u_gold.u_exec.mv_alt_ok_q);
-      assert (u_mutant.mv_vac_row_q == u_gold.u_exec.mv_vac_row_q);
-      assert (u_mutant.mv_vac_slot_q == u_gold.u_exec.mv_vac_slot_q);
-      assert (u_mutant.mv_moves_q == u_gold.u_exec.mv_moves_q);
-      assert (u_mutant.mv_alt_row_q == u_gold.u_exec.mv_alt_row_q);
-      assert (u_mutant.mv_alt_slot_q == u_gold.u_exec.mv_alt_slot_q);
-      assert (u_mutant.mv_alt_moves_q == u_gold.u_exec.mv_alt_moves_q);
+      assert (u_mutant.u_chain.mv_vac_row_q == u_gold.u_exec.u_chain.mv_vac_row_q);
+      assert (u_mutant.u_chain.mv_vac_slot_q == u_gold.u_exec.u_chain.mv_vac_slot_q);
+      assert (u_mutant.u_chain.mv_moves_q == u_gold.u_exec.u_chain.mv_moves_q);
+      assert (u_mutant.u_chain.mv_alt_row_q == u_gold.u_exec.u_chain.mv_alt_row_q);
+      assert (u_mutant.u_chain.mv_alt_slot_q == u_gold.u_exec.u_chain.mv_alt_slot_q);
+      assert (u_mutant.u_chain.mv_alt_moves_q == u_gold.u_exec.u_chain.mv_alt_moves_q);
       assert (u_mutant.mv_at_vac_q == u_gold.u_exec.mv_at_vac_q);
       assert (u_mutant.mv_cur_row_q == u_gold.u_exec.mv_cur_row_q);
       assert (u_mutant.mv_cur_slot_q == u_gold.u_exec.mv_cur_slot_q);
@@ -372,10 +404,15 @@ module m29 (
       assert (u_mutant.mv_value_q == u_gold.u_exec.mv_value_q);
       assert (u_mutant.mv_mask_q == u_gold.u_exec.mv_mask_q);
       assert (u_mutant.mv_meta_q == u_gold.u_exec.mv_meta_q);
+      assert (u_mutant.u_chain.sc_left_q == u_gold.u_exec.u_chain.sc_left_q);
+      assert (u_mutant.u_chain.sc_out_q == u_gold.u_exec.u_chain.sc_out_q);
+      assert (u_mutant.u_chain.sc_drop_q == u_gold.u_exec.u_chain.sc_drop_q);
+      assert (u_mutant.u_chain.sc_row_q == u_gold.u_exec.u_chain.sc_row_q);
+      assert (u_mutant.u_chain.sc_slot_q == u_gold.u_exec.u_chain.sc_slot_q);
       assert (u_mutant.ex_bnd_rows_q == u_gold.u_exec.ex_bnd_rows_q);
       assert (u_mutant.ex_restore_q == u_gold.u_exec.ex_restore_q);
-      assert (u_mutant.mv_rs_row_q == u_gold.u_exec.mv_rs_row_q);
-      assert (u_mutant.mv_rs_slot_q == u_gold.u_exec.mv_rs_slot_q);
+      assert (u_mutant.u_chain.mv_rs_row_q == u_gold.u_exec.u_chain.mv_rs_row_q);
+      assert (u_mutant.u_chain.mv_rs_slot_q == u_gold.u_exec.u_chain.mv_rs_slot_q);
       assert (u_mutant.ex_chain_q == u_gold.u_exec.ex_chain_q);
       assert (u_mutant.ex_predv_q == u_gold.u_exec.ex_predv_q);
       assert (u_mutant.ex_pred_q == u_gold.u_exec.ex_pred_q);

@@ -13,6 +13,15 @@
   input wire ue_tok_ready;
   input wire [ROWS-1:0] sr_lock_req;
   input wire [PAIRS-1:0] ss_bind_lost;
+  input wire rg_bind_inj_ue;
+  input wire [LOG_ADDR_W-1:0] rg_inj_addr;
+  input wire [15:0] rg_inj_bit0;
+  input wire [15:0] rg_inj_bit1;
+  input wire rg_inj_two;
+  input wire ss_bind_pick;
+  input wire [PAIRS*BIND_W-1:0] ss_bind_copy;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ss_bind_written;
   input wire sh_init_done;
   input wire sh_rec_rd_valid;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
@@ -58,6 +67,20 @@
       .ue_lost_fixed_valid(),
       .ue_lost_fixed_row (),
       .ss_bind_lost      (ss_bind_lost),
+      .rg_bind_inj_ue    (rg_bind_inj_ue),
+      .rg_inj_addr       (rg_inj_addr),
+      .rg_inj_bit0       (rg_inj_bit0),
+      .rg_inj_bit1       (rg_inj_bit1),
+      .rg_inj_two        (rg_inj_two),
+      .ss_bind_pick      (ss_bind_pick),
+      .ss_bind_copy      (ss_bind_copy),
+      .ss_bind_copy_ok   (ss_bind_copy_ok),
+      .ss_bind_written   (ss_bind_written),
+      .ue_bind_lost      (),
+      .ue_bind_err_valid (),
+      .ue_bind_err_ded   (),
+      .ue_bind_err_syndrome(),
+      .ue_bind_err_addr  (),
       .sh_init_done      (sh_init_done),
       .ue_sh_rec_en      (),
       .ue_sh_rec_key_we  (),
