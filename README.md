@@ -98,98 +98,112 @@ as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
 failures are reported without failing the run.
 
 One run of `.ci/run` from a fresh clone, with an empty home folder, on an
-eight-core machine (eight jobs) took 46 minutes. Lint passed, the tests gave
-83 passes, the 13 listed known issues and one failure, and the mutants gave
-27 killed, 6 proved equivalent and 1 waived. The failure (`acl_model`, whose
-own test still expected the old FEATURES value) and two elaboration warnings
-(registers without a reset value in the shadow maintenance logic, loop
-variables in reset blocks) were fixed after that run. `make elab`, the small
-and proof lint and the tests of the changed units were run again on the fixed
-tree and passed; the whole of `.ci/run` was not run again.
+eight-core machine (eight jobs) took 54 minutes, with a synthesis run of the
+whole block beside it. The small top-level testbench compiled in about 7
+minutes of that, against about half an hour before its long testbench
+functions were compiled without optimization. The tests gave 99 passes, the
+13 listed known issues and 4 listed tests that passed (`err_inject_shadow`,
+`err_inject_shadow_key`, `err_inject_prio` and `err_inject_ridmap`, which now
+see the scrub pass and were taken off the list after the run). The mutants gave 27 killed, 2 proved
+equivalent, 1 waived and 4 not proved. The equivalence harnesses of rows 13,
+22, 28 and 29 still had the port lists of the slot scheduler and update engine
+from before this release. With the harnesses brought up to date, each of the
+four rows was run again on its own (`scripts/mutants.py run --id N`) and
+proved equivalent.
+The full-size Verilator lint was killed by the kernel for memory, because the
+synthesis run held 4.5 GB beside the two full-size lint runs. The same lint
+run alone on the same commit passed (`LINT_BUILDS=full scripts/lint.sh`, 792
+s), and the other lint builds passed in the CI run. The two full-size lint
+builds now run one after the other. The whole of `.ci/run` was not repeated
+after these changes.
 
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
-column. The small-build figures come from one `make test` run on this tree
-before the last RTL fixes, which changed only the reset values and loop
-variables named above. The row figures come from `make synth-row` on the
-array as it is now, before the scrubber and counters were added to the top.
+column. The small-build figures come from the `.ci/run` described above. The
+row figures come from `make synth-row` on the array before this release's
+change to the stage's injection write.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
 | Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
-| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,169 cycles worst, 117 mean (4 over the limit) | 850 cycles | `make test TESTS=update_rate_small` (fails) |
-| The same on wide profiles, small build          | 1,031 cycles worst, 126 mean (4 over the limit) | 850 cycles | `make test TESTS=update_rate_wide` (fails) |
-| Update completion, equal-priority fill, small build | 2,172 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
-| First flagged lookup to flag clear, worst of the error tests, small build | 242 cycles (two rows at once) | 850 cycles | `make test TESTS=ded_two_rows` |
-| Rebuild with two rows per shadow bank and two stages of one row open, full-size unit | 736 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Scrub pass of every table, small build, 70% lookups and updates | 4,240 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
+| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,603 cycles worst, 119 mean | 850 cycles | `make test TESTS=update_rate_small` (fails) |
+| The same on wide profiles, small build          | 1,212 cycles worst, 123 mean, 4 refused | 850 cycles | `make test TESTS=update_rate_wide` (fails) |
+| Update completion, equal-priority fill, small build | 1,980 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
+| Five inserts of one priority 425 cycles apart, 88% full, small build | 1,329 cycles worst | 850 cycles | `make test TESTS=restore_spaced` (fails) |
+| First flagged lookup to flag clear, two rows at once, small build | 139 cycles | 850 cycles | `make test TESTS=ded_two_rows` |
+| Rebuild, two rows per shadow bank and two words of one row, full-size unit | 733 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three and four rows of one shadow bank, full-size unit | 1,055 and 1,401 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
+| Scrub pass of every table, small build, 70% lookups and updates | 4,304 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
-| RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| RTL mutants                                     | 27 killed, 6 proved equivalent (4 in runs of single rows after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
-No full-size top-level figure is given for this tree. The first `make
-test-full` run on it stopped when its build ran out of memory beside other
-builds, and a second run had not finished its build when this README was
-written. On the previous release tree the full-size build gave a latency of
-63 cycles, 300.02 Mpps at 70% offered load and initialization in 4,098
-cycles.
+No full-size top-level figure is given for this tree, because `make
+test-full` was not run on it. On an earlier release tree the full-size build
+gave a latency of 63 cycles, 300.02 Mpps at 70% offered load and
+initialization in 4,098 cycles.
 
 ## Known issues
 
-- The update limit of 850 cycles is missed. A move still costs about 21
-  cycles against the planned 18, and restoration runs two moves after each
-  command and in idle time, a share that was set without measurement. The
-  full-size update-rate tests (`update_rate_full_narrow`,
-  `update_rate_full_wide`) and the one-priority burst
-  (`burst_one_priority_full`) are in `make test-full` but have not been run.
+- The update limit of 850 cycles is missed. A chain's records are now read
+  one per cycle with the moves issued back to back, but the load test takes
+  up to 1,603 cycles on narrow and 1,212 on wide profiles
+  (`update_rate_small`, `update_rate_wide`), an equal-priority fill up to
+  1,980 (`equal_priority_fill`), and five inserts of one priority 425 cycles
+  apart at 88% fill up to 1,329 (`restore_spaced`). The wide load test also
+  sees 4 commands refused where the model expects none, which has not been
+  analysed. Restoration runs two
+  moves after each command and in idle time. That share was chosen with the
+  update engine's unit test, whose shadow inputs were partly left floating at
+  the time, so the measurement has to be repeated. The full-size update-rate
+  tests (`update_rate_full_narrow`, `update_rate_full_wide`) and the
+  one-priority burst (`burst_one_priority_full`) are in `make test-full` but
+  have not been run.
 - The update engine has no read-verified column writes, so it never tells the
   rebuild engine that a lost shadow record was rewritten. A row whose rebuild
   waits on a lost record stays marked for repair, and every lookup of its
-  profiles returns the fail-safe action, until reset (`lost_record_rewrite`).
-- `ded_move_chain` and `ded_restoration` see lookups that read an array word
-  with a double-bit error during moves through its row come back without the
-  error flag. Whether a column write repaired the word first or an unflagged
-  result is returned has not been analysed, so this is listed as possible
-  data corruption.
-- Double-bit errors injected into a shadow record or a priority index entry
-  are neither counted nor logged (`err_inject_shadow`, `err_inject_prio`), and
-  a single-bit error in a rule ID map entry is logged with an unexpected
-  syndrome and address (`err_inject_ridmap`). `second_rebuild_flag` and
-  `restore_lost` fail for causes not yet analysed.
-- The update engine's own binding table has no check bits. No injection
-  address reaches the binding copy at the array entry, so its repair by a
-  resent bind token is untested (`lost_binding_repair`).
+  profiles returns the fail-safe action, until reset (`lost_record_rewrite`,
+  `second_rebuild_flag`). A lost record is also counted and logged once per
+  read that finds it, where section 13.6 of the datasheet says once.
+- After a lost record is deleted, restoration does not refill a block left
+  full next to it (`restore_lost`).
+- `err_random_stress` finds READ completions of one beat where the model
+  expects the three-beat record, after random shadow-side errors. It has not
+  been analysed whether the model or the block is wrong.
+- `lost_binding_repair` fails against the model: the model still treats a
+  binding as a 32-bit word when it predicts the syndrome, and allows flagged
+  lookups only from about 1,000 cycles after the injection.
+- A double-bit error in both copies of one pair binding at once cannot be
+  rebuilt. Lookups stay flagged until a `BIND` of the empty pair or a reset.
 - The engine does not read the double-bit marks of the priority index, row
   bounds and free bitmaps, so placement can use a wrong value until their
   rebuild, a few hundred cycles later.
-- With more than two rows of one shadow bank under rebuild at once, each
-  further row adds about 350 cycles at full size and passes the 850-cycle
-  limit. Array error events are arbitrated lowest stage first, so a row with
-  two double-bit errors read by every lookup reports the higher stage only
-  after the lower one is rebuilt.
-- An array injection at full lookup load can land with a lookup or an update
-  token in the next slot, because the slot scheduler cannot make two empty
-  slots in a row (datasheet section 11.4).
+- Rows of one shadow bank share its read port during rebuild. At full size
+  two rows per bank are rebuilt within 733 cycles, but three rows of one bank
+  take 1,055 cycles and four take 1,401, over the 850-cycle limit
+  (`make test TESTS=sr_rbd`). The four valid words of a row report errors
+  lowest word first.
 - An error event that finds the 8-entry pending-error table full, or a
   counter error that finds its 4-entry queue full, is neither counted nor
   logged until a later read finds the word again. A shadow record read logs
   one damaged word per record.
 - The random section of the update engine's unit test (`ue`) reaches its
-  cycle watchdog. It has not been found whether restoration moves rules back
-  and forth without end or the testbench is too slow.
+  cycle watchdog before its 500th command, with no error before it.
+- The array's bound checkers (`dv/checkers/bv`) are not compiled into the
+  top-level testbench, only into the unit testbenches.
 - `make synth` has not completed on the whole block, so the block's cell
-  count and timing are not known. It times one row on its own and the block
-  with an extracted timing model of the row in place of the 16 rows, because
-  timing the whole netlist at two corners needs about 30 GB. The priority
-  index keeps every entry in flops with its own decoder.
+  count and timing are not known. On this tree one run was killed by the
+  kernel for memory after 35 minutes beside other builds, and a second was
+  still in Yosys's ABC mapping of the shadow unit after three hours when this
+  README was written. The flow times one row on its own and the block with an
+  extracted timing model of the row in place of the 16 rows, because timing
+  the whole netlist at two corners needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
   been built or run. The only SymbiYosys runs are the mutant equivalence
   proofs.
-- `rtl/ct/dw_ct.v`, `rtl/sr/dw_sr_rbd.v`, `rtl/sh/dw_sh_mnt.v` and
-  `rtl/ue/dw_ue_exec.v` are 630 to 730 lines, over the 600-line guide.
-- The small top-level testbench takes about half an hour to compile, most of
-  it in one C++ file, which sets the CI time.
+- `rtl/sr/dw_sr_rbd.v` holds about 620 lines of logic, over the 600-line
+  guide.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
