@@ -197,8 +197,8 @@ initialization in 4,098 cycles.
 - `make synth` has not completed on the whole block, so the block's cell
   count and timing are not known. On this tree one run was killed by the
   kernel for memory after 35 minutes beside other builds, and a second was
-  still in Yosys's ABC mapping of the shadow unit after three hours when this
-  README was written. The flow times one row on its own and the block with an
+  stopped after three hours, still in Yosys's ABC mapping of the shadow unit,
+  to make room for the full-size tests. The flow times one row on its own and the block with an
   extracted timing model of the row in place of the 16 rows, because timing
   the whole netlist at two corners needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
