@@ -487,7 +487,7 @@ Row bounds           err_inject_bounds,        err_inject_bounds,        Other p
 Free bitmaps         err_inject_bitmap,        err_inject_bitmap,        Other pair,
                      err_random_stress         err_random_stress         neighbours
 Lookup binding copy  None                      lost_binding_repair       None
-Engine binding copy  None                      None                      None
+Engine binding copy  ue_bind (unit)            ue_bind (unit)            None
 Configuration        cfg_inject_range,         cfg_inject_range,         None
                      cfg_inject_profile,       cfg_inject_profile,
                      pair_protect,             pair_protect
@@ -498,10 +498,13 @@ Counters             err_inject_counter,       err_inject_counter,       Other p
                      err_random_stress         err_random_stress
 ===================  ========================  ========================  ==========
 
-The datasheet gives no injection address for either copy of a pair binding,
-and the engine's copy carries no check bits in the current build, so neither
-copy has a single-bit test and ``lost_binding_repair`` fails. The
-configuration and staging tests run no command while they inject.
+Both copies of a pair binding can be injected through the ``BIND`` offsets
+(datasheet 13.7), and the engine's copy is checked by the ``ue_bind`` unit
+test, which injects single and double-bit errors and checks every report and
+rebuild. No top-level test injects a single-bit error into either copy yet,
+and ``lost_binding_repair`` fails because its model predicts the syndrome of
+a 32-bit word and allows flagged lookups too late. The configuration and
+staging tests run no command while they inject.
 
 5. Review cases
 ===============
