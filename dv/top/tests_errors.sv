@@ -75,7 +75,7 @@ endfunction
 
 // meta record word 7, key words from 0
 function automatic bit [23:0] er_shadow_addr(int row, int slot, int word = 7);
-  return {row[0], 7'd0, 13'((row / 2) * 256 + slot), 3'(word)};
+  return {row[0], 7'd0, 13'((row / 2) * SLOTS + slot), 3'(word)};
 endfunction
 
 function automatic bit [23:0] er_valid_addr(int row, int slot);
