@@ -141,10 +141,18 @@ change to the stage's injection write.
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | RTL mutants                                     | 27 killed, 6 proved equivalent (4 in runs of single rows after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
-No full-size top-level figure is given for this tree, because `make
-test-full` was not run on it. On an earlier release tree the full-size build
-gave a latency of 63 cycles, 300.02 Mpps at 70% offered load and
-initialization in 4,098 cycles.
+The full-size figures below come from the top-level tests `reset_only_full`,
+`latency_full`, `rate_line_full`, `key_types_full` and `refusals_full`, run on
+the same RTL as the CI run with `scripts/run_tests.py --full` (what `make
+test-full TESTS='[lrk]*_full'` runs). All five passed, and the full-size build took
+about 20 minutes with eight compiler jobs. The update-rate, burst, scrub and
+random tests of `make test-full` were not run.
+
+| Figure                                          | Measured                     | Limit          | Target and test                      |
+|-------------------------------------------------|------------------------------|----------------|--------------------------------------|
+| Lookup latency, accept to result, full size     | 63 cycles, fixed             | 128 cycles     | `make test-full TESTS=latency_full`  |
+| Sustained rate at 70% offered load, full size   | 300.02 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
+| Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 
 ## Known issues
 
@@ -161,7 +169,7 @@ initialization in 4,098 cycles.
   the time, so the measurement has to be repeated. The full-size update-rate
   tests (`update_rate_full_narrow`, `update_rate_full_wide`) and the
   one-priority burst (`burst_one_priority_full`) are in `make test-full` but
-  have not been run.
+  have not been run, so no full-size update figure exists.
 - The update engine has no read-verified column writes, so it never tells the
   rebuild engine that a lost shadow record was rewritten. A row whose rebuild
   waits on a lost record stays marked for repair, and every lookup of its
