@@ -59,10 +59,7 @@ VERILATOR = [
 
 # The top-level build verilates first and compiles after, with no grouping
 # of the generated files
-VERILATOR_TOP = [
-    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
-    "--x-assign", "unique", "--x-initial", "unique",
-]
+VERILATOR_TOP = ["verilator", "--cc", "--exe", "--main"] + VERILATOR[2:]
 LONG_FUNCTION_LINES = 1000
 LONG_FUNCTION_OPT = "-O0"
 
