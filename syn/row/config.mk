@@ -36,6 +36,10 @@ export SDC_FILE             = $(ROW_REPO)/syn/row/constraint.sdc
 # The Yosys Verilog reader keeps one stage module for all 48 instances, where
 # the slang reader made one copy per instance and mapped each on its own.
 export SYNTH_ARGS             = -noabc
+
+# The speed script ran more than three hours in the cell mapping of the
+# shadow unit, so cells are mapped with the area script.
+export ABC_AREA               = 1
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ROW_REPO)/syn/row/keep.tcl
 

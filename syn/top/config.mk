@@ -26,6 +26,10 @@ export SDC_FILE             = $(ACL_REPO)/syn/top/constraint.sdc
 # The Yosys Verilog reader keeps one module for every instance of a stage
 # and of a row, so each is mapped once. The slang reader copies them.
 export SYNTH_ARGS             = -noabc
+
+# The speed script ran more than three hours in the cell mapping of the
+# shadow unit, so cells are mapped with the area script.
+export ABC_AREA               = 1
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ACL_REPO)/syn/top/keep.tcl
 
