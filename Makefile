@@ -7,7 +7,21 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: lint test test-full elab format format-check clean mutants
+.PHONY: check lint test test-full elab format format-check clean mutants
+
+# Lint runs beside the tests, because its full-size builds take one core each
+# for about 25 minutes. The macro-mapped build goes last, so that its 14 GB
+# fall after the test builds have finished.
+check:
+	@mkdir -p build; \
+	LINT_BUILDS="small proof full macro" $(MAKE) --no-print-directory lint JOBS=2 \
+	  > build/check_lint.log 2>&1 & lint_pid=$$!; \
+	$(MAKE) --no-print-directory -k test JOBS=$(JOBS); test_status=$$?; \
+	wait $$lint_pid; lint_status=$$?; \
+	cat build/check_lint.log; \
+	$(MAKE) --no-print-directory -k elab mutants JOBS=$(JOBS); rest_status=$$?; \
+	echo "check: lint $$lint_status, test $$test_status, elab and mutants $$rest_status"; \
+	[ $$lint_status -eq 0 ] && [ $$test_status -eq 0 ] && [ $$rest_status -eq 0 ]
 
 lint:
 	LINT_JOBS=$(JOBS) scripts/lint.sh
