@@ -77,14 +77,16 @@ SystemVerilog. The interface is specified in `doc/interface.rst`.
 The test command is:
 
 ```
-make lint test elab mutants
+make check
 ```
 
-`.ci/run` installs what is missing and runs it with one job per core, at most
-eight. Other targets:
+It runs `make lint` beside `make test`, then `make elab` and `make mutants`,
+and fails if any of the four fails. `.ci/run` installs what is missing and
+runs it with one job per core, at most eight. The targets are:
 
 | Target           | What it does                                                        |
 |------------------|---------------------------------------------------------------------|
+| `make check`     | Lint beside the tests, then elaboration and mutants (the test command) |
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests                   |
 | `make test-full` | Top-level tests at full size (about 6 GB and 40 CPU-minutes to build) |
