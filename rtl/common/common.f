@@ -5,3 +5,4 @@ rtl/common/dw_secded_col.v
 rtl/common/dw_ram_1p.v
 rtl/common/dw_ram_1r1w.v
 rtl/common/dw_fifo_sync.v
+rtl/common/dw_secded_pick.v
