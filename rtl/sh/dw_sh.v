@@ -234,6 +234,8 @@ module dw_sh (
   wire [BANKS-1:0] rec_ev_ded;
   wire [BANKS*3-1:0] rec_ev_word;
   wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
+  wire [BANKS-1:0] rec_ev_drop;
+  wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
 
   assign pt_wr = pt_en & (pt_key_we | pt_meta_we | pt_raw_we);
 
@@ -279,8 +281,19 @@ module dw_sh (
       .rec_rd_mask (rec_rd_mask),
       .rec_rd_meta (rec_rd_meta),
       .rec_rd_sec  (rec_rd_sec),
-      .rec_rd_ded  (rec_rd_ded)
+      .rec_rd_ded  (rec_rd_ded),
+      .rec_ev_drop (rec_ev_drop)
   );
+
+  // Index row loads of the engine and of the placement hold
+  wire hd_ld_en;
+  wire [ROW_W-1:0] hd_ld_row;
+  wire [SLOTS-1:0] hd_ld_mask;
+  // Read by the hold checker only
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hd_busy;
+  /* verilator lint_restore */
 
   // ==========================================================================
   // Tables
@@ -313,7 +326,9 @@ module dw_sh (
       .rec_ev_valid   (rec_ev_valid),
       .rec_ev_ded     (rec_ev_ded),
       .rec_ev_word    (rec_ev_word),
-      .rec_ev_syndrome(rec_ev_syndrome)
+      .rec_ev_syndrome(rec_ev_syndrome),
+      .rec_ev_drop    (rec_ev_drop),
+      .rec_lost       (rec_lost)
   );
 
   assign sh_rec_rd_value = rec_rd_value;
@@ -339,6 +354,11 @@ module dw_sh (
   wire map_ev_ded;
   wire [RID_W-1:0] map_ev_rid;
   wire [RM_CHK_W-1:0] map_ev_syndrome;
+  wire map_ev_drop;
+  wire map_eng_rd_valid;
+  wire [RM_DATA_W-1:0] map_eng_rd_data;
+  wire map_eng_rd_sec;
+  wire map_eng_rd_ded;
 
   dw_sh_map u_map (
       .clk            (clk),
@@ -349,10 +369,10 @@ module dw_sh (
       .map_we         (ue_sh_map_we),
       .map_rid        (ue_sh_map_rid),
       .map_wr_data    (ue_sh_map_data),
-      .map_rd_valid   (sh_map_rd_valid),
-      .map_rd_data    (sh_map_rd_data),
-      .map_rd_sec     (sh_map_rd_sec),
-      .map_rd_ded     (sh_map_rd_ded),
+      .map_rd_valid   (map_eng_rd_valid),
+      .map_rd_data    (map_eng_rd_data),
+      .map_rd_sec     (map_eng_rd_sec),
+      .map_rd_ded     (map_eng_rd_ded),
       .mt_map_req     (mt_map_req),
       .mt_map_we      (mt_map_we),
       .mt_map_raw_we  (mt_map_raw_we),
@@ -365,7 +385,8 @@ module dw_sh (
       .map_ev_valid   (map_ev_valid),
       .map_ev_ded     (map_ev_ded),
       .map_ev_rid     (map_ev_rid),
-      .map_ev_syndrome(map_ev_syndrome)
+      .map_ev_syndrome(map_ev_syndrome),
+      .map_ev_drop    (map_ev_drop)
   );
 
   wire pi_fx_en;
@@ -388,6 +409,7 @@ module dw_sh (
   wire [ROW_W-1:0] pb_inj_row;
   wire [PB_W-1:0] pb_inj_flip;
   wire [ROWS-1:0] pb_wb;
+  wire [ROWS-1:0] pb_wb_take;
   wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
 
   dw_sh_prio u_prio (
@@ -396,8 +418,8 @@ module dw_sh (
       .pi_wr_en       (ue_sh_pi_wr_en),
       .pi_wr_pos      (ue_sh_pi_wr_pos),
       .pi_wr_prio     (ue_sh_pi_wr_prio),
-      .pi_ld_en       (ue_sh_pi_ld_en),
-      .pi_ld_row      (ue_sh_pi_ld_row),
+      .pi_ld_en       (hd_ld_en),
+      .pi_ld_row      (hd_ld_row),
       .pi_row_prio    (sh_pi_row_prio),
       .pi_row_sec     (sh_pi_row_sec),
       .pi_row_ded     (sh_pi_row_ded),
@@ -429,6 +451,7 @@ module dw_sh (
       .pb_inj_row     (pb_inj_row),
       .pb_inj_flip    (pb_inj_flip),
       .pb_wb          (pb_wb),
+      .pb_wb_take     (pb_wb_take),
       .pb_syndrome    (pb_syndrome)
   );
 
@@ -439,6 +462,7 @@ module dw_sh (
   wire [OCC_WORD_W-1:0] occ_inj_word;
   wire [OCC_W-1:0] occ_inj_flip;
   wire [OCC_WORDS-1:0] occ_wb;
+  wire [OCC_WORDS-1:0] occ_wb_take;
   wire [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
 
   dw_sh_occ u_occ (
@@ -457,6 +481,7 @@ module dw_sh (
       .occ_inj_word(occ_inj_word),
       .occ_inj_flip(occ_inj_flip),
       .occ_wb      (occ_wb),
+      .occ_wb_take (occ_wb_take),
       .occ_syndrome(occ_syndrome)
   );
 
@@ -470,6 +495,13 @@ module dw_sh (
   wire pi_ev_ded;
   wire [POS_W-1:0] pi_ev_pos;
   wire [PI_CHK_W-1:0] pi_ev_syndrome;
+  wire [ROWS-1:0] pb_take;
+  wire [OCC_WORDS-1:0] occ_take;
+  wire [ROWS-1:0] row_lost;
+  wire [OCC_WORDS-1:0] occ_lost;
+  wire fs_place_busy;
+  wire ld_ded_found;
+  wire pi_ev_take;
 
   dw_sh_mnt u_mnt (
       .clk             (clk),
@@ -524,8 +556,8 @@ module dw_sh (
       .pi_sc_sec       (pi_sc_sec),
       .pi_sc_ded       (pi_sc_ded),
       .pi_sc_syndrome  (pi_sc_syndrome),
-      .ue_sh_pi_ld_en  (ue_sh_pi_ld_en),
-      .ue_sh_pi_ld_row (ue_sh_pi_ld_row),
+      .ue_sh_pi_ld_en  (hd_ld_en),
+      .ue_sh_pi_ld_row (hd_ld_row),
       .pi_row_prio     (sh_pi_row_prio),
       .pi_row_sec      (sh_pi_row_sec),
       .pi_row_ded      (sh_pi_row_ded),
@@ -553,6 +585,14 @@ module dw_sh (
       .ue_sh_occ_wr_pos(ue_sh_occ_wr_pos),
       .pb_new          (pb_new),
       .occ_new         (occ_new),
+      .pb_take         (pb_take),
+      .occ_take        (occ_take),
+      .row_lost        (row_lost),
+      .occ_lost        (occ_lost),
+      .fs_place_busy   (fs_place_busy),
+      .ld_mask         (hd_ld_mask),
+      .ld_ded_found    (ld_ded_found),
+      .pi_ev_take      (pi_ev_take),
       .pi_ev_valid     (pi_ev_valid),
       .pi_ev_ded       (pi_ev_ded),
       .pi_ev_pos       (pi_ev_pos),
@@ -587,7 +627,44 @@ module dw_sh (
       .sh_err_table   (sh_err_table),
       .sh_err_syndrome(sh_err_syndrome),
       .sh_err_addr    (sh_err_addr),
-      .sh_shadow_lost (sh_shadow_lost)
+      .sh_shadow_lost (sh_shadow_lost),
+      .rec_ev_drop    (rec_ev_drop),
+      .map_ev_drop    (map_ev_drop),
+      .pi_ev_take     (pi_ev_take),
+      .pb_take        (pb_take),
+      .occ_take       (occ_take),
+      .pb_wb_take     (pb_wb_take),
+      .occ_wb_take    (occ_wb_take)
+  );
+
+  // ==========================================================================
+  // Placement hold
+  // ==========================================================================
+
+  dw_sh_hold u_hold (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .map_rd_valid   (map_eng_rd_valid),
+      .map_rd_data    (map_eng_rd_data),
+      .map_rd_sec     (map_eng_rd_sec),
+      .map_rd_ded     (map_eng_rd_ded),
+      .sh_map_rd_valid(sh_map_rd_valid),
+      .sh_map_rd_data (sh_map_rd_data),
+      .sh_map_rd_sec  (sh_map_rd_sec),
+      .sh_map_rd_ded  (sh_map_rd_ded),
+      .ue_sh_pi_ld_en (ue_sh_pi_ld_en),
+      .ue_sh_pi_ld_row(ue_sh_pi_ld_row),
+      .hd_ld_en       (hd_ld_en),
+      .hd_ld_row      (hd_ld_row),
+      .hd_ld_mask     (hd_ld_mask),
+      .ld_ded_found   (ld_ded_found),
+      .fs_place_busy  (fs_place_busy),
+      .pb_ded         (sh_pb_ded),
+      .occ_ded        (sh_occ_ded),
+      .rec_lost       (rec_lost),
+      .row_lost       (row_lost),
+      .occ_lost       (occ_lost),
+      .hd_busy        (hd_busy)
   );
 
 endmodule

@@ -30,7 +30,14 @@ module dw_sh_evt (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
-    sh_shadow_lost
+    sh_shadow_lost,
+    rec_ev_drop,
+    map_ev_drop,
+    pi_ev_take,
+    pb_take,
+    occ_take,
+    pb_wb_take,
+    occ_wb_take
 );
 
   `include "dw_acl_defs.vh"
@@ -85,6 +92,13 @@ module dw_sh_evt (
   output reg [LOG_SYN_W-1:0] sh_err_syndrome;
   output reg [LOG_ADDR_W-1:0] sh_err_addr;
   output reg sh_shadow_lost;
+  output reg [BANKS-1:0] rec_ev_drop;
+  output reg map_ev_drop;
+  output reg pi_ev_take;
+  output reg [ROWS-1:0] pb_take;
+  output reg [OCC_WORDS-1:0] occ_take;
+  output reg [ROWS-1:0] pb_wb_take;
+  output reg [OCC_WORDS-1:0] occ_wb_take;
 
   // ==========================================================================
   // Sources
@@ -100,6 +114,7 @@ module dw_sh_evt (
   reg [EV_SOURCES-1:0] ev_in;
   reg [EV_W-1:0] ev_in_data[0:EV_SOURCES-1];
   reg [EV_SOURCES-1:0] ev_out;
+  reg [EV_SOURCES-1:0] ev_take;
   reg ev_pick_any;
   reg [2:0] ev_pick;
   reg pb_wb_any;
@@ -202,6 +217,26 @@ module dw_sh_evt (
     end
     ev_out = {EV_SOURCES{1'b0}};
     if (ev_pick_any) ev_out[ev_pick] = 1'b1;
+
+    // Events taken and dropped this cycle. A single-bit error is written
+    // back only once its report is taken, so a dropped report leaves the
+    // error in place for a later read to find.
+    ev_take = {EV_SOURCES{mt_active}} & ev_in & (~ev_v_q | ev_out);
+    for (b = 0; b < BANKS; b = b + 1) rec_ev_drop[b] = ev_in[b] & ev_v_q[b] & ~ev_out[b];
+    map_ev_drop = ev_in[2] & ~ev_take[2];
+    pi_ev_take = ev_take[3];
+    pb_take = {ROWS{1'b0}};
+    occ_take = {OCC_WORDS{1'b0}};
+    pb_wb_take = {ROWS{1'b0}};
+    occ_wb_take = {OCC_WORDS{1'b0}};
+    if (ev_take[4]) begin
+      pb_take[pb_wb_row] = pb_new[pb_wb_row];
+      pb_wb_take[pb_wb_row] = pb_wb[pb_wb_row];
+    end
+    if (ev_take[5]) begin
+      occ_take[occ_wb_word] = occ_new[occ_wb_word];
+      occ_wb_take[occ_wb_word] = occ_wb[occ_wb_word];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -214,13 +249,13 @@ module dw_sh_evt (
       sh_err_addr <= {LOG_ADDR_W{1'b0}};
       sh_shadow_lost <= 1'b0;
     end else begin
-      sh_shadow_lost <= |(rec_ev_valid & rec_ev_ded);
+      sh_shadow_lost <= |(rec_ev_valid & rec_ev_ded & ~rec_ev_drop);
       sh_err_valid   <= ev_pick_any;
       if (ev_pick_any) begin
         {sh_err_ded, sh_err_table, sh_err_syndrome, sh_err_addr} <= ev_q[ev_pick];
       end
       for (i = 0; i < EV_SOURCES; i = i + 1) begin
-        if (ev_in[i] && (!ev_v_q[i] || ev_out[i])) ev_v_q[i] <= mt_active;
+        if (ev_take[i]) ev_v_q[i] <= 1'b1;
         else if (ev_out[i]) ev_v_q[i] <= 1'b0;
       end
     end

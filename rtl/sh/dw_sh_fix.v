@@ -10,6 +10,11 @@ module dw_sh_fix (
     occ_ded,
     pb_new,
     occ_new,
+    pb_take,
+    occ_take,
+    row_lost,
+    occ_lost,
+    fs_place_busy,
     ld_ded_any,
     ld_ded_pos,
     sc_ded,
@@ -87,6 +92,11 @@ module dw_sh_fix (
   input wire [OCC_WORDS-1:0] occ_ded;
   output reg [ROWS-1:0] pb_new;
   output reg [OCC_WORDS-1:0] occ_new;
+  input wire [ROWS-1:0] pb_take;
+  input wire [OCC_WORDS-1:0] occ_take;
+  input wire [ROWS-1:0] row_lost;
+  input wire [OCC_WORDS-1:0] occ_lost;
+  output wire fs_place_busy;
   input wire ld_ded_any;
   input wire [POS_W-1:0] ld_ded_pos;
   input wire sc_ded;
@@ -181,6 +191,12 @@ module dw_sh_fix (
   reg [FQ_DEPTH-1:0] fq_v_q;
   reg [ROWS-1:0] pb_pend_q;
   reg [OCC_WORDS-1:0] occ_pend_q;
+  reg [ROWS-1:0] pb_seen_q;
+  reg [ROWS-1:0] pb_redo_q;
+  reg pi_job_in_row;
+  reg [OCC_WORDS-1:0] occ_seen_q;
+  reg [ROWS-1:0] pb_job;
+  reg [OCC_WORDS-1:0] occ_job;
   reg fq_push;
   reg [FQ_W-1:0] fq_push_data;
   reg fq_pop;
@@ -199,23 +215,27 @@ module dw_sh_fix (
   reg [FQ_IDX_W-1:0] fs_idx_q;
   integer i;
 
-  // One new job per cycle: a newly found word of the row bounds or the
-  // occupancy first, then the index and the map
+  // A damaged word of the row bounds or the occupancy is reported once, and
+  // asks for a job while none is queued or running for it. A word whose
+  // slots hold a lost record waits for the record to be rewritten, because
+  // its rebuild could not be written.
   always @(*) begin
-    pb_new = pb_ded & ~pb_pend_q;
-    occ_new = occ_ded & ~occ_pend_q;
+    pb_new = pb_ded & ~pb_seen_q;
+    occ_new = occ_ded & ~occ_seen_q;
+    pb_job = (pb_ded | pb_redo_q) & ~pb_pend_q & ~row_lost;
+    occ_job = occ_ded & ~occ_pend_q & ~occ_lost;
     pb_new_any = 1'b0;
     occ_new_any = 1'b0;
     pb_new_idx = {FQ_IDX_W{1'b0}};
     occ_new_idx = {FQ_IDX_W{1'b0}};
     for (i = ROWS - 1; i >= 0; i = i - 1) begin
-      if (pb_new[i]) begin
+      if (pb_job[i]) begin
         pb_new_any = 1'b1;
         pb_new_idx = i[FQ_IDX_W-1:0];
       end
     end
     for (i = OCC_WORDS - 1; i >= 0; i = i - 1) begin
-      if (occ_new[i]) begin
+      if (occ_job[i]) begin
         occ_new_any = 1'b1;
         occ_new_idx = i[FQ_IDX_W-1:0];
       end
@@ -252,6 +272,51 @@ module dw_sh_fix (
   always @(posedge clk) begin
     if (fq_push) fq_q[fq_free] <= fq_push_data;
   end
+
+  // A bound the engine writes from an index row with a damaged entry is
+  // rebuilt from the records, because the engine took the damaged value
+  always @(*) begin
+    pi_job_in_row = (fs_q != FS_IDLE) && (fs_kind_q == FX_PI) &&
+        (fs_idx_q[POS_W-1:SLOT_W] == ue_sh_pb_wr_row);
+    for (i = 0; i < FQ_DEPTH; i = i + 1) begin
+      if (fq_v_q[i] && (fq_q[i][FQ_W-1-:2] == FX_PI) &&
+          (fq_q[i][POS_W-1:SLOT_W] == ue_sh_pb_wr_row))
+        pi_job_in_row = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_redo_q <= {ROWS{1'b0}};
+    end else begin
+      if (fq_push && (fq_push_data[FQ_W-1-:2] == FX_PB)) pb_redo_q[fq_push_data[ROW_W-1:0]] <= 1'b0;
+      if (ue_sh_pb_wr_en && pi_job_in_row) pb_redo_q[ue_sh_pb_wr_row] <= 1'b1;
+    end
+  end
+
+  // Report marks, held while the word stays damaged
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_seen_q  <= {ROWS{1'b0}};
+      occ_seen_q <= {OCC_WORDS{1'b0}};
+    end else begin
+      pb_seen_q  <= (pb_seen_q | pb_take) & pb_ded;
+      occ_seen_q <= (occ_seen_q | occ_take) & occ_ded;
+    end
+  end
+
+  // Jobs of the placement words; a map rebuild is not waited for
+  reg fq_place_any;
+
+  always @(*) begin
+    fq_place_any = 1'b0;
+    for (i = 0; i < FQ_DEPTH; i = i + 1) begin
+      if (fq_v_q[i] && (fq_q[i][FQ_W-1-:2] != FX_MAP)) fq_place_any = 1'b1;
+    end
+  end
+
+  assign fs_place_busy = ((fs_q != FS_IDLE) & (fs_kind_q != FX_MAP)) | fq_place_any |
+      (|(pb_redo_q & ~row_lost));
 
   // ==========================================================================
   // Record reads of the job

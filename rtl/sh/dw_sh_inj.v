@@ -204,6 +204,8 @@ module dw_sh_inj (
 
   wire ij_rec_race;
   wire ij_map_race;
+  wire ij_map_ret;
+  reg [1:0] ij_map_rd_q;
 
   assign ij_rec_own = (ij_q == IJ_REC_RD) | (ij_q == IJ_REC_WAIT) | (ij_q == IJ_REC_WR);
   assign ij_rec_rd = (ij_q == IJ_REC_RD);
@@ -220,6 +222,16 @@ module dw_sh_inj (
   assign ij_rec_race = pt_wr[ij_rec_bank] & ~ij_rec_gnt &
       (pt_addr[ij_rec_bank*SH_ADDR_W+:SH_ADDR_W] == ij_rec_addr);
   assign ij_map_race = ue_sh_map_en & ue_sh_map_we & (ue_sh_map_rid == ij_map_rid);
+
+  // Scrub reads of the map return on the same valid, and one granted just
+  // before the injection's read returns first, so only the return two cycles
+  // after the injection's own grant is taken
+  assign ij_map_ret = map_mt_rd_valid & ij_map_rd_q[1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ij_map_rd_q <= 2'b00;
+    else ij_map_rd_q <= {ij_map_rd_q[0], (ij_q == IJ_MAP_RD) & ij_map_gnt};
+  end
 
   // ==========================================================================
   // Sequencer
@@ -309,7 +321,7 @@ module dw_sh_inj (
         end
         IJ_MAP_WAIT: begin
           if (ij_map_race) ij_race_q <= 1'b1;
-          if (map_mt_rd_valid) begin
+          if (ij_map_ret) begin
             ij_map_q <= map_rd_raw;
             ij_q <= IJ_MAP_WR;
           end

@@ -27,7 +27,8 @@ module dw_sh_map (
     map_ev_valid,
     map_ev_ded,
     map_ev_rid,
-    map_ev_syndrome
+    map_ev_syndrome,
+    map_ev_drop
 );
 
   `include "dw_acl_defs.vh"
@@ -68,14 +69,18 @@ module dw_sh_map (
   output reg map_ev_ded;
   output reg [RID_W-1:0] map_ev_rid;
   output reg [RM_CHK_W-1:0] map_ev_syndrome;
+  input wire map_ev_drop;
 
   // ==========================================================================
   // Port sharing
   // ==========================================================================
 
   // The engine owns the port whenever it asks. A corrected entry waits in a
-  // register for a free cycle and is dropped when the entry is written first.
+  // register for a free cycle and is dropped when the entry is written first
+  // or when the report stage drops its report, so a later read finds it.
   reg wb_pend_q;
+  reg wb_new_q;
+  wire wb_cancel;
   reg [RID_W-1:0] wb_rid_q;
   reg [RM_DATA_W-1:0] wb_data_q;
   wire eng_go;
@@ -95,7 +100,8 @@ module dw_sh_map (
   wire map_ded_s1;
 
   assign eng_go = ~init_en & map_en;
-  assign wb_go = ~init_en & ~map_en & wb_pend_q;
+  assign wb_cancel = wb_new_q & map_ev_drop;
+  assign wb_go = ~init_en & ~map_en & wb_pend_q & ~wb_cancel;
   assign mt_go = ~init_en & ~map_en & ~wb_pend_q & mt_map_req;
   assign map_mt_gnt = mt_go;
   assign eng_rd = eng_go & ~map_we;
@@ -167,6 +173,7 @@ module dw_sh_map (
       map_ev_valid <= 1'b0;
       map_ev_ded <= 1'b0;
       wb_pend_q <= 1'b0;
+      wb_new_q <= 1'b0;
     end else begin
       map_eng_s1 <= eng_rd;
       map_mt_s1 <= mt_rd;
@@ -178,12 +185,16 @@ module dw_sh_map (
         map_rd_ded  <= map_ded_s1;
       end
       map_ev_valid <= (map_eng_s1 | map_mt_s1) & (map_sec_s1 | map_ded_s1);
-      map_ev_ded   <= map_ded_s1;
+      map_ev_ded <= map_ded_s1;
 
-      if (wb_go || (wb_pend_q && map_wr_other && (map_addr == wb_rid_q))) wb_pend_q <= 1'b0;
-      else if ((map_eng_s1 || map_mt_s1) && map_sec_s1 && !map_ded_s1 &&
-               !(map_wr_other && (map_addr == map_rid_s1)))
+      wb_new_q <= 1'b0;
+      if (wb_go || wb_cancel || (wb_pend_q && map_wr_other && (map_addr == wb_rid_q)))
+        wb_pend_q <= 1'b0;
+      else if (!wb_pend_q && (map_eng_s1 || map_mt_s1) && map_sec_s1 && !map_ded_s1 &&
+               !(map_wr_other && (map_addr == map_rid_s1))) begin
         wb_pend_q <= 1'b1;
+        wb_new_q  <= 1'b1;
+      end
     end
   end
 

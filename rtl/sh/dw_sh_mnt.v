@@ -84,6 +84,14 @@ module dw_sh_mnt (
     ue_sh_occ_wr_pos,
     pb_new,
     occ_new,
+    pb_take,
+    occ_take,
+    row_lost,
+    occ_lost,
+    fs_place_busy,
+    ld_mask,
+    ld_ded_found,
+    pi_ev_take,
     pi_ev_valid,
     pi_ev_ded,
     pi_ev_pos,
@@ -208,6 +216,14 @@ module dw_sh_mnt (
 
   output wire [ROWS-1:0] pb_new;
   output wire [OCC_WORDS-1:0] occ_new;
+  input wire [ROWS-1:0] pb_take;
+  input wire [OCC_WORDS-1:0] occ_take;
+  input wire [ROWS-1:0] row_lost;
+  input wire [OCC_WORDS-1:0] occ_lost;
+  output wire fs_place_busy;
+  input wire [SLOTS-1:0] ld_mask;
+  output wire ld_ded_found;
+  input wire pi_ev_take;
   output reg pi_ev_valid;
   output reg pi_ev_ded;
   output reg [POS_W-1:0] pi_ev_pos;
@@ -272,7 +288,7 @@ module dw_sh_mnt (
         ld_sec_any  = 1'b1;
         ld_sec_slot = s[SLOT_W-1:0];
       end
-      if (pi_row_ded[s]) begin
+      if (pi_row_ded[s] && !ld_mask[s]) begin
         ld_ded_any  = 1'b1;
         ld_ded_slot = s[SLOT_W-1:0];
       end
@@ -280,6 +296,8 @@ module dw_sh_mnt (
     ld_sec_any = ld_sec_any & pi_ld_q;
     ld_ded_any = ld_ded_any & pi_ld_q;
   end
+
+  assign ld_ded_found = ld_ded_any;
 
   // A scrub read first, else the first error of a loaded row
   always @(*) begin
@@ -332,6 +350,11 @@ module dw_sh_mnt (
       .occ_ded         (occ_ded),
       .pb_new          (pb_new),
       .occ_new         (occ_new),
+      .pb_take         (pb_take),
+      .occ_take        (occ_take),
+      .row_lost        (row_lost),
+      .occ_lost        (occ_lost),
+      .fs_place_busy   (fs_place_busy),
       .ld_ded_any      (ld_ded_any),
       .ld_ded_pos      ({pi_ld_row_q, ld_ded_slot}),
       .sc_ded          (sc_pi_v_q & sc_pi_ded_q),
@@ -576,19 +599,21 @@ module dw_sh_mnt (
         end
       end
 
-      // A rebuilt entry first, then a corrected one unless the engine wrote
-      // it since the read
+      // A rebuilt entry first, then the corrected entry whose report was
+      // taken unless the engine wrote it since the read. A corrected entry
+      // that was not reported stays for a later read to find.
       pi_fx_en <= 1'b0;
       if (fs_pi_wr) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= fs_pi_pos;
         pi_fx_prio <= fs_pi_prio;
-      end else if (sc_pi_v_q && sc_pi_sec_q && !sc_pi_ded_q &&
+      end else if (sc_pi_v_q && sc_pi_sec_q && !sc_pi_ded_q && pi_ev_take &&
                    !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == sc_pi_pos_q))) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= sc_pi_pos_q;
         pi_fx_prio <= sc_pi_prio_q;
-      end else if (ld_sec_any &&
+      end else if (ld_sec_any && !ld_ded_any && pi_ev_take &&
+                   !(sc_pi_v_q && (sc_pi_sec_q || sc_pi_ded_q)) &&
                    !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {pi_ld_row_q, ld_sec_slot})) &&
                    !(pi_wr_d1_q && (pi_wr_pos_d1_q == {pi_ld_row_q, ld_sec_slot}))) begin
         pi_fx_en   <= 1'b1;

@@ -18,6 +18,7 @@ module dw_sh_occ (
     occ_inj_word,
     occ_inj_flip,
     occ_wb,
+    occ_wb_take,
     occ_syndrome
 );
 
@@ -53,6 +54,7 @@ module dw_sh_occ (
   input wire [OCC_WORD_W-1:0] occ_inj_word;
   input wire [OCC_W-1:0] occ_inj_flip;
   output wire [OCC_WORDS-1:0] occ_wb;
+  input wire [OCC_WORDS-1:0] occ_wb_take;
   output wire [OCC_WORDS*VAL_CHK_W-1:0] occ_syndrome;
 
   // ==========================================================================
@@ -99,10 +101,11 @@ module dw_sh_occ (
   // Words
   // ==========================================================================
 
-  // A single-bit error is written back in the next cycle unless the word is
-  // written then. A word with a double-bit error stays marked on occ_ded,
-  // through engine writes that re-encode its wrong bits, until a rebuild of
-  // the whole word from the shadow records is written.
+  // A single-bit error is written back in the cycle after its report is
+  // taken, unless the word is written then. A word with a double-bit error
+  // stays marked on occ_ded, through engine writes that re-encode its wrong
+  // bits, until a rebuild of the whole word from the shadow records is
+  // written.
   localparam integer OCC_HAMMING_W = VAL_CHK_W - 1;
 
   reg  [OCC_WORDS-1:0] occ_lost_q;
@@ -132,7 +135,7 @@ module dw_sh_occ (
           occ_mem_q[word*OCC_W+:OCC_W] <= {occ_wr_chk, occ_wr_data} ^ flip;
         end else if (fx_wr) begin
           occ_mem_q[word*OCC_W+:OCC_W] <= {occ_fx_chk, occ_fx_data} ^ flip;
-        end else if (occ_wb[word]) begin
+        end else if (occ_wb[word] && occ_wb_take[word]) begin
           occ_mem_q[word*OCC_W+:OCC_W] <= {
             occ_mem_q[word*OCC_W+VAL_DATA_W+:VAL_CHK_W] ^ check_fix,
             occ_bits[word*VAL_DATA_W+:VAL_DATA_W]

@@ -41,7 +41,8 @@ module dw_sh_port (
     rec_rd_mask,
     rec_rd_meta,
     rec_rd_sec,
-    rec_rd_ded
+    rec_rd_ded,
+    rec_ev_drop
 );
 
   `include "dw_acl_defs.vh"
@@ -114,6 +115,7 @@ module dw_sh_port (
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
   input wire [BANKS-1:0] rec_rd_sec;
   input wire [BANKS-1:0] rec_rd_ded;
+  input wire [BANKS-1:0] rec_ev_drop;
 
   assign pt_raw_key  = mt_raw_key;
   assign pt_raw_meta = mt_raw_meta;
@@ -202,8 +204,8 @@ module dw_sh_port (
 
   always @(*) begin
     // A corrected record goes back in the cycle it is returned, unless a
-    // write reached the same record after the read
-    pt_wb = rec_rd_valid & rec_rd_sec & ~rec_rd_ded & ~kill_q;
+    // write reached the same record after the read or its report was dropped
+    pt_wb = rec_rd_valid & rec_rd_sec & ~rec_rd_ded & ~kill_q & ~rec_ev_drop;
 
     eng_ok = eq_cur_valid & ~init_en & ~|(eng_banks & pt_wb) & (yield | ~|(eng_banks & rb_rd_req));
     pt_rb_gnt = rb_rd_req & ~pt_wb & ~({BANKS{eng_ok}} & eng_banks) & {BANKS{~init_en}};

@@ -41,6 +41,7 @@ module dw_sh_prio (
     pb_inj_row,
     pb_inj_flip,
     pb_wb,
+    pb_wb_take,
     pb_syndrome
 );
 
@@ -98,6 +99,7 @@ module dw_sh_prio (
   input wire [ROW_W-1:0] pb_inj_row;
   input wire [PB_W-1:0] pb_inj_flip;
   output wire [ROWS-1:0] pb_wb;
+  input wire [ROWS-1:0] pb_wb_take;
   output wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
 
   // ==========================================================================
@@ -212,8 +214,8 @@ module dw_sh_prio (
       .check(pb_fx_chk)
   );
 
-  // A single-bit error is written back in the next cycle unless the row is
-  // written then
+  // A single-bit error is written back in the cycle after its report is
+  // taken, unless the row is written then, so no correction goes uncounted
   genvar row;
   genvar check_index;
   generate
@@ -235,7 +237,7 @@ module dw_sh_prio (
         if (!rst_n) pb_mem_q[row*PB_W+:PB_W] <= {PB_W{1'b0}};
         else if (eng_wr) pb_mem_q[row*PB_W+:PB_W] <= {pb_wr_chk, pb_wr_low, pb_wr_high} ^ flip;
         else if (fx_wr) pb_mem_q[row*PB_W+:PB_W] <= {pb_fx_chk, pb_fx_low, pb_fx_high} ^ flip;
-        else if (pb_wb[row])
+        else if (pb_wb[row] && pb_wb_take[row])
           pb_mem_q[row*PB_W+:PB_W] <= {
             pb_mem_q[row*PB_W+PB_DATA_W+:PB_CHK_W] ^ check_fix,
             pb_low[row*PRIO_W+:PRIO_W],

@@ -29,7 +29,9 @@ module dw_sh_rec (
     rec_ev_valid,
     rec_ev_ded,
     rec_ev_word,
-    rec_ev_syndrome
+    rec_ev_syndrome,
+    rec_ev_drop,
+    rec_lost
 );
 
   `include "dw_acl_defs.vh"
@@ -75,6 +77,8 @@ module dw_sh_rec (
   output reg [BANKS-1:0] rec_ev_ded;
   output reg [BANKS*3-1:0] rec_ev_word;
   output reg [BANKS*SYN_W-1:0] rec_ev_syndrome;
+  input wire [BANKS-1:0] rec_ev_drop;
+  output wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
 
   // ==========================================================================
   // Banks
@@ -94,6 +98,7 @@ module dw_sh_rec (
   reg [BANKS-1:0] rec_ev_ded_s1;
   reg [BANKS*3-1:0] rec_ev_word_s1;
   reg [BANKS*SYN_W-1:0] rec_ev_syn_s1;
+  wire [BANKS-1:0] rec_known_s1;
 
   genvar bank;
   genvar kword;
@@ -220,6 +225,43 @@ module dw_sh_rec (
       assign rec_raw_key_s1[bank*SH_KEY_W+:SH_KEY_W] = key_rd_word;
       assign rec_raw_meta_s1[bank*META_CW+:META_CW] = meta_rd_word;
 
+      // Lost marks
+      // A record with a double-bit error is reported by the first read that
+      // finds it and then marked, so later reads of the same damage stay
+      // silent. Any write of the record ends the mark, and a report that the
+      // event stage drops ends it too, so the next read reports again.
+      reg [SH_BANK_DEPTH-1:0] lost_q;
+      wire [SH_ADDR_W-1:0] addr_s1;
+      wire [SH_ADDR_W-1:0] addr_s2;
+      wire lost_s1;
+      wire write_now;
+      wire write_same;
+      wire mark_set;
+      wire mark_heal;
+      wire mark_undo;
+
+      assign addr_s1 = rec_addr_s1[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign addr_s2 = rec_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign lost_s1 = lost_q[addr_s1];
+      assign write_now = key_wr_en | meta_wr_en;
+      assign write_same = write_now & (ram_addr == addr_s1);
+      assign mark_set = rec_rd_s1[bank] & rec_ded_s1[bank] & ~lost_s1 & ~write_same;
+      assign mark_heal = rec_rd_s1[bank] & ~rec_ded_s1[bank] & lost_s1;
+      assign mark_undo = rec_ev_valid[bank] & rec_ev_ded[bank] & rec_ev_drop[bank];
+      assign rec_known_s1[bank] = rec_ded_s1[bank] & lost_s1;
+      assign rec_lost[bank*SH_BANK_DEPTH+:SH_BANK_DEPTH] = lost_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          lost_q <= {SH_BANK_DEPTH{1'b0}};
+        end else begin
+          if (mark_set) lost_q[addr_s1] <= 1'b1;
+          if (mark_heal) lost_q[addr_s1] <= 1'b0;
+          if (mark_undo) lost_q[addr_s2] <= 1'b0;
+          if (write_now) lost_q[ram_addr] <= 1'b0;
+        end
+      end
+
       // One report per record read: its first uncorrectable word, else its
       // first corrected one
       integer k;
@@ -274,7 +316,7 @@ module dw_sh_rec (
       rec_rd_valid <= rec_rd_s1;
       rec_rd_sec <= rec_sec_s1 & rec_rd_s1;
       rec_rd_ded <= rec_ded_s1 & rec_rd_s1;
-      rec_ev_valid <= rec_ev_s1 & rec_rd_s1;
+      rec_ev_valid <= rec_ev_s1 & rec_rd_s1 & ~rec_known_s1;
     end
   end
 

@@ -8,4 +8,5 @@ rtl/sh/dw_sh_fix.v
 rtl/sh/dw_sh_inj.v
 rtl/sh/dw_sh_mnt.v
 rtl/sh/dw_sh_evt.v
+rtl/sh/dw_sh_hold.v
 rtl/sh/dw_sh.v

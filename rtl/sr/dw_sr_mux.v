@@ -79,9 +79,26 @@ module dw_sr_mux (
   // Bubble port
   // ==========================================================================
 
-  assign sr_tok_bub_valid = in_tok_valid | sc_tok_valid;
-  assign sr_tok_bub_data = in_tok_valid ? in_tok_data : sc_tok_data;
-  assign in_tok_ready = sr_tok_bub_ready & in_tok_valid;
-  assign sc_tok_ready = sr_tok_bub_ready & ~in_tok_valid;
+  // A token shown and not taken stays on the port, so an injection that
+  // arrives while a scrub read waits goes after it
+  reg  mx_bub_hold_q;
+  reg  mx_bub_inj_q;
+  wire mx_bub_inj;
+
+  assign mx_bub_inj = mx_bub_hold_q ? mx_bub_inj_q : in_tok_valid;
+  assign sr_tok_bub_valid = mx_bub_inj ? in_tok_valid : sc_tok_valid;
+  assign sr_tok_bub_data = mx_bub_inj ? in_tok_data : sc_tok_data;
+  assign in_tok_ready = sr_tok_bub_ready & mx_bub_inj;
+  assign sc_tok_ready = sr_tok_bub_ready & ~mx_bub_inj;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mx_bub_hold_q <= 1'b0;
+      mx_bub_inj_q  <= 1'b0;
+    end else begin
+      mx_bub_hold_q <= sr_tok_bub_valid & ~sr_tok_bub_ready;
+      mx_bub_inj_q  <= mx_bub_inj;
+    end
+  end
 
 endmodule

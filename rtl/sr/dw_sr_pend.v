@@ -62,6 +62,8 @@ module dw_sr_pend (
   localparam integer SRC_SH = 2;
   localparam [PEND_HOLD_W-1:0] HOLD_LOAD = PEND_HOLD[PEND_HOLD_W-1:0];
   localparam [PEND_HOLD_W-1:0] HOLD_ONE = 1;
+  localparam integer SH_EV_W = 1 + PEND_KEY_W + LOG_SYN_W;
+  localparam integer SH_QUEUE_DEPTH = 4;
 
   // ==========================================================================
   // Ports
@@ -172,23 +174,23 @@ module dw_sr_pend (
   // Input registers
   // ==========================================================================
 
-  reg [SOURCES-1:0] ev_valid_q;
-  reg [SOURCES-1:0] ev_ded_q;
-  reg [SOURCES*PEND_KEY_W-1:0] ev_key_q;
-  reg [SOURCES*LOG_SYN_W-1:0] ev_syn_q;
-  reg [SOURCES*WB_BIT_W-1:0] ev_bit_q;
-  reg [SOURCES-1:0] ev_value_q;
+  reg [SOURCES-2:0] in_valid_q;
+  reg [SOURCES-2:0] in_ded_q;
+  reg [(SOURCES-1)*PEND_KEY_W-1:0] in_key_q;
+  reg [(SOURCES-1)*LOG_SYN_W-1:0] in_syn_q;
+  reg [(SOURCES-1)*WB_BIT_W-1:0] in_bit_q;
+  reg [SOURCES-2:0] in_value_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ev_valid_q <= {SOURCES{1'b0}};
-    else ev_valid_q <= {sh_err_valid, at_err_valid, bv_err_valid};
+    if (!rst_n) in_valid_q <= {(SOURCES - 1) {1'b0}};
+    else in_valid_q <= {at_err_valid, bv_err_valid};
   end
 
   always @(posedge clk) begin
-    ev_ded_q <= {sh_err_ded, at_err_ded, bv_err_ded};
-    ev_value_q <= {1'b0, at_err_value, bv_err_value};
+    in_ded_q <= {at_err_ded, bv_err_ded};
+    in_value_q <= {at_err_value, bv_err_value};
 
-    ev_key_q[SRC_BV*PEND_KEY_W+:PEND_KEY_W] <= {
+    in_key_q[SRC_BV*PEND_KEY_W+:PEND_KEY_W] <= {
       bv_err_table,
       (bv_err_table == ET_VALID) ? valid_addr(
           bv_err_row, bv_err_word[VWORD_W-1:0]
@@ -196,15 +198,57 @@ module dw_sr_pend (
           bv_err_row, bv_err_stage, bv_err_word
       )
     };
-    ev_key_q[SRC_AT*PEND_KEY_W+:PEND_KEY_W] <= {ET_ACTION, action_addr(at_err_pos)};
-    ev_key_q[SRC_SH*PEND_KEY_W+:PEND_KEY_W] <= {sh_err_table, sh_err_addr};
+    in_key_q[SRC_AT*PEND_KEY_W+:PEND_KEY_W] <= {ET_ACTION, action_addr(at_err_pos)};
 
-    ev_syn_q[SRC_BV*LOG_SYN_W+:LOG_SYN_W] <= {{(LOG_SYN_W - ARR_CHK_W) {1'b0}}, bv_err_syndrome};
-    ev_syn_q[SRC_AT*LOG_SYN_W+:LOG_SYN_W] <= {{(LOG_SYN_W - AT_CHK_W) {1'b0}}, at_err_syndrome};
-    ev_syn_q[SRC_SH*LOG_SYN_W+:LOG_SYN_W] <= sh_err_syndrome;
+    in_syn_q[SRC_BV*LOG_SYN_W+:LOG_SYN_W] <= {{(LOG_SYN_W - ARR_CHK_W) {1'b0}}, bv_err_syndrome};
+    in_syn_q[SRC_AT*LOG_SYN_W+:LOG_SYN_W] <= {{(LOG_SYN_W - AT_CHK_W) {1'b0}}, at_err_syndrome};
 
-    ev_bit_q <= {{WB_BIT_W{1'b0}}, at_err_bit, bv_err_bit};
+    in_bit_q <= {at_err_bit, bv_err_bit};
   end
+
+  // Shadow-side reports wait in a queue for their turn and for a free entry,
+  // because the shadow side marks a lost record as reported and does not
+  // report it again. A report that finds the queue full is dropped.
+  wire sh_head_valid;
+  wire sh_head_pop;
+  wire [SH_EV_W-1:0] sh_head;
+  // Room and occupancy are read by the checker only
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire sh_queue_ready;
+  wire [$clog2(SH_QUEUE_DEPTH+1)-1:0] sh_queue_count;
+  /* verilator lint_restore */
+
+  dw_fifo_sync #(
+      .DEPTH  (SH_QUEUE_DEPTH),
+      .WIDTH  (SH_EV_W),
+      .USE_RAM(0)
+  ) u_sh_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sh_err_valid),
+      .in_ready (sh_queue_ready),
+      .in_data  ({sh_err_ded, sh_err_table, sh_err_addr, sh_err_syndrome}),
+      .out_valid(sh_head_valid),
+      .out_ready(sh_head_pop),
+      .out_data (sh_head),
+      .count    (sh_queue_count)
+  );
+
+  // Sources side by side, lowest first
+  wire [SOURCES-1:0] ev_valid;
+  wire [SOURCES-1:0] ev_ded;
+  wire [SOURCES*PEND_KEY_W-1:0] ev_key;
+  wire [SOURCES*LOG_SYN_W-1:0] ev_syn;
+  wire [SOURCES*WB_BIT_W-1:0] ev_bit;
+  wire [SOURCES-1:0] ev_value;
+
+  assign ev_valid = {sh_head_valid, in_valid_q};
+  assign ev_ded   = {sh_head[SH_EV_W-1], in_ded_q};
+  assign ev_key   = {sh_head[LOG_SYN_W+:PEND_KEY_W], in_key_q};
+  assign ev_syn   = {sh_head[LOG_SYN_W-1:0], in_syn_q};
+  assign ev_bit   = {{WB_BIT_W{1'b0}}, in_bit_q};
+  assign ev_value = {1'b0, in_value_q};
 
   // ==========================================================================
   // Entry registers
@@ -241,7 +285,7 @@ module dw_sr_pend (
       assign pe_busy[entry] = (pe_state_q[entry*PS_W+:PS_W] != PS_FREE);
       for (source = 0; source < SOURCES; source = source + 1) begin : g_source
         assign pe_match[entry*SOURCES+source] = pe_busy[entry] &
-            (pe_key_q[entry*PEND_KEY_W+:PEND_KEY_W] == ev_key_q[source*PEND_KEY_W+:PEND_KEY_W]);
+            (pe_key_q[entry*PEND_KEY_W+:PEND_KEY_W] == ev_key[source*PEND_KEY_W+:PEND_KEY_W]);
       end
     end
 
@@ -252,7 +296,7 @@ module dw_sr_pend (
         assign ev_match_column[entry] = pe_match[entry*SOURCES+source];
       end
       assign ev_hit[source] = |ev_match_column;
-      assign ev_upgrade[source] = ev_valid_q[source] & ev_ded_q[source] &
+      assign ev_upgrade[source] = ev_valid[source] & ev_ded[source] &
           (|(ev_match_column & ~pe_ded_q));
     end
   endgenerate
@@ -260,7 +304,7 @@ module dw_sr_pend (
   // A repeat merges. A new key or a first double-bit error of a known key
   // asks for the one report of the cycle, lowest source first, and the others
   // are found again by a later read.
-  assign ev_want = (ev_valid_q & ~ev_hit) | ev_upgrade;
+  assign ev_want = (ev_valid & ~ev_hit) | ev_upgrade;
   assign ev_win = ev_want & (~ev_want + {{(SOURCES - 1) {1'b0}}, 1'b1});
   assign pe_free_first = ~pe_busy & (pe_busy + {{(PEND_ENTRIES - 1) {1'b0}}, 1'b1});
   assign pe_any_free = ~&pe_busy;
@@ -282,11 +326,11 @@ module dw_sr_pend (
     win_new   = 1'b0;
     for (pick = 0; pick < SOURCES; pick = pick + 1) begin
       if (ev_win[pick]) begin
-        win_key   = ev_key_q[pick*PEND_KEY_W+:PEND_KEY_W];
-        win_ded   = ev_ded_q[pick];
-        win_syn   = ev_syn_q[pick*LOG_SYN_W+:LOG_SYN_W];
-        win_bit   = ev_bit_q[pick*WB_BIT_W+:WB_BIT_W];
-        win_value = ev_value_q[pick];
+        win_key   = ev_key[pick*PEND_KEY_W+:PEND_KEY_W];
+        win_ded   = ev_ded[pick];
+        win_syn   = ev_syn[pick*LOG_SYN_W+:LOG_SYN_W];
+        win_bit   = ev_bit[pick*WB_BIT_W+:WB_BIT_W];
+        win_value = ev_value[pick];
         win_new   = ~ev_hit[pick];
       end
     end
@@ -299,10 +343,12 @@ module dw_sr_pend (
   wire [PEND_ENTRIES-1:0] pe_upgrade;
   wire win_repair;
 
-  assign win_any    = |ev_win;
-  assign win_alloc  = win_any & win_new & pe_any_free;
+  assign win_any = |ev_win;
+  assign win_alloc = win_any & win_new & pe_any_free;
   assign win_report = win_alloc | (win_any & ~win_new);
-  assign pe_alloc   = pe_free_first & {PEND_ENTRIES{win_alloc}};
+  assign pe_alloc = pe_free_first & {PEND_ENTRIES{win_alloc}};
+  assign sh_head_pop = sh_head_valid & ((ev_hit[SRC_SH] & ~ev_upgrade[SRC_SH]) |
+                                        (ev_win[SRC_SH] & win_report));
   assign win_repair = needs_repair(win_key[LOG_ADDR_W+:ERR_TABLE_W]);
 
   generate
@@ -645,7 +691,7 @@ module dw_sr_pend (
       pd_overflow  <= 1'b0;
     end else begin
       sr_err_valid <= win_report;
-      pd_overflow  <= win_any & win_new & ~pe_any_free;
+      pd_overflow  <= win_any & win_new & ~pe_any_free & ~ev_win[SRC_SH];
     end
   end
 

@@ -25,3 +25,13 @@ bind dw_sh_map dw_sh_map_chk u_map_chk (
     .write_back_go(wb_go),
     .maint_go     (mt_go)
 );
+
+bind dw_sh_hold dw_sh_hold_chk u_hold_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .hold_busy        (hd_busy),
+    .engine_map_answer(map_rd_valid),
+    .engine_index_load(ue_sh_pi_ld_en),
+    .answer           (sh_map_rd_valid),
+    .open_words       (hd_open)
+);

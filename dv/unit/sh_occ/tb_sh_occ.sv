@@ -52,6 +52,7 @@ module tb_sh_occ;
       .occ_inj_word(occ_inj_word),
       .occ_inj_flip(occ_inj_flip),
       .occ_wb      (occ_wb),
+      .occ_wb_take (occ_wb),
       .occ_syndrome(occ_syndrome)
   );
 

@@ -117,6 +117,20 @@ module tb_sh_port;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // End of the last scrub pass
+  int scrub_done_cycle = -1;
+
+  always @(posedge clk) if (sh_scrub_done) scrub_done_cycle <= cycle;
+
+  // Rebuild writes of the placement words, seen inside the design
+  int pi_fix_cycle[POSITIONS];
+  int pb_fix_cycle[ROWS];
+
+  always @(posedge clk) begin
+    if (u_sh.u_prio.pi_fx_en) pi_fix_cycle[u_sh.u_prio.pi_fx_pos] <= cycle;
+    if (u_sh.u_prio.pb_fx_en) pb_fix_cycle[u_sh.u_prio.pb_fx_row] <= cycle;
+  end
+
   task automatic fail(string what);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
@@ -279,6 +293,58 @@ module tb_sh_port;
       fail($sformatf("map entry %0d reads %h, model %h", rid, sh_map_rd_data, map_m[rid]));
   endtask
 
+  // Map read answered after the placement hold, with its wait in cycles
+  task automatic map_read_held(int rid, int limit, output logic ded, output int waited);
+    @(negedge clk);
+    ue_sh_map_en  = 1'b1;
+    ue_sh_map_rid = RID_W'(rid);
+    @(negedge clk);
+    ue_sh_map_en = 1'b0;
+    waited = 1;
+    while (!sh_map_rd_valid && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!sh_map_rd_valid) fail($sformatf("map read not answered within %0d cycles", limit));
+    ded = sh_map_rd_ded;
+    if (!sh_map_rd_ded && sh_map_rd_data !== map_m[rid])
+      fail($sformatf("held map entry %0d reads %h, model %h", rid, sh_map_rd_data, map_m[rid]));
+  endtask
+
+  function automatic int count_events(logic ded, logic [ERR_TABLE_W-1:0] t,
+                                      logic [LOG_ADDR_W-1:0] a);
+    int n;
+    n = 0;
+    foreach (events[i])
+    if (events[i].ded == ded && events[i].table_id == t && events[i].addr == a) n++;
+    return n;
+  endfunction
+
+  task automatic scrub_start();
+    @(negedge clk);
+    sr_sh_scrub_go = 1'b1;
+    @(negedge clk);
+    sr_sh_scrub_go = 1'b0;
+  endtask
+
+  task automatic scrub_pass(output int cycles);
+    int start;
+    start = cycle;
+    scrub_start();
+    while (!sh_scrub_done && cycle - start < 200000) @(negedge clk);
+    cycles = cycle - start;
+    if (!sh_scrub_done) fail("scrub pass never ended");
+  endtask
+
+  // Engine load of one priority index row
+  task automatic load_index_row(int row);
+    @(negedge clk);
+    ue_sh_pi_ld_en  = 1'b1;
+    ue_sh_pi_ld_row = ROW_W'(row);
+    @(negedge clk);
+    ue_sh_pi_ld_en = 1'b0;
+  endtask
+
   task automatic inject(logic [ERR_TABLE_W-1:0] t, logic [LOG_ADDR_W-1:0] a, int b0, int b1,
                         bit two);
     int waited;
@@ -315,6 +381,37 @@ module tb_sh_port;
     return (m[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) && !(m[SH_WIDE] && (row % 2 == 1));
   endfunction
 
+  function automatic void bounds_model(int row, output int high, output int low);
+    bit first;
+    first = 1'b1;
+    high  = 0;
+    low   = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (occ_model(row, s)) begin
+        if (first) high = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
+        first = 1'b0;
+        low   = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
+      end
+    end
+  endfunction
+
+  // Log addresses of a row bound and of the first free bitmap word of a row
+  function automatic logic [LOG_ADDR_W-1:0] bounds_addr(int row);
+    logic [LOG_ADDR_W-1:0] a;
+    a = '0;
+    a[16] = 1'b1;
+    a[18+:ROW_W] = ROW_W'(row);
+    return a;
+  endfunction
+
+  function automatic logic [LOG_ADDR_W-1:0] bitmap_addr(int row);
+    logic [LOG_ADDR_W-1:0] a;
+    a = '0;
+    a[17] = 1'b1;
+    a[18+:ROW_W] = ROW_W'(row);
+    return a;
+  endfunction
+
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
   endtask
@@ -325,7 +422,6 @@ module tb_sh_port;
 
   logic [1:0] ded2;
   logic ded1;
-  int scrub_start;
   int scrub_cycles;
 
   initial begin
@@ -392,6 +488,25 @@ module tb_sh_port;
     map_read(5, ded1);
     wait_cycles(6);
     if (!saw_event(1'b0, ET_RIDMAP, 24'(5))) fail("no single-bit event for the map");
+
+    // Injections while the scrubber walks the map flip the entries they name,
+    // whose reads then return the written values corrected
+    begin
+      int start;
+      scrub_start();
+      start = cycle;
+      wait_cycles(20);
+      for (int n = 0; n < 6; n++) begin
+        map_write(40 + 3 * n, {1'b1, POS_W'(3 * n + 1)});
+        inject(ET_RIDMAP, 24'(40 + 3 * n), n, 0, 1'b0);
+      end
+      if (scrub_done_cycle >= start) fail("scrub pass ended before the map injections");
+      while (scrub_done_cycle < start && cycle - start < 200000) @(negedge clk);
+      for (int n = 0; n < 6; n++) begin
+        map_read(40 + 3 * n, ded1);
+        if (ded1) fail($sformatf("map entry %0d reads a double-bit error", 40 + 3 * n));
+      end
+    end
     begin
       record_t r;
       int rid;
@@ -432,62 +547,35 @@ module tb_sh_port;
       int slot;
       int high;
       int low;
-      bit first;
       logic [LOG_ADDR_W-1:0] a;
       row  = ROWS - 1;
       slot = SLOTS / 2;
       inject(ET_PRIO, 24'(row * SLOTS + slot), 0, 3, 1'b1);
-      a = '0;
-      a[16] = 1'b1;
-      a[18+:ROW_W] = ROW_W'(row);
-      inject(ET_PRIO, a, 1, 9, 1'b1);
-      a = '0;
-      a[17] = 1'b1;
-      a[18+:ROW_W] = ROW_W'(row);
-      inject(ET_PRIO, a, 2, 11, 1'b1);
+      inject(ET_PRIO, bounds_addr(row), 1, 9, 1'b1);
+      inject(ET_PRIO, bitmap_addr(row), 2, 11, 1'b1);
       inject(ET_PRIO, 24'(slot), 0, 9, 1'b1);
       inject(ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 2, 7), 1, 70, 1'b1);
       inject(ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 3, 1), 4, 50, 1'b1);
       lost_pulses = 0;
-      @(negedge clk);
-      sr_sh_scrub_go = 1'b1;
-      scrub_start = cycle;
-      @(negedge clk);
-      sr_sh_scrub_go = 1'b0;
-      while (!sh_scrub_done && cycle - scrub_start < 200000) @(negedge clk);
-      scrub_cycles = cycle - scrub_start;
-      if (!sh_scrub_done) fail("scrub pass never ended");
+      scrub_pass(scrub_cycles);
       $display("shadow-side scrub pass %0d cycles", scrub_cycles);
       wait_cycles(4 * SLOTS + 100);
       if (sh_pb_ded[row]) fail("row bounds not rebuilt");
       if (sh_occ_ded[row*VWORDS]) fail("free bitmap word not rebuilt");
-      first = 1'b1;
-      high  = 0;
-      low   = 0;
+      bounds_model(row, high, low);
       for (int s = 0; s < SLOTS; s++) begin
-        if (occ_model(row, s)) begin
-          if (first) high = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
-          first = 1'b0;
-          low   = int'(rec[row%2][(row/2)*SLOTS+s].meta[SH_PRIO_LSB+:PRIO_W]);
-        end
         if (s < VAL_DATA_W && sh_occ_bits[row*SLOTS+s] !== occ_model(row, s))
           fail($sformatf("free bitmap bit %0d of row %0d not rebuilt from the records", s, row));
       end
       if (int'(sh_pb_high[row*PRIO_W+:PRIO_W]) != high || int'(sh_pb_low[row*PRIO_W+:PRIO_W]) != low)
         fail("row bounds differ from the records");
-      @(negedge clk);
-      ue_sh_pi_ld_en  = 1'b1;
-      ue_sh_pi_ld_row = ROW_W'(row);
-      @(negedge clk);
-      ue_sh_pi_ld_en = 1'b0;
+      load_index_row(row);
       @(negedge clk);
       if (sh_pi_row_ded[slot]) fail("index entry not rebuilt");
       if (sh_pi_row_prio[slot*PRIO_W+:PRIO_W] !==
           rec[row%2][(row/2)*SLOTS+slot].meta[SH_PRIO_LSB+:PRIO_W])
         fail("index entry differs from its record");
-      a = '0;
-      a[16] = 1'b1;
-      a[18+:ROW_W] = ROW_W'(row);
+      a = bounds_addr(row);
       if (!saw_event(1'b1, ET_PRIO, a)) fail("no double-bit event for the row bounds");
       if (!saw_event(1'b1, ET_PRIO, 24'(row * SLOTS + slot)))
         fail("no double-bit event for the index entry");
@@ -498,6 +586,160 @@ module tb_sh_port;
       if (!saw_event(1'b1, ET_SHADOW, shadow_addr(0, SH_BANK_DEPTH - 3, 1)))
         fail("no double-bit event for the key word found by the scrub");
       if (lost_pulses < 2) fail("no shadow-lost pulse for the records found by the scrub");
+    end
+
+    // A lost record is reported by the first read that finds it, then not
+    // again, however often it is read, until a write ends it
+    repair_pct = 0;
+    wait_cycles(20);
+    events.delete();
+    lost_pulses = 0;
+    begin
+      int addr;
+      logic [LOG_ADDR_W-1:0] a;
+      addr = SH_BANK_DEPTH - 5;
+      a = shadow_addr(1, addr, 2);
+      inject(ET_SHADOW, a, 3, 17, 1'b1);
+      for (int n = 0; n < 3; n++) begin
+        eng_read(addr, ded2);
+        if (ded2 != 2'b10) fail("lost record not seen by the engine read");
+        wait_cycles(150);
+      end
+      scrub_pass(scrub_cycles);
+      eng_read(addr, ded2);
+      wait_cycles(10);
+      if (count_events(1'b1, ET_SHADOW, a) != 1)
+        fail($sformatf(
+             "lost record reported %0d times, expected once", count_events(1'b1, ET_SHADOW, a)));
+      if (lost_pulses != 1)
+        fail($sformatf("%0d shadow-lost pulses for one lost record, expected 1", lost_pulses));
+      eng_write(addr, 2'b10, random_record(1'b0), random_record(1'b1));
+      eng_read(addr, ded2);
+      if (ded2 != 2'b00) fail("rewritten record still lost");
+      inject(ET_SHADOW, a, 0, 30, 1'b1);
+      eng_read(addr, ded2);
+      eng_read(addr, ded2);
+      wait_cycles(10);
+      if (count_events(1'b1, ET_SHADOW, a) != 2)
+        fail("a new double-bit error after the rewrite not reported once");
+      eng_write(addr, 2'b10, random_record(1'b0), random_record(1'b1));
+    end
+
+    // Placement hold: the engine's map read waits for the rebuild of a
+    // damaged index entry, row bound or free bitmap word, then the engine
+    // reads the repaired words
+    events.delete();
+    repair_pct = 50;
+    begin
+      int row;
+      int slot;
+      int pos;
+      int base_wait;
+      int waited;
+      int answer_cycle;
+      logic [LOG_ADDR_W-1:0] a;
+      record_t r;
+      row = 1;
+      slot = 5;
+      pos = row * SLOTS + slot;
+      r = random_record(1'b1);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+      eng_write((row / 2) * SLOTS + slot, 2'b10, rec[0][(row/2)*SLOTS+slot], r);
+      map_write(21, {1'b1, POS_W'(pos)});
+      map_read_held(21, 100, ded1, base_wait);
+      $display("map read with no damage answered after %0d cycles", base_wait);
+      if (base_wait > ROWS + 12) fail("map read with no damage held too long");
+
+      pi_fix_cycle[pos] = 0;
+      inject(ET_PRIO, 24'(pos), 1, 4, 1'b1);
+      map_read_held(21, 2000, ded1, waited);
+      answer_cycle = cycle;
+      $display("map read with a damaged index entry answered after %0d cycles", waited);
+      if (pi_fix_cycle[pos] == 0 || pi_fix_cycle[pos] >= answer_cycle)
+        fail("map read answered before the index entry was rebuilt");
+      load_index_row(row);
+      if (sh_pi_row_ded[slot]) fail("engine row load still sees the damaged index entry");
+      if (sh_pi_row_prio[slot*PRIO_W+:PRIO_W] !== r.meta[SH_PRIO_LSB+:PRIO_W])
+        fail("engine row load does not see the repaired index entry");
+      if (count_events(1'b1, ET_PRIO, 24'(pos)) != 1) fail("damaged index entry not reported once");
+
+      pb_fix_cycle[row] = 0;
+      inject(ET_PRIO, bounds_addr(row), 2, 7, 1'b1);
+      inject(ET_PRIO, bitmap_addr(row), 3, 9, 1'b1);
+      map_read_held(21, 4000, ded1, waited);
+      answer_cycle = cycle;
+      $display("map read with a damaged row bound and free bitmap word answered after %0d cycles",
+               waited);
+      if (sh_pb_ded[row] || sh_occ_ded[row*VWORDS])
+        fail("map read answered while a placement word is damaged");
+      if (pb_fix_cycle[row] == 0 || pb_fix_cycle[row] >= answer_cycle)
+        fail("map read answered before the row bound was rebuilt");
+
+      // A lost record in the row keeps the bound damaged, and the hold lets
+      // the engine go so it can rewrite the record
+      inject(ET_SHADOW, shadow_addr(1, (row / 2) * SLOTS + 9, 7), 1, 2, 1'b1);
+      inject(ET_PRIO, bounds_addr(row), 0, 5, 1'b1);
+      map_read_held(21, 20 * SLOTS + 400, ded1, waited);
+      $display("map read with a bound blocked by a lost record answered after %0d cycles", waited);
+      if (!sh_pb_ded[row]) fail("bound rebuilt over a lost record");
+      eng_write((row / 2) * SLOTS + 9, 2'b10, rec[0][(row/2)*SLOTS+9], random_record(1'b1));
+      wait_cycles(20 * SLOTS + 200);
+      if (sh_pb_ded[row]) fail("bound not rebuilt after the lost record was rewritten");
+      a = bounds_addr(row);
+      if (count_events(1'b1, ET_PRIO, a) != 2)
+        fail($sformatf(
+             "row bound errors reported %0d times, expected 2", count_events(1'b1, ET_PRIO, a)));
+
+      // A bound the engine writes from a row load with a damaged index entry
+      // is rebuilt from the records before the next map answer
+      begin
+        int high;
+        int low;
+        inject(ET_PRIO, 24'(row * SLOTS + 2), 0, 6, 1'b1);
+        load_index_row(row);
+        wait_cycles(2);
+        ue_sh_pb_wr_en   = 1'b1;
+        ue_sh_pb_wr_row  = ROW_W'(row);
+        ue_sh_pb_wr_high = sh_pi_row_prio[2*PRIO_W+:PRIO_W];
+        ue_sh_pb_wr_low  = sh_pi_row_prio[2*PRIO_W+:PRIO_W];
+        @(negedge clk);
+        ue_sh_pb_wr_en = 1'b0;
+        map_read_held(21, 4000, ded1, waited);
+        bounds_model(row, high, low);
+        if (int'(sh_pb_high[row*PRIO_W+:PRIO_W]) != high ||
+            int'(sh_pb_low[row*PRIO_W+:PRIO_W]) != low)
+          fail("bound written from a damaged index row not rebuilt from the records");
+      end
+    end
+
+    // A row load that finds a double-bit and a single-bit error in one index
+    // row reports the double-bit one, and leaves the single-bit one for a
+    // later load to report and write back, so both are counted
+    events.delete();
+    begin
+      int ded_pos;
+      int sec_pos;
+      ded_pos = 3;
+      sec_pos = 20;
+      inject(ET_PRIO, 24'(ded_pos), 0, 5, 1'b1);
+      inject(ET_PRIO, 24'(sec_pos), 2, 0, 1'b0);
+      load_index_row(0);
+      wait_cycles(20 * SLOTS);
+      load_index_row(0);
+      wait_cycles(10);
+      load_index_row(0);
+      @(negedge clk);
+      if (sh_pi_row_ded[ded_pos] || sh_pi_row_sec[ded_pos]) fail("damaged index entry not rebuilt");
+      if (sh_pi_row_sec[sec_pos]) fail("corrected index entry not written back");
+      if (count_events(1'b1, ET_PRIO, 24'(ded_pos)) != 1)
+        fail("index double-bit error not reported once");
+      if (count_events(1'b0, ET_PRIO, 24'(sec_pos)) != 1)
+        fail($sformatf(
+             "index single-bit error beside a double-bit one reported %0d times, expected once",
+             count_events(
+                 1'b0, ET_PRIO, 24'(sec_pos)
+             )
+             ));
     end
 
     repair_pct = 0;

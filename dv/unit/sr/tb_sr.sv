@@ -593,7 +593,8 @@ module tb_sr;
     settle();
   endtask
 
-  // Three sources in one cycle: one report, the others found again later
+  // Three sources in one cycle: the array's report first, the shadow side's
+  // from its queue next, and the action table's found again by a later read
   task automatic test_sources();
     $display("one report per cycle");
     pri_mode = 1;
@@ -603,8 +604,9 @@ module tb_sr;
     tick();
     clear_inputs();
     tick(4);
-    expect_count("reports of three sources in one cycle", reports.size(), 1);
+    expect_count("reports of three sources in one cycle", reports.size(), 2);
     expect_report(0, 1'b0, ET_ARRAY, array_addr(0, 1, 2), 9, "first source");
+    expect_report(1, 1'b0, ET_RIDMAP, 12, 'h33, "shadow side from its queue");
     set_at(7, 4, 1'b0, 'h85, 1'b0);
     tick();
     clear_inputs();
@@ -613,8 +615,7 @@ module tb_sr;
     clear_inputs();
     tick(4);
     expect_count("reports once found again", reports.size(), 3);
-    expect_report(1, 1'b0, ET_ACTION, 7, 'h85, "action again");
-    expect_report(2, 1'b0, ET_RIDMAP, 12, 'h33, "rule ID map again");
+    expect_report(2, 1'b0, ET_ACTION, 7, 'h85, "action again");
     settle();
   endtask
 
@@ -645,9 +646,19 @@ module tb_sr;
       fail($sformatf(
            "overflow walk read %0d words, expected %0d or %0d", words_seen, WORDS, 2 * WORDS));
     expect_count("passes ended by an overflow walk", pass_cycles.size(), 0);
+
+    // A shadow-side report waits for a free entry instead of being dropped
+    set_sh(ET_SHADOW, 'h80_0042, 'h19, 1'b1);
+    tick();
+    clear_inputs();
+    tick(10);
+    expect_count("shadow report while the table is full", reports.size(), ENTRIES);
     pri_mode = 1;
     tick(ENTRIES + 4);
     expect_count("write-backs after overflow", pri_tokens.size(), ENTRIES);
+    tick(HOLD + 8);
+    expect_count("shadow report once an entry is free", reports.size(), ENTRIES + 1);
+    expect_report(ENTRIES, 1'b1, ET_SHADOW, 'h80_0042, 'h19, "waiting shadow report");
     bub_mode = 0;
     settle();
   endtask

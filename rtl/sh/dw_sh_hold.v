@@ -1,0 +1,182 @@
+// ============================================================================
+// dw_sh_hold.v: placement hold behind the rule ID map answer
+// ============================================================================
+
+module dw_sh_hold (
+    clk,
+    rst_n,
+    map_rd_valid,
+    map_rd_data,
+    map_rd_sec,
+    map_rd_ded,
+    sh_map_rd_valid,
+    sh_map_rd_data,
+    sh_map_rd_sec,
+    sh_map_rd_ded,
+    ue_sh_pi_ld_en,
+    ue_sh_pi_ld_row,
+    hd_ld_en,
+    hd_ld_row,
+    hd_ld_mask,
+    ld_ded_found,
+    fs_place_busy,
+    pb_ded,
+    occ_ded,
+    rec_lost,
+    row_lost,
+    occ_lost,
+    hd_busy
+);
+
+  `include "dw_acl_defs.vh"
+
+  localparam integer BANKS = 2;
+  localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam integer LAST_ROW_INDEX = ROWS - 1;
+  localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INDEX[ROW_W-1:0];
+
+  localparam [1:0] HD_IDLE = 2'd0;
+  localparam [1:0] HD_SWEEP = 2'd1;
+  localparam [1:0] HD_DRAIN = 2'd2;
+  localparam [1:0] HD_WAIT = 2'd3;
+
+  // Cycles from the last row load until its job is in the fix queue
+  localparam [1:0] DRAIN_CYCLES = 2'd2;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire map_rd_valid;
+  input wire [RM_DATA_W-1:0] map_rd_data;
+  input wire map_rd_sec;
+  input wire map_rd_ded;
+  output reg sh_map_rd_valid;
+  output reg [RM_DATA_W-1:0] sh_map_rd_data;
+  output reg sh_map_rd_sec;
+  output reg sh_map_rd_ded;
+
+  input wire ue_sh_pi_ld_en;
+  input wire [ROW_W-1:0] ue_sh_pi_ld_row;
+  output wire hd_ld_en;
+  output wire [ROW_W-1:0] hd_ld_row;
+  output reg [SLOTS-1:0] hd_ld_mask;
+  input wire ld_ded_found;
+  input wire fs_place_busy;
+
+  input wire [ROWS-1:0] pb_ded;
+  input wire [OCC_WORDS-1:0] occ_ded;
+  input wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
+  output reg [ROWS-1:0] row_lost;
+  output reg [OCC_WORDS-1:0] occ_lost;
+  output wire hd_busy;
+
+  // ==========================================================================
+  // Lost records by position
+  // ==========================================================================
+
+  reg [POSITIONS-1:0] pos_lost;
+  integer row;
+  integer slot;
+  integer word;
+
+  always @(*) begin
+    for (row = 0; row < ROWS; row = row + 1) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        pos_lost[row*SLOTS+slot] = rec_lost[(row%2)*SH_BANK_DEPTH+(row/2)*SLOTS+slot];
+      end
+      row_lost[row] = |pos_lost[row*SLOTS+:SLOTS];
+    end
+    for (word = 0; word < OCC_WORDS; word = word + 1) begin
+      occ_lost[word] = |pos_lost[word*VAL_DATA_W+:VAL_DATA_W];
+    end
+  end
+
+  // ==========================================================================
+  // Sweep and wait
+  // ==========================================================================
+
+  // The engine reads the rule ID map first in every command and places the
+  // rule only after the answer, so the answer is held until every placement
+  // word is whole. The index is swept through the row load register, which
+  // the engine leaves alone while it waits, to find damaged entries first.
+  reg [1:0] hd_state_q;
+  reg [ROW_W-1:0] hd_row_q;
+  reg [1:0] hd_drain_q;
+  reg hd_sweep_ld_q;
+  reg hd_found_q;
+  wire hd_sweep_ld;
+  wire hd_open;
+
+  assign hd_sweep_ld = (hd_state_q == HD_SWEEP);
+  assign hd_ld_en = ue_sh_pi_ld_en | hd_sweep_ld;
+  assign hd_ld_row = ue_sh_pi_ld_en ? ue_sh_pi_ld_row : hd_row_q;
+  assign hd_open = fs_place_busy | (|(pb_ded & ~row_lost)) | (|(occ_ded & ~occ_lost));
+  assign hd_busy = (hd_state_q != HD_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hd_state_q <= HD_IDLE;
+      hd_row_q <= {ROW_W{1'b0}};
+      hd_drain_q <= 2'd0;
+      hd_sweep_ld_q <= 1'b0;
+      hd_found_q <= 1'b0;
+      hd_ld_mask <= {SLOTS{1'b0}};
+      sh_map_rd_valid <= 1'b0;
+    end else begin
+      hd_sweep_ld_q <= hd_sweep_ld & ~ue_sh_pi_ld_en;
+      hd_ld_mask <= (hd_sweep_ld & ~ue_sh_pi_ld_en) ? pos_lost[hd_row_q*SLOTS+:SLOTS] :
+          {SLOTS{1'b0}};
+      sh_map_rd_valid <= 1'b0;
+      if (hd_sweep_ld_q && ld_ded_found) hd_found_q <= 1'b1;
+
+      case (hd_state_q)
+        HD_IDLE: begin
+          if (map_rd_valid) begin
+            hd_row_q   <= {ROW_W{1'b0}};
+            hd_found_q <= 1'b0;
+            hd_state_q <= HD_SWEEP;
+          end
+        end
+
+        HD_SWEEP: begin
+          hd_row_q <= hd_row_q + 1'b1;
+          if (hd_row_q == LAST_ROW) begin
+            hd_drain_q <= DRAIN_CYCLES;
+            hd_state_q <= HD_DRAIN;
+          end
+        end
+
+        HD_DRAIN: begin
+          hd_drain_q <= hd_drain_q - 1'b1;
+          if (hd_drain_q == 2'd1) hd_state_q <= HD_WAIT;
+        end
+
+        default: begin
+          if (!hd_open) begin
+            if (hd_found_q) begin
+              hd_row_q   <= {ROW_W{1'b0}};
+              hd_found_q <= 1'b0;
+              hd_state_q <= HD_SWEEP;
+            end else begin
+              sh_map_rd_valid <= 1'b1;
+              hd_state_q <= HD_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (map_rd_valid && (hd_state_q == HD_IDLE)) begin
+      sh_map_rd_data <= map_rd_data;
+      sh_map_rd_sec  <= map_rd_sec;
+      sh_map_rd_ded  <= map_rd_ded;
+    end
+  end
+
+endmodule
