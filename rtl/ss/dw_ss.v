@@ -47,13 +47,13 @@ module dw_ss (
 
   `include "dw_acl_defs.vh"
 
-  localparam integer UE_WAIT_W = 3;
+  localparam integer UE_WAIT_W = 4;
   localparam integer BUB_WAIT_W = 4;
   localparam integer FORCE_GAP_W = 4;
   localparam integer LK_AHEAD = 3;
   localparam integer INJ_POS_W = 16;
 
-  localparam [UE_WAIT_W-1:0] UE_WAIT_MAX = 3'd4;
+  localparam [UE_WAIT_W-1:0] UE_WAIT_MAX = 4'd4;
   localparam [BUB_WAIT_W-1:0] BUB_WAIT_MAX = 4'd8;
   localparam [BUB_WAIT_W-1:0] BUB_FORCE_AT = BUB_WAIT_MAX - 4'd1;
   localparam [FORCE_GAP_W-1:0] FORCE_HOLD = 4'd15;
@@ -65,6 +65,9 @@ module dw_ss (
   localparam integer BIND_HOLD_W = $clog2(LATENCY_MAX + 1);
   localparam [BIND_HOLD_W-1:0] BIND_HOLD_LOAD = LATENCY_MAX[BIND_HOLD_W-1:0];
   localparam [BIND_CW_W-1:0] BIND_CW_ONE = 1;
+  localparam [LOG_ADDR_W-1:0] BIND_EVENT_BASE = {
+    {(LOG_ADDR_W - AXIL_ADDR_W) {1'b0}}, REG_BIND_BASE
+  };
 
   // ==========================================================================
   // Ports
@@ -105,10 +108,10 @@ module dw_ss (
 
   output wire ss_bind_bad;
   output wire [PAIRS-1:0] ss_bind_lost;
-  output reg ss_bind_err_valid;
-  output reg ss_bind_err_ded;
-  output reg [LOG_SYN_W-1:0] ss_bind_err_syndrome;
-  output reg [LOG_ADDR_W-1:0] ss_bind_err_addr;
+  output wire ss_bind_err_valid;
+  output wire ss_bind_err_ded;
+  output wire [LOG_SYN_W-1:0] ss_bind_err_syndrome;
+  output wire [LOG_ADDR_W-1:0] ss_bind_err_addr;
 
   output wire ss_bind_pick;
   output wire [PAIRS*BIND_W-1:0] ss_bind_copy;
@@ -150,15 +153,19 @@ module dw_ss (
 
   reg ss_run_q;
   reg ss_hold_q;
+  reg ss_turn_q;
   reg [UE_WAIT_W-1:0] ss_ue_wait_q;
   reg [BUB_WAIT_W-1:0] ss_bub_wait_q;
 
   wire ss_pair_tok;
   wire ss_bub_fit;
+  wire ss_ue_verify;
+  wire ss_ue_fit;
   wire ss_open;
   wire ss_ue_due;
+  wire ss_bub_over;
+  wire ss_contest;
   wire ss_bub_due;
-  wire ss_pair_due;
   wire ss_pri_go;
   wire ss_ue_go;
   wire ss_bub_go;
@@ -171,37 +178,46 @@ module dw_ss (
   assign ss_bub_fit = ~re_valid & ~(ss_pair_tok & ss_lk_next);
   assign ss_open = ss_run_q & ~ss_hold_q;
 
+  // A read-verified column write reads the word it writes, so it takes only
+  // a slot with no lookup
+  assign ss_ue_verify = (ue_tok_data[0+:TOK_KIND_W] == TK_COLRV);
+  assign ss_ue_fit = ~ss_ue_verify | ~re_valid;
+
   // An update token that has waited its limit goes first. A bubble token
   // that has waited its limit takes the next fitting slot ahead of the other
   // sources, so a forced bubble is not spent on a token that needs none. An
   // overdue array injection also goes ahead of an overdue update, because
-  // its forced slots cannot be made again for 16 cycles.
-  assign ss_ue_due = ue_tok_valid & (ss_ue_wait_q >= UE_WAIT_MAX);
-  assign ss_bub_due = sr_tok_bub_valid & ss_bub_fit & (ss_bub_wait_q >= BUB_WAIT_MAX) &
-      (ss_pair_tok | ~ss_ue_due);
-  assign ss_pair_due = ss_bub_due & ss_pair_tok;
+  // its forced slots cannot be made again for 16 cycles. An overdue
+  // read-verified write and an overdue bubble token take contested empty
+  // slots in turn.
+  assign ss_ue_due = ue_tok_valid & ss_ue_fit & (ss_ue_wait_q >= UE_WAIT_MAX);
+  assign ss_bub_over = sr_tok_bub_valid & ss_bub_fit & (ss_bub_wait_q >= BUB_WAIT_MAX);
+  assign ss_contest = ss_bub_over & ~ss_pair_tok & ss_ue_due & ss_ue_verify;
+  assign ss_bub_due = ss_bub_over & (ss_pair_tok | ~ss_ue_due | (ss_contest & ss_turn_q));
 
   assign sr_tok_pri_ready = ss_open & ~ss_ue_due & ~ss_bub_due;
-  assign ue_tok_ready = ss_open & ~ss_pair_due & (ss_ue_due | (~sr_tok_pri_valid & ~ss_bub_due));
+  assign ue_tok_ready = ss_open & ss_ue_fit & ~ss_bub_due & (ss_ue_due | ~sr_tok_pri_valid);
   assign ss_pri_go = sr_tok_pri_valid & sr_tok_pri_ready;
   assign ss_ue_go = ue_tok_valid & ue_tok_ready;
   assign sr_tok_bub_ready = ss_open & ss_bub_fit & ~ss_pri_go & ~ss_ue_go;
   assign ss_bub_go = sr_tok_bub_valid & sr_tok_bub_ready;
 
-  // run flag, held slot and wait counts
+  // run flag, held slot, contest turn and wait counts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ss_run_q      <= 1'b0;
       ss_hold_q     <= 1'b0;
+      ss_turn_q     <= 1'b0;
       ss_ue_wait_q  <= {UE_WAIT_W{1'b0}};
       ss_bub_wait_q <= {BUB_WAIT_W{1'b0}};
     end else begin
       ss_run_q  <= 1'b1;
       ss_hold_q <= ss_bub_go & ss_pair_tok;
+      if (ss_contest && ss_open) ss_turn_q <= ~ss_turn_q;
 
       if (!ue_tok_valid || ss_ue_go) begin
         ss_ue_wait_q <= {UE_WAIT_W{1'b0}};
-      end else if (ss_ue_wait_q < UE_WAIT_MAX) begin
+      end else if (ss_ue_wait_q < BUB_WAIT_MAX) begin
         ss_ue_wait_q <= ss_ue_wait_q + 1'b1;
       end
 
@@ -221,16 +237,27 @@ module dw_ss (
   reg ss_force_next_q;
   reg ss_force_pair_q;
   reg [FORCE_GAP_W-1:0] ss_force_gap_q;
-  wire ss_force_want;
+  wire ss_bub_want;
+  wire ss_verify_want;
+  wire ss_force_single_open;
+  wire ss_force_pair_d;
+  wire ss_force_single_d;
   wire ss_force_d;
 
   // A single forced cycle may follow the last one after 8 cycles. An array
   // injection forces two adjacent cycles, and only 16 cycles after the last
   // forced one and 16 before the next, so no 16 cycles hold more than two.
-  assign ss_force_want = sr_tok_bub_valid & ~ss_bub_go & ~ss_force_next_q &
+  // A waiting read-verified write forces single cycles like a scrub read.
+  assign ss_bub_want = sr_tok_bub_valid & ~ss_bub_go & ~ss_force_next_q &
       (ss_bub_wait_q >= BUB_FORCE_AT);
-  assign ss_force_d = ss_force_want & ((ss_force_gap_q == {FORCE_GAP_W{1'b0}}) |
-      (~ss_pair_tok & ~ss_force_pair_q & (ss_force_gap_q <= FORCE_SINGLE_OPEN)));
+  assign ss_verify_want = ue_tok_valid & ss_ue_verify & ~ss_ue_go & ~ss_force_next_q &
+      (ss_ue_wait_q >= BUB_FORCE_AT);
+  assign ss_force_single_open = (ss_force_gap_q == {FORCE_GAP_W{1'b0}}) |
+      (~ss_force_pair_q & (ss_force_gap_q <= FORCE_SINGLE_OPEN));
+  assign ss_force_pair_d = ss_bub_want & ss_pair_tok & (ss_force_gap_q == {FORCE_GAP_W{1'b0}});
+  assign ss_force_single_d = ~ss_force_pair_d & ss_force_single_open &
+      (ss_verify_want | (ss_bub_want & ~ss_pair_tok));
+  assign ss_force_d = ss_force_pair_d | ss_force_single_d;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,9 +267,9 @@ module dw_ss (
       ss_force_gap_q  <= {FORCE_GAP_W{1'b0}};
     end else begin
       ss_force_q      <= ss_force_d | ss_force_next_q;
-      ss_force_next_q <= ss_force_d & ss_pair_tok;
+      ss_force_next_q <= ss_force_pair_d;
       if (ss_force_d) begin
-        ss_force_pair_q <= ss_pair_tok;
+        ss_force_pair_q <= ss_force_pair_d;
         ss_force_gap_q  <= FORCE_HOLD;
       end else if (ss_force_gap_q != {FORCE_GAP_W{1'b0}}) begin
         ss_force_gap_q <= ss_force_gap_q - 1'b1;
@@ -327,11 +354,8 @@ module dw_ss (
   reg [PAIRS-1:0] ss_bind_bad_q;
   reg [PAIRS-1:0] ss_bind_reported_q;
   reg [BIND_HOLD_W-1:0] ss_bind_hold_q;
-  reg ss_pick_found;
-  reg ss_pick_ded;
-  reg [PAIR_W-1:0] ss_pick_pair;
-  reg [PAIRS-1:0] ss_bind_wb;
-  reg [PAIRS-1:0] ss_bind_ded_pick;
+  wire [PAIRS-1:0] ss_bind_wb;
+  wire [PAIRS-1:0] ss_bind_ded_pick;
 
   assign ss_kind_s1 = ss_tok_s1[0+:TOK_KIND_W];
   assign ss_bind_s1 = (ss_kind_s1 == TK_BIND);
@@ -426,29 +450,28 @@ module dw_ss (
   assign ss_bind_due = ss_bind_double & ~ss_bind_reported_q;
   assign ss_bind_sec_req = ss_bind_single & ~ss_bind_touch & ~ss_bind_bad_q;
 
-  integer pair_index;
-  always @(*) begin
-    ss_pick_found = 1'b0;
-    ss_pick_ded   = 1'b0;
-    ss_pick_pair  = {PAIR_W{1'b0}};
-    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
-      if (ss_bind_sec_req[pair_index]) begin
-        ss_pick_found = 1'b1;
-        ss_pick_pair  = pair_index[PAIR_W-1:0];
-      end
-    end
-    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
-      if (ss_bind_due[pair_index]) begin
-        ss_pick_found = 1'b1;
-        ss_pick_ded   = 1'b1;
-        ss_pick_pair  = pair_index[PAIR_W-1:0];
-      end
-    end
-    ss_bind_wb = {PAIRS{1'b0}};
-    ss_bind_ded_pick = {PAIRS{1'b0}};
-    if (ss_pick_found && !ss_pick_ded) ss_bind_wb[ss_pick_pair] = 1'b1;
-    if (ss_pick_ded) ss_bind_ded_pick[ss_pick_pair] = 1'b1;
-  end
+  // Events carry the byte offset of the pair's BIND register
+  dw_secded_pick #(
+      .WORDS    (PAIRS),
+      .INDEX_W  (PAIR_W),
+      .CHECK_W  (BIND_CHK_W),
+      .SYN_W    (LOG_SYN_W),
+      .ADDR_W   (LOG_ADDR_W),
+      .ADDR_BASE(BIND_EVENT_BASE)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sec_req     (ss_bind_sec_req),
+      .ded_req     (ss_bind_due),
+      .grant       (1'b1),
+      .syndrome    (ss_bind_syndrome),
+      .wb_select   (ss_bind_wb),
+      .ded_select  (ss_bind_ded_pick),
+      .err_valid   (ss_bind_err_valid),
+      .err_ded     (ss_bind_err_ded),
+      .err_syndrome(ss_bind_err_syndrome),
+      .err_addr    (ss_bind_err_addr)
+  );
 
   // The pair's rows are unknown while its word is damaged, and so is the
   // profile it is bound to, so the mark covers every lookup. A lookup that
@@ -483,25 +506,7 @@ module dw_ss (
   // reports its own errors only in cycles in which this copy reports none
   assign ss_bind_copy_ok = ~ss_bind_double & ~ss_bind_bad_q;
   assign ss_bind_written = ss_bind_written_s1;
-  assign ss_bind_pick = ss_pick_found;
-
-  // Events carry the byte offset of the pair's BIND register
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ss_bind_err_valid    <= 1'b0;
-      ss_bind_err_ded      <= 1'b0;
-      ss_bind_err_syndrome <= {LOG_SYN_W{1'b0}};
-      ss_bind_err_addr     <= {LOG_ADDR_W{1'b0}};
-    end else begin
-      ss_bind_err_valid <= ss_pick_found;
-      ss_bind_err_ded <= ss_pick_ded;
-      ss_bind_err_syndrome <= {
-        {(LOG_SYN_W - BIND_CHK_W) {1'b0}}, ss_bind_syndrome[ss_pick_pair*BIND_CHK_W+:BIND_CHK_W]
-      };
-      ss_bind_err_addr <= {{(LOG_ADDR_W - AXIL_ADDR_W) {1'b0}}, REG_BIND_BASE} +
-          {{(LOG_ADDR_W - PAIR_W - 2) {1'b0}}, ss_pick_pair, 2'b00};
-    end
-  end
+  assign ss_bind_pick = (|ss_bind_sec_req) | (|ss_bind_due);
 
   // ==========================================================================
   // Late token

@@ -68,9 +68,16 @@ module dw_ss_sched_chk (
   logic lk_next;
   logic hold;
   logic bub_fit;
+  logic verify;
+  logic ue_fit;
   logic ue_due;
+  logic bub_over;
+  logic contest;
+  logic turn_q;
   logic bub_due;
-  logic pair_due;
+  logic bub_wants;
+  logic verify_wants;
+  logic pair_force;
   logic [ACCEPT_TO_MERGE-1:0] accept_q;
   int unsigned run_cycles_q;
   int unsigned ue_wait_q;
@@ -90,10 +97,15 @@ module dw_ss_sched_chk (
       sr_tok_bub_data[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY;
   assign lk_next = accept_q[ACCEPT_TO_MERGE-2];
   assign bub_fit = !re_valid && !(pair_tok && lk_next);
-  assign ue_due = ue_tok_valid && ue_wait_q >= UE_WAIT_MAX;
-  assign bub_due = sr_tok_bub_valid && bub_fit && bub_wait_q >= BUB_WAIT_MAX &&
-      (pair_tok || !ue_due);
-  assign pair_due = bub_due && pair_tok;
+  assign verify = ue_tok_data[TOK_KIND_W-1:0] == TK_COLRV;
+  assign ue_fit = !verify || !re_valid;
+  assign ue_due = ue_tok_valid && ue_fit && ue_wait_q >= UE_WAIT_MAX;
+  assign bub_over = sr_tok_bub_valid && bub_fit && bub_wait_q >= BUB_WAIT_MAX;
+  assign contest = bub_over && !pair_tok && ue_due && verify;
+  assign bub_due = bub_over && (pair_tok || !ue_due || (contest && turn_q));
+  assign bub_wants = sr_tok_bub_valid && !bub_go && bub_wait_q + 1 >= BUB_WAIT_MAX;
+  assign verify_wants = ue_tok_valid && verify && !ue_go && ue_wait_q + 1 >= BUB_WAIT_MAX;
+  assign pair_force = bub_wants && pair_tok && start_age_q + 1 >= FORCE_PAIR_GAP;
   assign force_count = $countones(force_hist_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -107,8 +119,10 @@ module dw_ss_sched_chk (
       run_cycles_q <= 0;
       hold         <= 1'b0;
       run_q        <= 1'b0;
+      turn_q       <= 1'b0;
     end else begin
       run_q <= 1'b1;
+      if (run_q && !hold && contest) turn_q <= !turn_q;
       run_cycles_q <= run_cycles_q + 1;
       accept_q <= {accept_q[ACCEPT_TO_MERGE-2:0], kb_accept};
       hold <= bub_go && pair_tok;
@@ -169,12 +183,22 @@ module dw_ss_sched_chk (
 
   a_ue_wait :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && ue_due && !pair_due && !hold |-> ue_tok_ready)
+      run_q && ue_due && !bub_due && !hold |-> ue_tok_ready)
   else $error("update token waited past %0d slots", UE_WAIT_MAX);
 
   a_ue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ue_wait_q <= UE_WAIT_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) ue_tok_valid && !verify |->
+      ue_wait_q <= UE_WAIT_BOUND)
   else $error("update token waited %0d slots", ue_wait_q);
+
+  a_verify_empty_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ue_go && verify |-> !re_valid)
+  else $error("read-verified column write taken beside a lookup");
+
+  a_contest_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q && contest && !hold |-> (turn_q ? sr_tok_bub_ready : ue_tok_ready))
+  else $error("contested empty slot not given in turn");
 
   a_bub_empty_slot :
   assert property (@(posedge clk) disable iff (!rst_n) bub_go |-> !re_valid)
@@ -191,7 +215,7 @@ module dw_ss_sched_chk (
 
   a_ue_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && ue_tok_valid && !sr_tok_pri_valid && !bub_due && !hold |-> ue_tok_ready)
+      run_q && ue_tok_valid && ue_fit && !sr_tok_pri_valid && !bub_due && !hold |-> ue_tok_ready)
   else $error("update token held in a free slot");
 
   a_bub_natural :
@@ -248,9 +272,9 @@ module dw_ss_sched_chk (
   a_force_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
       ss_forced_bubble && !force_hist_q[0] |-> $past(
-      sr_tok_bub_valid && !bub_go && bub_wait_q + 1 >= BUB_WAIT_MAX
+      bub_wants || verify_wants
   ))
-  else $error("forced bubble without a bubble token waiting %0d slots", BUB_WAIT_MAX);
+  else $error("forced bubble without a token waiting %0d slots for one", BUB_WAIT_MAX);
 
   a_force_pair_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -266,12 +290,26 @@ module dw_ss_sched_chk (
        (!pair_tok && !last_pair_q && start_age_q + 1 >= FORCE_GAP)) |=> ss_forced_bubble)
   else $error("bubble token waited %0d slots and no bubble was forced", BUB_WAIT_MAX);
 
+  a_force_verify_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      verify_wants && !ss_forced_bubble &&
+      (start_age_q + 1 >= FORCE_PAIR_GAP || (!last_pair_q && start_age_q + 1 >= FORCE_GAP))
+      |=> ss_forced_bubble)
+  else $error("read-verified column write waited %0d slots and no bubble was forced", BUB_WAIT_MAX);
+
   a_force_pair_made :
   assert property (@(posedge clk) disable iff (!rst_n)
       ss_forced_bubble && !force_hist_q[0] && $past(
-      pair_tok
+      pair_force
   ) |=> ss_forced_bubble)
   else $error("array injection forced one bubble instead of two");
+
+  a_force_single_made :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ss_forced_bubble && !force_hist_q[0] && !$past(
+      pair_force
+  ) |=> !ss_forced_bubble)
+  else $error("a single forced bubble was made two");
 
   // ==========================================================================
   // Slot stream
@@ -357,6 +395,17 @@ module dw_ss_sched_chk (
   c_pair_forced :
   cover property (@(posedge clk) disable iff (!rst_n) ss_forced_bubble && force_hist_q[0]);
   c_pair_over_ue :
-  cover property (@(posedge clk) disable iff (!rst_n) pair_due && ue_due);
+  cover property (@(posedge clk) disable iff (!rst_n) bub_due && pair_tok && ue_due);
+  c_verify_natural :
+  cover property (@(posedge clk) disable iff (!rst_n) ue_go && verify && ue_wait_q < UE_WAIT_MAX);
+  c_verify_forced :
+  cover property (@(posedge clk) disable iff (!rst_n) ue_go && verify && ue_wait_q >= BUB_WAIT_MAX);
+  c_verify_held :
+  cover property (@(posedge clk) disable iff (!rst_n) ue_tok_valid && verify && re_valid &&
+      !sr_tok_pri_valid);
+  c_contest_bub :
+  cover property (@(posedge clk) disable iff (!rst_n) contest && turn_q && bub_go);
+  c_contest_verify :
+  cover property (@(posedge clk) disable iff (!rst_n) contest && !turn_q && ue_go);
 
 endmodule

@@ -228,6 +228,7 @@ module tb_ss;
   bit m_last_pair;
   bit m_hold;
   bit m_run;
+  bit m_turn;
 
   // the slot after an array injection must be empty
   int pair_empty_at;
@@ -257,6 +258,9 @@ module tb_ss;
   int sec_events_checked;
   int ded_events_checked;
   int bad_cycles_checked;
+
+  // share of random engine column writes that are read-verified, in percent
+  int verify_rate;
 
   // directed tokens, taken ahead of random ones
   logic [TOK_W-1:0] pri_queue[$];
@@ -293,6 +297,11 @@ module tb_ss;
   int phase_accepts;
   int ue_overdue_seen;
   int bub_overdue_seen;
+  int verify_wait_worst;
+  int verify_natural;
+  int verify_forced;
+  int verify_held;
+  int contest_seen;
   int bind_beside_lookup;
 
   task automatic fail(string what);
@@ -330,11 +339,12 @@ module tb_ss;
       end
       SRC_UE: begin
         case ($urandom_range(
-            0, 4
+            0, 5
         ))
           0: kind = TK_COL;
           1: kind = TK_VALID;
           2: kind = TK_ACT;
+          3: kind = verify_rate > $urandom_range(0, 99) ? TK_COLRV : TK_COL;
           default: kind = TK_BIND;
         endcase
       end
@@ -390,6 +400,10 @@ module tb_ss;
 
   function automatic bit pair_kind(logic [TOK_W-1:0] tok);
     return tok[0+:TOK_KIND_W] == TK_INJ && tok[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY;
+  endfunction
+
+  function automatic bit verify_kind(logic [TOK_W-1:0] tok);
+    return tok[0+:TOK_KIND_W] == TK_COLRV;
   endfunction
 
   // ==========================================================================
@@ -632,18 +646,30 @@ module tb_ss;
   // repair, update and bubble tokens in that order.
   // An array injection on the bubble port also needs the next slot free of
   // lookups, and once overdue it goes ahead of an overdue update. The slot
-  // after it carries nothing.
+  // after it carries nothing. A read-verified column write from the engine
+  // takes only an empty slot, and when it and a bubble token are both
+  // overdue for one, they take such slots in turn, the engine first.
+  function automatic bit rule_contest(bit lk, bit lk_next);
+    bit pair = pair_kind(sr_tok_bub_data);
+    bit verify = verify_kind(ue_tok_data);
+    bit fit = !lk && !(pair && lk_next);
+    return ue_tok_valid && verify && !lk && m_ue_wait >= UE_WAIT_LIMIT &&
+        sr_tok_bub_valid && fit && !pair && m_bub_wait >= BUB_WAIT_LIMIT;
+  endfunction
+
   function automatic source_t rule_winner(bit lk, bit lk_next);
     bit pair = pair_kind(sr_tok_bub_data);
     bit fit = !lk && !(pair && lk_next);
-    bit ue_due = ue_tok_valid && m_ue_wait >= UE_WAIT_LIMIT;
+    bit ue_fit = !verify_kind(ue_tok_data) || !lk;
+    bit ue_due = ue_tok_valid && ue_fit && m_ue_wait >= UE_WAIT_LIMIT;
     bit bub_due = sr_tok_bub_valid && fit && m_bub_wait >= BUB_WAIT_LIMIT;
     if (!m_run || m_hold) return SRC_NONE;
     if (bub_due && pair) return SRC_BUB;
+    if (rule_contest(lk, lk_next)) return m_turn ? SRC_BUB : SRC_UE;
     if (ue_due) return SRC_UE;
     if (bub_due) return SRC_BUB;
     if (sr_tok_pri_valid) return SRC_PRI;
-    if (ue_tok_valid) return SRC_UE;
+    if (ue_tok_valid && ue_fit) return SRC_UE;
     if (sr_tok_bub_valid && fit) return SRC_BUB;
     return SRC_NONE;
   endfunction
@@ -657,9 +683,14 @@ module tb_ss;
     bit ue_go;
     bit bub_go;
     bit force_next;
+    bit force_pair;
     bit force_allowed;
     bit lk_next;
     bit pair;
+    bit verify;
+    bit contest;
+    bit bub_wants;
+    bit verify_wants;
     lookup_t item;
 
     // lookup handshake
@@ -683,7 +714,9 @@ module tb_ss;
     lk_merge = accepted.exists(cycle - ACCEPT_TO_MERGE);
     lk_next = accepted.exists(cycle - ACCEPT_TO_MERGE + 1);
     pair = pair_kind(sr_tok_bub_data);
+    verify = ue_tok_valid && verify_kind(ue_tok_data);
     winner = rule_winner(lk_merge, lk_next);
+    contest = m_run && !m_hold && rule_contest(lk_merge, lk_next);
     pri_go = sr_tok_pri_valid && sr_tok_pri_ready;
     ue_go = ue_tok_valid && ue_tok_ready;
     bub_go = sr_tok_bub_valid && sr_tok_bub_ready;
@@ -703,6 +736,14 @@ module tb_ss;
       bub_overdue_seen++;
     end
 
+    if (verify && lk_merge && !sr_tok_pri_valid) verify_held++;
+    if (contest) contest_seen++;
+    if (winner == SRC_UE && verify) begin
+      if (lk_merge) fail("read-verified column write granted beside a lookup");
+      if (m_ue_wait >= BUB_WAIT_LIMIT) verify_forced++;
+      else if (m_ue_wait < UE_WAIT_LIMIT) verify_natural++;
+    end
+
     case (winner)
       SRC_PRI: tok_at_entry[cycle+TOK_ENTRY] = sr_tok_pri_data;
       SRC_UE:  tok_at_entry[cycle+TOK_ENTRY] = ue_tok_data;
@@ -714,18 +755,25 @@ module tb_ss;
       default: ;
     endcase
 
-    // Forced bubble after 8 slots of waiting. A single one comes at least 8
-    // cycles after the last start, or 16 after a pair. An array injection
-    // forces two adjacent cycles, 16 after the last start.
-    force_allowed = pair ? (m_force_age + 1 >= PAIR_SPACING) :
-        (m_force_age + 1 >= PAIR_SPACING || (!m_last_pair && m_force_age + 1 >= FORCE_SPACING));
-    force_next = sr_tok_bub_valid && winner != SRC_BUB && m_bub_wait + 1 >= BUB_WAIT_LIMIT &&
-        !m_force_second && force_allowed;
+    // Forced bubble after 8 slots of waiting, for a bubble token or a
+    // read-verified column write. A single one comes at least 8 cycles after
+    // the last start, or 16 after a pair. An array injection forces two
+    // adjacent cycles, 16 after the last start, and while it cannot, a
+    // waiting read-verified write may still force a single one.
+    bub_wants = sr_tok_bub_valid && winner != SRC_BUB && m_bub_wait + 1 >= BUB_WAIT_LIMIT &&
+        !m_force_second;
+    verify_wants = verify && winner != SRC_UE && m_ue_wait + 1 >= BUB_WAIT_LIMIT && !m_force_second;
+    force_pair = bub_wants && pair && m_force_age + 1 >= PAIR_SPACING;
+    force_allowed = m_force_age + 1 >= PAIR_SPACING ||
+        (!m_last_pair && m_force_age + 1 >= FORCE_SPACING);
+    force_next = force_pair || (force_allowed && (verify_wants || (bub_wants && !pair)));
 
     // independent waits
     ue_wait_run = (ue_tok_valid && !ue_go) ? ue_wait_run + 1 : 0;
     bub_wait_run = (sr_tok_bub_valid && !bub_go) ? bub_wait_run + 1 : 0;
-    if (ue_wait_run > ue_wait_worst) ue_wait_worst = ue_wait_run;
+    if (verify) begin
+      if (ue_wait_run > verify_wait_worst) verify_wait_worst = ue_wait_run;
+    end else if (ue_wait_run > ue_wait_worst) ue_wait_worst = ue_wait_run;
     if (bub_wait_run > bub_wait_worst) bub_wait_worst = bub_wait_run;
     // No 8 cycles hold two forced bubbles unless they are adjacent, and no
     // 16 hold three
@@ -754,8 +802,9 @@ module tb_ss;
     m_bub_wait = (sr_tok_bub_valid && winner != SRC_BUB) ? m_bub_wait + 1 : 0;
     m_force_age = force_next ? 0 : m_force_age + 1;
     m_force = force_next || m_force_second;
-    if (force_next) m_last_pair = pair;
-    m_force_second = force_next && pair;
+    if (force_next) m_last_pair = force_pair;
+    m_force_second = force_pair;
+    if (contest) m_turn = !m_turn;
     m_hold = m_run && winner == SRC_BUB && pair;
     m_run = rst_n;
 
@@ -783,6 +832,7 @@ module tb_ss;
     m_last_pair = 1'b0;
     m_hold = 1'b0;
     m_run = 1'b0;
+    m_turn = 1'b0;
     pair_empty_at = -1;
     prev_pick = 1'b0;
     forced_prev = -1000;
@@ -949,6 +999,16 @@ module tb_ss;
     inj_queue.push_back(inj);
   endtask
 
+  function automatic logic [TOK_W-1:0] verify_token(int word);
+    logic [TOK_W-1:0] tok = '0;
+    tok[0+:TOK_KIND_W] = TK_COLRV;
+    tok[TC_PAIR+:PAIR_W] = PAIR_W'($urandom_range(0, PAIRS - 1));
+    tok[TC_ROWEN+:2] = 2'($urandom_range(1, 3));
+    tok[TC_SLOT+:SLOT_W] = SLOT_W'($urandom);
+    tok[TC_WORD+:WORD_W] = WORD_W'(word);
+    return tok;
+  endfunction
+
   // Full lookup load with only directed tokens
   task automatic run_directed(int cycles);
     phase_t ph;
@@ -1058,6 +1118,53 @@ module tb_ss;
   endtask
 
   // ==========================================================================
+  // Read-verified column writes
+  // ==========================================================================
+
+  // A lost record's rewrite sends one read-verified write per word back to
+  // back. Under full lookup load each needs a forced bubble, and a scrub
+  // stream that keeps a bubble token waiting contests the same slots.
+  task automatic test_verify_burst();
+    phase_t ph;
+    int forced_before;
+    int natural_before;
+    int contest_before;
+    int start;
+
+    forced_before  = verify_forced;
+    contest_before = contest_seen;
+    for (int w = 0; w < WORDS; w++) ue_queue.push_back(verify_token(w));
+    start = cycle;
+    run_directed(WORDS * 2 * PAIR_SPACING);
+    if (ue_queue.size() != 0 || ue_tok_valid) fail("read-verified burst not drained");
+    if (verify_forced - forced_before < WORDS - 1) begin
+      fail($sformatf(
+           "burst of %0d read-verified writes under full load took %0d forced slots",
+           WORDS,
+           verify_forced - forced_before
+           ));
+    end
+    $display("verify burst of %0d words: %0d forced, %0d cycles", WORDS,
+             verify_forced - forced_before, cycle - start);
+
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 20, ue_rate: 0, bub_rate: 100};
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < WORDS; w++) ue_queue.push_back(verify_token(w));
+      run_phase("", WORDS * 3 * PAIR_SPACING, ph, 1);
+      if (ue_queue.size() != 0 || ue_tok_valid)
+        fail("read-verified burst beside scrub not drained");
+    end
+    if (contest_seen - contest_before < 8) fail("contested empty slots not exercised");
+
+    // Natural bubbles take the writes without forcing
+    natural_before = verify_natural;
+    ph = '{lk_rate: 50, credit_rate: 100, pri_rate: 0, ue_rate: 0, bub_rate: 0};
+    for (int w = 0; w < WORDS; w++) ue_queue.push_back(verify_token(w));
+    run_phase("", WORDS * 2 * PAIR_SPACING, ph, 0);
+    if (verify_natural == natural_before) fail("no read-verified write took a natural bubble");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -1081,6 +1188,12 @@ module tb_ss;
     ue_overdue_seen = 0;
     bub_overdue_seen = 0;
     bind_beside_lookup = 0;
+    verify_rate = 0;
+    verify_wait_worst = 0;
+    verify_natural = 0;
+    verify_forced = 0;
+    verify_held = 0;
+    contest_seen = 0;
     sec_events_checked = 0;
     ded_events_checked = 0;
     bad_cycles_checked = 0;
@@ -1126,6 +1239,17 @@ module tb_ss;
     ph = '{lk_rate: 0, credit_rate: 100, pri_rate: 30, ue_rate: 30, bub_rate: 50};
     run_phase("idle", 5000, ph, 0);
 
+    // the same mixes with read-verified column writes among the engine's
+    verify_rate = 60;
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 5, ue_rate: 25, bub_rate: 10};
+    run_phase("verify-sat", 20000, ph, 1);
+    ph = '{lk_rate: 100, credit_rate: 100, pri_rate: 60, ue_rate: 50, bub_rate: 20};
+    run_phase("verify-prs", 20000, ph, 1);
+    ph = '{lk_rate: 70, credit_rate: 60, pri_rate: 10, ue_rate: 20, bub_rate: 10};
+    run_phase("verify-crd", 10000, ph, 0);
+    verify_rate = 0;
+    test_verify_burst();
+
     compare_events("random traffic");
     test_bind_single();
     test_bind_ignored();
@@ -1158,7 +1282,13 @@ module tb_ss;
 
     $display("array injections with an empty next slot %0d (%0d natural), forced pairs %0d",
              pairs_checked, pairs_natural, forced_pairs);
+    $display(
+        "read-verified writes: %0d natural, %0d forced, %0d held beside a lookup, %0d contested, worst wait %0d",
+        verify_natural, verify_forced, verify_held, contest_seen, verify_wait_worst);
     if (ue_wait_worst > UE_WAIT_BOUND) fail("update token waited past 6 slots");
+    if (verify_natural < 10 || verify_forced < 10 || verify_held < 10 || contest_seen < 10) begin
+      fail("read-verified column write cases not exercised");
+    end
     if (pairs_checked < 200 || pairs_natural < 20 || forced_pairs < 20) begin
       fail("array injection pairs not exercised");
     end
