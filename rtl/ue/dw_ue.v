@@ -85,6 +85,7 @@ module dw_ue (
 );
 
   `include "dw_acl_defs.vh"
+  `include "dw_ue_defs.vh"
 
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
@@ -272,6 +273,7 @@ module dw_ue (
   wire cp_resend;
   wire [NTOK_W-1:0] cp_ntok;
   wire cp_move;
+  wire cp_erase;
   wire [CPL_MOVES_W-1:0] cp_moves;
   wire [CMD_OP_W-1:0] cp_op;
   wire [7:0] cp_status;
@@ -295,10 +297,6 @@ module dw_ue (
   assign rs_idle = ~ex_busy;
   assign rs_clear = cm_take;
 
-  // Lost records are not rewritten by read-verified column writes in this
-  // build, so no rebuild is ever waiting on the engine
-  assign ue_lost_fixed_valid = 1'b0;
-  assign ue_lost_fixed_row = {ROW_W{1'b0}};
   assign ue_busy = cm_busy | ex_busy | ~tk_idle | cp_busy;
 
   // ==========================================================================
@@ -435,11 +433,14 @@ module dw_ue (
       .sr_lock_req         (sr_lock_req),
       .ue_lock_ack         (ue_lock_ack),
       .ue_cpl_restore      (ue_cpl_restore),
+      .ue_lost_fixed_valid (ue_lost_fixed_valid),
+      .ue_lost_fixed_row   (ue_lost_fixed_row),
       .ss_bind_lost        (ss_bind_lost),
       .cp_load             (cp_load),
       .cp_resend           (cp_resend),
       .cp_ntok             (cp_ntok),
       .cp_move             (cp_move),
+      .cp_erase            (cp_erase),
       .cp_moves            (cp_moves),
       .cp_op               (cp_op),
       .cp_status           (cp_status),
@@ -570,6 +571,7 @@ module dw_ue (
       .cp_resend     (cp_resend),
       .cp_ntok       (cp_ntok),
       .cp_move       (cp_move),
+      .cp_erase      (cp_erase),
       .cp_moves      (cp_moves),
       .cp_op         (cp_op),
       .cp_status     (cp_status),

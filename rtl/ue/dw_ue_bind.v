@@ -37,6 +37,9 @@ module dw_ue_bind (
   localparam integer BIND_CW_W = BIND_W + BIND_CHK_W;
   localparam [BIND_CW_W-1:0] BIND_CW_ONE = 1;
   localparam [FLIGHT_W-1:0] FLIGHT_MAX = {FLIGHT_W{1'b1}};
+  localparam [LOG_ADDR_W-1:0] ENGINE_ADDR_ONE = 1;
+  localparam [LOG_ADDR_W-1:0] BIND_EVENT_BASE =
+      {{(LOG_ADDR_W - AXIL_ADDR_W) {1'b0}}, REG_BIND_BASE} | (ENGINE_ADDR_ONE << ENGINE_ADDR_BIT);
 
   // ==========================================================================
   // Ports
@@ -67,10 +70,10 @@ module dw_ue_bind (
 
   output wire [PAIRS*BIND_W-1:0] ue_bind_state;
   output wire [PAIRS-1:0] ue_bind_lost;
-  output reg ue_bind_err_valid;
-  output reg ue_bind_err_ded;
-  output reg [LOG_SYN_W-1:0] ue_bind_err_syndrome;
-  output reg [LOG_ADDR_W-1:0] ue_bind_err_addr;
+  output wire ue_bind_err_valid;
+  output wire ue_bind_err_ded;
+  output wire [LOG_SYN_W-1:0] ue_bind_err_syndrome;
+  output wire [LOG_ADDR_W-1:0] ue_bind_err_addr;
 
   // ==========================================================================
   // Write and injection
@@ -106,8 +109,8 @@ module dw_ue_bind (
   wire [PAIRS-1:0] bd_source_ok;
   wire [PAIRS-1:0] bd_rebuild;
   reg [PAIRS-1:0] bd_reported_q;
-  reg [PAIRS-1:0] bd_wb;
-  reg [PAIRS-1:0] bd_ded_take;
+  wire [PAIRS-1:0] bd_wb;
+  wire [PAIRS-1:0] bd_ded_take;
 
   genvar p;
   generate
@@ -207,66 +210,41 @@ module dw_ue_bind (
 
   wire [PAIRS-1:0] bd_ded_req;
   wire [PAIRS-1:0] bd_sec_req;
-  wire bd_take;
-  reg bd_pick_found;
-  reg bd_pick_ded;
-  reg [PAIR_W-1:0] bd_pick_pair;
-  integer pair_index;
 
   // One report per cycle, a double-bit error first. The lookup copy reports
   // first, and an error not taken is found again next cycle, because its
   // write-back or rebuild waits for the report.
   assign bd_ded_req = bd_double & ~bd_reported_q & ~bd_touch;
   assign bd_sec_req = bd_single & ~bd_touch;
-  assign bd_take = bd_pick_found & ~ss_bind_pick;
 
-  always @(*) begin
-    bd_pick_found = 1'b0;
-    bd_pick_ded   = 1'b0;
-    bd_pick_pair  = {PAIR_W{1'b0}};
-    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
-      if (bd_sec_req[pair_index]) begin
-        bd_pick_found = 1'b1;
-        bd_pick_pair  = pair_index[PAIR_W-1:0];
-      end
-    end
-    for (pair_index = PAIRS - 1; pair_index >= 0; pair_index = pair_index - 1) begin
-      if (bd_ded_req[pair_index]) begin
-        bd_pick_found = 1'b1;
-        bd_pick_ded   = 1'b1;
-        bd_pick_pair  = pair_index[PAIR_W-1:0];
-      end
-    end
-    bd_wb = {PAIRS{1'b0}};
-    bd_ded_take = {PAIRS{1'b0}};
-    if (bd_take && !bd_pick_ded) bd_wb[bd_pick_pair] = 1'b1;
-    if (bd_take && bd_pick_ded) bd_ded_take[bd_pick_pair] = 1'b1;
-  end
+  // Events carry the BIND offset of the pair with the engine copy bit set
+  dw_secded_pick #(
+      .WORDS    (PAIRS),
+      .INDEX_W  (PAIR_W),
+      .CHECK_W  (BIND_CHK_W),
+      .SYN_W    (LOG_SYN_W),
+      .ADDR_W   (LOG_ADDR_W),
+      .ADDR_BASE(BIND_EVENT_BASE)
+  ) u_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sec_req     (bd_sec_req),
+      .ded_req     (bd_ded_req),
+      .grant       (~ss_bind_pick),
+      .syndrome    (bd_syndrome),
+      .wb_select   (bd_wb),
+      .ded_select  (bd_ded_take),
+      .err_valid   (ue_bind_err_valid),
+      .err_ded     (ue_bind_err_ded),
+      .err_syndrome(ue_bind_err_syndrome),
+      .err_addr    (ue_bind_err_addr)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bd_reported_q <= {PAIRS{1'b0}};
     end else begin
       bd_reported_q <= (bd_reported_q | bd_ded_take) & bd_double & ~bd_touch & ~bd_rebuild;
-    end
-  end
-
-  // Events carry the BIND offset of the pair with the engine copy bit set
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ue_bind_err_valid    <= 1'b0;
-      ue_bind_err_ded      <= 1'b0;
-      ue_bind_err_syndrome <= {LOG_SYN_W{1'b0}};
-      ue_bind_err_addr     <= {LOG_ADDR_W{1'b0}};
-    end else begin
-      ue_bind_err_valid <= bd_take;
-      ue_bind_err_ded <= bd_pick_ded;
-      ue_bind_err_syndrome <= {
-        {(LOG_SYN_W - BIND_CHK_W) {1'b0}}, bd_syndrome[bd_pick_pair*BIND_CHK_W+:BIND_CHK_W]
-      };
-      ue_bind_err_addr <= ({{(LOG_ADDR_W - AXIL_ADDR_W) {1'b0}}, REG_BIND_BASE} |
-                           ({{(LOG_ADDR_W - 1) {1'b0}}, 1'b1} << ENGINE_ADDR_BIT)) +
-          {{(LOG_ADDR_W - PAIR_W - 2) {1'b0}}, bd_pick_pair, 2'b00};
     end
   end
 

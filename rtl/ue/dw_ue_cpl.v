@@ -9,6 +9,7 @@ module dw_ue_cpl (
     cp_resend,
     cp_ntok,
     cp_move,
+    cp_erase,
     cp_moves,
     cp_op,
     cp_status,
@@ -48,6 +49,7 @@ module dw_ue_cpl (
   localparam integer NTOK_W = 5;
   localparam integer NTOK_MOVE_COUNT = WORDS + 2;
   localparam [SEQ_W-1:0] NTOK_MOVE = NTOK_MOVE_COUNT[SEQ_W-1:0];
+  localparam [SEQ_W-1:0] NTOK_ERASE = WORDS[SEQ_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -60,6 +62,7 @@ module dw_ue_cpl (
   input wire cp_resend;
   input wire [NTOK_W-1:0] cp_ntok;
   input wire cp_move;
+  input wire cp_erase;
   input wire [CPL_MOVES_W-1:0] cp_moves;
   input wire [CMD_OP_W-1:0] cp_op;
   input wire [7:0] cp_status;
@@ -110,6 +113,7 @@ module dw_ue_cpl (
     end else begin
       if (cp_load) cp_queued_q <= cp_queued_q + {{(SEQ_W - NTOK_W) {1'b0}}, cp_ntok};
       else if (cp_move) cp_queued_q <= cp_queued_q + NTOK_MOVE;
+      else if (cp_erase) cp_queued_q <= cp_queued_q + NTOK_ERASE;
       else if (cp_resend) cp_queued_q <= cp_queued_q + 1'b1;
       cp_entry_pipe_q <= {cp_entry_pipe_q[TOK_ENTRY_CYCLES-2:0], cp_tok_hs};
       if (cp_entry_pipe_q[TOK_ENTRY_CYCLES-1]) cp_entered_q <= cp_entered_q + 1'b1;

@@ -13,6 +13,7 @@ localparam [2:0] PRG_DELETE = 3'd3;
 localparam [2:0] PRG_ACTION = 3'd4;
 localparam [2:0] PRG_BIND = 3'd5;
 localparam [2:0] PRG_MOVE = 3'd6;
+localparam [2:0] PRG_ERASE = 3'd7;
 
 // Command sequence states
 localparam [4:0] EX_IDLE = 5'd0;
@@ -35,6 +36,9 @@ localparam [4:0] EX_PRED = 5'd16;
 localparam [4:0] EX_PRED_REC = 5'd17;
 localparam [4:0] EX_RS_VAC = 5'd18;
 localparam [4:0] EX_RESEND = 5'd19;
+localparam [4:0] EX_ERASE = 5'd20;
+localparam [4:0] EX_ERASE_WR = 5'd21;
+localparam [4:0] EX_FIXED = 5'd22;
 
 localparam [1:0] PL_OK = 2'd0;
 localparam [1:0] PL_FULL = 2'd1;

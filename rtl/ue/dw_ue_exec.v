@@ -101,6 +101,8 @@ module dw_ue_exec (
     sr_lock_req,
     ue_lock_ack,
     ue_cpl_restore,
+    ue_lost_fixed_valid,
+    ue_lost_fixed_row,
     ss_bind_lost,
     rg_bind_inj_ue,
     rg_inj_addr,
@@ -120,6 +122,7 @@ module dw_ue_exec (
     cp_resend,
     cp_ntok,
     cp_move,
+    cp_erase,
     cp_moves,
     cp_op,
     cp_status,
@@ -147,15 +150,12 @@ module dw_ue_exec (
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
   localparam integer NTOK_W = 5;
-  localparam integer NTOK_RULE_COUNT = WORDS + 2;
-  localparam [NTOK_W-1:0] NTOK_RULE = NTOK_RULE_COUNT[NTOK_W-1:0];
-  localparam [NTOK_W-1:0] NTOK_ONE = 1;
 
   localparam [POS_W-1:0] POS_ONE = 1;
 
-  // Restoration moves owed after each command
-  localparam integer RS_SHARE_W = 2;
-  localparam [RS_SHARE_W-1:0] RS_SHARE = 2'd2;
+  // Restoration moves allowed ahead of a waiting command
+  localparam integer RS_SHARE_W = 4;
+  localparam [RS_SHARE_W-1:0] RS_SHARE = 4'd2;
 
   // ==========================================================================
   // Ports
@@ -209,7 +209,7 @@ module dw_ue_exec (
   output wire pl_excl_en;
   output wire [ROW_W-1:0] pl_excl_row;
   output wire [SLOT_W-1:0] pl_excl_slot;
-  output reg [ROW_W-1:0] pl_bnd_row;
+  output wire [ROW_W-1:0] pl_bnd_row;
   input wire pl_done;
   input wire [1:0] pl_status;
   input wire [ROW_W-1:0] pl_row;
@@ -269,6 +269,8 @@ module dw_ue_exec (
   input wire [ROWS-1:0] sr_lock_req;
   output reg [ROWS-1:0] ue_lock_ack;
   output wire ue_cpl_restore;
+  output wire ue_lost_fixed_valid;
+  output wire [ROW_W-1:0] ue_lost_fixed_row;
   input wire [PAIRS-1:0] ss_bind_lost;
   input wire rg_bind_inj_ue;
   input wire [LOG_ADDR_W-1:0] rg_inj_addr;
@@ -287,22 +289,23 @@ module dw_ue_exec (
 
   output wire cp_load;
   output wire cp_resend;
-  output reg [NTOK_W-1:0] cp_ntok;
+  output wire [NTOK_W-1:0] cp_ntok;
   output wire cp_move;
+  output wire cp_erase;
   output wire [CPL_MOVES_W-1:0] cp_moves;
   output wire [CMD_OP_W-1:0] cp_op;
   output wire [7:0] cp_status;
   output wire [CMD_TAG_W-1:0] cp_tag;
   output wire [CMD_RID_W-1:0] cp_rid;
-  output reg [CPL_POS_W-1:0] cp_pos;
+  output wire [CPL_POS_W-1:0] cp_pos;
   output wire [PRIO_W-1:0] cp_prio;
   output wire [PROF_W-1:0] cp_prof;
   output wire cp_wide;
   output wire [ACT_W-1:0] cp_act;
   output wire [2:0] cp_beats;
-  output reg [DATA_BEATS*BEAT_W-1:0] cp_data;
+  output wire [DATA_BEATS*BEAT_W-1:0] cp_data;
   output wire [15:0] cp_age;
-  output reg [CPL_PRED_W-1:0] cp_pred;
+  output wire [CPL_PRED_W-1:0] cp_pred;
   output wire cp_predv;
   input wire cp_free;
 
@@ -456,6 +459,7 @@ module dw_ue_exec (
   // Record checks on the read data
   wire ex_rd_lost;
   wire ex_rd_valid_state;
+  reg [1:0] ex_lost_q;
 
   assign ex_rd_lost = |(sh_rec_rd_ded & ex_pos_banks);
   assign ex_rd_valid_state =
@@ -601,15 +605,6 @@ module dw_ue_exec (
 
   assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free & ~lk_hold;
 
-  // Lowest row whose bounds are still to refresh
-  integer bnd_index;
-
-  always @(*) begin
-    pl_bnd_row = {ROW_W{1'b0}};
-    for (bnd_index = ROWS - 1; bnd_index >= 0; bnd_index = bnd_index - 1)
-    if (ex_bnd_rows_q[bnd_index]) pl_bnd_row = bnd_index[ROW_W-1:0];
-  end
-
   // ==========================================================================
   // Rebuild lock
   // ==========================================================================
@@ -620,12 +615,34 @@ module dw_ue_exec (
 
   assign lk_hold = (|sr_lock_req) | (|ue_lock_ack);
   assign lk_quiet = tk_idle & (ex_state_q != EX_WRITE) & (ex_state_q != EX_RETIRE) &
-      (ex_state_q != EX_MV_DST) & (ex_state_q != EX_MV_OLD);
+      (ex_state_q != EX_MV_DST) & (ex_state_q != EX_MV_OLD) & (ex_state_q != EX_ERASE_WR);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ue_lock_ack <= {ROWS{1'b0}};
     else ue_lock_ack <= sr_lock_req & (ue_lock_ack | {ROWS{lk_quiet}});
   end
+
+  // ==========================================================================
+  // Lost record rewrite
+  // ==========================================================================
+
+  wire er_issue;
+  wire er_bank;
+
+  dw_ue_rewrite u_rewrite (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ex_state_q         (ex_state_q),
+      .ex_lost_even       (ex_lost_q[0]),
+      .ex_pos_row         (ex_pos_row),
+      .tk_free            (tk_free),
+      .tk_idle            (tk_idle),
+      .lk_hold            (lk_hold),
+      .er_issue           (er_issue),
+      .er_bank            (er_bank),
+      .ue_lost_fixed_valid(ue_lost_fixed_valid),
+      .ue_lost_fixed_row  (ue_lost_fixed_row)
+  );
 
   // ==========================================================================
   // Sequence
@@ -665,16 +682,16 @@ module dw_ue_exec (
   end
 
   // Restoration takes the engine between commands while idle, and ahead of
-  // a waiting command while it is owed moves
-  reg  [RS_SHARE_W-1:0] rs_owed_q;
+  // a waiting command until it has made its share since the last command
+  reg [RS_SHARE_W-1:0] rs_used_q;
   wire [RS_SHARE_W-1:0] rs_share;
+  wire rs_ahead;
 
   assign rs_share = RS_SHARE;
 
-  assign rs_take = (ex_state_q == EX_IDLE) & ~bd_take & rs_req &
-      (~cm_valid | (rs_owed_q != {RS_SHARE_W{1'b0}}));
-  assign cm_take = (ex_state_q == EX_IDLE) & cm_valid & ~bd_take & ~rs_take &
-      ~(rs_want & (rs_owed_q != {RS_SHARE_W{1'b0}}));
+  assign rs_ahead = (rs_used_q < rs_share);
+  assign rs_take = (ex_state_q == EX_IDLE) & ~bd_take & rs_req & (~cm_valid | rs_ahead);
+  assign cm_take = (ex_state_q == EX_IDLE) & cm_valid & ~bd_take & ~rs_take & ~(rs_want & rs_ahead);
   assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_free & ~lk_hold;
   assign ex_busy = (ex_state_q != EX_IDLE) & ~ex_restore_q;
   assign rs_done = (ex_state_q == EX_MV_OLD) & ex_restore_q;
@@ -693,6 +710,7 @@ module dw_ue_exec (
       ex_value_q <= {(2 * KEY_BITS) {1'b0}};
       ex_mask_q <= {(2 * KEY_BITS) {1'b0}};
       ex_live_q <= 1'b0;
+      ex_lost_q <= 2'b00;
       ex_tgt_row_q <= {ROW_W{1'b0}};
       ex_tgt_slot_q <= {SLOT_W{1'b0}};
       ex_tgt_value_q <= {(2 * KEY_BITS) {1'b0}};
@@ -705,7 +723,7 @@ module dw_ue_exec (
       ex_pred_q <= {RID_W{1'b0}};
       ex_pred_row_q <= {ROW_W{1'b0}};
       ex_pred_slot_q <= {SLOT_W{1'b0}};
-      rs_owed_q <= {RS_SHARE_W{1'b0}};
+      rs_used_q <= {RS_SHARE_W{1'b0}};
       ex_resend_q <= 1'b0;
     end else begin
       ex_first_q <= 1'b0;
@@ -723,7 +741,7 @@ module dw_ue_exec (
             ex_restore_q <= 1'b1;
             ex_prog_q <= PRG_NONE;
             ex_bnd_rows_q <= {ROWS{1'b0}};
-            if (rs_owed_q != {RS_SHARE_W{1'b0}}) rs_owed_q <= rs_owed_q - 1'b1;
+            if (rs_used_q != {RS_SHARE_W{1'b1}}) rs_used_q <= rs_used_q + 1'b1;
             ex_state_q <= EX_RS_VAC;
             ex_first_q <= 1'b1;
           end else if (cm_take) begin
@@ -732,9 +750,10 @@ module dw_ue_exec (
             ex_chain_q <= 1'b0;
             ex_predv_q <= 1'b0;
             ex_pred_q <= {RID_W{1'b0}};
-            rs_owed_q <= rs_share;
+            rs_used_q <= {RS_SHARE_W{1'b0}};
             ex_status_q <= ST_OK;
             ex_prog_q <= PRG_NONE;
+            ex_lost_q <= 2'b00;
             ex_bnd_rows_q <= {ROWS{1'b0}};
             ex_state_q <= EX_DECODE;
             ex_first_q <= 1'b1;
@@ -790,6 +809,7 @@ module dw_ue_exec (
             ex_value_q <= sh_rec_rd_value;
             ex_mask_q  <= sh_rec_rd_mask;
             ex_live_q  <= ~ex_rd_lost & ex_rd_valid_state;
+            ex_lost_q  <= sh_rec_rd_ded & ex_pos_banks;
             if (ex_is_modify && (ex_prof_q != ex_pos_prof)) begin
               ex_status_q <= ST_MALFORMED;
               ex_state_q  <= EX_ISSUE;
@@ -948,10 +968,14 @@ module dw_ue_exec (
           end
         end
 
+        // A move inside one row keeps that row's first and last rule, so only
+        // a move from one row to the next needs its bounds refreshed
         EX_MV_DST: begin
           ex_first_q <= 1'b1;
-          ex_bnd_rows_q[mv_cur_row_q] <= 1'b1;
-          ex_bnd_rows_q[mv_src_row] <= 1'b1;
+          if (mv_cur_row_q != mv_src_row) begin
+            ex_bnd_rows_q[mv_cur_row_q] <= 1'b1;
+            ex_bnd_rows_q[mv_src_row]   <= 1'b1;
+          end
           if (ex_is_modify && (ex_pos_q == {mv_src_row, mv_src_slot}))
             ex_pos_q <= {mv_cur_row_q, mv_cur_slot_q};
           ex_state_q <= EX_MV_OLD;
@@ -1004,7 +1028,7 @@ module dw_ue_exec (
             ex_state_q <= EX_IDLE;
           end else if (ex_prog_q == PRG_DELETE) begin
             ex_bnd_rows_q[ex_pos_row] <= 1'b1;
-            ex_state_q <= EX_BOUND;
+            ex_state_q <= (|ex_lost_q) ? EX_ERASE : EX_BOUND;
           end else begin
             ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
             ex_state_q <= EX_BOUND;
@@ -1015,7 +1039,27 @@ module dw_ue_exec (
         EX_RETIRE: begin
           ex_first_q <= 1'b1;
           ex_bnd_rows_q[ex_pos_row] <= 1'b1;
-          ex_state_q <= EX_BOUND;
+          ex_state_q <= (|ex_lost_q) ? EX_ERASE : EX_BOUND;
+        end
+
+        // Lost record rewrite: clear the old slot's columns, write an empty
+        // record, then tell the rebuild engine once the tokens have entered
+        EX_ERASE: begin
+          if (er_issue) ex_state_q <= EX_ERASE_WR;
+        end
+
+        EX_ERASE_WR: begin
+          ex_state_q <= EX_FIXED;
+        end
+
+        EX_FIXED: begin
+          if (tk_idle) begin
+            ex_lost_q[er_bank] <= 1'b0;
+            if (ex_lost_q != 2'b11) begin
+              ex_first_q <= 1'b1;
+              ex_state_q <= EX_BOUND;
+            end
+          end
         end
 
         // Bounds of every row written, one row at a time
@@ -1095,100 +1139,116 @@ module dw_ue_exec (
   );
 
   // ==========================================================================
-  // Placement and bounds requests
+  // Token program, completion and placement requests
   // ==========================================================================
 
-  assign pl_start = ex_first_q & ((ex_state_q == EX_PLACE) |
-                                  ((ex_state_q == EX_BOUND) & (|ex_bnd_rows_q)));
-  assign pl_bounds = (ex_state_q != EX_PLACE);
-  assign pl_prio = ex_prio_q;
-  assign pl_excl_en = ex_is_modify;
-  assign pl_excl_row = ex_pos_row;
-  assign pl_excl_slot = ex_pos_slot;
-  assign pd_start = ex_first_q & (ex_state_q == EX_PRED);
-  assign pd_row = ex_pred_row_q;
-  assign pd_slot = ex_pred_slot_q;
-
-  // ==========================================================================
-  // Token program
-  // ==========================================================================
-
-  // A move writes the rule at the current chain position and clears it at
-  // the next one
-  assign tk_start = ex_issue | mv_issue | bd_issue;
-  assign tk_prog = mv_issue ? PRG_MOVE : ex_prog_q;
-  assign tk_row = mv_issue ? mv_cur_row_q : ((ex_prog_q == PRG_ACTION) ? ex_pos_row : ex_tgt_row_q);
-  assign tk_slot = mv_issue ? mv_cur_slot_q :
-      ((ex_prog_q == PRG_ACTION) ? ex_pos_slot : ex_tgt_slot_q);
-  assign tk_wide = (ex_write_rule | mv_issue) ? ex_wide_q : ex_pos_wide;
-  assign tk_old_row = mv_issue ? mv_src_row : ex_pos_row;
-  assign tk_old_slot = mv_issue ? mv_src_slot : ex_pos_slot;
-  assign tk_act = mv_issue ? mv_meta[SH_ACT_LSB+:ACT_W] : ex_act_q;
-  assign tk_rid = mv_issue ? mv_meta[SH_RID_LSB+:RID_W] : ex_rid;
-  assign tk_rowen = mv_issue ? mv_cur_banks : ex_tgt_banks;
-  assign tk_new_value = mv_issue ? mv_new_value : ex_new_value;
-  assign tk_new_mask = mv_issue ? mv_new_mask : ex_new_mask;
-  assign tk_old_state = ex_tgt_state_q;
-  assign tk_old_value = ex_tgt_value_q;
-  assign tk_old_mask = ex_tgt_mask_q;
-  assign tk_bind_pair = ex_pair;
-  assign tk_bind_bound = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_BOUND] : ~ex_unbind_q;
-  assign tk_bind_prof = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_PROF_LSB+:PROF_W] :
-      (ex_unbind_q ? {PROF_W{1'b0}} : ex_prof_q);
-  assign tk_bind_wide = ex_resend_q ? ue_bind_state[ex_pair*BIND_W+BD_WIDE] :
-      (~ex_unbind_q & ex_prof_wide);
-
-  // ==========================================================================
-  // Completion
-  // ==========================================================================
-
-  wire ex_read_ok;
-
-  assign ex_read_ok = ex_is_read & (ex_status_q == ST_OK);
-  assign cp_load = ex_issue;
-  assign cp_move = mv_issue;
-  assign cp_moves = mv_done_q;
-  assign cp_op = ex_op_q;
-  assign cp_status = ex_status_q;
-  assign cp_tag = ex_tag_q;
-  assign cp_rid = ex_rid_q;
-  assign cp_prio = ex_read_ok ? ex_pos_prio : {PRIO_W{1'b0}};
-  assign cp_prof = ex_read_ok ? ex_pos_prof : {PROF_W{1'b0}};
-  assign cp_wide = ex_read_ok & ex_pos_wide;
-  assign cp_act = ex_read_ok ? ex_pos_act : {ACT_W{1'b0}};
-  assign cp_beats = ex_read_ok ? (ex_pos_wide ? 3'd5 : 3'd3) : 3'd1;
-  assign cp_age = ex_age_q;
-  assign cp_predv = ex_write_rule & ex_predv_q & (ex_status_q == ST_OK);
-
-  always @(*) begin
-    case (ex_prog_q)
-      PRG_INSERT, PRG_MODIFY: cp_ntok = NTOK_RULE;
-      PRG_NONE: cp_ntok = {NTOK_W{1'b0}};
-      default: cp_ntok = NTOK_ONE;
-    endcase
-
-    cp_pred = {CPL_PRED_W{1'b0}};
-    if (cp_predv) cp_pred[RID_W-1:0] = ex_pred_q;
-
-    cp_pos = {CPL_POS_W{1'b0}};
-    if (ex_write_rule) cp_pos[POS_W-1:0] = {ex_tgt_row_q, ex_tgt_slot_q};
-    else if (ex_read_ok || (ex_prog_q == PRG_ACTION)) cp_pos[POS_W-1:0] = ex_pos_q;
-
-    // Read data: the value with its wildcard bits cleared, then the mask
-    cp_data = {(DATA_BEATS * BEAT_W) {1'b0}};
-    if (ex_read_ok) begin
-      if (ex_pos_wide) begin
-        cp_data[0*BEAT_W+:KEY_BITS] = ex_value_q[0+:KEY_BITS] & ex_mask_q[0+:KEY_BITS];
-        cp_data[1*BEAT_W+:KEY_BITS] = ex_value_q[KEY_BITS+:KEY_BITS] &
-            ex_mask_q[KEY_BITS+:KEY_BITS];
-        cp_data[2*BEAT_W+:KEY_BITS] = ex_mask_q[0+:KEY_BITS];
-        cp_data[3*BEAT_W+:KEY_BITS] = ex_mask_q[KEY_BITS+:KEY_BITS];
-      end else begin
-        cp_data[0*BEAT_W+:KEY_BITS] = ex_value_q[ex_pos_row[0]*KEY_BITS+:KEY_BITS] &
-            ex_mask_q[ex_pos_row[0]*KEY_BITS+:KEY_BITS];
-        cp_data[1*BEAT_W+:KEY_BITS] = ex_mask_q[ex_pos_row[0]*KEY_BITS+:KEY_BITS];
-      end
-    end
-  end
+  dw_ue_issue u_issue (
+      .ex_state_q    (ex_state_q),
+      .ex_first_q    (ex_first_q),
+      .ex_prog_q     (ex_prog_q),
+      .ex_status_q   (ex_status_q),
+      .ex_write_rule (ex_write_rule),
+      .ex_bnd_rows_q (ex_bnd_rows_q),
+      .ex_op_q       (ex_op_q),
+      .ex_tag_q      (ex_tag_q),
+      .ex_rid_q      (ex_rid_q),
+      .ex_rid        (ex_rid),
+      .ex_prof_q     (ex_prof_q),
+      .ex_wide_q     (ex_wide_q),
+      .ex_unbind_q   (ex_unbind_q),
+      .ex_prio_q     (ex_prio_q),
+      .ex_act_q      (ex_act_q),
+      .ex_age_q      (ex_age_q),
+      .ex_is_modify  (ex_is_modify),
+      .ex_is_read    (ex_is_read),
+      .ex_pair       (ex_pair),
+      .ex_prof_wide  (ex_prof_wide),
+      .ex_new_value  (ex_new_value),
+      .ex_new_mask   (ex_new_mask),
+      .ex_pos_q      (ex_pos_q),
+      .ex_pos_row    (ex_pos_row),
+      .ex_pos_slot   (ex_pos_slot),
+      .ex_pos_wide   (ex_pos_wide),
+      .ex_pos_prof   (ex_pos_prof),
+      .ex_pos_banks  (ex_pos_banks),
+      .ex_pos_prio   (ex_pos_prio),
+      .ex_pos_act    (ex_pos_act),
+      .ex_value_q    (ex_value_q),
+      .ex_mask_q     (ex_mask_q),
+      .ex_tgt_row_q  (ex_tgt_row_q),
+      .ex_tgt_slot_q (ex_tgt_slot_q),
+      .ex_tgt_banks  (ex_tgt_banks),
+      .ex_tgt_state_q(ex_tgt_state_q),
+      .ex_tgt_value_q(ex_tgt_value_q),
+      .ex_tgt_mask_q (ex_tgt_mask_q),
+      .ex_pred_row_q (ex_pred_row_q),
+      .ex_pred_slot_q(ex_pred_slot_q),
+      .ex_predv_q    (ex_predv_q),
+      .ex_pred_q     (ex_pred_q),
+      .ex_resend_q   (ex_resend_q),
+      .ue_bind_state (ue_bind_state),
+      .ex_issue      (ex_issue),
+      .mv_issue      (mv_issue),
+      .bd_issue      (bd_issue),
+      .er_issue      (er_issue),
+      .mv_cur_row_q  (mv_cur_row_q),
+      .mv_cur_slot_q (mv_cur_slot_q),
+      .mv_cur_banks  (mv_cur_banks),
+      .mv_src_row    (mv_src_row),
+      .mv_src_slot   (mv_src_slot),
+      .mv_act        (mv_meta[SH_ACT_LSB+:ACT_W]),
+      .mv_rid        (mv_meta[SH_RID_LSB+:RID_W]),
+      .mv_new_value  (mv_new_value),
+      .mv_new_mask   (mv_new_mask),
+      .mv_done_q     (mv_done_q),
+      .pl_start      (pl_start),
+      .pl_bounds     (pl_bounds),
+      .pl_prio       (pl_prio),
+      .pl_excl_en    (pl_excl_en),
+      .pl_excl_row   (pl_excl_row),
+      .pl_excl_slot  (pl_excl_slot),
+      .pl_bnd_row    (pl_bnd_row),
+      .pd_start      (pd_start),
+      .pd_row        (pd_row),
+      .pd_slot       (pd_slot),
+      .tk_start      (tk_start),
+      .tk_prog       (tk_prog),
+      .tk_row        (tk_row),
+      .tk_slot       (tk_slot),
+      .tk_wide       (tk_wide),
+      .tk_old_row    (tk_old_row),
+      .tk_old_slot   (tk_old_slot),
+      .tk_act        (tk_act),
+      .tk_rid        (tk_rid),
+      .tk_rowen      (tk_rowen),
+      .tk_new_value  (tk_new_value),
+      .tk_new_mask   (tk_new_mask),
+      .tk_old_state  (tk_old_state),
+      .tk_old_value  (tk_old_value),
+      .tk_old_mask   (tk_old_mask),
+      .tk_bind_pair  (tk_bind_pair),
+      .tk_bind_bound (tk_bind_bound),
+      .tk_bind_prof  (tk_bind_prof),
+      .tk_bind_wide  (tk_bind_wide),
+      .cp_load       (cp_load),
+      .cp_ntok       (cp_ntok),
+      .cp_move       (cp_move),
+      .cp_erase      (cp_erase),
+      .cp_moves      (cp_moves),
+      .cp_op         (cp_op),
+      .cp_status     (cp_status),
+      .cp_tag        (cp_tag),
+      .cp_rid        (cp_rid),
+      .cp_pos        (cp_pos),
+      .cp_prio       (cp_prio),
+      .cp_prof       (cp_prof),
+      .cp_wide       (cp_wide),
+      .cp_act        (cp_act),
+      .cp_beats      (cp_beats),
+      .cp_data       (cp_data),
+      .cp_age        (cp_age),
+      .cp_pred       (cp_pred),
+      .cp_predv      (cp_predv)
+  );
 
 endmodule

@@ -159,6 +159,11 @@ module dw_ue_rst (
   reg [BLK_W-1:0] rs_hi_q;
   reg [BLK_W-1:0] rs_donor_q;
 
+  // A side whose walk met a lost record or a damaged vacancy is not used
+  // again for this target
+  reg rs_lo_bad_q;
+  reg rs_hi_bad_q;
+
   // Target: the lowest full block not yet found impossible
   wire [NBLK-1:0] rs_cand;
   wire rs_cand_any;
@@ -216,6 +221,56 @@ module dw_ue_rst (
       .any  (rs_hi_any),
       .index(rs_hi_index)
   );
+
+  // Reach of each side's donor, the positions between its vacancy nearest
+  // the target and the target. Donors at equal block distances differ by
+  // where their vacancies lie.
+  localparam integer REACH_W = BLK_W + BLOCK_SH + 1;
+  localparam [BLK_W-1:0] BLK_ONE = 1;
+
+  wire [BLOCK-1:0] rs_lo_free;
+  wire [BLOCK-1:0] rs_lo_free_rev;
+  wire [BLOCK-1:0] rs_hi_free;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rs_lo_vac_any;
+  wire rs_hi_vac_any;
+  /* verilator lint_restore */
+  wire [BLOCK_SH_W-1:0] rs_lo_above;
+  wire [BLOCK_SH_W-1:0] rs_hi_below;
+  wire [REACH_W-1:0] rs_lo_reach;
+  wire [REACH_W-1:0] rs_hi_reach;
+
+  assign rs_lo_free = ~sh_occ_bits[rs_lo_q*BLOCK+:BLOCK];
+  assign rs_hi_free = ~sh_occ_bits[rs_hi_q*BLOCK+:BLOCK];
+
+  genvar lo_index;
+  generate
+    for (lo_index = 0; lo_index < BLOCK; lo_index = lo_index + 1) begin : g_lo_rev
+      assign rs_lo_free_rev[lo_index] = rs_lo_free[BLOCK-1-lo_index];
+    end
+  endgenerate
+
+  dw_ue_penc #(
+      .WIDTH(BLOCK)
+  ) u_enc_lo_vac (
+      .bits (rs_lo_free_rev),
+      .any  (rs_lo_vac_any),
+      .index(rs_lo_above)
+  );
+
+  dw_ue_penc #(
+      .WIDTH(BLOCK)
+  ) u_enc_hi_vac (
+      .bits (rs_hi_free),
+      .any  (rs_hi_vac_any),
+      .index(rs_hi_below)
+  );
+
+  assign rs_lo_reach = ({{(REACH_W - BLK_W) {1'b0}}, rs_target_q - rs_lo_q - BLK_ONE} << BLOCK_SH) +
+      {{(REACH_W - BLOCK_SH_W) {1'b0}}, rs_lo_above};
+  assign rs_hi_reach = ({{(REACH_W - BLK_W) {1'b0}}, rs_hi_q - rs_target_q - BLK_ONE} << BLOCK_SH) +
+      {{(REACH_W - BLOCK_SH_W) {1'b0}}, rs_hi_below};
 
   // Vacancy of the donor block nearest the target
   wire [BLOCK-1:0] rs_donor_free;
@@ -292,6 +347,8 @@ module dw_ue_rst (
   wire rs_dst_held;
   wire rs_src_held;
   wire rs_pick_lo;
+  wire rs_lo_ok;
+  wire rs_hi_ok;
 
   // The profile's rows are taken afresh at every step, because a pair bound
   // to it since the chain began can hold rules the chain must not pass
@@ -299,8 +356,9 @@ module dw_ue_rst (
   assign rs_target_full = rs_full[rs_target_q];
   assign rs_dst_held = sh_occ_bits[{rs_dst_row, rs_dst_slot}] | ~rs_live_rows[rs_dst_row];
   assign rs_src_held = sh_occ_bits[{rs_src_row, rs_src_slot}];
-  assign rs_pick_lo = rs_lo_any_q &
-      (~rs_hi_any_q | ((rs_target_q - rs_lo_q) <= (rs_hi_q - rs_target_q)));
+  assign rs_lo_ok = rs_lo_any_q & ~rs_lo_bad_q;
+  assign rs_hi_ok = rs_hi_any_q & ~rs_hi_bad_q;
+  assign rs_pick_lo = rs_lo_ok & (~rs_hi_ok | (rs_lo_reach <= rs_hi_reach));
   assign rs_req = (rs_state_q == RS_REQ) & rs_idle;
   assign rs_want = (rs_state_q != RS_PICK) | rs_cand_any;
 
@@ -319,6 +377,8 @@ module dw_ue_rst (
       rs_hi_any_q <= 1'b0;
       rs_hi_q <= {BLK_W{1'b0}};
       rs_donor_q <= {BLK_W{1'b0}};
+      rs_lo_bad_q <= 1'b0;
+      rs_hi_bad_q <= 1'b0;
       rs_prof <= {PROF_W{1'b0}};
       rs_wide <= 1'b0;
       rs_side <= 1'b0;
@@ -333,6 +393,8 @@ module dw_ue_rst (
         RS_PICK: begin
           if (rs_cand_any && rs_idle) begin
             rs_target_q <= rs_cand_index;
+            rs_lo_bad_q <= 1'b0;
+            rs_hi_bad_q <= 1'b0;
             rs_prof <= rs_row_prof[block_row(rs_cand_index)*PROF_W+:PROF_W];
             rs_wide <= ue_bind_state[pair_of(block_row(rs_cand_index))*BIND_W+BD_WIDE];
             rs_state_q <= RS_DONOR;
@@ -354,7 +416,7 @@ module dw_ue_rst (
 
         // The profile's fill leaves no block to take from
         RS_VAC: begin
-          if (!rs_lo_any_q && !rs_hi_any_q) begin
+          if (!rs_lo_ok && !rs_hi_ok) begin
             rs_tried_q[rs_target_q] <= 1'b1;
             rs_state_q <= RS_PICK;
           end else begin
@@ -398,8 +460,9 @@ module dw_ue_rst (
             rs_dst_slot <= rs_src_slot;
             rs_state_q  <= RS_CHECK;
           end else if (rs_fail) begin
-            rs_tried_q[rs_target_q] <= 1'b1;
-            rs_state_q <= RS_PICK;
+            if (rs_side) rs_hi_bad_q <= 1'b1;
+            else rs_lo_bad_q <= 1'b1;
+            rs_state_q <= RS_DONOR;
           end
         end
 

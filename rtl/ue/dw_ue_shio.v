@@ -260,6 +260,18 @@ module dw_ue_shio (
         end
       end
 
+      // Rewritten lost record: empty, with the zero bits its slot now holds
+      EX_ERASE_WR: begin
+        ue_sh_rec_en = ex_pos_banks;
+        ue_sh_rec_key_we = ex_pos_banks;
+        ue_sh_rec_meta_we = ex_pos_banks;
+        ue_sh_rec_value = {(2 * KEY_BITS) {1'b0}};
+        ue_sh_rec_mask = {(2 * KEY_BITS) {1'b0}};
+        ue_sh_rec_meta = {(2 * SH_META_W) {1'b0}};
+        ue_sh_rec_meta[SH_STATE_LSB+:SH_STATE_W] = SH_EMPTY;
+        ue_sh_rec_meta[SH_META_W+SH_STATE_LSB+:SH_STATE_W] = SH_EMPTY;
+      end
+
       EX_RETIRE: begin
         ue_sh_rec_en = ex_pos_banks & {2{ex_live_q}};
         ue_sh_rec_meta_we = ex_pos_banks & {2{ex_live_q}};

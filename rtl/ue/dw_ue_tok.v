@@ -37,6 +37,8 @@ module dw_ue_tok (
   localparam integer STEP_W = $clog2(WORDS + 2);
   localparam integer STEP_VALID_INDEX = WORDS + 1;
   localparam [STEP_W-1:0] STEP_VALID = STEP_VALID_INDEX[STEP_W-1:0];
+  localparam [STEP_W-1:0] STEP_LAST_WORD = WORDS[STEP_W-1:0];
+  localparam [STEP_W-1:0] STEP_FIRST_WORD = 1;
 
   // ==========================================================================
   // Ports
@@ -98,11 +100,16 @@ module dw_ue_tok (
   reg tk_bind_wide_q;
 
   wire tk_advance;
-  wire tk_last;
+  reg tk_last;
 
   assign tk_advance = tk_active_q & (~ue_tok_valid | ue_tok_ready);
-  assign tk_last = ((tk_prog_q == PRG_INSERT) || (tk_prog_q == PRG_MODIFY) ||
-                    (tk_prog_q == PRG_MOVE)) ? (tk_step_q == STEP_VALID) : 1'b1;
+  always @(*) begin
+    case (tk_prog_q)
+      PRG_INSERT, PRG_MODIFY, PRG_MOVE: tk_last = (tk_step_q == STEP_VALID);
+      PRG_ERASE: tk_last = (tk_step_q == STEP_LAST_WORD);
+      default: tk_last = 1'b1;
+    endcase
+  end
   assign tk_idle = ~tk_active_q & ~ue_tok_valid;
 
   // A new program may load in the cycle the last token of the current one
@@ -197,6 +204,17 @@ module dw_ue_tok (
         end
       end
 
+      // A lost record leaves the slot's old bits unknown, so each word is
+      // cleared by a read-verified write, which takes its flip from the
+      // corrected bit it reads
+      PRG_ERASE: begin
+        tk_next[TOK_KIND_W-1:0] = TK_COLRV;
+        tk_next[TC_PAIR+:PAIR_W] = pair_of(tk_row_q);
+        tk_next[TC_ROWEN+:2] = tk_rowen_q;
+        tk_next[TC_SLOT+:SLOT_W] = tk_slot_q;
+        tk_next[TC_WORD+:WORD_W] = tk_word;
+      end
+
       PRG_DELETE: begin
         tk_next[TOK_KIND_W-1:0] = TK_VALID;
         tk_next[TV_CLR_EN] = 1'b1;
@@ -240,7 +258,7 @@ module dw_ue_tok (
       if (tk_start) begin
         tk_active_q <= (tk_prog != PRG_NONE);
         tk_prog_q   <= tk_prog;
-        tk_step_q   <= {STEP_W{1'b0}};
+        tk_step_q   <= (tk_prog == PRG_ERASE) ? STEP_FIRST_WORD : {STEP_W{1'b0}};
       end else if (tk_advance) begin
         tk_step_q <= tk_step_q + 1'b1;
         if (tk_last) tk_active_q <= 1'b0;

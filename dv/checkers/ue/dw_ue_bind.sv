@@ -66,3 +66,26 @@ bind dw_ue_chain dw_ue_chain_chk #(
     .sh_rec_rd_valid(sh_rec_rd_valid),
     .sc_out_q       (sc_out_q)
 );
+
+bind dw_ue dw_ue_lost_chk #(
+    .Rows (ROWS),
+    .TokW (TOK_W),
+    .AddrW(SH_ADDR_W),
+    .SlotW(SLOT_W),
+    .RowW (ROW_W),
+    .MetaW(SH_META_W)
+) u_lost_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .ue_tok_valid       (ue_tok_valid),
+    .ue_tok_ready       (ue_tok_ready),
+    .ue_tok_data        (ue_tok_data),
+    .ue_lock_ack        (ue_lock_ack),
+    .ue_sh_rec_en       (ue_sh_rec_en),
+    .ue_sh_rec_key_we   (ue_sh_rec_key_we),
+    .ue_sh_rec_meta_we  (ue_sh_rec_meta_we),
+    .ue_sh_rec_addr     (ue_sh_rec_addr),
+    .ue_sh_rec_meta     (ue_sh_rec_meta),
+    .ue_lost_fixed_valid(ue_lost_fixed_valid),
+    .ue_lost_fixed_row  (ue_lost_fixed_row)
+);

@@ -38,7 +38,7 @@ module dw_ue_lock_chk #(
     int pair;
     case (tok[TOK_KIND_W-1:0])
       TK_ACT:  rows[int'(tok[TA_POS+:POS_W])/SLOTS] = 1'b1;
-      TK_COL: begin
+      TK_COL, TK_COLRV: begin
         pair = int'(tok[TC_PAIR+:PAIR_W]);
         if (tok[TC_ROWEN]) rows[2*pair] = 1'b1;
         if (tok[TC_ROWEN+1]) rows[2*pair+1] = 1'b1;

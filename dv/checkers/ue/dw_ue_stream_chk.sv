@@ -71,6 +71,12 @@ module dw_ue_stream_chk #(
   // AXI4-Stream stability
   // --------------------------------------------------------------------------
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_stall_q |-> s_cmd_tvalid && s_cmd_tdata == cmd_data_q && s_cmd_tlast == cmd_last_q)
@@ -91,7 +97,7 @@ module dw_ue_stream_chk #(
   else $error("command accepted before init done");
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_cmd_tready && !m_cpl_tvalid && !ue_tok_valid)
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !s_cmd_tready && !m_cpl_tvalid && !ue_tok_valid)
   else $error("update engine handshake active in reset");
 
   // --------------------------------------------------------------------------

@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_verilog -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v
+read_verilog -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_secded_pick.v
 read_verilog -DDW_ACL_CFG_PROOF gold.v
 rename dw_ss gold
 read_verilog -DDW_ACL_CFG_PROOF mutant.v
@@ -23,6 +23,7 @@ mutant.v ../../../rtl/ss/dw_ss.v
 m22.sv
 ../../../rtl/common/dw_secded_enc.v
 ../../../rtl/common/dw_secded_dec.v
+../../../rtl/common/dw_secded_pick.v
 ../../../rtl/include/dw_acl_defs.vh
 ../../../rtl/include/dw_acl_cfg_proof.vh
 ../../../rtl/include/dw_acl_cfg_small.vh

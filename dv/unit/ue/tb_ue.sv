@@ -338,6 +338,13 @@ module tb_ue;
   // Tables as the tokens have built them
   int tok_ready_pct = 70;
   bit tok_gap_check = 1'b0;
+  int erase_rows[$];
+  int lost_fixed_seen = 0;
+  int lost_wide[3];
+  int lost_narrow[2];
+  int erase_delete = 0;
+  int erase_modify = 0;
+  int erase_locked = 0;
   longint tok_prev_hs = -10;
   int tok_left = 0;
   bit arr[ROWS][STAGES][WORDS][SLOTS];
@@ -370,14 +377,22 @@ module tb_ue;
   int restore_pulses = 0;
   int either_refused = 0;
 
-  // Expected tokens of the program in flight and the completions, in order
+  // Expected tokens of the program in flight and the completions, in order.
+  // The valid swap that ends a move is marked, for the move statistics.
   logic [TOK_W-1:0] exp_tok[$];
   int exp_tok_cmd[$];
+  bit exp_tok_move[$];
   int exp_cpl_cmd[$];
   int cmd_count = 0;
   longint cmd_first_hs[int];
   int cmd_rid[int];
   longint tok_last_hs[int];
+
+  function automatic void expect_tok(logic [TOK_W-1:0] t, int tag, bit move = 1'b0);
+    exp_tok.push_back(t);
+    exp_tok_cmd.push_back(tag);
+    exp_tok_move.push_back(move);
+  endfunction
 
   function automatic void model_reset();
     for (int p = 0; p < POSITIONS; p++) begin
@@ -631,9 +646,50 @@ module tb_ue;
           end
         end
       end
-      exp_tok.push_back(t);
-      exp_tok_cmd.push_back(cmd);
+      expect_tok(t, cmd);
     end
+  endfunction
+
+  // Rewrite of a lost record: the old slot's words cleared by read-verified
+  // column writes, then the records of the rule's rows written empty. The
+  // command's completion does not wait for these tokens, so they carry a tag
+  // above every command number.
+  localparam int EraseTag = 1 << 30;
+
+  // Moves made while no program is awaited are restoration moves of no command
+  localparam int RestoreTag = 1 << 29;
+
+  function automatic void push_erase(int pos, bit wide, int cmd);
+    int row = pos / SLOTS;
+    int slot = pos % SLOTS;
+    int pair = row / 2;
+    logic [1:0] rowen = wide ? 2'b11 : (row % 2 == 1 ? 2'b10 : 2'b01);
+    if (cmds[cmd].c.op == OP_DELETE) erase_delete++;
+    else erase_modify++;
+    for (int w = 0; w < n_words; w++) begin
+      logic [TOK_W-1:0] t;
+      t = '0;
+      t[TOK_KIND_W-1:0] = TK_COLRV;
+      t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
+      t[TC_ROWEN+:2] = rowen;
+      t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
+      t[TC_WORD+:WORD_W] = WORD_W'(w);
+      expect_tok(t, EraseTag + cmd);
+    end
+    for (int q = 0; q < 2; q++) begin
+      if (rowen[q]) begin
+        int p = (2 * pair + q) * SLOTS + slot;
+        if (rec[p].lost) erase_rows.push_back(2 * pair + q);
+        rec[p].state = SH_EMPTY;
+        rec[p].lost  = 1'b0;
+        rec[p].value = '0;
+        rec[p].mask  = '0;
+      end
+    end
+  endfunction
+
+  function automatic bit record_lost(int pos);
+    return rec[pos].lost || (tb_bwide[pos/SLOTS/2] && rec[pos+SLOTS].lost);
   endfunction
 
   // Position next to pos in its profile's order toward higher (up) or lower
@@ -696,11 +752,9 @@ module tb_ue;
       value[dst_row%2] = rec[src].value;
       mask[dst_row%2]  = rec[src].mask;
     end
-    exp_tok.push_back(tok_act(dst, rec[src].act, rid));
-    exp_tok_cmd.push_back(cmd);
+    expect_tok(tok_act(dst, rec[src].act, rid), cmd);
     push_columns(dst, wide, value, mask, cmd);
-    exp_tok.push_back(tok_valid(1'b1, dst, 1'b1, src, wide, 1'b0, rid));
-    exp_tok_cmd.push_back(cmd);
+    expect_tok(tok_valid(1'b1, dst, 1'b1, src, wide, 1'b0, rid), cmd, 1'b1);
     for (int q = 0; q < (wide ? 2 : 1); q++) begin
       rec[dst+q*SLOTS] = rec[src+q*SLOTS];
       rec[dst+q*SLOTS].state = SH_VALID;
@@ -771,16 +825,16 @@ module tb_ue;
       value[row%2] = c.data[0][KEY_BITS-1:0];
       mask[row%2]  = c.data[1][KEY_BITS-1:0];
     end
-    exp_tok.push_back(tok_act(tgt, c.act, c.rid));
-    exp_tok_cmd.push_back(cmd);
+    expect_tok(tok_act(tgt, c.act, c.rid), cmd);
     push_columns(tgt, c.wide, value, mask, cmd);
-    if (c.op == OP_INSERT) exp_tok.push_back(tok_valid(1'b1, tgt, 1'b0, 0, c.wide, 1'b1, c.rid));
-    else exp_tok.push_back(tok_valid(1'b1, tgt, 1'b1, old_pos, c.wide, 1'b0, c.rid));
-    exp_tok_cmd.push_back(cmd);
+    if (c.op == OP_INSERT) expect_tok(tok_valid(1'b1, tgt, 1'b0, 0, c.wide, 1'b1, c.rid), cmd);
+    else expect_tok(tok_valid(1'b1, tgt, 1'b1, old_pos, c.wide, 1'b0, c.rid), cmd);
 
     if (c.op == OP_MODIFY) begin
+      bit old_lost = record_lost(old_pos);
       rec[old_pos].state = SH_STALE;
       if (c.wide) rec[old_pos+SLOTS].state = SH_STALE;
+      if (old_lost) push_erase(old_pos, c.wide, cmd);
     end
     for (int q = 0; q < 2; q++) begin
       int p = (2 * (row / 2) + q) * SLOTS + tgt % SLOTS;
@@ -810,23 +864,22 @@ module tb_ue;
     case (r.prog)
       PrgDelete: begin
         bit wide = tb_bwide[pos/SLOTS/2];
-        exp_tok.push_back(tok_valid(1'b0, 0, 1'b1, pos, wide, 1'b0, c.rid));
-        exp_tok_cmd.push_back(cmd);
+        bit lost = record_lost(pos);
+        expect_tok(tok_valid(1'b0, 0, 1'b1, pos, wide, 1'b0, c.rid), cmd);
         rec[pos].state = SH_STALE;
         if (wide) rec[pos+SLOTS].state = SH_STALE;
+        if (lost) push_erase(pos, wide, cmd);
         r.pos = pos;
       end
       PrgAction: begin
-        exp_tok.push_back(tok_act(pos, c.act, c.rid));
-        exp_tok_cmd.push_back(cmd);
+        expect_tok(tok_act(pos, c.act, c.rid), cmd);
         rec[pos].act = c.act;
         if (tb_bwide[pos/SLOTS/2]) rec[pos+SLOTS].act = c.act;
         r.pos = pos;
       end
       PrgBind: begin
-        exp_tok.push_back(
-            tok_bind(c.pair, !c.unbind, c.unbind ? 0 : c.prof, !c.unbind && prof_wide(c.prof)));
-        exp_tok_cmd.push_back(cmd);
+        bit bound = !c.unbind;
+        expect_tok(tok_bind(c.pair, bound, bound ? c.prof : 0, bound && prof_wide(c.prof)), cmd);
         if (pair_has_rule(c.pair)) begin
           $display("ERROR: ", "command %0d binds pair %0d, which holds a rule", cmd, c.pair);
           errors++;
@@ -961,7 +1014,7 @@ module tb_ue;
   // that moment: the head command's own program or a move of a valid rule
   function automatic void model_token(logic [TOK_W-1:0] t);
     int head = (pend.size() != 0) ? pend[0] : -1;
-    int tag = (head >= 0) ? head : cmd_count;
+    int tag = (head >= 0) ? head : RestoreTag;
     cmd_rec_t r;
     if (head >= 0) r = cmds[head];
     case (t[TOK_KIND_W-1:0])
@@ -1006,8 +1059,7 @@ module tb_ue;
           record_answers(head, 1'b1);
           void'(pend.pop_front());
         end else if (bind_lost_seen[pair]) begin
-          exp_tok.push_back(tok_bind(pair, tb_bound[pair], tb_bprof[pair], tb_bwide[pair]));
-          exp_tok_cmd.push_back(tag);
+          expect_tok(tok_bind(pair, bind_bound[pair], bind_prof[pair], bind_wide[pair]), tag);
           bind_resent[pair] = 1'b1;
         end
       end
@@ -1040,16 +1092,19 @@ module tb_ue;
   // Beats change on the falling edge, and ready is read there too, where it is
   // stable until the rising edge that completes the handshake
   task automatic send_cmd(cmd_t c, int cmd);
+    int waited;
     for (int b = 0; b < c.beats; b++) begin
       bit accepted = 1'b0;
       int gap = $urandom_range(0, cmd_gap_max);
       repeat (gap) @(negedge clk);
       s_cmd_tvalid = 1'b1;
-      s_cmd_tdata  = (b == 0) ? cmd_header(c) : CMD_DATA_W'(c.data[(b-1)%4]);
-      s_cmd_tlast  = (b == c.beats - 1);
+      s_cmd_tdata = (b == 0) ? cmd_header(c) : CMD_DATA_W'(c.data[(b-1)%4]);
+      s_cmd_tlast = (b == c.beats - 1);
+      waited = 0;
       while (!accepted) begin
         accepted = s_cmd_tready;
         @(negedge clk);
+        wait_check(++waited, $sformatf("s_cmd_tready for beat %0d of command %0d", b, cmd));
       end
       if (b == 0) cmd_first_hs[cmd] = cycle - 1;
       s_cmd_tvalid = 1'b0;
@@ -1072,6 +1127,43 @@ module tb_ue;
   bit driver_sending = 1'b0;
   int outcome[7][9];
 
+  // ==========================================================================
+  // Bounded waits
+  // ==========================================================================
+
+  // A wait that passes this limit stops the test, naming what it waited for
+  localparam int WaitLimit = 100_000;
+  bit test_done = 1'b0;
+
+  function automatic void show_traffic();
+    $display("  cycle %0d: %0d commands modelled of %0d queued, %0d completed", cycle,
+             cmds_modelled, cmds_queued, cpl_count);
+    if (exp_cpl_cmd.size() != 0) begin
+      int cmd = exp_cpl_cmd[0];
+      $display("  oldest open command %0d: op %0d rid %0d status %0d, program %0d %s%s", cmd,
+               cmds[cmd].c.op, cmds[cmd].c.rid, cmds[cmd].status, cmds[cmd].prog,
+               cmds[cmd].done ? "sent" : "not sent", cmds[cmd].either ? ", either status" : "");
+    end
+    if (pend.size() != 0) $display("  program awaited from command %0d", pend[0]);
+    if (exp_tok.size() != 0)
+      $display(
+          "  %0d tokens awaited, next %h (tag %0d)", exp_tok.size(), exp_tok[0], exp_tok_cmd[0]
+      );
+    if (erase_rows.size() != 0) $display("  lost rows awaiting their report: %p", erase_rows);
+    $display("  cmd valid %b ready %b, cpl valid %b, tok valid %b, busy %b, lock req %b ack %b",
+             s_cmd_tvalid, s_cmd_tready, m_cpl_tvalid, ue_tok_valid, ue_busy, sr_lock_req,
+             ue_lock_ack);
+  endfunction
+
+  function automatic void wait_check(int waited, string what);
+    if (waited < WaitLimit) return;
+    $display("ERROR: waited %0d cycles for %s", waited, what);
+    show_traffic();
+    $display("TEST FAILED");
+    test_done = 1'b1;
+    $finish;
+  endfunction
+
   initial begin
     forever begin
       cmd_t c;
@@ -1079,11 +1171,20 @@ module tb_ue;
       int   want_status;
       int   want_pos;
       int   status;
+      int   waited;
+
+      // No limit here, as every sequence bounds its own wait for the driver
       while (cmd_q.size() == 0) @(negedge clk);
       c = cmd_q.pop_front();
       want_status = want_status_q.pop_front();
       want_pos = want_pos_q.pop_front();
-      if (c.op == OP_BIND) while (exp_cpl_cmd.size() != 0 || pend.size() != 0) @(negedge clk);
+      waited = 0;
+      if (c.op == OP_BIND) begin
+        while (exp_cpl_cmd.size() != 0 || pend.size() != 0) begin
+          @(negedge clk);
+          wait_check(++waited, "every earlier command to complete before a BIND");
+        end
+      end
       cmd = cmd_count;
       cmd_count++;
       cmd_rid[cmd] = c.rid;
@@ -1100,19 +1201,23 @@ module tb_ue;
       driver_sending = 1'b1;
       send_cmd(c, cmd);
       driver_sending = 1'b0;
-      if (cmds[cmd].either || c.op == OP_BIND) while (cpl_count <= cmd) @(negedge clk);
+      if (cmds[cmd].either || c.op == OP_BIND) wait_cpl(cmd);
     end
   end
 
   // Queues a command and returns once the model has taken it
   task automatic issue(cmd_t c, int want_status = -1, int want_pos = -2);
     int ticket;
+    int waited = 0;
     cmd_q.push_back(c);
     want_status_q.push_back(want_status);
     want_pos_q.push_back(want_pos);
     cmds_queued++;
     ticket = cmds_queued;
-    while (cmds_modelled < ticket) @(negedge clk);
+    while (cmds_modelled < ticket) begin
+      @(negedge clk);
+      wait_check(++waited, $sformatf("the driver to take queued command %0d", ticket));
+    end
   endtask
 
   function automatic cmd_t new_cmd(int op);
@@ -1167,25 +1272,33 @@ module tb_ue;
   // Every command completed and every program seen, then restoration left to
   // settle while no command runs
   task automatic wait_idle();
-    int guard = 0;
-    while (cmds_modelled != cmds_queued || driver_sending) @(negedge clk);
-    while ((exp_cpl_cmd.size() != 0 || exp_tok.size() != 0 || pend.size() != 0 || ue_busy) &&
-           guard < 200000) begin
+    int waited = 0;
+    while (cmds_modelled != cmds_queued || driver_sending) begin
+      @(negedge clk);
+      wait_check(++waited, "the driver to send every queued command");
+    end
+    waited = 0;
+    while (exp_cpl_cmd.size() != 0 || exp_tok.size() != 0 || pend.size() != 0 || ue_busy) begin
       @(posedge clk);
-      guard++;
+      wait_check(++waited, "every completion and token, with ue_busy low");
     end
     repeat (4) @(posedge clk);
 
     // A restoration move can start once the commands are done
-    while (exp_tok.size() != 0 && guard < 200000) begin
+    waited = 0;
+    while (exp_tok.size() != 0) begin
       @(posedge clk);
-      guard++;
+      wait_check(++waited, "the tokens of a restoration move");
     end
-    if (exp_cpl_cmd.size() != 0 || exp_tok.size() != 0 || pend.size() != 0) begin
-      $display("ERROR: ", "engine did not finish: %0d completions, %0d tokens, %0d programs",
-               exp_cpl_cmd.size(), exp_tok.size(), pend.size());
-      if (exp_tok.size() != 0) $display("  next token wanted %h", exp_tok[0]);
-      errors++;
+  endtask
+
+  // A reset drops the completions still owed, so the wait ends when the
+  // command is no longer owed one rather than on a count of completions
+  task automatic wait_cpl(int cmd);
+    int waited = 0;
+    while (exp_cpl_cmd.size() != 0 && exp_cpl_cmd[0] <= cmd) begin
+      @(negedge clk);
+      wait_check(++waited, $sformatf("the completion of command %0d", cmd));
     end
   endtask
 
@@ -1287,7 +1400,8 @@ module tb_ue;
   endfunction
 
   // A move's swap token settles whose move it was: a restoration move has
-  // asserted ue_cpl_restore by then, a chain move of the head command has not
+  // asserted ue_cpl_restore in an earlier cycle, a chain move of the head
+  // command has not
   function automatic void classify_move(int tag);
     if (restore_pulses > restore_used) begin
       restore_used++;
@@ -1301,7 +1415,25 @@ module tb_ue;
     end
   endfunction
 
-  always @(posedge clk) if (rst_n && ue_cpl_restore) restore_pulses++;
+  // Each rewritten lost row is reported once, after its clearing tokens
+  always @(posedge clk) begin
+    if (rst_n && ue_lost_fixed_valid) begin
+      lost_fixed_seen++;
+      if (erase_rows.size() == 0) begin
+        $display("ERROR: ", "lost record rewrite of row %0d reported unasked", ue_lost_fixed_row);
+        errors++;
+      end else begin
+        int row;
+        row = erase_rows.pop_front();
+        if (int'(ue_lost_fixed_row) != row || exp_tok.size() != 0) begin
+          $display("ERROR: ",
+                   "lost record rewrite reported for row %0d, want row %0d after %0d tokens",
+                   ue_lost_fixed_row, row, exp_tok.size());
+          errors++;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) ue_tok_ready <= ($urandom_range(0, 99) < tok_ready_pct);
 
@@ -1324,6 +1456,7 @@ module tb_ue;
         bit swap;
         want = exp_tok.pop_front();
         cmd  = exp_tok_cmd.pop_front();
+        swap = exp_tok_move.pop_front();
         if (ue_tok_data !== want) begin
           $display("ERROR: ", "command %0d (rid %0d) token\n  got  %h\n  want %h", cmd,
                    cmd_rid.exists(cmd) ? cmd_rid[cmd] : -1, ue_tok_data, want);
@@ -1331,15 +1464,24 @@ module tb_ue;
         end
         tok_prev_hs = cycle;
         tok_last_hs[cmd] = cycle;
-        swap = (want[TOK_KIND_W-1:0] == TK_VALID) && want[TV_SET_EN] && want[TV_CLR_EN] &&
-            (!cmd_rid.exists(cmd) || int'(want[TV_RID+:RID_W]) != cmd_rid[cmd] ||
-            (pend.size() != 0 && pend[0] == cmd));
         if (swap) classify_move(cmd);
 
         // Answers at every token that can change one
         apply_late(ue_tok_data);
         if (ue_tok_data[TOK_KIND_W-1:0] == TK_VALID || ue_tok_data[TOK_KIND_W-1:0] == TK_ACT)
           check_answers(cmd, exp_tok.size() == 0);
+      end
+
+      // A read-verified write takes its flip from the array, so only its
+      // new bits are kept
+      if (ue_tok_data[TOK_KIND_W-1:0] == TK_COLRV) begin
+        for (int q = 0; q < 2; q++) begin
+          if (ue_tok_data[TC_ROWEN+q]) begin
+            for (int j = 0; j < n_stages; j++)
+            arr[2*int'(ue_tok_data[TC_PAIR+:PAIR_W])+q][j][int'(ue_tok_data[TC_WORD+:WORD_W])]
+                [int'(ue_tok_data[TC_SLOT+:SLOT_W])] = ue_tok_data[TC_NEW0+q*2*STAGES+j];
+          end
+        end
       end
 
       // Flips against the array contents the tokens have built
@@ -1368,6 +1510,9 @@ module tb_ue;
         end
       end
     end
+
+    // Counted after the token, so a swap never takes a pulse of its own cycle
+    if (rst_n && ue_cpl_restore) restore_pulses++;
   end
 
   // ==========================================================================
@@ -1567,8 +1712,6 @@ module tb_ue;
     end
   end
 
-  bit test_done = 1'b0;
-
   // A failed concurrent assertion stops the simulation before the summary
   final if (!test_done) $display("TEST FAILED");
 
@@ -1579,6 +1722,7 @@ module tb_ue;
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     $display("ERROR: watchdog expired at cycle %0d", cycle);
+    show_traffic();
     $display("TEST FAILED");
     test_done = 1'b1;
     $finish;
@@ -1589,19 +1733,35 @@ module tb_ue;
   // ==========================================================================
 
   // One row at a time is locked for a while, as a rebuild would. The grant
-  // must come within one program of the engine.
+  // must come within one program of the engine. A row named in lock_hint_row
+  // is locked next.
   bit lock_run = 1'b0;
+  bit lock_pause = 1'b0;
   int lock_grants = 0;
+  int lock_hint_row = -1;
   localparam int LockWaitMax = 400;
+
+  // A row holds a lost record or waits for the report of its rewrite
+  function automatic bit rewrite_pending(int row);
+    foreach (erase_rows[i]) if (erase_rows[i] == row) return 1'b1;
+    for (int s = 0; s < SLOTS; s++) if (rec[row*SLOTS+s].lost) return 1'b1;
+    return 1'b0;
+  endfunction
 
   initial begin
     sr_lock_req = '0;
     forever begin
+      bit start;
       @(posedge clk);
-      if (lock_run && rst_n && $urandom_range(0, 299) == 0) begin
+      start = lock_run && !lock_pause && rst_n;
+      if (start && lock_hint_row < 0) start = $urandom_range(0, 299) == 0;
+      if (start) begin
         int row;
         int waited;
-        row = $urandom_range(0, ROWS - 1);
+        bit hinted;
+        hinted = lock_hint_row >= 0;
+        row = hinted ? lock_hint_row : $urandom_range(0, ROWS - 1);
+        lock_hint_row = -1;
         waited = 0;
         sr_lock_req[row] <= 1'b1;
         @(posedge clk);
@@ -1613,7 +1773,10 @@ module tb_ue;
           $display("ERROR: ", "lock of row %0d not granted in %0d cycles (request %b, grant %b)",
                    row, LockWaitMax, sr_lock_req, ue_lock_ack);
           errors++;
-        end else if (rst_n) lock_grants++;
+        end else if (rst_n) begin
+          lock_grants++;
+          if (hinted && rewrite_pending(row)) erase_locked++;
+        end
         repeat ($urandom_range(5, 60)) @(posedge clk);
         sr_lock_req[row] <= 1'b0;
         @(posedge clk);
@@ -1656,7 +1819,11 @@ module tb_ue;
   // Reset lands between command packets, with earlier commands still in flight
   task automatic reset_dut();
     longint start;
-    while (cmds_modelled != cmds_queued || driver_sending) @(negedge clk);
+    int waited = 0;
+    while (cmds_modelled != cmds_queued || driver_sending) begin
+      @(negedge clk);
+      wait_check(++waited, "the driver to send every queued command before reset");
+    end
     rst_n <= 1'b0;
     cpl_beats.delete();
     repeat (3) @(posedge clk);
@@ -1664,6 +1831,7 @@ module tb_ue;
     array_reset();
     exp_tok.delete();
     exp_tok_cmd.delete();
+    exp_tok_move.delete();
     exp_cpl_cmd.delete();
     exp_latency.delete();
     exp_refused.delete();
@@ -1671,14 +1839,16 @@ module tb_ue;
     restore_used = restore_pulses;
     ss_bind_lost = '0;
     rst_n <= 1'b1;
-    start = cycle;
+    start  = cycle;
     // The engine ends initialization only after its shadow tables
+    waited = 0;
     while (!ue_init_done) begin
       if (s_cmd_tready && !sh_init_done) begin
         $display("ERROR: ", "command port ready before the shadow ended initialization");
         errors++;
       end
       @(posedge clk);
+      wait_check(++waited, "ue_init_done after reset");
     end
     if (!sh_init_done) begin
       $display("ERROR: ", "init done before the shadow ended initialization");
@@ -1818,7 +1988,7 @@ module tb_ue;
     last_status = ST_OK;
     for (int i = 0; i <= POSITIONS && last_status == ST_OK; i++) begin
       issue(rule_cmd(OP_INSERT, rid_base + i, prof, 30000 - i));
-      while (cpl_count < cmd_count) @(negedge clk);
+      wait_cpl(cmd_count - 1);
     end
     if (last_status != ST_TABLE_FULL || moves_chain == moves_before) begin
       $display("ERROR: ", "gap never closed, or no insert moved a rule");
@@ -1827,11 +1997,28 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // A restoration move paused by a rebuild lock has read its records and
+  // drops ue_busy, and after the lock it would still move a rule whose record
+  // was lost meanwhile. So no lock is requested until lock_pause falls, and
+  // the wait ends once no lock is held and the engine has sent no token and
+  // read no record for 64 cycles.
+  task automatic quiet_engine();
+    int waited = 0;
+    int quiet = 0;
+    wait_idle();
+    lock_pause = 1'b1;
+    while (quiet < 64) begin
+      @(negedge clk);
+      quiet = (sr_lock_req == '0 && ue_lock_ack == '0 && !ue_busy && !ue_tok_valid &&
+               ue_sh_rec_en == 2'b00) ? quiet + 1 : 0;
+      wait_check(++waited, "a quiet engine before a record is lost");
+    end
+  endtask
+
   // Double-bit error in the meta word of the record at a position
-  task automatic lose_record(int pos);
+  function automatic void flip_record(int pos);
     int row = pos / SLOTS;
     int addr = (row / 2) * SLOTS + pos % SLOTS;
-    wait_idle();
     if (row % 2 == 0) begin
       u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
       u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
@@ -1840,6 +2027,13 @@ module tb_ue;
       u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
     end
     rec[pos].lost = 1'b1;
+  endfunction
+
+  // Loses the record of a rule where the rule lies once the engine is quiet
+  task automatic lose_rule(int rid);
+    quiet_engine();
+    flip_record(rid_pos[rid]);
+    lock_pause = 1'b0;
   endtask
 
   task automatic delete_rule(int rid, int want = ST_OK);
@@ -1850,8 +2044,7 @@ module tb_ue;
 
   // Moves around a lost record: a lost rule is never moved and a lost
   // vacancy never filled, so an insert either finds a clean chain or is
-  // refused with nothing changed. The record stays lost after its rule is
-  // deleted, because nothing rewrites it.
+  // refused with nothing changed. Deleting the rule rewrites its record.
   task automatic directed_moves(int prof, int rid_base);
     int list[$];
     int n;
@@ -1862,16 +2055,16 @@ module tb_ue;
     lost_rid = rec[list[n/2]].rid;
     delete_rule(rec[list[1]].rid);
     delete_rule(rec[list[n-2]].rid);
-    lose_record(list[n/2]);
+    lose_rule(lost_rid);
     for (int i = 0; i < 4; i++) begin
       issue(rule_cmd(OP_INSERT, rid_base + i, prof, rec[list[n/2-2+i]].prio));
-      while (cpl_count < cmd_count) @(negedge clk);
+      wait_cpl(cmd_count - 1);
     end
     delete_rule(lost_rid);
     wait_idle();
     for (int i = 4; i < 8; i++) begin
       issue(rule_cmd(OP_INSERT, rid_base + i, prof, $urandom_range(0, 70000)));
-      while (cpl_count < cmd_count) @(negedge clk);
+      wait_cpl(cmd_count - 1);
     end
     wait_idle();
   endtask
@@ -1986,7 +2179,7 @@ module tb_ue;
   task automatic directed_lost();
     cmd_t c;
     wait_idle();
-    lose_record(rid_pos[12]);
+    lose_rule(12);
     c = new_cmd(OP_READ);
     c.rid = 12;
     expect_status(c, ST_LOST_RECORD);
@@ -2157,14 +2350,61 @@ module tb_ue;
     wait_idle();
   endtask
 
-  task automatic random_mix(int count);
+  // Rules of the random mix whose records are lost
+  int lost_rids[$];
+
+  // Loses the record of a valid rule of the mix. A wide rule loses its even
+  // row, its odd row or both.
+  task automatic lose_random_rule();
+    int held [$];
+    int rid;
+    int pos;
+    int rows;
+    quiet_engine();
+    for (int r = 0; r < rid_span; r++)
+      if (rid_used[r] && !record_lost(rid_pos[r])) held.push_back(r);
+    if (held.size() != 0) begin
+      rid = held[$urandom_range(0, held.size()-1)];
+      pos = rid_pos[rid];
+      if (tb_bwide[pos/SLOTS/2]) begin
+        rows = $urandom_range(1, 3);
+        if (rows[0]) flip_record(pos);
+        if (rows[1]) flip_record(pos + SLOTS);
+        lost_wide[rows-1]++;
+      end else begin
+        flip_record(pos);
+        lost_narrow[(pos/SLOTS)%2]++;
+      end
+      lost_rids.push_back(rid);
+    end
+    lock_pause = 1'b0;
+  endtask
+
+  // A BIND of the mix names bind_profile, or either profile when it is negative
+  task automatic random_mix(int count, int bind_profile = -1);
     int prios[6] = '{0, 5, 100, 100, 2000, 65535};
+    int restore_before = moves_restore;
+    int grants_before = lock_grants;
     for (int i = 0; i < count; i++) begin
       int   pick = $urandom_range(0, 99);
       int   prof = ($urandom_range(0, 2) == 0) ? 1 : 0;
       int   rid = $urandom_range(0, rid_span - 1);
       int   prio = prios[$urandom_range(0, 5)] + $urandom_range(0, 3);
       cmd_t c;
+
+      // Lost rules: one or two at a time, each soon deleted or modified
+      for (int k = lost_rids.size() - 1; k >= 0; k--)
+      if (!rid_used[lost_rids[k]] || !record_lost(rid_pos[lost_rids[k]])) lost_rids.delete(k);
+      if (i % 40 == 20 && lost_rids.size() < 2) lose_random_rule();
+      if (lost_rids.size() != 0 && $urandom_range(0, 4) == 0) begin
+        rid  = lost_rids[$urandom_range(0, lost_rids.size()-1)];
+        pick = (pick < 45) ? 50 : (pick < 90) ? 70 : pick;
+
+        // Half of these meet a rebuild lock on a row of the rule
+        if ($urandom_range(0, 1) == 0)
+          lock_hint_row = rid_pos[rid] / SLOTS + (rec[rid_pos[rid]].lost ? 0 : 1);
+      end
+
       if (pick < 45) c = rule_cmd(OP_INSERT, rid, prof, prio);
       else if (pick < 65) begin
         c = new_cmd(OP_DELETE);
@@ -2183,7 +2423,7 @@ module tb_ue;
       end else begin
         c = new_cmd(OP_BIND);
         c.pair = PAIRS - 1;
-        c.prof = ($urandom_range(0, 1) == 0) ? 1 : 0;
+        c.prof = (bind_profile >= 0) ? bind_profile : ($urandom_range(0, 1) == 0) ? 1 : 0;
         c.unbind = ($urandom_range(0, 3) == 0);
       end
       issue(c);
@@ -2197,6 +2437,10 @@ module tb_ue;
       end
     end
     wait_idle();
+    if (lock_grants == grants_before || (PAIRS > 1 && moves_restore == restore_before)) begin
+      $display("ERROR: ", "random mix made no lock grant or no restoration move");
+      errors++;
+    end
   endtask
 
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
@@ -2277,6 +2521,17 @@ module tb_ue;
     lock_run = 1'b0;
   endtask
 
+  // Update load alone, for share measurements
+  task automatic load_sequence();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    load_rate(0, 3800);
+    reset_dut();
+    bind_pair(0, 1);
+    bind_pair(1, 1);
+    load_rate(1, 3800);
+  endtask
+
   // One pair and few rule IDs: the pair is narrow, then wide
   task automatic single_pair_sequence();
     bind_pair(0, 0);
@@ -2296,26 +2551,47 @@ module tb_ue;
     delete_all();
     worst_chain(1, 0);
     lock_run = 1'b1;
-    random_mix(RandomCmds / 2);
+    random_mix(RandomCmds / 2, 1);
     delete_all();
     bind_pair(0, 0);
-    random_mix(RandomCmds / 2);
+    random_mix(RandomCmds / 2, 0);
     lock_run = 1'b0;
   endtask
+
+  int seed = 32'h5eed_0ace;
 
   initial begin
     model_reset();
     array_reset();
     ss_bind_lost = '0;
-    void'($urandom(32'h5eed_0ace));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
     void'($value$plusargs("load_updates=%d", load_updates));
-    if ($value$plusargs("rs_share=%d", rs_share)) force u_ue.u_exec.rs_share = 2'(rs_share);
+    if ($value$plusargs("rs_share=%d", rs_share)) force u_ue.u_exec.rs_share = 4'(rs_share);
 
     // Reset starts with a falling edge so that the asynchronous reset acts
     // before the first clock
     #1 rst_n = 1'b0;
     reset_dut();
 
+    if ($test$plusargs("random_only")) begin
+      bind_pair(0, 0);
+      bind_pair(1, 1);
+      lock_run = 1'b1;
+      random_mix(RandomCmds);
+      lock_run  = 1'b0;
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("RANDOM ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    if ($test$plusargs("load_only")) begin
+      load_sequence();
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("LOAD ONLY: no TEST PASSED line");
+      $finish;
+    end
     if (PAIRS > 1) full_sequence();
     else single_pair_sequence();
     check_bindings();
@@ -2366,6 +2642,21 @@ module tb_ue;
     end
     if (PAIRS > 1 && moves_restore == 0) begin
       $display("ERROR: ", "no restoration move was made");
+      errors++;
+    end
+    $display("%0d lost records rewritten", lost_fixed_seen);
+    if (erase_rows.size() != 0 || lost_fixed_seen == 0) begin
+      $display("ERROR: ", "%0d lost record rewrites not reported, %0d reported", erase_rows.size(),
+               lost_fixed_seen);
+      errors++;
+    end
+    $display("lost at random: wide %0d even %0d odd %0d both, narrow %0d even %0d odd",
+             lost_wide[0], lost_wide[1], lost_wide[2], lost_narrow[0], lost_narrow[1]);
+    $display("%0d rewrites by DELETE, %0d by full MODIFY, %0d lock grants on a row awaiting one",
+             erase_delete, erase_modify, erase_locked);
+    if (lost_wide[0] == 0 || lost_wide[1] == 0 || lost_wide[2] == 0 || lost_narrow[0] == 0 ||
+        lost_narrow[1] == 0 || erase_delete == 0 || erase_modify == 0 || erase_locked == 0) begin
+      $display("ERROR: ", "a lost record case was never met");
       errors++;
     end
     $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
