@@ -2,6 +2,9 @@
 // acl_err_model.svh: expected effects of injected table errors
 // ============================================================================
 
+// profile and mode of a pair binding
+localparam int BIND_DATA_W = 6;
+
 typedef enum int {
   ER_MODEL,
   ER_TAKEN,
@@ -115,7 +118,7 @@ class acl_err_model;
     case (table_id)
       ET_ARRAY:   return SLOTS;
       ET_VALID:   return (SLOTS < 64) ? SLOTS : 64;
-      ET_ACTION:  return 76;
+      ET_ACTION:  return 64 + $clog2(RULE_IDS);
       ET_SHADOW:  return (addr[2:0] == 3'd7) ? 99 : 64;
       ET_RIDMAP:  return $clog2(POSITIONS) + 1;
       ET_PRIO: begin
@@ -125,6 +128,9 @@ class acl_err_model;
       end
       ET_COUNTER: return 64;
       default: begin
+        // both copies of a pair binding, the engine's with bit 16 set
+        if (addr[23:17] == '0 && offset >= REG_BIND_BASE && offset < REG_BIND_BASE + 4 * PAIRS)
+          return BIND_DATA_W;
         if (offset >= REG_PROF_BASE && offset < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES)
           case ((offset - REG_PROF_BASE) % REG_PROF_STRIDE)
             REG_PROF_CTRL: return 8;
@@ -155,8 +161,6 @@ class acl_err_model;
     return p;
   endfunction
 
-  // Only the Hamming part and the overall parity bit are compared, because
-  // the datasheet gives word widths for the full-size build only.
   static function void syndrome_of(bit [2:0] table_id, bit [23:0] addr, int flips, int bit0,
                                    int bit1, output bit [11:0] syndrome, output bit [11:0] care);
     int d = data_width(table_id, addr);
@@ -283,6 +287,13 @@ class acl_err_model;
     return 1'b0;
   endfunction
 
+  // A damage mark from the configuration table flags every result formed
+  // while it is set, so lookups accepted up to the register window before
+  // the injection can carry the flag as well.
+  function longint first_flagged(acl_err_event e);
+    return (e.table_id == ET_CONFIG) ? e.from - CFG_OLD_WINDOW : e.from;
+  endfunction
+
   // Judges one result. A flagged result is taken here when an open error
   // allows it; any other result goes on to the model.
   function er_verdict_e judge(acl_lk_item look, rs_beat_t r, int unsigned clo, int unsigned chi,
@@ -300,7 +311,7 @@ class acl_err_model;
       bit           open;
       bit           is_read;
       if (e.flips != 2 || e.reach == ER_READ_NONE || !covers(e, prof)) continue;
-      if (look.accept < e.from) continue;
+      if (look.accept < first_flagged(e)) continue;
       open = (e.closed < 0 || look.accept <= e.closed + close_margin) &&
           (e.clean_read < 0 || look.accept < e.clean_read);
       is_read = look.accept >= e.by && reads(e, look, clo, chi, glo, ghi);
@@ -347,12 +358,14 @@ class acl_err_model;
 
   function string summary(acl_err_event e);
     return $sformatf(
-        "%s: table %0d addr %06h bits %0d/%0d, %0d reads, %0d flagged, flag span %0d cycles",
+        "%s: table %0d addr %06h bits %0d/%0d, injected %0d to %0d, %0d reads, %0d flagged, flag span %0d cycles",
         e.name,
         e.table_id,
         e.addr,
         e.bit0,
         e.bit1,
+        e.from,
+        e.by,
         e.reads,
         e.fails,
         e.flag_span()

@@ -734,10 +734,12 @@ package acl_model_pkg;
       return position_lost(r.pos, r.wide);
     endfunction
 
+    // A wide pair lists only its even row, so the odd row's records are
+    // looked up beside it.
     function bit profile_has_lost(int prof);
       int pl[$];
       profile_positions(prof, pl);
-      foreach (pl[i]) if (rec_lost[pl[i]]) return 1'b1;
+      foreach (pl[i]) if (position_lost(pl[i], pair_wide[(pl[i]/SLOTS)/2])) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -792,6 +794,7 @@ package acl_model_pkg;
       bit          [ 7:0] alt_st                                            [$];
       bit                 uses_rid;
       bit                 keyed;
+      bit                 map_lost;
       int                 need;
       acl_rule            cur = null;
       cmd_beat_t          c = '0;
@@ -799,6 +802,12 @@ package acl_model_pkg;
 
       cver_now++;
       last_ambiguous = 1'b0;
+
+      // A damaged map entry answers LOST_RECORD until its rebuild, which the
+      // first read of the entry starts, by a command or by the scrubber, so
+      // the rebuilt answer is taken whenever the block gives it
+      map_lost = (op inside {OP_INSERT, OP_DELETE, OP_MODIFY, OP_READ}) && rid_lost.exists(rid) &&
+          !(have_seen && s[CPL_STATUS_LSB+:8] != ST_LOST_RECORD);
       uses_rid = op inside {OP_INSERT, OP_DELETE, OP_MODIFY, OP_READ};
       keyed = (op == OP_INSERT) || (op == OP_MODIFY && !actonly);
       need = keyed ? (wide ? 5 : 3) : 1;
@@ -810,7 +819,7 @@ package acl_model_pkg;
       else if (beats.size() != need) st = ST_MALFORMED;
       else if (uses_rid && rid >= RULE_IDS) st = ST_MALFORMED;
       else if (op == OP_BIND && pair >= PAIRS) st = ST_MALFORMED;
-      else if (uses_rid && rid_lost.exists(rid)) st = ST_LOST_RECORD;
+      else if (map_lost) st = ST_LOST_RECORD;
       else if (op == OP_INSERT && cur != null) st = ST_RID_IN_USE;
       else if (uses_rid && op != OP_INSERT && cur == null) st = ST_RID_UNKNOWN;
       else if (op == OP_MODIFY && cur.prof != prof) st = ST_MALFORMED;
@@ -832,6 +841,8 @@ package acl_model_pkg;
       end
       if (have_seen && s[CPL_STATUS_LSB+:8] != st)
         foreach (alt_st[i]) if (alt_st[i] == s[CPL_STATUS_LSB+:8]) st = alt_st[i];
+      if (uses_rid && rid_lost.exists(rid) && !(st inside {ST_LOST_RECORD, ST_MALFORMED}))
+        rid_lost.delete(rid);
       last_ambiguous       = (alt_st.size() > 0);
 
       // header

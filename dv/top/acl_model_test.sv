@@ -1100,6 +1100,34 @@ module tb_acl_model;
     void'(answer_one("only pair of the rules", q, block_cpl(q[0], ST_OK), 1'b0));
   endtask
 
+  // A lost record in the odd row of a wide pair counts for placement
+  task automatic case_lost_wide();
+    cmd_beats_t q;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    wr(16'h04A0, 32'h0000_0001);  // profile 5 IPv6
+    void'(send("bind 1 to 5", one(OP_BIND, 0, 5, 1), ST_OK));
+    void'(send(
+        "wide insert 30", wide_cmd(OP_INSERT, 30, 5, 9, 64'h30, 0, 0), ST_OK, 2 * SLOTS + 10
+    ));
+    q = wide_cmd(OP_INSERT, 31, 5, 8, 64'h31, 0, 0);
+    void'(answer_one("wide, no lost record", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    void'(send("delete 31", one(OP_DELETE, 31), ST_OK));
+    m.inject_present[ET_SHADOW] = 1'b1;
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(3, 10)});
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0013);
+    void'(send("read 30, odd row lost", one(OP_READ, 30), ST_LOST_RECORD));
+    q = wide_cmd(OP_INSERT, 32, 5, 8, 64'h32, 0, 0);
+    void'(answer_one("wide insert blocked by the odd row", q, block_cpl(q[0], ST_LOST_RECORD)));
+    void'(send("delete 30", one(OP_DELETE, 30), ST_OK));
+    q = wide_cmd(OP_INSERT, 33, 5, 8, 64'h33, 0, 0);
+    void'(answer_one("odd row loss cleared", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    m.inject_present[ET_SHADOW] = 1'b0;
+  endtask
+
   // counters as a build with COUNTERS would keep them
   task automatic case_counters();
     lk_beat_t          d = v4(32'h0A00_0005, 0, 0, 0, 0);
@@ -1271,6 +1299,7 @@ module tb_acl_model;
     case_damaged_ctrl();
     case_lost_records();
     case_lost_placement();
+    case_lost_wide();
     case_staging();
     case_counters();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);

@@ -10,6 +10,16 @@ dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
+-f dv/checkers/common/checkers.f
+-f dv/checkers/kb/checkers.f
+-f dv/checkers/re/checkers.f
+-f dv/checkers/bv/checkers.f
+-f dv/checkers/pr/checkers.f
+-f dv/checkers/at/checkers.f
+-f dv/checkers/ro/checkers.f
+-f dv/checkers/rg/checkers.f
+-f dv/checkers/sh/checkers.f
+-f dv/checkers/ue/checkers.f
 -f dv/checkers/sr/checkers.f
 -f dv/checkers/sh/rbd_checkers.f
 -f dv/checkers/ct/checkers.f

@@ -10,6 +10,7 @@ localparam int ER_RBD_LIMIT = 850;
 localparam longint ER_SCRUB_LIMIT = 425_000;
 localparam int ER_SCRUB_IVL = 40_000;
 localparam int ER_REPAIR_WAIT = 20_000;
+localparam longint ER_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
 // IPv4 key stage whose nibble is zero in every lookup of a profile with no
 // options (VLAN VID bits), so word 0 of it is read by every lookup
@@ -46,9 +47,12 @@ task automatic er_read(bit [15:0] addr, output bit [31:0] data);
   else if (resp != RESP_OKAY) env_fail($sformatf("read 0x%04h answered %0d", addr, resp));
 endtask
 
-// injection into any table, done when GO reads 0
+// Injection into any table, done when GO reads 0. The error is known to
+// the error model before the write, because a flagged result can come back
+// before GO has been seen clear.
 task automatic er_inject(string name, bit [2:0] table_id, bit [23:0] addr, int bit0, int bit1,
-                         int flips, output acl_err_event e, input bit detect = 1'b1);
+                         int flips, output acl_err_event e, input bit detect = 1'b1,
+                         input bit every_lookup = 1'b0);
   acl_axil_write        w;
   bit            [31:0] data;
   bit            [ 1:0] resp;
@@ -56,8 +60,11 @@ task automatic er_inject(string name, bit [2:0] table_id, bit [23:0] addr, int b
   longint               start;
   reg_wr(REG_INJ_ADDR, {8'd0, addr});
   reg_wr(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
+  e = er.add(name, table_id, addr, bit0, bit1, flips, sys.cycle, ER_NEVER, detect);
+  if (every_lookup) er.reach_all(e);
   axil.write(REG_INJ_CTRL, {1'b1, 26'd0, flips == 2, 1'b0, table_id}, 4'hF, w);
-  start = sys.cycle;
+  e.from = w.w_handshake;
+  start  = sys.cycle;
   do begin
     axil.read(REG_INJ_CTRL, data, resp, ok);
     if (sys.cycle - start > 4000) begin
@@ -66,7 +73,7 @@ task automatic er_inject(string name, bit [2:0] table_id, bit [23:0] addr, int b
     end
   end while (ok && data[INJ_GO]);
   w.effect_by = sys.cycle;
-  e = er.add(name, table_id, addr, bit0, bit1, flips, w.w_handshake, sys.cycle, detect);
+  e.by = sys.cycle;
 endtask
 
 function automatic bit [23:0] er_array_addr(int row, int stage, int word);
@@ -385,9 +392,11 @@ endtask
 // lookups read must have been flagged and repaired
 task automatic er_finish(string name, bit check_span = 1'b1);
   bit [31:0] data;
+  int        flagging = 0;
   foreach (er.events[i]) begin
     acl_err_event e = er.events[i];
     if (e.flips != 2 || e.reach == ER_READ_NONE) continue;
+    flagging++;
     $display("%s: %s", name, er.summary(e));
     checks++;
     if (e.reads == 0) env_fail($sformatf("%s: no lookup read the damaged word", e.name));
@@ -398,21 +407,37 @@ task automatic er_finish(string name, bit check_span = 1'b1);
   $display("%s: STAT_REBUILDS %0d", name, data);
   er_read(REG_STAT_RBD_MAX, data);
   $display("%s: STAT_RBD_MAX %0d cycles", name, data);
-  if (check_span)
+
+  // rebuilds that wait on software are not held to the limit
+  if (flagging == 0) $display("%s: no double-bit error read by lookups, no flag time", name);
+  else if (check_span)
     measure_count({name, "_flag_time"}, er.worst_flag_span(), "cycles", longint'(ER_RBD_LIMIT),
                   er.worst_flag_span() <= longint'(ER_RBD_LIMIT));
   else $display("%s: longest flag time %0d cycles, waits on software", name, er.worst_flag_span());
+  if (check_span) begin
+    checks++;
+    if (data > ER_RBD_LIMIT)
+      env_fail($sformatf(
+               "STAT_RBD_MAX %0d cycles is over the rebuild limit of %0d", data, ER_RBD_LIMIT));
+  end
 endtask
 
 // clean lookups of a profile inside a window show that its flag dropped
 task automatic er_expect_flagged(string what, int prof, longint from, longint upto);
   int clean = 0;
+  int flagged = 0;
   foreach (er_kept[i]) begin
     acl_lk_item l = er_kept[i];
     if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
-    if (l.accept > from && l.accept < upto && !l.result[RS_FAILSAFE]) clean++;
+    if (l.accept <= from || l.accept >= upto) continue;
+    if (l.result[RS_FAILSAFE]) flagged++;
+    else clean++;
   end
   checks++;
+  if (flagged == 0)
+    env_fail(
+        $sformatf(
+        "%s: no flagged lookup of profile %0d between cycles %0d and %0d", what, prof, from, upto));
   if (clean > 0)
     env_fail($sformatf(
              "%s: %0d lookups of profile %0d between cycles %0d and %0d were not flagged",
@@ -1116,9 +1141,8 @@ endtask
 // ============================================================================
 
 // A double-bit error in the lookup copy of a pair binding flags every
-// profile until the copy is rebuilt, and the pair keeps its rules. The
-// injection is addressed at BIND[0] in the configuration table. When nothing
-// is counted for it the case cannot be reached, and the test fails.
+// profile from the injection until the engine has sent its own copy again
+// and 128 cycles more. The pair keeps its rules and its binding.
 task automatic er_lost_binding();
   acl_err_event        e;
   bit           [31:0] data;
@@ -1137,22 +1161,15 @@ task automatic er_lost_binding();
     er_lookups();
     begin
       env_idle(300);
-      er_inject("binding of pair 0", ET_CONFIG, {8'd0, reg_bind(0)}, 1, 8, 2, e);
+      er_inject("binding of pair 0", ET_CONFIG, {8'd0, reg_bind(0)}, 1, 8, 2, e, 1'b1, 1'b1);
+      er_wait_flag(e);
+      er_wait_clean(e);
+      er_wait_counts("lost binding", 4000);
       env_idle(1000);
-      er_read(reg_err_ded(ET_CONFIG), data);
-      if (data == 0) begin
-        env_fail("no injection reaches the lookup copy of a pair binding, so the case cannot run");
-        er.clear();
-      end else begin
-        er.reach_all(e);
-        er_wait_flag(e);
-        er_wait_clean(e, 4 * ER_SCRUB_IVL);
-        env_idle(1000);
-        er_read(reg_bind(0), data);
-        expect_eq("BIND[0] after the repair", longint'(data), longint'({
-                  22'd0, 1'b0, 1'b1, 4'd0, 4'(ER_PROF_A)}));
-        er_check_counts("lost binding");
-      end
+      er_read(reg_bind(0), data);
+      expect_eq("BIND[0] after the repair", longint'(data), longint'({
+                22'd0, 1'b0, 1'b1, 4'd0, 4'(ER_PROF_A)}));
+      er_check_counts("lost binding");
       er_stop = 1'b1;
     end
   join
@@ -1161,6 +1178,233 @@ task automatic er_lost_binding();
             longint'(rules_before));
   er_readback();
   er_finish("lost_binding_repair");
+endtask
+
+// ============================================================================
+// Configuration registers, action staging register and pair bindings
+// ============================================================================
+
+localparam int ER_RANGE = 5;
+localparam bit [31:0] ER_RANGE_VALUE = {16'd2000, 16'd1000};
+localparam bit [15:0] ER_STAGING = 16'h0600;
+localparam bit [23:0] ER_ENGINE_COPY = 24'h01_0000;
+
+typedef struct {
+  string        what;
+  int           prof;
+  longint from;
+  longint       upto;
+} er_window_t;
+
+er_window_t er_windows[$];
+
+// rules of profile A that match only with the hit of one range checker
+task automatic er_range_rules(int count);
+  int roff = rnd_range_lsb(KTYPE_IPV4);
+  reg_wr(reg_range(ER_RANGE), ER_RANGE_VALUE);
+  for (int i = 0; i < count; i++) begin
+    bit [383:0] value;
+    bit [383:0] mask;
+    er_rule_key($urandom(), value, mask);
+    value[roff+ER_RANGE] = 1'b1;
+    mask[roff+ER_RANGE]  = 1'b1;
+    rnd_issue(rnd_rule_cmd(
+              OP_INSERT,
+              er_rid_next + i,
+              ER_PROF_A,
+              1'b0,
+              16'(61000 + i),
+              {
+                32'hBA5E_0000 | 32'(i), $urandom()
+              },
+              value,
+              mask
+              ));
+  end
+  rnd_wait_commands();
+  for (int i = 0; i < count; i++)
+    if (model.rid_rule.exists(er_rid_next + i)) er_targets.push_back(model.rid_rule[er_rid_next+i]);
+  er_rid_next += count;
+endtask
+
+// The second error goes in after the first was counted, so a missing
+// write-back shows as a double-bit error.
+task automatic er_cfg_singles(string what, bit [23:0] addr, int bit0, int bit1);
+  acl_err_event e;
+  er_inject({what, ", first single-bit error"}, ET_CONFIG, addr, bit0, bit0, 1, e);
+  er_wait_counts({what, ", first single-bit error"}, 4000);
+  env_idle(300);
+  er_inject({what, ", second single-bit error"}, ET_CONFIG, addr, bit1, bit1, 1, e);
+  er_wait_counts({what, ", second single-bit error"}, 4000);
+  env_idle(300);
+  er_check_counts({what, ", single-bit errors"});
+endtask
+
+// the damage is held for a while before the test rewrites the register
+task automatic er_cfg_double(string what, bit [23:0] addr, int bit0, int bit1, output longint from);
+  acl_err_event e;
+  er_inject({what, ", double-bit error"}, ET_CONFIG, addr, bit0, bit1, 2, e);
+  from = e.by;
+  er_wait_counts({what, ", double-bit error"}, 4000);
+  env_idle(1000);
+  er_check_counts({what, ", double-bit error"});
+endtask
+
+function automatic void er_window(string what, int prof, longint from, longint upto);
+  er_windows.push_back('{what: what, prof: prof, from : from, upto: upto});
+endfunction
+
+task automatic er_config_registers();
+  bit     [23:0] range_addr = {8'd0, reg_range(ER_RANGE)};
+  bit     [23:0] ctrl_addr = {8'd0, reg_prof(ER_PROF_A, REG_PROF_CTRL)};
+  bit     [23:0] miss_addr = {8'd0, reg_prof(ER_PROF_A, REG_PROF_MISS_LO)};
+  bit     [23:0] fail_addr = {8'd0, reg_prof(ER_PROF_A, REG_PROF_FAIL_LO)};
+  longint        from;
+
+  // The low bound's top bits make the checker miss every port, so the
+  // aimed rules show an uncorrected single-bit error.
+  er_cfg_singles("range checker", range_addr, 15, 14);
+  er_cfg_double("range checker", range_addr, 3, 35, from);
+
+  // every lookup answers fail-safe now, so a wrong fail-safe action shows
+  er_cfg_singles("fail-safe action", fail_addr, 1, 50);
+  er_window("range checker", ER_PROF_A, from, sys.cycle);
+  er_window("range checker", ER_PROF_B, from, sys.cycle);
+  reg_wr(reg_range(ER_RANGE), ER_RANGE_VALUE);
+  env_idle(500);
+
+  // KTYPE bits change the key of every lookup
+  er_cfg_singles("profile control", ctrl_addr, 0, 1);
+  er_cfg_double("profile control", ctrl_addr, 4, 9, from);
+  er_window("profile control", ER_PROF_A, from, sys.cycle);
+  reg_wr(ctrl_addr[15:0], {24'd0, model.prof_ctrl(ER_PROF_A)});
+  env_idle(500);
+
+  er_cfg_singles("miss action", miss_addr, 0, 40);
+  er_cfg_double("miss action", miss_addr, 3, 66, from);
+  er_window("miss action", ER_PROF_A, from, sys.cycle);
+  set_action(ER_PROF_A, REG_PROF_MISS_LO, rv_action(ER_PROF_A, REG_PROF_MISS_LO));
+  env_idle(500);
+
+  er_cfg_double("fail-safe action", fail_addr, 5, 70, from);
+  er_window("fail-safe action", ER_PROF_A, from, sys.cycle);
+  set_action(ER_PROF_A, REG_PROF_FAIL_LO, rv_action(ER_PROF_A, REG_PROF_FAIL_LO));
+  env_idle(500);
+endtask
+
+// The staged low half goes into the miss action of profile A, which every
+// missing lookup returns. A double-bit error refuses every high half write
+// until a low half is written with every byte strobe set.
+task automatic er_staging();
+  acl_err_event        e;
+  bit           [15:0] miss_lo = reg_prof(ER_PROF_A, REG_PROF_MISS_LO);
+  bit           [15:0] miss_hi = reg_prof(ER_PROF_A, REG_PROF_MISS_HI);
+  bit           [15:0] fail_hi = reg_prof(ER_PROF_A, REG_PROF_FAIL_HI);
+  bit           [31:0] data;
+
+  reg_wr(miss_lo, 32'h5151_0C0C);
+  er_inject("staging register, first single-bit error", ET_CONFIG, {8'd0, ER_STAGING}, 3, 3, 1, e);
+  reg_wr(miss_hi, 32'h0000_7C7C);
+  er_wait_counts("staging register, first single-bit error", 4000);
+  er_inject("staging register, second single-bit error", ET_CONFIG, {8'd0, ER_STAGING}, 20, 20, 1,
+            e);
+  reg_wr(fail_hi, 32'h0000_7D7D);
+  er_wait_counts("staging register, second single-bit error", 4000);
+  er_check_counts("staging register, single-bit errors");
+  er_read(miss_lo, data);
+  expect_eq("miss action low half staged through single-bit errors", longint'(data),
+            longint'(32'h5151_0C0C));
+  env_idle(1000);
+
+  reg_wr(miss_lo, 32'h6262_0D0D);
+  er_inject("staging register, double-bit error", ET_CONFIG, {8'd0, ER_STAGING}, 5, 33, 2, e);
+  reg_wr(miss_hi, 32'h0000_8D8D, RESP_SLVERR);
+  reg_wr(fail_hi, 32'h0000_8D8D, RESP_SLVERR);
+  reg_wr(miss_lo, 32'h0000_AAAA, RESP_OKAY, 4'b0011);
+  reg_wr(miss_hi, 32'h0000_8D8D, RESP_SLVERR);
+  er_wait_counts("staging register, double-bit error", 4000);
+  reg_wr(miss_lo, 32'h7373_0E0E);
+  reg_wr(miss_hi, 32'h0000_9E9E);
+  env_idle(1000);
+  er_check_counts("staging register, double-bit error");
+  er_read(miss_hi, data);
+  expect_eq("miss action high half after the rewrite", longint'(data), longint'(32'h0000_9E9E));
+endtask
+
+// Lookup copy and engine copy of a binding. Pair 1 takes the updates, so
+// its engine copy is read by placement while it is damaged.
+task automatic er_bindings();
+  acl_err_event        e;
+  bit           [31:0] data;
+  bit           [31:0] bound_b = {22'd0, 1'b0, 1'b1, 4'd0, 4'(ER_PROF_B)};
+  bit           [23:0] lookup_copy = {8'd0, reg_bind(1)};
+  bit           [23:0] engine_copy = ER_ENGINE_COPY | {8'd0, reg_bind(1)};
+
+  er_cfg_singles("lookup copy of the binding of pair 0", {8'd0, reg_bind(0)}, 2, 7);
+  er_cfg_singles("lookup copy of the binding of pair 1", lookup_copy, 4, 10);
+  er_cfg_singles("engine copy of the binding of pair 1", engine_copy, 0, 9);
+
+  // no lookup is affected, and BIND[1] reads the lookup copy meanwhile
+  er_inject("engine copy of the binding of pair 1, double-bit error", ET_CONFIG, engine_copy, 1, 3,
+            2, e);
+  er_read(reg_bind(1), data);
+  expect_eq("BIND[1] with its engine copy damaged", longint'(data), longint'(bound_b));
+  er_wait_counts("engine copy, double-bit error", 4000);
+  env_idle(1000);
+  er_check_counts("engine copy, double-bit error");
+  er_read(reg_bind(1), data);
+  expect_eq("BIND[1] after the engine copy was rebuilt", longint'(data), longint'(bound_b));
+
+  // every profile fails safe until the engine has sent the binding again
+  er_inject("lookup copy of the binding of pair 1, double-bit error", ET_CONFIG, lookup_copy, 0, 5,
+            2, e, 1'b1, 1'b1);
+  er_wait_flag(e);
+  er_wait_clean(e);
+  er_wait_counts("lookup copy, double-bit error", 4000);
+  env_idle(1000);
+  er_check_counts("lookup copy, double-bit error");
+  er_read(reg_bind(1), data);
+  expect_eq("BIND[1] after the lookup copy was rebuilt", longint'(data), longint'(bound_b));
+endtask
+
+// One and two flipped bits under line-rate lookups and updates on profile
+// B. Part 0 takes the range checker and the profile registers, part 1 the
+// staging register, part 2 both copies of the pair bindings.
+task automatic er_config(int part);
+  string name = (part == 0) ? "err_inject_config" :
+      (part == 1) ? "err_inject_staging" : "err_inject_binding";
+
+  er_begin();
+  er_windows.delete();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  er_range_rules(4);
+  er_keep = 1'b1;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_B, UPDATE_PERIOD, 80);
+    begin
+      env_idle(300);
+      case (part)
+        0: er_config_registers();
+        1: er_staging();
+        default: er_bindings();
+      endcase
+      env_idle(1000);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  foreach (er_windows[i])
+    er_expect_flagged({name, ": ", er_windows[i].what}, er_windows[i].prof, er_windows[i].from,
+                      er_windows[i].upto);
+  er_readback();
+  rnd_report_status(name);
+  er_finish(name);
 endtask
 
 // ============================================================================
@@ -1271,6 +1515,7 @@ task automatic er_stress(int events);
   bit           busy          [string];
   acl_err_event batch         [$];
   int           counter_rids  [$];
+  int           map_rebuilt   [$];
   int           per_table     [8];
   int           singles = 0;
   int           doubles = 0;
@@ -1388,6 +1633,10 @@ task automatic er_stress(int events);
         if (table_id == ET_COUNTER) er_counter_quiet(r.rid);
         er_inject($sformatf("stress %0d", n), table_id, addr, bit0, bit1, two ? 2 : 1, e);
         er_quiet_rid = -1;
+        $display(
+            "err_random_stress: injection %0d at %0d, table %0d addr %06h bits %0d/%0d%s, rule %0d",
+            n, e.from, table_id, addr, bit0, bit1, two ? " double" : "", r.rid);
+        if (two && table_id == ET_RIDMAP && addr == 24'(r.rid)) map_rebuilt.push_back(r.rid);
         if (two) begin
           case (table_id)
             ET_ARRAY: begin
@@ -1412,6 +1661,14 @@ task automatic er_stress(int events);
         if (n % ER_STRESS_BATCH == 0 || n == events) begin
           er_stress_settle($sformatf("injections %0d to %0d", n - batch.size(), n - 1), batch);
           busy.delete();
+
+          // A rebuilt map entry holds the position of the rule's record, so
+          // the rule reads back once the rebuild limit has passed.
+          if (map_rebuilt.size() > 0) env_idle(ER_RBD_LIMIT);
+          foreach (map_rebuilt[i])
+          rv_command($sformatf("READ of rule %0d after its map entry was rebuilt", map_rebuilt[i]),
+                     rnd_simple_cmd(OP_READ, map_rebuilt[i]), ST_OK);
+          map_rebuilt.delete();
         end
       end
       checks++;
@@ -1431,6 +1688,159 @@ task automatic er_stress(int events);
   $display(
       "err_random_stress: %0d register and count checks, %0d results and %0d completions checked",
       checks - checks_before, sb.results_checked, sb.completions_checked);
+endtask
+
+// ============================================================================
+// Shadow-side words corrected by the scrubber
+// ============================================================================
+
+// Profile A takes no command and no update runs while the errors wait, so
+// only the scrubber's walk reads the rule ID map, the records and the
+// priority index. Each word takes a second single-bit error after the first
+// was counted, so a wrong write-back shows in the counts or in the commands
+// that follow.
+task automatic er_scrub_shadow();
+  acl_rule             all       [$];
+  acl_rule             target    [4];
+  int                  pos       [4];
+  int                  picked    [$];
+  int                  map_check;
+  int                  key_word;
+  acl_err_event        e;
+  string               what      [4];
+  bit           [ 2:0] tables    [4];
+  bit           [23:0] addrs     [4];
+  int                  bits      [4] [2];
+
+  er_begin(ER_STRESS_IVL);
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  model.rules_of(ER_PROF_A, all);
+  while (picked.size() < 4) begin
+    int i = rnd_pick(all.size());
+    bit seen = 1'b0;
+    foreach (picked[k]) if (picked[k] == i) seen = 1'b1;
+    if (!seen) picked.push_back(i);
+  end
+  foreach (target[n]) begin
+    target[n] = all[picked[n]];
+    er_pos_of(target[n].rid, pos[n]);
+  end
+  map_check = acl_err_model::data_width(ET_RIDMAP);
+  key_word  = $urandom_range(ER_KEY_WORDS - 1, 0);
+
+  // a data bit and a check bit of two map entries, a meta and a key word
+  what[0]   = $sformatf("rule ID map entry of rule %0d", target[0].rid);
+  tables[0] = ET_RIDMAP;
+  addrs[0]  = 24'(target[0].rid);
+  bits[0]   = '{2, 6};
+  what[1]   = $sformatf("rule ID map entry of rule %0d, check bits", target[1].rid);
+  tables[1] = ET_RIDMAP;
+  addrs[1]  = 24'(target[1].rid);
+  bits[1]   = '{map_check + 1, map_check + 3};
+  what[2]   = $sformatf("meta record of rule %0d", target[2].rid);
+  tables[2] = ET_SHADOW;
+  addrs[2]  = er_shadow_addr(pos[2] / SLOTS, pos[2] % SLOTS);
+  bits[2]   = '{10, 80};
+  what[3]   = $sformatf("key word %0d of rule %0d", key_word, target[3].rid);
+  tables[3] = ET_SHADOW;
+  addrs[3]  = er_shadow_addr(pos[3] / SLOTS, pos[3] % SLOTS, key_word);
+  bits[3]   = '{7, 70};
+  foreach (what[n])
+    $display("err_scrub_shadow: %s at address %06h, position %0d", what[n], addrs[n], pos[n]);
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int round = 0; round < 2; round++) begin
+        foreach (what[n]) begin
+          er_inject($sformatf("%s, single-bit error %0d", what[n], round), tables[n], addrs[n],
+                    bits[n][round], bits[n][round], 1, e);
+        end
+        er_inject($sformatf("priority entry of position %0d, single-bit error %0d", pos[2], round),
+                  ET_PRIO, 24'(pos[2]), 3 + 9 * round, 3 + 9 * round, 1, e);
+        er_wait_counts($sformatf("scrubbed errors, round %0d", round), ER_REPAIR_WAIT);
+        env_idle(500);
+        er_check_counts($sformatf("scrubbed errors, round %0d", round));
+      end
+
+      // the corrected words answer commands and placement
+      foreach (target[n]) begin
+        rv_command($sformatf("READ of rule %0d", target[n].rid), rnd_simple_cmd(
+                   OP_READ, target[n].rid), ST_OK);
+      end
+      er_neighbours(target[2], 4);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("err_scrub_shadow");
+  er_readback();
+  rnd_report_status("err_scrub_shadow");
+endtask
+
+// ============================================================================
+// Two damaged priority entries of one row
+// ============================================================================
+
+// A double-bit error in one index entry and a single-bit error in another
+// entry of the same row, the second injected at a growing delay after the
+// first, while updates on profile B load the index rows. Both must be
+// counted and logged, so neither the rebuild of the first nor the load that
+// finds it may correct the second without a report.
+task automatic er_prio_pair(int rounds);
+  acl_rule all[$];
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  model.rules_of(ER_PROF_A, all);
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    er_updates(ER_PROF_B, UPDATE_PERIOD, 80);
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        acl_rule      first;
+        acl_rule      second;
+        int           first_pos;
+        int           second_pos;
+        int           delay = n * 60;
+        acl_err_event e;
+
+        // two rules of profile A in one row
+        do begin
+          first  = all[rnd_pick(all.size())];
+          second = all[rnd_pick(all.size())];
+          er_pos_of(first.rid, first_pos);
+          er_pos_of(second.rid, second_pos);
+        end while (first.rid == second.rid || first_pos / SLOTS != second_pos / SLOTS);
+
+        er_inject($sformatf("round %0d: double-bit error in priority entry %0d", n, first_pos),
+                  ET_PRIO, 24'(first_pos), 1, 10, 2, e);
+        env_idle(delay);
+        er_inject($sformatf("round %0d: single-bit error in priority entry %0d", n, second_pos),
+                  ET_PRIO, 24'(second_pos), 4, 4, 1, e);
+        er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
+        env_idle(500);
+        er_check_counts(
+            $sformatf(
+            "round %0d, entries %0d and %0d %0d cycles apart", n, first_pos, second_pos, delay));
+      end
+      er_neighbours(all[rnd_pick(all.size())], 4);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("err_inject_prio_pair");
+  er_readback();
+  rnd_report_status("err_inject_prio_pair");
 endtask
 
 // ============================================================================
@@ -1460,8 +1870,13 @@ task automatic error_test(input string name, output bit known);
     "rebuild_updates":       er_rebuild_updates(8);
     "ded_two_rows":          er_two_rows();
     "lost_binding_repair":   er_lost_binding();
+    "err_inject_config":     er_config(0);
+    "err_inject_staging":    er_config(1);
+    "err_inject_binding":    er_config(2);
     "full_scrub_pass":       er_scrub_pass();
     "err_random_stress":     er_stress(30);
+    "err_scrub_shadow":      er_scrub_shadow();
+    "err_inject_prio_pair":  er_prio_pair(8);
     default:                 known = 1'b0;
   endcase
 endtask

@@ -20,6 +20,14 @@ task automatic rv_command(string what, cmd_beats_t beats, bit [7:0] expected);
   rv_status(what, item, expected);
 endtask
 
+// a command whose status the model alone checks; LOST_RECORD answers counted
+task automatic rv_command_any(cmd_beats_t beats, ref int lost);
+  acl_cmd_item item;
+  env_cmd_start(beats, item);
+  env_cmd_done(item);
+  if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_LOST_RECORD) lost++;
+endtask
+
 function automatic cmd_beats_t rv_action_only(int rid, int prof, bit [63:0] act);
   cmd_t c = cmd_zero();
   c.op      = OP_MODIFY;
@@ -526,7 +534,9 @@ task automatic review_lost_rid_map();
   int           rid_a = 301;
   int           rid_x = 302;
   int           rid_free = 333;
-  hdr_t         h              [2];
+  int           lost_seen = 0;
+  int           rebuilt_lost = 0;
+  hdr_t         h                [2];
   bit   [383:0] value;
   bit   [383:0] mask;
 
@@ -571,16 +581,26 @@ task automatic review_lost_rid_map();
       env_idle(100);
       value = rv_sip_rule(h[1], mask);
       rv_command("READ of the lost entry", rnd_simple_cmd(OP_READ, rid_x), ST_LOST_RECORD);
-      rv_command("action-only MODIFY of the lost entry", rv_action_only(
-                 rid_x, prof, 64'h0000_00B1_0000_0302), ST_LOST_RECORD);
-      rv_command("full MODIFY of the lost entry", rnd_rule_cmd(
-                 OP_MODIFY, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask), ST_LOST_RECORD);
-      rv_command("DELETE of the lost entry", rnd_simple_cmd(OP_DELETE, rid_x), ST_LOST_RECORD);
-      rv_command("INSERT over the lost entry", rnd_rule_cmd(
-                 OP_INSERT, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask), ST_LOST_RECORD);
       rv_command("INSERT of a free rule ID with a lost entry", rnd_rule_cmd(
                  OP_INSERT, rid_free, prof, 1'b0, 16'd50, 64'h1, value, mask), ST_LOST_RECORD);
+
+      // The first read of an entry starts its rebuild, so the commands that
+      // follow may find it rebuilt, and the model checks either answer
+      rv_command_any(rv_action_only(rid_x, prof, 64'h0000_00B1_0000_0302), lost_seen);
+      rv_command_any(rnd_rule_cmd(OP_MODIFY, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask),
+                     lost_seen);
+      rv_command_any(rnd_simple_cmd(OP_DELETE, rid_x), lost_seen);
+      rv_command_any(rnd_rule_cmd(OP_INSERT, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask),
+                     lost_seen);
       rv_command("READ of the healthy rule", rnd_simple_cmd(OP_READ, rid_a), ST_OK);
+      $display("lost_rid_map: %0d of 4 later commands on the lost entry answered LOST_RECORD",
+               lost_seen);
+
+      // both entries rebuilt well within the wait
+      env_idle(2000);
+      rv_command_any(rnd_simple_cmd(OP_READ, rid_x), rebuilt_lost);
+      rv_command_any(rnd_simple_cmd(OP_READ, rid_free), rebuilt_lost);
+      expect_eq("commands on rebuilt entries answering LOST_RECORD", rebuilt_lost, 0);
       env_idle(200);
       rv_stop = 1'b1;
     end
@@ -590,16 +610,91 @@ task automatic review_lost_rid_map();
 endtask
 
 // ============================================================================
+// Moves under output stalls
+// ============================================================================
+
+// Profile 1 on every pair at 80%, then inserts one after another at the
+// priority of the rule in the middle until one free position in 32 is left,
+// so that most inserts move rules or make restoration move them. Lookups aim at the rules around the place
+// while the result stream stalls, in long runs and then at random, so that
+// the action, column and valid tokens of a move enter behind stalled slots.
+task automatic review_move_after_stall(int inserts);
+  int                 prof = 1;
+  int                 positions;
+  int                 target;
+  int                 placed = 0;
+  int                 middle;
+  longint             took            [$];
+  longint             moves_before;
+  longint             restores_before;
+  longint             restores_after;
+  longint             moves;
+  longint             accepted_before;
+  longint             results_before;
+  acl_rule            q               [$];
+  bit          [15:0] prio;
+  acl_cmd_item        item;
+
+  upd_setup(prof, 1'b0, 80, positions, target);
+  if (inserts > positions - target - positions / 32) inserts = positions - target - positions / 32;
+  model.rules_of(prof, q);
+  q.sort(r) with (r.prio);
+  middle = q.size() / 2;
+  prio   = q[middle].prio;
+  foreach (q[i]) if (i >= middle - 12 && i <= middle + 12) upd_focus.push_back(q[i]);
+
+  moves_before = upd_moves_reported();
+  upd_restores(restores_before);
+  accepted_before = env.lk.count_accepted;
+  results_before  = env.rs.count;
+  env_set_line_rate();
+  env.rs.ready.mode = RDY_LONG;
+  rnd_stop = 0;
+  fork
+    begin
+      for (int n = 0; n < inserts; n++) begin
+        int rid = upd_free_rid();
+        if (n == inserts / 2) env_set_rs_ready(40);
+        upd_one(upd_insert_cmd(prof, rid, prio), OP_INSERT, rid, took, item);
+        if (upd_ok(item)) begin
+          placed++;
+          upd_focus.push_back(model.rid_rule[rid]);
+        end
+      end
+      rnd_stop = 1;
+    end
+    upd_lookups(90);
+  join
+  env_set_rs_ready(100);
+  env_drain();
+  rnd_check_at_rest();
+  upd_restores(restores_after);
+  moves = upd_moves_reported() - moves_before + restores_after - restores_before;
+
+  $display("move_after_stall: %0d of %0d inserts placed, %0d moves (%0d by restoration)", placed,
+           inserts, moves, restores_after - restores_before);
+  rnd_report("move_after_stall");
+  expect_eq("inserts placed", placed, inserts);
+  expect_eq("results equal accepted lookups", env.rs.count - results_before,
+            env.lk.count_accepted - accepted_before);
+  checks++;
+  if (2 * moves < longint'(inserts))
+    env_fail($sformatf("%0d inserts at one priority made only %0d moves", inserts, moves));
+  upd_focus.delete();
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 
 task automatic review_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "modify_rerank": review_modify_rerank(24);
-    "pair_protect":  review_pair_protect();
-    "lost_record":   review_lost_record();
-    "lost_rid_map":  review_lost_rid_map();
-    default:         known = 1'b0;
+    "modify_rerank":    review_modify_rerank(24);
+    "pair_protect":     review_pair_protect();
+    "lost_record":      review_lost_record();
+    "lost_rid_map":     review_lost_rid_map();
+    "move_after_stall": review_move_after_stall(48);
+    default:            known = 1'b0;
   endcase
 endtask

@@ -82,6 +82,22 @@ function automatic void upd_reap(ref longint took[$]);
     int rid = upd_item_rid.pop_front();
     longint offer = upd_item_offer.pop_front();
     bit [7:0] st = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+    int prof = item.beats[0][CMD_PROF_LSB+:4];
+    if (st != ST_OK) begin
+      string what = cpl_str(item.cpl_beats[0]);
+      int    held = model.rule_count(prof);
+      int    room = model.position_count(prof);
+      if (op == OP_DELETE) $display("refused at cycle %0d: %s", item.cpl_first_valid, what);
+      else
+        $display(
+            "refused at cycle %0d: %s, profile %0d then held %0d rules in %0d positions",
+            item.cpl_first_valid,
+            what,
+            prof,
+            held,
+            room
+        );
+    end
     upd_busy[rid]--;
     if (op == OP_INSERT) upd_inserts_open--;
     if (op == OP_DELETE) upd_deletes_open--;
@@ -374,6 +390,7 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
   real            fill_mean;
   int             slow;
   int             slow_offer;
+  int             band;
   int             refused = 0;
   longint         restores;
   bit     [ 31:0] stat_max;
@@ -382,6 +399,7 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
 
   void'($value$plusargs("updates=%d", updates));
   upd_setup(prof, wide, fill_pct, positions, target);
+  band = (positions / 32 > 2) ? positions / 32 : 2;
   fill_min = positions;
   $display("%s: %0d of %0d %s positions filled, %0d updates", name, model.rule_count(prof),
            positions, wide ? "wide" : "narrow", updates);
@@ -406,7 +424,7 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
         int      rules;
         int      insert_w;
         int      delete_w;
-        int      pick = $urandom_range(99, 0);
+        int      pick;
         int      rid;
         acl_rule old;
 
@@ -416,6 +434,12 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
         rules    = upd_rule_count(prof);
         insert_w = (rules < target) ? 50 : (rules > target) ? 17 : 34;
         delete_w = (rules > target) ? 50 : (rules < target) ? 17 : 33;
+
+        // Hold the fill within the band, so that neither an INSERT nor the
+        // new copy of a full MODIFY can meet a full table.
+        if (rules >= target + band) insert_w = 0;
+        if (rules <= target - band) delete_w = 0;
+        pick = $urandom_range(insert_w + delete_w + 32, 0);
         fill_sum += rules;
         if (rules < fill_min) fill_min = rules;
         if (rules > fill_max) fill_max = rules;
@@ -516,70 +540,150 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
 endtask
 
 // ============================================================================
+// Shared steps
+// ============================================================================
+
+// an INSERT with a random key and action
+function automatic cmd_beats_t upd_insert_cmd(int prof, int rid, bit [15:0] prio, bit wide = 1'b0);
+  bit [383:0] value;
+  bit [383:0] mask;
+  rnd_rule_key(model.prof_ctrl(prof), value, mask);
+  return rnd_rule_cmd(OP_INSERT, rid, prof, wide, prio, rnd_action(), value, mask);
+endfunction
+
+function automatic bit upd_ok(acl_cmd_item item);
+  return item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK;
+endfunction
+
+// one command, waited for, with the restoration moves counted while it ran
+task automatic upd_one_counted(cmd_beats_t beats, int op, int rid, ref longint took[$],
+                               output acl_cmd_item item, output longint moves);
+  longint earlier;
+  longint after;
+  upd_restores(earlier);
+  upd_one(beats, op, rid, took, item);
+  upd_restores(after);
+  moves = after - earlier;
+endtask
+
+// A narrow profile on every pair at fill_pct, read back at rest, with
+// lookups at line rate to follow
+task automatic upd_begin(string name, int prof, int fill_pct, output int positions,
+                         output int target, output longint restores_start);
+  upd_setup(prof, 1'b0, fill_pct, positions, target);
+  upd_check_rest(prof, name);
+  upd_restores(restores_start);
+  env_set_line_rate();
+  rnd_stop = 0;
+endtask
+
+// every rule read back, then the figures of the run
+task automatic upd_finish(string name, longint took[$], longint restores_start,
+                          output longint restores, output longint worst, output real mean,
+                          output int slow);
+  env_drain();
+  rnd_check_at_rest();
+  upd_restores(restores);
+  restores -= restores_start;
+  upd_times(took, worst, mean, slow);
+  rnd_report(name);
+endtask
+
+// ============================================================================
 // Burst at one priority
 // ============================================================================
 
-// Up to 200 inserts of one priority into one place, each sent when the one
-// before has completed, on a table at 80%. Times are printed with no limit.
+// Rounds of up to 200 inserts of one priority into one place, each sent
+// when the one before has completed, on a table at 80%. The rules of a round
+// are deleted before the next round picks another place. Rounds repeat until
+// +updates= commands have run (one round by default). Times are printed with
+// no limit.
 task automatic update_burst(string name);
-  int              prof = 1;
-  int              positions;
-  int              target;
-  int              count;
-  longint          took       [$];
-  longint          worst;
-  real             mean;
-  int              slow;
-  int              placed = 0;
-  acl_rule         q          [$];
-  bit      [ 15:0] prio;
-  bit      [383:0] value;
-  bit      [383:0] mask;
+  int     prof = 1;
+  int     positions;
+  int     target;
+  int     count;
+  int     updates = 0;
+  int     rounds;
+  longint took         [$];
+  longint took_delete  [$];
+  longint worst;
+  real    mean;
+  int     slow;
+  longint worst_delete;
+  real    mean_delete;
+  int     slow_delete;
+  int     placed = 0;
 
   upd_setup(prof, 1'b0, 80, positions, target);
   count = positions - target - positions / 32;
   if (count > 200) count = 200;
-  model.rules_of(prof, q);
-  prio = q[q.size()/2].prio;
-  $display("%s: %0d inserts at priority %0d on %0d of %0d positions", name, count, prio, target,
-           positions);
+  void'($value$plusargs("updates=%d", updates));
+  rounds = (updates > count) ? (updates + 3 * count - 1) / (2 * count) : 1;
+  $display("%s: %0d rounds of %0d inserts at one priority on %0d of %0d positions", name, rounds,
+           count, target, positions);
   env_set_line_rate();
   rnd_stop = 0;
   fork
     begin
-      for (int n = 0; n < count; n++) begin
-        int          rid = upd_free_rid();
-        acl_cmd_item item;
-        rnd_rule_key(model.prof_ctrl(prof), value, mask);
-        upd_one(rnd_rule_cmd(OP_INSERT, rid, prof, 1'b0, prio, rnd_action(), value, mask),
-                OP_INSERT, rid, took, item);
-        if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) placed++;
+      for (int round = 0; round < rounds; round++) begin
+        acl_rule            q    [$];
+        int                 burst[$];
+        bit          [15:0] prio;
+        acl_cmd_item        item;
+
+        // a new place in the middle half of the table each round
+        model.rules_of(prof, q);
+        q.sort(r) with (r.prio);
+        prio = q[q.size()/4+rnd_pick(q.size()/2)].prio;
+        if (round < 4 || round == rounds - 1)
+          $display("%s: round %0d at priority %0d", name, round, prio);
+        for (int n = 0; n < count; n++) begin
+          int rid = upd_free_rid();
+          upd_one(upd_insert_cmd(prof, rid, prio), OP_INSERT, rid, took, item);
+          if (upd_ok(item)) begin
+            placed++;
+            burst.push_back(rid);
+          end
+        end
+        if (round % 8 == 0 || round == rounds - 1) upd_check_rest(prof, name);
+        if (round == rounds - 1) break;
+
+        // the round's rules away again
+        foreach (burst[i])
+        upd_one(rnd_simple_cmd(OP_DELETE, burst[i]), OP_DELETE, burst[i], took_delete, item);
       end
-      upd_check_rest(prof, name);
       rnd_stop = 1;
     end
     rnd_lookups(85);
   join
   env_drain();
   upd_times(took, worst, mean, slow);
+  upd_times(took_delete, worst_delete, mean_delete, slow_delete);
   rnd_report(name);
   $display("MEASURE %s_latency_max %0d cycles (no limit)", name, worst);
   $display("MEASURE %s_latency_mean %0.1f cycles (no limit)", name, mean);
   $display("%s: %0d of %0d inserts placed, %0d over %0d cycles", name, placed, took.size(), slow,
            UPDATE_LIMIT);
+  $display("%s: %0d deletes, worst %0d cycles, mean %0.1f cycles, %0d over %0d cycles", name,
+           took_delete.size(), worst_delete, mean_delete, slow_delete, UPDATE_LIMIT);
   checks++;
-  if (took.size() != count || placed != count)
-    env_fail($sformatf("%0d of %0d inserts completed, %0d placed", took.size(), count, placed));
+  if (took.size() != rounds * count || placed != rounds * count)
+    env_fail($sformatf(
+             "%0d of %0d inserts completed, %0d placed", took.size(), rounds * count, placed));
+  checks++;
+  if (took.size() + took_delete.size() < updates)
+    env_fail($sformatf("%0d of %0d updates run", took.size() + took_delete.size(), updates));
 endtask
 
 // ============================================================================
 // Restoration
 // ============================================================================
 
-// Profile 1 on every pair at fill_pct, then bursts of inserts at the
-// priority of the rule in the middle, so that one block runs out of free
-// positions and restoration refills it. The case picks what is sent right
-// after each insert.
+// Profile 1 on every pair at 70%, then bursts of inserts at the priority of
+// the rule in the middle, so that one block runs out of free positions and
+// restoration refills it. The case picks what is sent right after each
+// insert.
 typedef enum int {
   RS_INSERT,
   RS_PREEMPT,
@@ -601,51 +705,120 @@ endfunction
 // read that follows its completion (one more may end during that read).
 localparam int UPD_MOVES_AHEAD = 3;
 
-task automatic restore_case(string name, rs_case_e kind);
-  int              prof = 1;
-  int              positions;
-  int              target;
-  longint          took              [$];
-  longint          worst;
-  real             mean;
-  int              slow;
-  acl_rule         q                 [$];
-  acl_rule         hot;
-  bit      [ 15:0] prio;
-  int              lost_rid = -1;
-  longint          restores_start;
-  longint          restores_end;
-  int              met = 0;
-  int              preempt_cases = 0;
-  bit      [383:0] value;
-  bit      [383:0] mask;
+// Lookups go on aiming at a deleted rule for this long after its DELETE.
+localparam int UPD_AIM_AFTER = 300;
 
-  upd_setup(prof, 1'b0, 70, positions, target);
-  upd_read_all(prof);
+// commands of each kind that can meet a restoration move
+typedef enum int {
+  MEET_DELETE,
+  MEET_ACTION,
+  MEET_MODIFY,
+  MEET_READ
+} meet_kind_e;
+
+function automatic cmd_beats_t upd_meet_cmd(meet_kind_e kind, acl_rule r);
+  case (kind)
+    MEET_DELETE: return rnd_simple_cmd(OP_DELETE, int'(r.rid));
+    MEET_ACTION: return rv_action_only(int'(r.rid), int'(r.prof), rnd_action());
+    MEET_MODIFY:
+    return rnd_rule_cmd(
+        OP_MODIFY, int'(r.rid), int'(r.prof), r.wide, r.prio, rnd_action(), r.value, r.mask
+    );
+    default: return rnd_simple_cmd(OP_READ, int'(r.rid));
+  endcase
+endfunction
+
+function automatic int upd_meet_op(meet_kind_e kind);
+  case (kind)
+    MEET_DELETE: return OP_DELETE;
+    MEET_READ:   return OP_READ;
+    default:     return OP_MODIFY;
+  endcase
+endfunction
+
+// longest of two commands of one kind with restoration at rest
+task automatic upd_rest_time(string name, int prof, meet_kind_e kind, ref longint took[$],
+                             output longint base);
+  base = 0;
+  for (int n = 0; n < 2; n++) begin
+    acl_rule     r = upd_pick_rule(prof);
+    acl_cmd_item item;
+    upd_settle(name);
+    upd_one(upd_meet_cmd(kind, r), upd_meet_op(kind), int'(r.rid), took, item);
+    if (item.cpl_seen && item.cpl_first_valid - item.first_beat > base)
+      base = item.cpl_first_valid - item.first_beat;
+  end
+endtask
+
+// a rule within three positions of either edge of the block holding pos
+function automatic acl_rule upd_edge_rule(int prof, int pos, int skip_rid);
+  int      pl         [$];
+  int      index = -1;
+  int      first;
+  acl_rule q          [$];
+  acl_rule edges      [$];
+  model.profile_positions(prof, pl);
+  foreach (pl[i]) if (pl[i] == pos) index = i;
+  if (index < 0) return null;
+  first = 16 * (index / 16);
+  model.rules_of(prof, q);
+  foreach (q[i]) begin
+    int at = -1;
+    if (int'(q[i].rid) == skip_rid || !upd_idle(int'(q[i].rid))) continue;
+    foreach (pl[k]) if (pl[k] == q[i].pos) at = k;
+    if (at < 0) continue;
+    if ((at >= first - 3 && at <= first + 2) || (at >= first + 13 && at <= first + 18))
+      edges.push_back(q[i]);
+  end
+  if (edges.size() == 0) return null;
+  return edges[rnd_pick(edges.size())];
+endfunction
+
+task automatic restore_case(string name, rs_case_e kind);
+  int      prof = 1;
+  int      positions;
+  int      target;
+  longint  took              [$];
+  longint  worst;
+  real     mean;
+  int      slow;
+  acl_rule q                 [$];
+  acl_rule hot;
+  acl_rule lost = null;
+  longint  restores_start;
+  longint  restores;
+  longint  delete_base;
+  int      met = 0;
+  int      preempt_cases = 0;
+  int      deletes = 0;
+  int      deletes_met = 0;
+
+  upd_begin(name, prof, 70, positions, target, restores_start);
+  if (kind == RS_DELETE) upd_rest_time(name, prof, MEET_DELETE, took, delete_base);
   model.rules_of(prof, q);
   q.sort(r) with (r.pos);
-  hot  = q[q.size()/2];
-  prio = hot.prio;
+  hot = q[q.size()/2];
 
+  // A rule two blocks from the hot place loses its record while the table
+  // is at rest, so the position read back is still its own.
   if (kind == RS_LOST) begin
     acl_rule near[$];
-    // a rule two blocks from the hot place loses its record
     upd_near(prof, hot.pos + 20, 4, near);
     if (near.size() == 0) upd_near(prof, hot.pos - 20, 4, near);
-    if (near.size() > 0) begin
-      lost_rid = int'(near[0].rid);
-      model.inject_present[ET_SHADOW] = 1'b1;
-      rv_inject(ET_SHADOW, acl_model::shadow_addr(near[0].pos / SLOTS, near[0].pos % SLOTS), 0, 1,
-                1'b1);
-      $display("%s: record of rule %0d at position %0d lost", name, lost_rid, near[0].pos);
-    end else env_fail("no rule near the hot place to lose");
+    if (near.size() == 0) begin
+      env_fail($sformatf("%s: no rule near the hot place to lose", name));
+      return;
+    end
+    lost = near[0];
+    model.inject_present[ET_SHADOW] = 1'b1;
+    rv_inject(ET_SHADOW, acl_model::shadow_addr(lost.pos / SLOTS, lost.pos % SLOTS), 0, 1, 1'b1);
+    $display("%s: record of rule %0d at position %0d lost", name, lost.rid, lost.pos);
+    rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, int'(lost.rid)), ST_LOST_RECORD);
+    upd_focus.push_back(lost);
   end
 
-  $display("%s: inserts at priority %0d next to rule %0d at position %0d", name, prio, hot.rid,
+  $display("%s: inserts at priority %0d next to rule %0d at position %0d", name, hot.prio, hot.rid,
            hot.pos);
-  upd_restores(restores_start);
-  env_set_line_rate();
-  rnd_stop = 0;
   fork
     begin
       for (int round = 0; round < 3; round++) begin
@@ -654,13 +827,12 @@ task automatic restore_case(string name, rs_case_e kind);
           longint      earlier;
           longint      at_cpl;
           longint      after;
+          longint      moves;
           acl_cmd_item item;
 
           if (kind == RS_PREEMPT) upd_settle(name);
           upd_restores(earlier);
-          rnd_rule_key(model.prof_ctrl(prof), value, mask);
-          upd_one(rnd_rule_cmd(OP_INSERT, rid, prof, 1'b0, prio, rnd_action(), value, mask),
-                  OP_INSERT, rid, took, item);
+          upd_one(upd_insert_cmd(prof, rid, hot.prio), OP_INSERT, rid, took, item);
 
           // right after the completion, restoration of the block may run
           case (kind)
@@ -691,16 +863,25 @@ task automatic restore_case(string name, rs_case_e kind);
               end
             end
             RS_DELETE: begin
-              // a DELETE at the edge of the block just filled, where
-              // restoration takes its rules
+              // A DELETE at the edge of the block just filled, where
+              // restoration takes its rules. Lookups aim at the rule until
+              // well after it is gone.
               acl_rule aim = null;
               upd_restores(after);
               if (after > earlier) met++;
-              if (n % 2 == 1 && n >= 3)
+              if (n % 2 == 1 && n >= 3 && upd_ok(item))
                 aim = upd_edge_rule(prof, int'(item.cpl_beats[0][CPL_POS_LSB+:16]), rid);
-              if (aim != null && aim != hot)
-                upd_one(rnd_simple_cmd(OP_DELETE, int'(aim.rid)), OP_DELETE, int'(aim.rid), took,
-                        item);
+              if (aim != null && aim != hot) begin
+                upd_focus.push_back(aim);
+                upd_one_counted(rnd_simple_cmd(OP_DELETE, int'(aim.rid)), OP_DELETE, int'(aim.rid),
+                                took, item, moves);
+                deletes++;
+                if (moves > 0 && item.cpl_seen &&
+                    item.cpl_first_valid - item.first_beat > delete_base + 4)
+                  deletes_met++;
+                env_idle(UPD_AIM_AFTER);
+                upd_focus.delete();
+              end
             end
             default: begin
               // the insert met a restoration when moves were counted while it ran
@@ -710,63 +891,68 @@ task automatic restore_case(string name, rs_case_e kind);
           endcase
         end
         upd_check_rest(prof, name);
+        if (lost != null)
+          rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, int'(lost.rid)),
+                     ST_LOST_RECORD);
       end
       rnd_stop = 1;
     end
-    rnd_lookups(85);
+    upd_lookups(85);
   join
-  env_drain();
+  upd_focus.delete();
 
-  if (lost_rid >= 0) begin
-    rv_command("delete of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rid), ST_OK);
+  // once the lost rule is deleted, restoration must refill every block
+  if (lost != null) begin
+    env_drain();
+    rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, int'(lost.rid)), ST_OK);
     model.inject_present[ET_SHADOW] = 1'b0;
     upd_check_rest(prof, name);
   end
-  rnd_check_at_rest();
-  upd_restores(restores_end);
-  upd_times(took, worst, mean, slow);
-  rnd_report(name);
+  upd_finish(name, took, restores_start, restores, worst, mean, slow);
   $display("MEASURE %s_latency_max %0d cycles (no limit)", name, worst);
   $display("%s: completion mean %0.1f cycles, %0d over %0d, %0d restoration moves", name, mean,
-           slow, UPDATE_LIMIT, restores_end - restores_start);
+           slow, UPDATE_LIMIT, restores);
   checks++;
-  if (restores_end == restores_start) env_fail($sformatf("%s: restoration never ran", name));
-  if (kind == RS_PREEMPT) begin
-    $display("%s: %0d commands sent with more than %0d restoration moves to come", name,
-             preempt_cases, UPD_MOVES_AHEAD);
-    checks++;
-    if (preempt_cases == 0) env_fail($sformatf("%s: no command met a long restoration", name));
-  end
-  if (kind == RS_INSERT || kind == RS_LOST)
-    $display("%s: %0d inserts ran while restoration moved rules", name, met);
-  if (kind == RS_INSERT) begin
-    checks++;
-    if (met == 0) env_fail($sformatf("%s: no insert met a running restoration", name));
-  end
+  if (restores == 0) env_fail($sformatf("%s: restoration never ran", name));
+  case (kind)
+    RS_PREEMPT: begin
+      $display("%s: %0d commands sent with more than %0d restoration moves to come", name,
+               preempt_cases, UPD_MOVES_AHEAD);
+      checks++;
+      if (preempt_cases == 0) env_fail($sformatf("%s: no command met a long restoration", name));
+    end
+    RS_DELETE: begin
+      $display("%s: %0d DELETEs at the edge of a refilled block, %0d met a restoration move", name,
+               deletes, deletes_met);
+      checks++;
+      if (deletes_met == 0) env_fail($sformatf("%s: no DELETE met a restoration move", name));
+    end
+    default: begin
+      $display("%s: %0d inserts ran while restoration moved rules", name, met);
+      if (kind == RS_INSERT) begin
+        checks++;
+        if (met == 0) env_fail($sformatf("%s: no insert met a running restoration", name));
+      end
+    end
+  endcase
 endtask
 
 // Five inserts of one priority 425 cycles apart (1 M updates per second)
 // into one place of a table near 90%, so that each lands in a block whose
 // restoration is running. The table is brought back to 88% between rounds.
 task automatic restore_spaced(string name, int rounds);
-  int             prof = 1;
-  int             positions;
-  int             target;
-  longint         took           [$];
-  longint         worst;
-  real            mean;
-  int             slow;
-  int             met = 0;
-  longint         restores_start;
-  longint         restores_end;
-  bit     [383:0] value;
-  bit     [383:0] mask;
+  int     prof = 1;
+  int     positions;
+  int     target;
+  longint took           [$];
+  longint worst;
+  real    mean;
+  int     slow;
+  int     met = 0;
+  longint restores_start;
+  longint restores;
 
-  upd_setup(prof, 1'b0, 88, positions, target);
-  upd_read_all(prof);
-  upd_restores(restores_start);
-  env_set_line_rate();
-  rnd_stop = 0;
+  upd_begin(name, prof, 88, positions, target, restores_start);
   fork
     begin
       for (int round = 0; round < rounds; round++) begin
@@ -784,14 +970,7 @@ task automatic restore_spaced(string name, int rounds);
           int rid = upd_free_rid();
           while (sys.cycle < next_at) @(posedge clk);
           upd_reap(took);
-          rnd_rule_key(model.prof_ctrl(prof), value, mask);
-          void'(upd_start(
-              rnd_rule_cmd(
-                  OP_INSERT, rid, prof, 1'b0, hot.prio, rnd_action(), value, mask
-              ),
-              OP_INSERT,
-              rid
-          ));
+          void'(upd_start(upd_insert_cmd(prof, rid, hot.prio), OP_INSERT, rid));
           next_at += longint'(UPDATE_PERIOD);
         end
         upd_wait_all(took);
@@ -814,12 +993,9 @@ task automatic restore_spaced(string name, int rounds);
     end
     rnd_lookups(85);
   join
-  env_drain();
-  upd_restores(restores_end);
-  upd_times(took, worst, mean, slow);
-  rnd_report(name);
+  upd_finish(name, took, restores_start, restores, worst, mean, slow);
   $display("%s: %0d rounds, %0d with restoration moves during the inserts, %0d moves in all", name,
-           rounds, met, restores_end - restores_start);
+           rounds, met, restores);
   checks++;
   if (met == 0) env_fail($sformatf("%s: no insert met a running restoration", name));
   measure_count({name, "_latency_max"}, worst, "cycles", longint'(UPDATE_LIMIT),
@@ -837,90 +1013,24 @@ endtask
 // cannot be seen at the ports, so a command counts as meeting a move when
 // restoration moves were counted while it ran and it took longer than the
 // same command at rest.
-typedef enum int {
-  MEET_DELETE,
-  MEET_ACTION,
-  MEET_MODIFY,
-  MEET_READ
-} meet_kind_e;
-
-function automatic cmd_beats_t upd_meet_cmd(meet_kind_e kind, acl_rule r);
-  case (kind)
-    MEET_DELETE: return rnd_simple_cmd(OP_DELETE, int'(r.rid));
-    MEET_ACTION: return rv_action_only(int'(r.rid), int'(r.prof), rnd_action());
-    MEET_MODIFY:
-    return rnd_rule_cmd(
-        OP_MODIFY, int'(r.rid), int'(r.prof), r.wide, r.prio, rnd_action(), r.value, r.mask
-    );
-    default: return rnd_simple_cmd(OP_READ, int'(r.rid));
-  endcase
-endfunction
-
-function automatic int upd_meet_op(meet_kind_e kind);
-  case (kind)
-    MEET_DELETE: return OP_DELETE;
-    MEET_READ:   return OP_READ;
-    default:     return OP_MODIFY;
-  endcase
-endfunction
-
-// a rule within three positions of either edge of the block holding pos
-function automatic acl_rule upd_edge_rule(int prof, int pos, int skip_rid);
-  int      pl         [$];
-  int      index = -1;
-  int      first;
-  acl_rule q          [$];
-  acl_rule edges      [$];
-  model.profile_positions(prof, pl);
-  foreach (pl[i]) if (pl[i] == pos) index = i;
-  if (index < 0) return null;
-  first = 16 * (index / 16);
-  model.rules_of(prof, q);
-  foreach (q[i]) begin
-    int at = -1;
-    if (int'(q[i].rid) == skip_rid || !upd_idle(int'(q[i].rid))) continue;
-    foreach (pl[k]) if (pl[k] == q[i].pos) at = k;
-    if (at < 0) continue;
-    if ((at >= first - 3 && at <= first + 2) || (at >= first + 13 && at <= first + 18))
-      edges.push_back(q[i]);
-  end
-  if (edges.size() == 0) return null;
-  return edges[rnd_pick(edges.size())];
-endfunction
-
 task automatic restore_meet(string name, int rounds);
-  int             prof = 1;
-  int             positions;
-  int             target;
-  longint         took           [$];
-  longint         base           [4];
-  int             sent           [4];
-  int             met            [4];
-  longint         restores_start;
-  longint         restores_end;
-  bit     [383:0] value;
-  bit     [383:0] mask;
+  int     prof = 1;
+  int     positions;
+  int     target;
+  longint took           [$];
+  longint base           [4];
+  int     sent           [4];
+  int     met            [4];
+  longint restores_start;
+  longint restores;
+  longint worst;
+  real    mean;
+  int     slow;
 
-  upd_setup(prof, 1'b0, 70, positions, target);
-  upd_read_all(prof);
-  upd_restores(restores_start);
-  env_set_line_rate();
-  rnd_stop = 0;
+  upd_begin(name, prof, 70, positions, target, restores_start);
   fork
     begin
-      // each command at rest, for comparison
-      for (int k = 0; k < 4; k++) begin
-        base[k] = 0;
-        for (int n = 0; n < 2; n++) begin
-          acl_rule     r = upd_pick_rule(prof);
-          acl_cmd_item item;
-          upd_settle(name);
-          upd_one(upd_meet_cmd(meet_kind_e'(k), r), upd_meet_op(meet_kind_e'(k)), int'(r.rid), took,
-                  item);
-          if (item.cpl_seen && item.cpl_first_valid - item.first_beat > base[k])
-            base[k] = item.cpl_first_valid - item.first_beat;
-        end
-      end
+      for (int k = 0; k < 4; k++) upd_rest_time(name, prof, meet_kind_e'(k), took, base[k]);
       $display("%s: at rest DELETE %0d, action MODIFY %0d, full MODIFY %0d, READ %0d cycles", name,
                base[MEET_DELETE], base[MEET_ACTION], base[MEET_MODIFY], base[MEET_READ]);
 
@@ -931,31 +1041,25 @@ task automatic restore_meet(string name, int rounds);
         acl_rule     hot;
         acl_rule     aim;
         acl_cmd_item item;
-        longint      earlier;
-        longint      after;
-        longint      spent;
+        longint      moves;
 
         // fresh positions, then an insert next to a rule in the middle
         upd_check_rest(prof, name);
         hot = upd_pick_rule(prof);
-        rnd_rule_key(model.prof_ctrl(prof), value, mask);
-        upd_one(rnd_rule_cmd(OP_INSERT, rid, prof, 1'b0, hot.prio, rnd_action(), value, mask),
-                OP_INSERT, rid, took, item);
-        if (!item.cpl_seen || item.cpl_beats[0][CPL_STATUS_LSB+:8] != ST_OK) continue;
+        upd_one(upd_insert_cmd(prof, rid, hot.prio), OP_INSERT, rid, took, item);
+        if (!upd_ok(item)) continue;
         aim = upd_edge_rule(prof, int'(item.cpl_beats[0][CPL_POS_LSB+:16]), rid);
         if (aim == null) aim = upd_pick_rule(prof);
         upd_focus.push_back(aim);
 
         env_idle(delay);
-        upd_restores(earlier);
-        upd_one(upd_meet_cmd(kind, aim), upd_meet_op(kind), int'(aim.rid), took, item);
-        upd_restores(after);
-        spent = item.cpl_first_valid - item.first_beat;
+        upd_one_counted(upd_meet_cmd(kind, aim), upd_meet_op(kind), int'(aim.rid), took, item,
+                        moves);
         sent[kind]++;
-        if (after > earlier && spent > base[kind] + 4) met[kind]++;
+        if (moves > 0 && item.cpl_first_valid - item.first_beat > base[kind] + 4) met[kind]++;
 
         // the rule's own lookups after the command
-        env_idle(300);
+        env_idle(UPD_AIM_AFTER);
         upd_focus.delete();
       end
       upd_check_rest(prof, name);
@@ -963,15 +1067,11 @@ task automatic restore_meet(string name, int rounds);
     end
     upd_lookups(85);
   join
-  env_drain();
-  rnd_check_at_rest();
-  upd_restores(restores_end);
-  rnd_report(name);
+  upd_finish(name, took, restores_start, restores, worst, mean, slow);
   $display("%s: met a restoration move: DELETE %0d of %0d, action MODIFY %0d of %0d,", name,
            met[MEET_DELETE], sent[MEET_DELETE], met[MEET_ACTION], sent[MEET_ACTION]);
   $display("%s: full MODIFY %0d of %0d, READ %0d of %0d; %0d restoration moves", name,
-           met[MEET_MODIFY], sent[MEET_MODIFY], met[MEET_READ], sent[MEET_READ],
-           restores_end - restores_start);
+           met[MEET_MODIFY], sent[MEET_MODIFY], met[MEET_READ], sent[MEET_READ], restores);
   foreach (met[k]) begin
     checks++;
     if (met[k] == 0)
@@ -991,18 +1091,16 @@ endtask
 // must be accepted, because no move or restoration fills a pair that holds
 // no rule.
 task automatic rebind_empty_pair();
-  int                  prof = 1;
-  int                  other = 2;
-  int                  positions;
-  int                  target;
-  int                  floor_prio;
-  longint              took           [$];
-  acl_rule             q              [$];
-  int                  rounds = 0;
-  int                  table_full = 0;
-  acl_cmd_item         item;
-  bit          [383:0] value;
-  bit          [383:0] mask;
+  int          prof = 1;
+  int          other = 2;
+  int          positions;
+  int          target;
+  int          floor_prio;
+  longint      took           [$];
+  acl_rule     q              [$];
+  int          rounds = 0;
+  int          table_full = 0;
+  acl_cmd_item item;
 
   if (PAIRS < 2) begin
     env_fail("the build has one pair");
@@ -1033,19 +1131,9 @@ task automatic rebind_empty_pair();
           // inserts above the floor keep pair 0 busy with moves
           if (held % 3 == 0 && model.free_positions(prof) > 8) begin
             int rid = upd_free_rid();
-            rnd_rule_key(model.prof_ctrl(prof), value, mask);
             void'(upd_start(
-                rnd_rule_cmd(
-                    OP_INSERT,
-                    rid,
-                    prof,
-                    1'b0,
-                    16'($urandom_range(
-                        65535, floor_prio + 1
-                    )),
-                    rnd_action(),
-                    value,
-                    mask
+                upd_insert_cmd(
+                    prof, rid, 16'($urandom_range(65535, floor_prio + 1))
                 ),
                 OP_INSERT,
                 rid
@@ -1058,26 +1146,28 @@ task automatic rebind_empty_pair();
         if (held == 0) break;
       end
 
-      // pair 0 to two free positions, the bind right behind the last insert
+      // Pair 0 to two free positions, the bind right behind the last insert.
+      // Restoration may have moved the old lowest rule into pair 1 before it
+      // was deleted, so the floor is taken again. Each insert lands above the
+      // lowest rule left, so its gap and the free position on one side lie in
+      // pair 0, and TABLE_FULL is wrong here.
+      checks++;
+      if (!model.pair_empty(1)) env_fail("pair 1 still holds rules after 20 rounds of deletes");
+      floor_prio = 65534;
+      model.rules_of(prof, q);
+      foreach (q[i]) if (q[i].prio < floor_prio) floor_prio = q[i].prio;
       for (int n = 0; n < 2 * SLOTS && model.rule_count(prof) < 2 * SLOTS - 2; n++) begin
         int rid = upd_free_rid();
-        rnd_rule_key(model.prof_ctrl(prof), value, mask);
-        upd_one(rnd_rule_cmd(
-                OP_INSERT,
-                rid,
-                prof,
-                1'b0,
-                16'($urandom_range(
-                    65535, floor_prio + 1
-                )),
-                rnd_action(),
-                value,
-                mask
-                ), OP_INSERT, rid, took, item);
+        upd_one(upd_insert_cmd(prof, rid, 16'($urandom_range(65535, floor_prio + 1))), OP_INSERT,
+                rid, took, item);
         if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_TABLE_FULL) table_full++;
       end
       checks++;
-      if (!model.pair_empty(1)) env_fail("pair 1 still holds rules after 20 rounds of deletes");
+      if (table_full > 0)
+        env_fail($sformatf(
+                 "%0d inserts above the lowest rule refused with TABLE_FULL while pair 0 had room",
+                 table_full
+                 ));
       env_cmd_start(rnd_simple_cmd(OP_BIND, 0, other, 1), item);
       env_cmd_done(item);
       if (item.cpl_seen)
@@ -1090,7 +1180,6 @@ task automatic rebind_empty_pair();
   env_drain();
   $display("empty_pair_rebind: pair 1 read empty after %0d rounds, %0d rules in pair 0,", rounds,
            model.rule_count(prof));
-  $display("empty_pair_rebind: %0d inserts refused with TABLE_FULL", table_full);
 
   // profile 1 reads back from pair 0 only, and both profiles take commands
   upd_read_all(prof);

@@ -112,15 +112,19 @@ module dw_bv_chk (
   else $error("sideband is not the entry sideband delayed by %0d cycles", LATENCY);
 
   // ==========================================================================
-  // Repair word held for LATENCY cycles from its token's entry
+  // Repair word held until its token has written its stage
   // ==========================================================================
+
+  // The token reaches stage s s+1 cycles after entry and writes it one cycle
+  // later from the row's copy of the word, registered once more
+  localparam int RepPastStage = 3;
 
   logic [ARR_CW_W-1:0] rep_data_q;
   int unsigned rep_left;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rep_left <= 0;
-    else if (kind == TK_REPAIR) rep_left <= LATENCY - 1;
+    else if (kind == TK_REPAIR) rep_left <= int'(ss_slot_tok[TR_STAGE+:STAGE_W]) + RepPastStage;
     else if (rep_left != 0) rep_left <= rep_left - 1;
   end
 

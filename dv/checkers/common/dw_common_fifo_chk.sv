@@ -38,6 +38,12 @@ module dw_common_fifo_chk #(
 
   always_ff @(posedge clk) out_data_q <= out_data;
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   // Overflow and underflow
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count < COUNT_W'(DEPTH))
@@ -63,7 +69,7 @@ module dw_common_fifo_chk #(
 
   // Nothing accepted in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !in_ready && !out_valid)
   else $error("FIFO handshake active in reset");
 
 endmodule

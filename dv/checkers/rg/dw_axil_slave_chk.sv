@@ -66,8 +66,14 @@ module dw_axil_slave_chk #(
   // Reset levels
   // --------------------------------------------------------------------------
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid)
   else $error("AXI4-Lite slave ready or valid high in reset");
 
   a_known :

@@ -26,12 +26,18 @@ module dw_rg_chk #(
     input logic [        12:0] snap_fields
 );
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 irq == $past(|(irq_raw & irq_enable)))
   else $error("irq does not follow the pending bits");
 
   a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !irq)
   else $error("irq high in reset");
 
   a_wr_pulse :

@@ -45,6 +45,12 @@ module dw_ro_chk (
     else chk_in_flight_q <= chk_in_flight_q + int'(kb_accept) - int'(at_res_valid);
   end
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   // Credit
   a_credit_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ro_credit_q) <= RES_DEPTH)
@@ -95,7 +101,7 @@ module dw_ro_chk (
   else $error("result stream dropped or changed a beat before it was taken");
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_rs_tvalid)
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !m_rs_tvalid)
   else $error("result valid in reset");
 
   a_known :

@@ -371,8 +371,14 @@ module dw_ss_sched_chk (
   ))
   else $error("bubble token dropped or changed before it was taken");
 
+  // A two-state simulator gives no falling edge to a reset net that starts
+  // low, so flops take their reset at the first clock edge, which is not
+  // checked
+  bit chk_edge_seen = 1'b0;
+  always @(posedge clk) chk_edge_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !ss_lk_ready && !ue_tok_ready
+  assert property (@(posedge clk) chk_edge_seen && !rst_n |-> !ss_lk_ready && !ue_tok_ready
       && !sr_tok_pri_ready && !sr_tok_bub_ready)
   else $error("scheduler ready while in reset");
 

@@ -92,7 +92,7 @@ fields that the datasheet leaves to the block:
 | OK INSERT, OK full MODIFY | POS | a position of a pair bound to the profile (the even row for a wide pair). It becomes the rule's known position. |
 | OK INSERT, OK full MODIFY | MOVES | any value |
 | OK action-only MODIFY, OK READ | POS | as above; it refreshes the rule's known position |
-| INSERT, full MODIFY | STATUS | OK or TABLE_FULL while a bound pair of the profile may hold no rule and the profile has more than one pair; OK or LOST_RECORD while a shadow record of the profile's positions is lost; OK or MOVE_NEEDED without moves |
+| INSERT, full MODIFY | STATUS | OK or TABLE_FULL while a bound pair of the profile may hold no rule and the profile has more than one pair; OK or LOST_RECORD while a shadow record of the profile's positions is lost (either row of a wide pair); OK or MOVE_NEEDED without moves |
 | BIND | STATUS | OK or PAIR_NOT_EMPTY unless the pair surely holds a rule (the profile's other pairs cannot take its rules) or surely holds none (the profile has no rule) |
 
 Where a status may go either way, the model takes the one seen and changes
