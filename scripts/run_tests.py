@@ -11,6 +11,9 @@ Top-level tests are the lines `<name> <config> <plusargs...>` of
 dv/tests/top_tests.txt. dv/top/tb_acl_top.sv is built once per config from
 dv/top/sim.f.
 
+Tests start longest first by the run times in dv/tests/test_times.txt, a
+copy of the file that every run writes to its build folder.
+
 Tests named in dv/tests/known_issues.txt (`<name> <reason>`) still run. A
 failure there is reported as KNOWN-FAIL and a pass as UNEXPECTED-PASS, and
 neither fails the run.
@@ -32,6 +35,7 @@ TOP_DIR = "dv/top"
 TOP_BENCH = "tb_acl_top"
 TOP_TESTS = "dv/tests/top_tests.txt"
 KNOWN_ISSUES = "dv/tests/known_issues.txt"
+TEST_TIMES = "dv/tests/test_times.txt"
 CASES_DIR = "dv/tests/cases"
 BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/sim")
 BUILD_JOBS = 1
@@ -176,6 +180,7 @@ class Test:
         self.passed = False
         self.reason = ""
         self.seconds = 0.0
+        self.run_seconds = None
         self.log = None
 
 
@@ -274,6 +279,27 @@ def known_issues():
     return issues
 
 
+def read_times(path):
+    times = {}
+    if os.path.isfile(path):
+        for line in read_lines(path):
+            name, _, seconds = line.partition(" ")
+            try:
+                times[name] = float(seconds)
+            except ValueError:
+                pass
+    return times
+
+
+def write_times(path, times):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "w") as handle:
+        handle.write("# Run seconds per test, written by scripts/run_tests.py. A copy in\n")
+        handle.write(f"# {TEST_TIMES} makes later runs start the longest tests first.\n")
+        for name in sorted(times):
+            handle.write(f"{name} {times[name]:.0f}\n")
+
+
 def run_test(test, build_timeout, run_timeout):
     start = time.time()
     try:
@@ -298,6 +324,7 @@ def run_test(test, build_timeout, run_timeout):
         if test.build.top == TOP_BENCH:
             arguments.append("+cases=" + os.path.abspath(CASES_DIR))
         command = [os.path.abspath(test.build.binary)] + arguments
+        run_start = time.time()
         try:
             with open(test.log, "w") as log:
                 log.write(" ".join(command) + "\n")
@@ -309,6 +336,7 @@ def run_test(test, build_timeout, run_timeout):
             test.reason = f"timed out after {run_timeout} s (log: {test.log})"
             return test
 
+        test.run_seconds = time.time() - run_start
         with open(test.log, errors="replace") as log:
             text = log.read()
         if result.returncode != 0:
@@ -368,6 +396,10 @@ def main():
             seen.add(test.build)
     first.sort(key=lambda test: ["full", "small", "proof"].index(test.build.config))
     rest = [test for test in tests if test not in first and test not in later]
+    times = read_times(TEST_TIMES)
+    unknown = max(times.values(), default=0) + 1
+    rest.sort(key=lambda test: -times.get(test.name, unknown))
+    later.sort(key=lambda test: -times.get(test.name, unknown))
     tests = first + rest + later
     if not tests:
         print(f"no test matches {options.filter}")
@@ -396,6 +428,11 @@ def main():
                 for line in log_tail(test.log):
                     print(f"            | {line}")
             sys.stdout.flush()
+
+    for test in tests:
+        if test.run_seconds is not None:
+            times[test.name] = test.run_seconds
+    write_times(os.path.join(BUILD_ROOT, "test_times.txt"), times)
 
     names = {test.name for test in tests}
     for name in sorted(issues):
