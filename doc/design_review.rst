@@ -21,7 +21,7 @@ The table below lists the findings of the first review.
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
-1      A rebuild reads a stale stride of slot 200    High      No token or shadow write for a row,    ``ded_move_chain`` (fails, known issue)
+1      A rebuild reads a stale stride of slot 200    High      No token or shadow write for a row,    ``ded_move_chain``
        while a move writes that slot. The repair               valid row or action word under
        write lands last and restores the stale bit             rebuild. The rebuild snapshot is
        with good check bits, so the moved rule                 taken after the engine's earlier
@@ -33,9 +33,9 @@ No.    Failing case                                  Severity  Fix              
        rule and wipes them, or a deferred clear                clear for the rule ID in its own
        lets them read the old count.                           slot. A flagged count reads as zero.
 4      A wide move needs 32 column tokens, and a     Medium    One column token carries new and       ``ue`` unit test (wide token contents),
-       15-move wide insert misses 850 cycles.                  flip bits for both rows of the pair.   ``update_rate_wide`` (fails, known issue)
+       15-move wide insert misses 850 cycles.                  flip bits for both rows of the pair.   ``update_rate_wide``
 5      A move's valid swap overtakes its action      High      Action writes are tokens that ride     ``ue`` unit test (token order),
-       write after an output stall, so lookups get             any slot, and a valid set or swap      ``move_after_stall`` (planned)
+       write after an output stall, so lookups get             any slot, and a valid set or swap      ``move_after_stall``
        the stale rule's action.                                always follows its slot's action
                                                                and column writes.
 6      One upset in a hot word is logged on every    Medium    A pending-error table merges repeats   ``every_lookup_upset``,
@@ -81,10 +81,11 @@ R2     The profile table, range checkers, pair       High      Profile registers
                                                                The engine's binding table carries
                                                                the same code, and each copy of a
                                                                binding is rebuilt from the other.
-R3     Inserts into a long run of equal priorities   Medium    The order among equal priorities is    ``equal_priority_fill``,
-       must go after the run, so each freed slot               free, and restoration keeps a free     ``update_rate_small``
-       must travel to its end and updates miss 850             slot in every 16-slot block. The       (both fail, known issue)
-       cycles.                                                 limit is still missed (README known
+R3     Inserts into a long run of equal priorities   Medium    The order among equal priorities is    ``update_rate_small``,
+       must go after the run, so each freed slot               free, and restoration keeps a free     ``equal_priority_fill`` (fails
+       must travel to its end and updates miss 850             slot in every 16-slot block. The       when the run fills every position,
+       cycles.                                                 limit is missed only when a run fills  known issue)
+                                                               every position (README known
                                                                issues).
 R4     An insert must move a rule whose shadow       High      A lost rule is never moved. Placement  ``ue`` unit test (lost rule on
        record was lost. Copying it corrupts the                uses the other side's vacancy, or the  either side and on both),
@@ -94,8 +95,8 @@ R5     A delete, then a bind of the pair to another  High      The bind is a tok
        profile. A lookup of the new profile in an              entry. Each lookup samples its row
        earlier slot reaches the merge after the                mask and pair modes there and
        binding changed and returns the old rule.               carries them to the merge.
-R6     A second rebuild of a row clears the repair   High      The repair flag keeps one reason per   ``second_rebuild_flag`` (fails, known
-       flag while an earlier rebuild still lacks a             open rebuild and clears only when no   issue)
+R6     A second rebuild of a row clears the repair   High      The repair flag keeps one reason per   ``second_rebuild_flag``
+       flag while an earlier rebuild still lacks a             open rebuild and clears only when no
        lost record, so lookups return unflagged                reason remains. The flag token
        answers.                                                carries the reason.
 =====  ============================================  ========  =====================================  ==========================================
@@ -121,7 +122,7 @@ C2     Restoration that runs only in idle time       Medium    Restoration has a
        moves and 1,120 cycles.                                 and measured at full size. A burst at  ``burst_one_priority_full``
                                                                one priority is measured and
                                                                reported without a limit.
-C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_restoration`` (fails, known issue)
+C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_restoration``
        restoration move into a slot whose record               rebuild of its row waits until the
        still holds an old rule. One group of words             move, its valid swap and its shadow
        is rebuilt from the wrong rule, or a resumed            write are finished.

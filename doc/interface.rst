@@ -498,6 +498,9 @@ first that fails gives the status:
    shadow record of the rule that PRED would name holds a double-bit error.
 10. PAIR_NOT_EMPTY for BIND.
 
+A lost shadow record of the rule itself does not refuse DELETE or full
+MODIFY. Both remove the rule and then rewrite its record (section 11.6).
+
 The second case of check 7 and every case of check 9 depend on positions
 that the block chose, so a profile that has a free position can answer OK or
 TABLE_FULL while one of its bound pairs holds no valid rule, and OK or
@@ -557,7 +560,7 @@ A chain never moves a rule into a row pair that holds no valid rule, so
 software can empty a pair of a live profile and bind it again. A side whose
 nearest free position lies in such a pair is not used.
 
-A rule whose shadow record was lost (section 11.3) is never moved. When the
+A rule whose shadow record was lost (section 11.6) is never moved. When the
 chain of the chosen side holds such a rule, or the shadow record of its free
 position is damaged or still reads as valid, the other side is used. When
 neither side can be used, the command answers LOST_RECORD and changes
@@ -579,10 +582,12 @@ profile's fill allows, so that an insert needs at most about 15 moves. When a
 block of a row pair that holds valid rules has no free position, the block
 takes a free position from the nearest block of the same profile that has two
 or more and moves the rules in between by one position each, one move at a
-time, until the full block has a free position. A restoration move is made
-exactly like a move of an insert, so lookups see the same answer before and
-after it, and it never moves a rule into a row pair that holds no valid rule.
-Each restoration move is counted in ``STAT_RESTORE``.
+time, until the full block has a free position. When two such blocks are
+equally near, the one whose free position is nearer the full block is used. A
+restoration move is made exactly like a move of an insert, so lookups see the
+same answer before and after it, and it never moves a rule into a row pair
+that holds no valid rule. Each restoration move is counted in
+``STAT_RESTORE``.
 
 Restoration moves run while no command is being executed. In addition, the
 two restoration moves after each command are made ahead of a waiting command,
@@ -748,8 +753,9 @@ rebuild engine instead. A single-bit entry that sees a double-bit error in its
 word is logged and counted again, as a double-bit error, and goes to the
 rebuild engine without its write-back. An entry is freed 128 cycles after its
 write-back was taken or its rebuild ended, so reads already in flight merge
-into it. The shadow side corrects its own words, and its reports enter the
-same table only to be merged for 128 cycles.
+into it. The shadow side corrects and rebuilds its own words (section 11.6),
+and its reports enter the table only to be logged, counted and merged. An
+entry made for one is freed 128 cycles after the report.
 
 The array passes on at most one report per cycle. The reports of the stages
 and the valid matrix of a row are taken in round-robin order, starting after
@@ -758,13 +764,22 @@ report that is not taken is found again by a later read. A stage or row that
 reports in consecutive cycles is taken before any other is taken twice, so a
 word that every lookup reads cannot hide the errors of other words.
 
-The table takes one new word per cycle. When the array, the action table and
-the shadow side report new words in one cycle, the array's is taken, then the
-action table's, and the others are found again by a later read. A new word
-that finds all 8 entries in use is neither logged nor counted. It starts an
-extra walk of the 16 array word addresses, which does not count as a pass, as
-soon as any array walk in progress ends, and the word is logged when a later
-read finds it with an entry free.
+The table takes one new word per cycle. When the array and the action table
+report new words in one cycle, the array's is taken and the action table's is
+found again by a later read. A new array or action word that finds all 8
+entries in use is neither logged nor counted. It starts an extra walk of the
+16 array word addresses, which does not count as a pass, as soon as any array
+walk in progress ends, and the word is logged when a later read finds it with
+an entry free.
+
+Reports of the shadow side wait in a queue of 4 and are taken, oldest first,
+in a cycle in which the array and the action table have nothing new to log. A
+shadow report of a new word that finds all 8 entries in use waits at the head
+of the queue until an entry is free. A shadow report that finds the queue full
+is dropped, neither logged nor counted. The shadow side has already written
+back a single-bit error and marked a lost record or a damaged row bound or
+free bitmap word, so such an error is not reported again. Any other double-bit
+error is reported again by the next read that finds it.
 
 The write-back of a single-bit error is dropped when a write to its word
 enters the slot stream before the write-back is taken, because the corrected
@@ -789,9 +804,13 @@ every slot, whether or not a lookup is offered, so a forced bubble can fall in
 a cycle in which no lookup was offered. ``STAT_BUBBLES`` counts every forced
 cycle, two for a pair.
 
-A token of the update engine takes a slot within 4 slots of being offered,
-or within 6 when an overdue array injection takes the slot and holds the next
-one empty.
+A token of the update engine takes a slot within 4 slots of being offered, or
+within 6 when an overdue array injection takes the slot and holds the next one
+empty. A read-verified column write is the exception, because it takes only a
+slot with no lookup. Once it has waited 4 slots, it takes the first empty slot
+ahead of repair writes and SEC write-backs. When it and a scrub read or a
+single-slot injection have both waited their limits for the same empty slot,
+the two take such slots in turn, the column write first after reset.
 
 11.4 Error injection
 --------------------
@@ -830,27 +849,28 @@ the pipeline or the shadow side has flipped the bits. A lookup accepted after
 11.5 Configuration protection
 -----------------------------
 
-The profile registers, the range checkers, the action staging register and
-the pair bindings read by lookups are held with check bits and corrected on
-use. A single-bit error is corrected and written back without any effect on
-results. A double-bit error in a register of profile *p* marks *p* as
-damaged. One in a range checker or in the binding of any pair marks every
-profile as damaged, because any profile may use range bits and the rows of a
-damaged pair are unknown. Every lookup of a damaged profile returns the
-fail-safe action with the error flag until the damaged word is rewritten.
-Reads return the corrected value.
+The profile registers, the range checkers, the action staging register and the
+pair bindings read by lookups are held with check bits and corrected on use. A
+single-bit error is corrected and written back without any effect on results.
+A double-bit error in a register of profile *p* marks *p* as damaged. One in a
+range checker or in the binding of any pair marks every profile as damaged,
+because any profile may use range bits and the rows of a damaged pair are
+unknown. Every lookup of a damaged profile returns the fail-safe action with
+the error flag until the damaged word is rewritten. The mark applies to every
+result formed while it is set, so a lookup accepted before the error arose can
+also return the fail-safe action. Reads return the corrected value.
 
 A register is rewritten by a write with every byte strobe set (byte 0 is
 enough for a profile control register), because a write with a strobe low
 keeps the damaged bytes. A damaged binding in the lookup copy is rewritten by
 the update engine, which sends its own binding of the pair again as a bind
-token, with no command and no completion, so the pair need not be emptied.
-The damage mark stays set for 128 cycles after the rewrite, and for a register the write
-response is held until it clears, so a lookup that read the damaged value is
-never answered without the flag. While the control register of a bound
-profile is damaged, a rewrite is refused only when it sets KTYPE to 3, so the
-register can always be repaired. A double-bit error in the action staging
-register affects no lookup (section 13.5).
+token, with no command and no completion, so the pair need not be emptied. The
+damage mark stays set for 128 cycles after the rewrite, and for a register the
+write response is held until it clears, so a lookup that read the damaged
+value is never answered without the flag. While the control register of a
+bound profile is damaged, a rewrite is refused only when it sets KTYPE to 3,
+so the register can always be repaired. A double-bit error in the action
+staging register affects no lookup (section 13.5).
 
 The engine's copy of the bindings is corrected the same way. A single-bit
 error is written back, and a double-bit error is rebuilt from the lookup copy
@@ -945,31 +965,84 @@ DELETE and full MODIFY of the rule are accepted from then on (section 9.3). A
 rebuild whose pass meets the lost record still writes its array and valid
 words, with the bit of the lost slot as 0 and valid check bits, but keeps its
 reason set, releases the row and waits. An action word whose own record is
-lost is not written and keeps its error. When a DELETE or full MODIFY has
-rewritten a lost record of the row, the rebuild makes a new pass and then
-clears its reason. Until then the row stays marked and the waiting rebuild
-keeps one of the four places.
+lost is not written and keeps its error.
+
+A DELETE or full MODIFY of a rule whose record is lost rewrites the old slot
+of the rule once its valid bit has been cleared, by the DELETE or by the valid
+swap of the MODIFY. The slot is cleared in both rows of a wide rule and in its
+own row of a narrow one. Each of the 16 words is written with one read-
+verified column write, which reads the word in a slot with no lookup (section
+11.3), takes the old bit of the slot from the corrected word, sets the bit to
+0 in every stage and updates the check bits when the bit changes. The record
+is then written as empty with all key bits 0, which matches the cleared
+columns, so a later INSERT into the slot needs no read. When the last of these
+writes has entered the slot stream, the rebuild engine is told which rows held
+a lost record that was rewritten, and a waiting rebuild of such a row makes a
+new pass and then clears its reason. Until then the row stays marked and the
+waiting rebuild keeps one of the four places. The completion of the command
+does not wait for the rewrite, but the next command starts only after it, and
+the rewrite waits for a rebuild that holds the row like any other write.
 
 The shadow side corrects its own tables. Every read of the rule shadow, the
 rule ID map or the priority index, by the update engine, by a rebuild or by
 the scrubber, corrects a single-bit error and writes the corrected word back
 in place, unless the word was written after the read. The row bounds and the
-free bitmaps are checked on every cycle and written back the same way. Each
-corrected or uncorrectable word is reported once per read, at most one word
-per record, and logged in the format of section 13.6. A double-bit error in a
-priority index entry, a row bound or a free bitmap word is rebuilt from the
-shadow records, reading one record for an index entry, the slots of the row
-for a row bound and the 64 slots of the word for a free bitmap word. A double-
-bit error in a rule ID map entry is rebuilt by reading every record of both
-banks, and the entry is written with the position of the valid record that
-holds the rule ID (the even row for a wide rule), or as unused when there is
-none. A rebuild of an index entry, a row bound or a map entry is dropped when
-the update engine writes that word first, and the sweep of a free bitmap word
-starts again when the engine writes a bit of it. No rebuild is written while a
-record it reads is lost, so the word keeps its error. Until its rebuild a rule
-ID map entry makes commands on that rule ID answer LOST_RECORD (section 9.3),
-and placement uses the corrected but unrepaired value of the other three
-tables.
+free bitmaps are checked on every cycle and written back the same way. A
+corrected or uncorrectable word is reported by the read that finds it, at most
+one word per record, and logged in the format of section 13.6. The shadow side
+passes on one report per cycle for each of its sources (each record bank, the
+rule ID map, the priority index, the row bounds and the free bitmaps), and a
+report that finds the previous one of its source still waiting is dropped. A
+single-bit error is written back only when its report is passed on, so a
+dropped report leaves the error for a later read to find. A load of an index
+row that finds several damaged entries reports one of them, a double-bit error
+first, and writes back only the entry it reports.
+
+A lost record is reported by the first read that finds it and is then marked.
+Later reads of a marked record, by the update engine, a rebuild or the
+scrubber, still return it as lost but report nothing, so its error is counted
+and logged once and sets ``IRQ_RAW.SHADOW_LOST`` once. A report dropped inside
+the shadow side clears the mark again. Any write of the record clears the
+mark, so a double-bit error that the write left in a word it did not cover is
+reported again by the next read, and so is a later one. A damaged row bound is
+also reported once, until it is rebuilt or written. A damaged free bitmap word
+is reported once until it is rebuilt, because an engine write of one of its
+bits leaves the other bits as they were.
+
+A double-bit error in a priority index entry, a row bound or a free bitmap
+word is rebuilt from the shadow records, reading one record for an index
+entry, the slots of the row for a row bound and the 64 slots of the word for
+a free bitmap word. A double-bit error in a rule ID map entry is rebuilt by
+reading every record of both banks, and the entry is written with the
+position of the valid record that holds the rule ID (the even row for a wide
+rule), or as unused when there is none. A rebuild of an index entry, a row
+bound or a map entry is dropped when the update engine writes that word
+first, and the sweep of a free bitmap word starts again when the engine
+writes a bit of it. No rebuild is written while a record it reads is lost, so
+the word keeps its error. A row bound or free bitmap word whose slots hold a
+lost record is not rebuilt again until that record has been written. An index
+entry or map entry that stays damaged for more than 128 cycles, because its
+rebuild meets a lost record or a map rebuild takes longer, is logged again by
+a read after its pending entry has been freed. Until its rebuild a rule ID map
+entry makes commands on that rule ID answer LOST_RECORD (section 9.3).
+
+Placement never reads a damaged word of the priority index, the row bounds or
+the free bitmaps. Every command starts with a read of the rule ID map, and the
+shadow side holds its answer. During the hold it loads each index row once,
+one row per cycle, through the row register that placement uses, so that a
+damaged entry is found and its rebuild queued. It then waits until no row
+bound or free bitmap word is damaged and no rebuild of an index entry, a row
+bound or a free bitmap word is queued or running, and repeats the row loads if
+they found a damaged entry. With no damage the answer comes later than the
+read itself would by the number of rows plus 4 cycles (8 cycles in the small
+build, 20 at full size). Words whose rebuild waits on a lost record are not
+waited for, so that the command that rewrites the record can run, and
+placement reads them as they are. The rebuilds of these words read the records
+through the shadow port and never wait for the update engine, so the hold
+always ends. A row bound that the update engine writes after moves, from an
+index row whose load found a damaged entry, is rebuilt from the records, and
+the next answer waits for that rebuild. An error that arises after the answer
+and before placement reads the word is not covered by the hold.
 
 A scrub pass reads every shadow record of both banks, every rule ID map entry
 and every priority index entry in cycles that the update engine and the
@@ -1242,7 +1315,8 @@ read 0 while the log is empty. A write to ``LOG_POP`` removes the oldest
 entry. The syndrome holds the Hamming syndrome in its low bits and the overall
 parity syndrome above it. When several tables report a new error in one
 cycle, the lowest-numbered table is logged and the others are counted as
-dropped. A new error is logged once, however often it is read. When the log is
+dropped. A new error is logged once, however often it is read, except the
+index and rule ID map entries that section 11.6 names. When the log is
 full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
 
 13.7 Error injection

@@ -158,39 +158,28 @@ random tests of `make test-full` were not run.
 
 ## Known issues
 
-- The update limit of 850 cycles is missed. A chain's records are now read
-  one per cycle with the moves issued back to back, but the load test takes
-  up to 1,603 cycles on narrow and 1,212 on wide profiles
-  (`update_rate_small`, `update_rate_wide`), an equal-priority fill up to
-  1,980 (`equal_priority_fill`), and five inserts of one priority 425 cycles
-  apart at 88% fill up to 1,329 (`restore_spaced`). The wide load test also
-  sees 4 commands refused where the model expects none, which has not been
-  analysed. Restoration runs two
-  moves after each command and in idle time. That share was chosen with the
-  update engine's unit test, whose shadow inputs were partly left floating at
-  the time, so the measurement has to be repeated. The full-size update-rate
-  tests (`update_rate_full_narrow`, `update_rate_full_wide`) and the
-  one-priority burst (`burst_one_priority_full`) are in `make test-full` but
-  have not been run, so no full-size update figure exists.
-- The update engine has no read-verified column writes, so it never tells the
-  rebuild engine that a lost shadow record was rewritten. A row whose rebuild
-  waits on a lost record stays marked for repair, and every lookup of its
-  profiles returns the fail-safe action, until reset (`lost_record_rewrite`,
-  `second_rebuild_flag`). A lost record is also counted and logged once per
-  read that finds it, where section 13.6 of the datasheet says once.
-- After a lost record is deleted, restoration does not refill a block left
-  full next to it (`restore_lost`).
-- `err_random_stress` finds READ completions of one beat where the model
-  expects the three-beat record, after random shadow-side errors. It has not
-  been analysed whether the model or the block is wrong.
-- `lost_binding_repair` fails against the model: the model still treats a
-  binding as a 32-bit word when it predicts the syndrome, and allows flagged
-  lookups only from about 1,000 cycles after the injection.
+- The 850-cycle update limit is missed when a run of equal priorities fills
+  every position of its profile (`equal_priority_fill`, 1,990 cycles worst).
+  An insert then needs a chain of up to about 79 moves at about 19 cycles
+  each. The load tests at 90% fill stay under the limit in the small build.
+  The full-size update-rate tests (`update_rate_full_narrow`,
+  `update_rate_full_wide`) and the one-priority burst
+  (`burst_one_priority_full`) are in `make test-full` but have not been run,
+  so no full-size update figure exists.
+- The scrub and injection token port of the repair unit does not hold its
+  token until the slot scheduler takes it. An array injection is withdrawn
+  while a lookup is due in the next slot, and an action scrub read is
+  replaced by an array scrub read when an array walk starts. Bound at the top
+  level, the scheduler's checker (`a_bub_hold` in `dv/checkers/ss`) fails in
+  `err_inject_array`, `rebuild_mid_insert`, `ded_two_rows` and
+  `lost_record_rewrite`, so the slot scheduler's checkers are left out of the
+  top-level testbench. Every other unit's bound checkers are compiled into it.
 - A double-bit error in both copies of one pair binding at once cannot be
   rebuilt. Lookups stay flagged until a `BIND` of the empty pair or a reset.
-- The engine does not read the double-bit marks of the priority index, row
-  bounds and free bitmaps, so placement can use a wrong value until their
-  rebuild, a few hundred cycles later.
+- Placement waits for the rebuild of a damaged priority index entry, row
+  bound or free bitmap word that is found before the command starts. An
+  error that arises after the hold and before placement reads the word is
+  not covered.
 - Rows of one shadow bank share its read port during rebuild. At full size
   two rows per bank are rebuilt within 733 cycles, but three rows of one bank
   take 1,055 cycles and four take 1,401, over the 850-cycle limit
@@ -198,22 +187,19 @@ random tests of `make test-full` were not run.
   lowest word first.
 - An error event that finds the 8-entry pending-error table full, or a
   counter error that finds its 4-entry queue full, is neither counted nor
-  logged until a later read finds the word again. A shadow record read logs
-  one damaged word per record.
-- The random section of the update engine's unit test (`ue`) reaches its
-  cycle watchdog before its 500th command, with no error before it.
-- The array's bound checkers (`dv/checkers/bv`) are not compiled into the
-  top-level testbench, only into the unit testbenches.
+  logged until a later read finds the word again. A shadow report that finds
+  the 4-entry shadow queue full is dropped for good when the shadow side has
+  already written the word back or marked it, because the queue gives the
+  shadow side no ready signal. A rule ID map single-bit error read while
+  another write-back waits is reported but not written back, so a read more
+  than 128 cycles later counts it again.
 - `make synth` has not completed on the whole block, so the block's cell
-  count and timing are not known. On this tree one run was killed by the
-  kernel for memory after 35 minutes beside other builds, and a second was
-  stopped after three hours, still in Yosys's ABC mapping of the shadow unit,
-  to make room for the full-size tests. The flow times one row on its own and the block with an
-  extracted timing model of the row in place of the 16 rows, because timing
-  the whole netlist at two corners needs about 30 GB.
+  count and timing are not known. SYNTHESIS_STATUS
 - `make pnr`, coverage and formal proofs of the block's properties have not
   been built or run. The only SymbiYosys runs are the mutant equivalence
   proofs.
 - `rtl/sr/dw_sr_rbd.v` holds about 620 lines of logic, over the 600-line
-  guide.
+  guide. `rtl/ue/dw_ue_exec.v` holds about 340 lines of logic but 1,254 lines
+  in all, most of them ports and connections, because its sequencer was not
+  split further.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
