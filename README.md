@@ -194,7 +194,13 @@ random tests of `make test-full` were not run.
   another write-back waits is reported but not written back, so a read more
   than 128 cycles later counts it again.
 - `make synth` has not completed on the whole block, so the block's cell
-  count and timing are not known. SYNTHESIS_STATUS
+  count and timing are not known. A run with ABC's area script, on the tree
+  before this release's shadow and update engine changes, took about 2.7
+  hours to reach ABC's cell mapping of the shadow unit (`dw_sh`), after
+  every unit before it in name order was mapped, and had not finished it
+  when this README was written. The flow times one row on its own and the
+  block with an extracted timing model of the row in place of the 16 rows,
+  because timing the whole netlist at two corners needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
   been built or run. The only SymbiYosys runs are the mutant equivalence
   proofs.
