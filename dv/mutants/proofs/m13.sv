@@ -87,7 +87,7 @@ module m13 (
     if (!first) begin
       assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
       assert (!u_gold.u_tok.tk_active_q || (u_gold.u_tok.tk_prog_q != PRG_NONE &&
-                                            u_gold.u_tok.tk_prog_q <= PRG_MOVE));
+                                            u_gold.u_tok.tk_prog_q <= PRG_ERASE));
       assert (u_mutant.tk_active_q == u_gold.u_tok.tk_active_q);
       assert (u_mutant.tk_prog_q == u_gold.u_tok.tk_prog_q);
       assert (u_mutant.tk_step_q == u_gold.u_tok.tk_step_q);

@@ -419,7 +419,10 @@ module m29 (
       assert (u_mutant.ex_pred_q == u_gold.u_exec.ex_pred_q);
       assert (u_mutant.ex_pred_row_q == u_gold.u_exec.ex_pred_row_q);
       assert (u_mutant.ex_pred_slot_q == u_gold.u_exec.ex_pred_slot_q);
-      assert (u_mutant.rs_owed_q == u_gold.u_exec.rs_owed_q);
+      assert (u_mutant.rs_used_q == u_gold.u_exec.rs_used_q);
+      assert (u_mutant.ex_lost_q == u_gold.u_exec.ex_lost_q);
+      assert (u_mutant.u_rewrite.ue_lost_fixed_valid == u_gold.u_exec.u_rewrite.ue_lost_fixed_valid);
+      assert (u_mutant.u_rewrite.ue_lost_fixed_row == u_gold.u_exec.u_rewrite.ue_lost_fixed_row);
       assert (u_mutant.ex_resend_q == u_gold.u_exec.ex_resend_q);
       assert (u_mutant.ue_lock_ack == u_gold.u_exec.ue_lock_ack);
       assert (u_mutant.ex_resent_q == u_gold.u_exec.ex_resent_q);
