@@ -99,25 +99,21 @@ runs it with one job per core, at most eight. The targets are:
 as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
 failures are reported without failing the run.
 
-One run of `.ci/run` from a fresh clone, with an empty home folder, on an
-eight-core machine (eight jobs) took 54 minutes, with a synthesis run of the
-whole block beside it. The small top-level testbench compiled in about 7
-minutes of that, against about half an hour before its long testbench
-functions were compiled without optimization. The tests gave 99 passes, the
-13 listed known issues and 4 listed tests that passed (`err_inject_shadow`,
-`err_inject_shadow_key`, `err_inject_prio` and `err_inject_ridmap`, which now
-see the scrub pass and were taken off the list after the run). The mutants gave 27 killed, 2 proved
-equivalent, 1 waived and 4 not proved. The equivalence harnesses of rows 13,
-22, 28 and 29 still had the port lists of the slot scheduler and update engine
-from before this release. With the harnesses brought up to date, each of the
-four rows was run again on its own (`scripts/mutants.py run --id N`) and
-proved equivalent.
-The full-size Verilator lint was killed by the kernel for memory, because the
-synthesis run held 4.5 GB beside the two full-size lint runs. The same lint
-run alone on the same commit passed (`LINT_BUILDS=full scripts/lint.sh`, 792
-s), and the other lint builds passed in the CI run. The two full-size lint
-builds now run one after the other. The whole of `.ci/run` was not repeated
-after these changes.
+One run of `.ci/run` from a fresh clone of commit 7f38e1a, with an empty home
+folder, on an eight-core machine (eight jobs) took 2,211 seconds (37 minutes)
+against an aim of 30. Lint passed on the small, proof, full and macro-mapped
+builds, `make test` gave 117 passes, the one listed known issue
+(`equal_priority_fill`) and the 10 full-size tests skipped, and `make elab`
+found no latch, loop, undriven or multiply driven net. `make mutants` gave 27
+killed, 4 proved equivalent, 1 waived and 2 not proved, because the proof
+harnesses of rows 13 and 29 still named the update engine's state from before
+this release. With the harnesses brought up to date (commit 674d7ff), `make
+mutants` was run again on its own and gave 27 killed, 6 proved equivalent, 1
+waived and none surviving. The run is bounded by the full-size lint builds,
+which run one after the other for memory (756 and 864 seconds), and by the
+proof-size top-level testbench, which took about 25 minutes to build.
+`dv/tests/test_times.txt` holds the run times of that run, so later runs start
+the longest tests first.
 
 ## Measured results
 
@@ -131,23 +127,25 @@ change to the stage's injection write.
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
 | Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
-| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,603 cycles worst, 119 mean | 850 cycles | `make test TESTS=update_rate_small` (fails) |
-| The same on wide profiles, small build          | 1,212 cycles worst, 123 mean, 4 refused | 850 cycles | `make test TESTS=update_rate_wide` (fails) |
-| Update completion, equal-priority fill, small build | 1,980 cycles worst       | 850 cycles     | `make test TESTS=equal_priority_fill` (fails) |
-| Five inserts of one priority 425 cycles apart, 88% full, small build | 1,329 cycles worst | 850 cycles | `make test TESTS=restore_spaced` (fails) |
+| Update completion at 1 M updates/s, 90% full, narrow, small build | 809 cycles worst, 123.8 mean | 850 cycles | `make test TESTS=update_rate_small` |
+| The same on wide profiles, small build          | 786 cycles worst, 120.4 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
+| Update completion, equal-priority run filled to every position, small build | 1,990 cycles worst | 850 cycles | `make test TESTS=equal_priority_fill` (fails) |
+| Five inserts of one priority 425 cycles apart, 88% full, small build | 295 cycles worst | 850 cycles | `make test TESTS=restore_spaced` |
+| 21 inserts at one priority into one place, 80% full, small build | 1,288 cycles worst, 570.8 mean | none | `make test TESTS=burst_one_priority_small` |
 | First flagged lookup to flag clear, two rows at once, small build | 139 cycles | 850 cycles | `make test TESTS=ded_two_rows` |
+| First flagged lookup to flag clear, worst of the error tests, small build | 172 cycles | 850 cycles | `make test TESTS=ded_restoration` |
 | Rebuild, two rows per shadow bank and two words of one row, full-size unit | 733 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
 | Rebuild, three and four rows of one shadow bank, full-size unit | 1,055 and 1,401 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
-| Scrub pass of every table, small build, 70% lookups and updates | 4,304 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
-| Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
+| Scrub pass of every table, small build, 70% lookups and updates | 4,248 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
+| Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,891 cycles | 425,000 cycles | `make test TESTS=sr` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
-| RTL mutants                                     | 27 killed, 6 proved equivalent (4 in runs of single rows after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| RTL mutants                                     | 27 killed, 6 proved equivalent (2 in a rerun of `make mutants` after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 The full-size figures below come from the top-level tests `reset_only_full`,
-`latency_full`, `rate_line_full`, `key_types_full` and `refusals_full`, run on
-the same RTL as the CI run with `scripts/run_tests.py --full` (what `make
-test-full TESTS='[lrk]*_full'` runs). All five passed, and the full-size build took
-about 20 minutes with eight compiler jobs. The update-rate, burst, scrub and
+`latency_full`, `rate_line_full`, `key_types_full` and `refusals_full`, run
+with `make test-full TESTS='[lrk]*_full'` on commit 674d7ff, which has the RTL
+and testbench of the CI run. All five passed, and the full-size build took
+about 22 minutes with eight compiler jobs. The update-rate, burst, scrub and
 random tests of `make test-full` were not run.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
@@ -197,8 +195,8 @@ random tests of `make test-full` were not run.
   count and timing are not known. A run with ABC's area script, on the tree
   before this release's shadow and update engine changes, took about 2.7
   hours to reach ABC's cell mapping of the shadow unit (`dw_sh`), after
-  every unit before it in name order was mapped, and had not finished it
-  when this README was written. The flow times one row on its own and the
+  every unit before it in name order had been mapped. It was stopped after
+  3.0 hours, still in that mapping, to make room for the full-size tests. The flow times one row on its own and the
   block with an extracted timing model of the row in place of the 16 rows,
   because timing the whole netlist at two corners needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
