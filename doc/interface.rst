@@ -464,7 +464,6 @@ Code    Name             Meaning
 0x05    PAIR_NOT_EMPTY   BIND of a pair that holds a valid rule
 0x06    MALFORMED        The packet is not a valid command
 0x07    LOST_RECORD      The rule's shadow record was lost to an error
-0x08    MOVE_NEEDED      Placement needs rule moves (section 10.3)
 ======  ===============  ==================================================
 
 9.3 Checks
@@ -490,18 +489,16 @@ first that fails gives the status:
 7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free,
    or placement needs moves and the nearest free position on each side lies
    in a row pair that holds no valid rule (section 10.3).
-8. MOVE_NEEDED for INSERT and full MODIFY that need moves in a build without
-   them (``FEATURES.MOVES`` is 0).
-9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
+8. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
    position chosen by placement holds a double-bit error or still reads as
    valid, when moves are blocked by a lost record (section 10.3), or when the
    shadow record of the rule that PRED would name holds a double-bit error.
-10. PAIR_NOT_EMPTY for BIND.
+9. PAIR_NOT_EMPTY for BIND.
 
 A lost shadow record of the rule itself does not refuse DELETE or full
 MODIFY. Both remove the rule and then rewrite its record (section 11.6).
 
-The second case of check 7 and every case of check 9 depend on positions
+The second case of check 7 and every case of check 8 depend on positions
 that the block chose, so a profile that has a free position can answer OK or
 TABLE_FULL while one of its bound pairs holds no valid rule, and OK or
 LOST_RECORD while a shadow record of the profile is lost.
@@ -767,19 +764,29 @@ word that every lookup reads cannot hide the errors of other words.
 The table takes one new word per cycle. When the array and the action table
 report new words in one cycle, the array's is taken and the action table's is
 found again by a later read. A new array or action word that finds all 8
-entries in use is neither logged nor counted. It starts an extra walk of the
-16 array word addresses, which does not count as a pass, as soon as any array
-walk in progress ends, and the word is logged when a later read finds it with
-an entry free.
+entries in use is counted at once in ``ERR[t].SEC`` or ``ERR[t].DED`` but gets
+no entry and no log entry. It is counted as a dropped log entry in
+``LOG_STATUS`` and sets ``IRQ_RAW.LOG_OVERFLOW``. A read of the word that was
+refused last is not counted again while the table stays full, but a word
+refused before another one was refused can be counted once more by each later
+read that finds the table full. When a later read finds the word with an
+entry free, it is logged and counted once more, and written back or rebuilt.
+The refused word also starts an extra walk of the 16 array word addresses,
+which does not count as a pass, as soon as any array walk in progress ends.
+An error therefore always raises its count or the overflow status within
+the cycle after its read, and a full table delays its write-back or rebuild
+until an entry is freed, at most 128 cycles after the last write-back or
+rebuild of an entry ends.
 
 Reports of the shadow side wait in a queue of 4 and are taken, oldest first,
 in a cycle in which the array and the action table have nothing new to log. A
 shadow report of a new word that finds all 8 entries in use waits at the head
-of the queue until an entry is free. A shadow report that finds the queue full
-is dropped, neither logged nor counted. The shadow side has already written
-back a single-bit error and marked a lost record or a damaged row bound or
-free bitmap word, so such an error is not reported again. Any other double-bit
-error is reported again by the next read that finds it.
+of the queue until an entry is free. While the queue is full the shadow side
+holds its next report at its source, and the source passes on no other report
+until the queue takes it, so no shadow report is lost between the shadow side
+and the table. A held single-bit error is written back, and a lost record or
+damaged row bound or free bitmap word is marked, only when its report is
+taken.
 
 The write-back of a single-bit error is dropped when a write to its word
 enters the slot stream before the write-back is taken, because the corrected
@@ -1041,8 +1048,18 @@ placement reads them as they are. The rebuilds of these words read the records
 through the shadow port and never wait for the update engine, so the hold
 always ends. A row bound that the update engine writes after moves, from an
 index row whose load found a damaged entry, is rebuilt from the records, and
-the next answer waits for that rebuild. An error that arises after the answer
-and before placement reads the word is not covered by the hold.
+the next answer waits for that rebuild.
+
+An error can also arise after the hold and before placement or the move chain
+reads the word. Every read of the priority index, the row bounds and the free
+bitmaps made by placement and by the move chain therefore carries its own
+check result. A double-bit error found by such a read stops the command
+before its first token or shadow write. The engine waits until the word's
+rebuild ends and then places the command again from the start of placement.
+The wait adds at most one rebuild time (section 16) to the update limit, and
+a command is stopped this way at most once for each word that is damaged
+while it runs. A single-bit error found by such a read is corrected on use,
+so placement goes on.
 
 A scrub pass reads every shadow record of both banks, every rule ID map entry
 and every priority index entry in cycles that the update engine and the
@@ -1101,8 +1118,10 @@ the stored count. The log address holds the rule ID in [11:0] and the counter
 in [12] (0 packets, 1 bytes), and injection uses the same address with bit
 positions 0 to 71. A read whose count is replaced by a newer one in flight
 reports nothing, because that newer count is written over the word. Error
-events wait in a queue of four per counter, and an event that finds its queue
-full is neither counted nor logged. Only errors in both counters of five
+events wait in a queue of four per counter. An event that finds its queue
+full is counted at once in ``ERR[6]`` and as a dropped log entry in
+``LOG_STATUS``, and sets ``IRQ_RAW.LOG_OVERFLOW``, but is not logged. Only
+errors in both counters of five
 consecutively read rule IDs can fill a queue.
 
 Cycles with no counted hit, snapshot or injection read and rewrite the
@@ -1318,6 +1337,10 @@ cycle, the lowest-numbered table is logged and the others are counted as
 dropped. A new error is logged once, however often it is read, except the
 index and rule ID map entries that section 11.6 names. When the log is
 full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
+An error that is counted but cannot get a pending entry or a queue place
+(sections 11.3 and 12) is counted as dropped and sets ``LOG_OVERFLOW`` the
+same way, so every detected error raises its table's count, and every error
+that is not logged raises the dropped count.
 
 13.7 Error injection
 --------------------

@@ -240,8 +240,7 @@ enum dw_acl_status {
   DW_ACL_ST_TABLE_FULL     = 0x04,
   DW_ACL_ST_PAIR_NOT_EMPTY = 0x05,
   DW_ACL_ST_MALFORMED      = 0x06,
-  DW_ACL_ST_LOST_RECORD    = 0x07,
-  DW_ACL_ST_MOVE_NEEDED    = 0x08
+  DW_ACL_ST_LOST_RECORD    = 0x07
 };
 
 #endif /* DW_ACL_REGS_H */
