@@ -1061,6 +1061,17 @@ a command is stopped this way at most once for each word that is damaged
 while it runs. A single-bit error found by such a read is corrected on use,
 so placement goes on.
 
+These reads are the row bounds, free bitmap words and index rows of the
+profile's rows read by the gap search, the free bitmap words read by the
+search for PRED, and the free bitmap words of the profile's pairs over which
+the chain steps, up to the first move. The wait is a new hold as above,
+without a rule ID map read: the index rows are loaded again and the engine
+waits for every damaged placement word that a rebuild will clear. A word
+whose rebuild waits on a lost record does not stop the command and is read as
+it is. A restoration move is not started while a free bitmap word holds a
+double-bit error that a rebuild will clear, and commands are not held back for
+it meanwhile. Its choice of blocks starts again after the rebuild.
+
 A scrub pass reads every shadow record of both banks, every rule ID map entry
 and every priority index entry in cycles that the update engine and the
 rebuilds leave free. A pass of the shadow side takes at least 4,096 cycles at

@@ -265,7 +265,6 @@ localparam [7:0] ST_TABLE_FULL      = 8'h04;
 localparam [7:0] ST_PAIR_NOT_EMPTY  = 8'h05;
 localparam [7:0] ST_MALFORMED       = 8'h06;
 localparam [7:0] ST_LOST_RECORD     = 8'h07;
-localparam [7:0] ST_MOVE_NEEDED     = 8'h08;
 
 // ----------------------------------------------------------------------------
 // Slot-stream tokens

@@ -35,6 +35,9 @@ module dw_sh (
     sh_pi_row_prio,
     sh_pi_row_sec,
     sh_pi_row_ded,
+    sh_pi_row_err,
+    ue_sh_hold_req,
+    sh_hold_done,
     ue_sh_pb_wr_en,
     ue_sh_pb_wr_row,
     ue_sh_pb_wr_high,
@@ -43,12 +46,14 @@ module dw_sh (
     sh_pb_low,
     sh_pb_sec,
     sh_pb_ded,
+    sh_pb_err,
     ue_sh_occ_wr_en,
     ue_sh_occ_wr_pos,
     ue_sh_occ_wr_value,
     sh_occ_bits,
     sh_occ_sec,
     sh_occ_ded,
+    sh_occ_err,
     sr_sh_rd_req,
     sr_sh_rd_addr,
     sh_sr_rd_gnt,
@@ -131,6 +136,10 @@ module dw_sh (
   output wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   output wire [SLOTS-1:0] sh_pi_row_sec;
   output wire [SLOTS-1:0] sh_pi_row_ded;
+  // Double-bit errors that placement waits out, and the hold it asks for
+  output wire [SLOTS-1:0] sh_pi_row_err;
+  input wire ue_sh_hold_req;
+  output wire sh_hold_done;
 
   input wire ue_sh_pb_wr_en;
   input wire [ROW_W-1:0] ue_sh_pb_wr_row;
@@ -140,6 +149,7 @@ module dw_sh (
   output wire [ROWS*PRIO_W-1:0] sh_pb_low;
   output wire [ROWS-1:0] sh_pb_sec;
   output wire [ROWS-1:0] sh_pb_ded;
+  output wire [ROWS-1:0] sh_pb_err;
 
   input wire ue_sh_occ_wr_en;
   input wire [POS_W-1:0] ue_sh_occ_wr_pos;
@@ -147,6 +157,7 @@ module dw_sh (
   output wire [POSITIONS-1:0] sh_occ_bits;
   output wire [OCC_WORDS-1:0] sh_occ_sec;
   output wire [OCC_WORDS-1:0] sh_occ_ded;
+  output wire [OCC_WORDS-1:0] sh_occ_err;
 
   input wire [BANKS-1:0] sr_sh_rd_req;
   input wire [BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr;
@@ -658,6 +669,12 @@ module dw_sh (
       .hd_ld_row      (hd_ld_row),
       .hd_ld_mask     (hd_ld_mask),
       .ld_ded_found   (ld_ded_found),
+      .pi_row_ded     (sh_pi_row_ded),
+      .ue_hold_req    (ue_sh_hold_req),
+      .hd_hold_done   (sh_hold_done),
+      .hd_pi_err      (sh_pi_row_err),
+      .hd_pb_err      (sh_pb_err),
+      .hd_occ_err     (sh_occ_err),
       .fs_place_busy  (fs_place_busy),
       .pb_ded         (sh_pb_ded),
       .occ_ded        (sh_occ_ded),

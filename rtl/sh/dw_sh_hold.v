@@ -19,6 +19,12 @@ module dw_sh_hold (
     hd_ld_row,
     hd_ld_mask,
     ld_ded_found,
+    pi_row_ded,
+    ue_hold_req,
+    hd_hold_done,
+    hd_pi_err,
+    hd_pb_err,
+    hd_occ_err,
     fs_place_busy,
     pb_ded,
     occ_ded,
@@ -65,6 +71,12 @@ module dw_sh_hold (
   output wire [ROW_W-1:0] hd_ld_row;
   output reg [SLOTS-1:0] hd_ld_mask;
   input wire ld_ded_found;
+  input wire [SLOTS-1:0] pi_row_ded;
+  input wire ue_hold_req;
+  output reg hd_hold_done;
+  output wire [SLOTS-1:0] hd_pi_err;
+  output wire [ROWS-1:0] hd_pb_err;
+  output wire [OCC_WORDS-1:0] hd_occ_err;
   input wire fs_place_busy;
 
   input wire [ROWS-1:0] pb_ded;
@@ -96,6 +108,23 @@ module dw_sh_hold (
   end
 
   // ==========================================================================
+  // Check status of the engine's placement reads
+  // ==========================================================================
+
+  // A double-bit error that a rebuild will clear stops placement. A word
+  // whose rebuild waits on a lost record is read as it is, as in the hold.
+  reg [SLOTS-1:0] hd_ld_lost_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hd_ld_lost_q <= {SLOTS{1'b0}};
+    else if (hd_ld_en) hd_ld_lost_q <= pos_lost[hd_ld_row*SLOTS+:SLOTS];
+  end
+
+  assign hd_pi_err  = pi_row_ded & ~hd_ld_lost_q;
+  assign hd_pb_err  = pb_ded & ~row_lost;
+  assign hd_occ_err = occ_ded & ~occ_lost;
+
+  // ==========================================================================
   // Sweep and wait
   // ==========================================================================
 
@@ -103,7 +132,10 @@ module dw_sh_hold (
   // rule only after the answer, so the answer is held until every placement
   // word is whole. The index is swept through the row load register, which
   // the engine leaves alone while it waits, to find damaged entries first.
+  // The engine asks for the same hold again when a placement read finds a
+  // double-bit error, and is answered on hd_hold_done.
   reg [1:0] hd_state_q;
+  reg hd_map_q;
   reg [ROW_W-1:0] hd_row_q;
   reg [1:0] hd_drain_q;
   reg hd_sweep_ld_q;
@@ -114,7 +146,7 @@ module dw_sh_hold (
   assign hd_sweep_ld = (hd_state_q == HD_SWEEP);
   assign hd_ld_en = ue_sh_pi_ld_en | hd_sweep_ld;
   assign hd_ld_row = ue_sh_pi_ld_en ? ue_sh_pi_ld_row : hd_row_q;
-  assign hd_open = fs_place_busy | (|(pb_ded & ~row_lost)) | (|(occ_ded & ~occ_lost));
+  assign hd_open = fs_place_busy | (|hd_pb_err) | (|hd_occ_err);
   assign hd_busy = (hd_state_q != HD_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
@@ -125,17 +157,21 @@ module dw_sh_hold (
       hd_sweep_ld_q <= 1'b0;
       hd_found_q <= 1'b0;
       hd_ld_mask <= {SLOTS{1'b0}};
+      hd_map_q <= 1'b0;
       sh_map_rd_valid <= 1'b0;
+      hd_hold_done <= 1'b0;
     end else begin
       hd_sweep_ld_q <= hd_sweep_ld & ~ue_sh_pi_ld_en;
       hd_ld_mask <= (hd_sweep_ld & ~ue_sh_pi_ld_en) ? pos_lost[hd_row_q*SLOTS+:SLOTS] :
           {SLOTS{1'b0}};
       sh_map_rd_valid <= 1'b0;
+      hd_hold_done <= 1'b0;
       if (hd_sweep_ld_q && ld_ded_found) hd_found_q <= 1'b1;
 
       case (hd_state_q)
         HD_IDLE: begin
-          if (map_rd_valid) begin
+          if (map_rd_valid || ue_hold_req) begin
+            hd_map_q   <= map_rd_valid;
             hd_row_q   <= {ROW_W{1'b0}};
             hd_found_q <= 1'b0;
             hd_state_q <= HD_SWEEP;
@@ -162,7 +198,8 @@ module dw_sh_hold (
               hd_found_q <= 1'b0;
               hd_state_q <= HD_SWEEP;
             end else begin
-              sh_map_rd_valid <= 1'b1;
+              sh_map_rd_valid <= hd_map_q;
+              hd_hold_done <= ~hd_map_q;
               hd_state_q <= HD_IDLE;
             end
           end

@@ -452,6 +452,13 @@ module dw_acl_top (
   wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
   /* verilator lint_restore */
 
+  // Placement reads: errors that stop placement, and the hold it asks for
+  wire [SLOTS-1:0] sh_pi_row_err;
+  wire [ROWS-1:0] sh_pb_err;
+  wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
+  wire ue_sh_hold_req;
+  wire sh_hold_done;
+
   dw_ue u_ue (
       .rg_bind_inj_ue      (rg_bind_inj_ue),
       .rg_inj_addr         (rg_inj_addr),
@@ -522,16 +529,21 @@ module dw_acl_top (
       .ue_sh_pi_ld_en      (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
+      .sh_pi_row_err       (sh_pi_row_err),
+      .ue_sh_hold_req      (ue_sh_hold_req),
+      .sh_hold_done        (sh_hold_done),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
       .sh_pb_high          (sh_pb_high),
       .sh_pb_low           (sh_pb_low),
+      .sh_pb_err           (sh_pb_err),
       .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
-      .sh_occ_bits         (sh_occ_bits)
+      .sh_occ_bits         (sh_occ_bits),
+      .sh_occ_err          (sh_occ_err)
   );
 
   // ==========================================================================
@@ -671,6 +683,9 @@ module dw_acl_top (
       .sh_pi_row_prio    (sh_pi_row_prio),
       .sh_pi_row_sec     (sh_pi_row_sec),
       .sh_pi_row_ded     (sh_pi_row_ded),
+      .sh_pi_row_err     (sh_pi_row_err),
+      .ue_sh_hold_req    (ue_sh_hold_req),
+      .sh_hold_done      (sh_hold_done),
       .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
@@ -679,12 +694,14 @@ module dw_acl_top (
       .sh_pb_low         (sh_pb_low),
       .sh_pb_sec         (sh_pb_sec),
       .sh_pb_ded         (sh_pb_ded),
+      .sh_pb_err         (sh_pb_err),
       .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
       .sh_occ_bits       (sh_occ_bits),
       .sh_occ_sec        (sh_occ_sec),
       .sh_occ_ded        (sh_occ_ded),
+      .sh_occ_err        (sh_occ_err),
       .sr_sh_rd_req      (sr_sh_rd_req),
       .sr_sh_rd_addr     (sr_sh_rd_addr),
       .sh_sr_rd_gnt      (sh_sr_rd_gnt),

@@ -72,16 +72,21 @@ module dw_ue (
     ue_sh_pi_ld_en,
     ue_sh_pi_ld_row,
     sh_pi_row_prio,
+    sh_pi_row_err,
+    ue_sh_hold_req,
+    sh_hold_done,
     ue_sh_pb_wr_en,
     ue_sh_pb_wr_row,
     ue_sh_pb_wr_high,
     ue_sh_pb_wr_low,
     sh_pb_high,
     sh_pb_low,
+    sh_pb_err,
     ue_sh_occ_wr_en,
     ue_sh_occ_wr_pos,
     ue_sh_occ_wr_value,
-    sh_occ_bits
+    sh_occ_bits,
+    sh_occ_err
 );
 
   `include "dw_acl_defs.vh"
@@ -90,6 +95,7 @@ module dw_ue (
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
   localparam integer NTOK_W = 5;
+  localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
 
   // ==========================================================================
   // Ports
@@ -172,6 +178,9 @@ module dw_ue (
   output wire ue_sh_pi_ld_en;
   output wire [ROW_W-1:0] ue_sh_pi_ld_row;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  input wire [SLOTS-1:0] sh_pi_row_err;
+  output wire ue_sh_hold_req;
+  input wire sh_hold_done;
 
   output wire ue_sh_pb_wr_en;
   output wire [ROW_W-1:0] ue_sh_pb_wr_row;
@@ -179,11 +188,13 @@ module dw_ue (
   output wire [PRIO_W-1:0] ue_sh_pb_wr_low;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
+  input wire [ROWS-1:0] sh_pb_err;
 
   output wire ue_sh_occ_wr_en;
   output wire [POS_W-1:0] ue_sh_occ_wr_pos;
   output wire ue_sh_occ_wr_value;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [OCC_WORDS-1:0] sh_occ_err;
 
   // ==========================================================================
   // Interconnect
@@ -219,6 +230,7 @@ module dw_ue (
   wire [ROW_W-1:0] pl_up_row;
   wire [SLOT_W-1:0] pl_up_slot;
   wire [POS_W-1:0] pl_up_moves;
+  wire pl_err;
 
   // token program
   wire tk_start;
@@ -251,6 +263,7 @@ module dw_ue (
   wire pd_found;
   wire [ROW_W-1:0] pd_found_row;
   wire [SLOT_W-1:0] pd_found_slot;
+  wire pd_err;
 
   // restoration
   wire rs_idle;
@@ -292,6 +305,21 @@ module dw_ue (
   wire cp_free;
   wire cp_busy;
   wire ex_busy;
+
+  // Rows that share a free bitmap word with an error placement waits out
+  wire [ROWS-1:0] ue_occ_row_err;
+  wire ue_occ_err_any;
+
+  genvar err_row;
+  generate
+    for (err_row = 0; err_row < ROWS; err_row = err_row + 1) begin : g_occ_err
+      localparam integer FIRST_WORD = (err_row * SLOTS) / VAL_DATA_W;
+      localparam integer LAST_WORD = (err_row * SLOTS + SLOTS - 1) / VAL_DATA_W;
+      assign ue_occ_row_err[err_row] = |sh_occ_err[LAST_WORD:FIRST_WORD];
+    end
+  endgenerate
+
+  assign ue_occ_err_any = |sh_occ_err;
 
   assign ue_init_done = sh_init_done;
   assign rs_idle = ~ex_busy;
@@ -370,6 +398,7 @@ module dw_ue (
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
       .sh_occ_bits         (sh_occ_bits),
+      .ex_occ_row_err      (ue_occ_row_err),
       .pl_start            (pl_start),
       .pl_bounds           (pl_bounds),
       .pl_prio             (pl_prio),
@@ -390,6 +419,9 @@ module dw_ue (
       .pl_up_row           (pl_up_row),
       .pl_up_slot          (pl_up_slot),
       .pl_up_moves         (pl_up_moves),
+      .pl_err              (pl_err),
+      .ue_sh_hold_req      (ue_sh_hold_req),
+      .sh_hold_done        (sh_hold_done),
       .tk_start            (tk_start),
       .tk_prog             (tk_prog),
       .tk_row              (tk_row),
@@ -418,6 +450,7 @@ module dw_ue (
       .pd_found            (pd_found),
       .pd_found_row        (pd_found_row),
       .pd_found_slot       (pd_found_slot),
+      .pd_err              (pd_err),
       .rs_req              (rs_req),
       .rs_want             (rs_want),
       .rs_take             (rs_take),
@@ -485,10 +518,14 @@ module dw_ue (
       .pl_up_row       (pl_up_row),
       .pl_up_slot      (pl_up_slot),
       .pl_up_moves     (pl_up_moves),
+      .pl_err          (pl_err),
       .sh_occ_bits     (sh_occ_bits),
       .sh_pb_high      (sh_pb_high),
       .sh_pb_low       (sh_pb_low),
       .sh_pi_row_prio  (sh_pi_row_prio),
+      .sh_pi_row_err   (sh_pi_row_err),
+      .sh_pb_err       (sh_pb_err),
+      .pl_occ_row_err  (ue_occ_row_err),
       .ue_sh_pi_ld_en  (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row (ue_sh_pi_ld_row),
       .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
@@ -498,20 +535,22 @@ module dw_ue (
   );
 
   dw_ue_pred u_pred (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pd_start     (pd_start),
-      .pd_rows      (pl_rows),
-      .pd_row       (pd_row),
-      .pd_slot      (pd_slot),
-      .pd_excl_en   (pl_excl_en),
-      .pd_excl_row  (pl_excl_row),
-      .pd_excl_slot (pl_excl_slot),
-      .sh_occ_bits  (sh_occ_bits),
-      .pd_done      (pd_done),
-      .pd_found     (pd_found),
-      .pd_found_row (pd_found_row),
-      .pd_found_slot(pd_found_slot)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pd_start      (pd_start),
+      .pd_rows       (pl_rows),
+      .pd_row        (pd_row),
+      .pd_slot       (pd_slot),
+      .pd_excl_en    (pl_excl_en),
+      .pd_excl_row   (pl_excl_row),
+      .pd_excl_slot  (pl_excl_slot),
+      .sh_occ_bits   (sh_occ_bits),
+      .pd_occ_row_err(ue_occ_row_err),
+      .pd_done       (pd_done),
+      .pd_found      (pd_found),
+      .pd_found_row  (pd_found_row),
+      .pd_found_slot (pd_found_slot),
+      .pd_err        (pd_err)
   );
 
   dw_ue_rst u_rst (
@@ -519,6 +558,7 @@ module dw_ue (
       .rst_n        (rst_n),
       .ue_bind_state(ue_bind_state),
       .sh_occ_bits  (sh_occ_bits),
+      .rs_occ_err   (ue_occ_err_any),
       .rs_idle      (rs_idle),
       .rs_clear     (rs_clear),
       .rs_req       (rs_req),

@@ -19,6 +19,7 @@ module dw_ue_chain (
     rs_src_slot,
     pl_done,
     pl_status,
+    pl_err,
     pl_down_ok,
     pl_down_row,
     pl_down_slot,
@@ -92,6 +93,7 @@ module dw_ue_chain (
 
   input wire pl_done;
   input wire [1:0] pl_status;
+  input wire pl_err;
   input wire pl_down_ok;
   input wire [ROW_W-1:0] pl_down_row;
   input wire [SLOT_W-1:0] pl_down_slot;
@@ -214,7 +216,7 @@ module dw_ue_chain (
 
   // Nearer vacancy first, the one before the boundary on a tie
   assign mv_pick_down = pl_down_ok & (~pl_up_ok | (pl_down_moves <= pl_up_moves));
-  assign mv_start = (ex_state_q == EX_PLACE) & pl_done & (pl_status == PL_MOVE) &
+  assign mv_start = (ex_state_q == EX_PLACE) & pl_done & ~pl_err & (pl_status == PL_MOVE) &
       (pl_down_ok | pl_up_ok);
 
   // ==========================================================================

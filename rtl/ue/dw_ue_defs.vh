@@ -39,6 +39,7 @@ localparam [4:0] EX_RESEND = 5'd19;
 localparam [4:0] EX_ERASE = 5'd20;
 localparam [4:0] EX_ERASE_WR = 5'd21;
 localparam [4:0] EX_FIXED = 5'd22;
+localparam [4:0] EX_HOLD = 5'd23;
 
 localparam [1:0] PL_OK = 2'd0;
 localparam [1:0] PL_FULL = 2'd1;

@@ -1,5 +1,5 @@
 // ============================================================================
-// dw_ue_exec.v: command checks, placement and shadow update sequence
+// dw_ue_exec.v: command execution: decode, sequencer, chain and shadow I/O
 // ============================================================================
 
 module dw_ue_exec (
@@ -38,6 +38,7 @@ module dw_ue_exec (
     ue_sh_occ_wr_pos,
     ue_sh_occ_wr_value,
     sh_occ_bits,
+    ex_occ_row_err,
     pl_start,
     pl_bounds,
     pl_prio,
@@ -58,6 +59,9 @@ module dw_ue_exec (
     pl_up_row,
     pl_up_slot,
     pl_up_moves,
+    pl_err,
+    ue_sh_hold_req,
+    sh_hold_done,
     tk_start,
     tk_prog,
     tk_row,
@@ -86,6 +90,7 @@ module dw_ue_exec (
     pd_found,
     pd_found_row,
     pd_found_slot,
+    pd_err,
     rs_req,
     rs_want,
     rs_take,
@@ -151,12 +156,6 @@ module dw_ue_exec (
   localparam integer DATA_BEATS = 4;
   localparam integer NTOK_W = 5;
 
-  localparam [POS_W-1:0] POS_ONE = 1;
-
-  // Restoration moves allowed ahead of a waiting command
-  localparam integer RS_SHARE_W = 4;
-  localparam [RS_SHARE_W-1:0] RS_SHARE = 4'd2;
-
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -201,6 +200,7 @@ module dw_ue_exec (
   output wire [POS_W-1:0] ue_sh_occ_wr_pos;
   output wire ue_sh_occ_wr_value;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [ROWS-1:0] ex_occ_row_err;
 
   output wire pl_start;
   output wire pl_bounds;
@@ -222,6 +222,9 @@ module dw_ue_exec (
   input wire [ROW_W-1:0] pl_up_row;
   input wire [SLOT_W-1:0] pl_up_slot;
   input wire [POS_W-1:0] pl_up_moves;
+  input wire pl_err;
+  output wire ue_sh_hold_req;
+  input wire sh_hold_done;
 
   output wire tk_start;
   output wire [2:0] tk_prog;
@@ -252,6 +255,7 @@ module dw_ue_exec (
   input wire pd_found;
   input wire [ROW_W-1:0] pd_found_row;
   input wire [SLOT_W-1:0] pd_found_slot;
+  input wire pd_err;
 
   input wire rs_req;
   input wire rs_want;
@@ -267,7 +271,7 @@ module dw_ue_exec (
   input wire [SLOT_W-1:0] rs_src_slot;
 
   input wire [ROWS-1:0] sr_lock_req;
-  output reg [ROWS-1:0] ue_lock_ack;
+  output wire [ROWS-1:0] ue_lock_ack;
   output wire ue_cpl_restore;
   output wire ue_lost_fixed_valid;
   output wire [ROW_W-1:0] ue_lost_fixed_row;
@@ -317,8 +321,8 @@ module dw_ue_exec (
   // Command fields
   // ==========================================================================
 
-  reg [4:0] ex_state_q;
-  reg ex_first_q;
+  wire [4:0] ex_state_q;
+  wire ex_first_q;
   wire [CMD_OP_W-1:0] ex_op_q;
   wire [CMD_TAG_W-1:0] ex_tag_q;
   wire [CMD_RID_W-1:0] ex_rid_q;
@@ -346,8 +350,8 @@ module dw_ue_exec (
   wire [SH_META_W-1:0] ex_new_meta;
 
   // shared with the bind, target and lock logic below
-  reg [ROW_W-1:0] ex_tgt_row_q;
-  reg [PAIR_W-1:0] ex_lost_pair;
+  wire [ROW_W-1:0] ex_tgt_row_q;
+  wire [PAIR_W-1:0] ex_lost_pair;
   wire bd_take;
   wire ex_bind_we;
   wire lk_hold;
@@ -419,11 +423,12 @@ module dw_ue_exec (
   // Existing rule: position, record and pair
   // ==========================================================================
 
-  reg [POS_W-1:0] ex_pos_q;
-  reg [2*SH_META_W-1:0] ex_meta_q;
-  reg [2*KEY_BITS-1:0] ex_value_q;
-  reg [2*KEY_BITS-1:0] ex_mask_q;
-  reg ex_live_q;
+  wire [POS_W-1:0] ex_pos_q;
+  wire [2*SH_META_W-1:0] ex_meta_q;
+  wire [2*KEY_BITS-1:0] ex_value_q;
+  wire [2*KEY_BITS-1:0] ex_mask_q;
+  wire ex_live_q;
+  wire ex_lost_even;
 
   wire [ROW_W-1:0] ex_pos_row;
   wire [SLOT_W-1:0] ex_pos_slot;
@@ -456,47 +461,24 @@ module dw_ue_exec (
   assign ex_pos_prio  = ex_meta_q[ex_pos_row[0]*SH_META_W+SH_PRIO_LSB+:PRIO_W];
   assign ex_pos_act   = ex_meta_q[ex_pos_row[0]*SH_META_W+SH_ACT_LSB+:ACT_W];
 
-  // Record checks on the read data
-  wire ex_rd_lost;
-  wire ex_rd_valid_state;
-  reg [1:0] ex_lost_q;
-
-  assign ex_rd_lost = |(sh_rec_rd_ded & ex_pos_banks);
-  assign ex_rd_valid_state =
-      (sh_rec_rd_meta[ex_pos_row[0]*SH_META_W+SH_STATE_LSB+:SH_STATE_W] == SH_VALID);
-
   // ==========================================================================
   // Target of an insert or full modify
   // ==========================================================================
 
-  reg [SLOT_W-1:0] ex_tgt_slot_q;
-  reg [2*KEY_BITS-1:0] ex_tgt_value_q;
-  reg [2*KEY_BITS-1:0] ex_tgt_mask_q;
-  reg [3:0] ex_tgt_state_q;
-
+  wire [SLOT_W-1:0] ex_tgt_slot_q;
+  wire [2*KEY_BITS-1:0] ex_tgt_value_q;
+  wire [2*KEY_BITS-1:0] ex_tgt_mask_q;
+  wire [3:0] ex_tgt_state_q;
   wire [1:0] ex_tgt_banks;
-  wire [3:0] ex_rd_state;
-  wire ex_tgt_bad;
 
   assign ex_tgt_banks = ex_wide_q ? 2'b11 : (ex_tgt_row_q[0] ? 2'b10 : 2'b01);
-  assign ex_rd_state = {
-    sh_rec_rd_meta[SH_META_W+SH_STATE_LSB+:SH_STATE_W], sh_rec_rd_meta[SH_STATE_LSB+:SH_STATE_W]
-  };
-
-  // A target whose record is valid or unreadable is never written, because
-  // its old column bits would be unknown or in use
-  assign ex_tgt_bad = |(ex_tgt_banks & (sh_rec_rd_ded |
-                                        {ex_rd_state[3:2] == SH_VALID, ex_rd_state[1:0] == SH_VALID}));
 
   // ==========================================================================
   // Result of the checks
   // ==========================================================================
 
-  reg [7:0] ex_status_q;
-  reg [2:0] ex_prog_q;
-  wire ex_pair_busy;
-
-  assign ex_pair_busy = |sh_occ_bits[ex_pair*2*SLOTS+:2*SLOTS];
+  wire [7:0] ex_status_q;
+  wire [2:0] ex_prog_q;
 
   // ==========================================================================
   // Rule moves
@@ -532,15 +514,15 @@ module dw_ue_exec (
   wire sc_end;
   wire sc_drained;
   wire mv_issue;
-  reg [ROWS-1:0] ex_bnd_rows_q;
-  reg ex_restore_q;
+  wire [ROWS-1:0] ex_bnd_rows_q;
+  wire ex_restore_q;
+  wire ex_place_err;
 
   // Predecessor of the new rule
-  reg ex_chain_q;
-  reg ex_predv_q;
-  reg [RID_W-1:0] ex_pred_q;
-  reg [ROW_W-1:0] ex_pred_row_q;
-  reg [SLOT_W-1:0] ex_pred_slot_q;
+  wire ex_predv_q;
+  wire [RID_W-1:0] ex_pred_q;
+  wire [ROW_W-1:0] ex_pred_row_q;
+  wire [SLOT_W-1:0] ex_pred_slot_q;
 
   dw_ue_chain u_chain (
       .clk            (clk),
@@ -559,6 +541,7 @@ module dw_ue_exec (
       .rs_src_slot    (rs_src_slot),
       .pl_done        (pl_done),
       .pl_status      (pl_status),
+      .pl_err         (ex_place_err),
       .pl_down_ok     (pl_down_ok),
       .pl_down_row    (pl_down_row),
       .pl_down_slot   (pl_down_slot),
@@ -603,25 +586,6 @@ module dw_ue_exec (
       .sc_drained     (sc_drained)
   );
 
-  assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free & ~lk_hold;
-
-  // ==========================================================================
-  // Rebuild lock
-  // ==========================================================================
-
-  // A request holds back every new token program, so a grant waits only for
-  // the program in flight, its valid token and its shadow writes
-  wire lk_quiet;
-
-  assign lk_hold = (|sr_lock_req) | (|ue_lock_ack);
-  assign lk_quiet = tk_idle & (ex_state_q != EX_WRITE) & (ex_state_q != EX_RETIRE) &
-      (ex_state_q != EX_MV_DST) & (ex_state_q != EX_MV_OLD) & (ex_state_q != EX_ERASE_WR);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ue_lock_ack <= {ROWS{1'b0}};
-    else ue_lock_ack <= sr_lock_req & (ue_lock_ack | {ROWS{lk_quiet}});
-  end
-
   // ==========================================================================
   // Lost record rewrite
   // ==========================================================================
@@ -633,7 +597,7 @@ module dw_ue_exec (
       .clk                (clk),
       .rst_n              (rst_n),
       .ex_state_q         (ex_state_q),
-      .ex_lost_even       (ex_lost_q[0]),
+      .ex_lost_even       (ex_lost_even),
       .ex_pos_row         (ex_pos_row),
       .tk_free            (tk_free),
       .tk_idle            (tk_idle),
@@ -649,433 +613,122 @@ module dw_ue_exec (
   // ==========================================================================
 
   wire ex_issue;
-
-  // A binding lost at the array entry is sent again from the engine's copy,
-  // once per loss
-  reg [PAIRS-1:0] ex_resent_q;
-  reg ex_resend_q;
-  reg [PAIRS-1:0] ex_lost_pick;
   wire bd_issue;
-  integer lost_index;
+  wire ex_resend_q;
 
-  always @(*) begin
-    ex_lost_pick = ss_bind_lost & ~ex_resent_q;
-    ex_lost_pair = {PAIR_W{1'b0}};
-    for (lost_index = PAIRS - 1; lost_index >= 0; lost_index = lost_index - 1)
-    if (ex_lost_pick[lost_index]) ex_lost_pair = lost_index[PAIR_W-1:0];
-  end
-
-  assign bd_take   = (ex_state_q == EX_IDLE) & (|ex_lost_pick);
-  assign bd_issue  = (ex_state_q == EX_RESEND) & tk_free;
-  assign cp_resend = bd_issue;
-
-  reg [PAIRS-1:0] ex_resent_set;
-
-  always @(*) begin
-    for (lost_index = 0; lost_index < PAIRS; lost_index = lost_index + 1)
-    ex_resent_set[lost_index] = bd_issue & (ex_pair == lost_index[PAIR_W-1:0]);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ex_resent_q <= {PAIRS{1'b0}};
-    else ex_resent_q <= (ex_resent_q | ex_resent_set) & ss_bind_lost;
-  end
-
-  // Restoration takes the engine between commands while idle, and ahead of
-  // a waiting command until it has made its share since the last command
-  reg [RS_SHARE_W-1:0] rs_used_q;
-  wire [RS_SHARE_W-1:0] rs_share;
-  wire rs_ahead;
-
-  assign rs_share = RS_SHARE;
-
-  assign rs_ahead = (rs_used_q < rs_share);
-  assign rs_take = (ex_state_q == EX_IDLE) & ~bd_take & rs_req & (~cm_valid | rs_ahead);
-  assign cm_take = (ex_state_q == EX_IDLE) & cm_valid & ~bd_take & ~rs_take & ~(rs_want & rs_ahead);
-  assign ex_issue = (ex_state_q == EX_ISSUE) & cp_free & tk_free & ~lk_hold;
-  assign ex_busy = (ex_state_q != EX_IDLE) & ~ex_restore_q;
-  assign rs_done = (ex_state_q == EX_MV_OLD) & ex_restore_q;
-  assign rs_fail  = ex_restore_q & sh_rec_rd_valid &
-      (((ex_state_q == EX_RS_VAC) & ~mv_rd_free) | ((ex_state_q == EX_MV_SRC) & ~mv_src_live));
-  assign ue_cpl_restore = rs_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex_state_q <= EX_IDLE;
-      ex_first_q <= 1'b0;
-      ex_status_q <= ST_OK;
-      ex_prog_q <= PRG_NONE;
-      ex_pos_q <= {POS_W{1'b0}};
-      ex_meta_q <= {(2 * SH_META_W) {1'b0}};
-      ex_value_q <= {(2 * KEY_BITS) {1'b0}};
-      ex_mask_q <= {(2 * KEY_BITS) {1'b0}};
-      ex_live_q <= 1'b0;
-      ex_lost_q <= 2'b00;
-      ex_tgt_row_q <= {ROW_W{1'b0}};
-      ex_tgt_slot_q <= {SLOT_W{1'b0}};
-      ex_tgt_value_q <= {(2 * KEY_BITS) {1'b0}};
-      ex_tgt_mask_q <= {(2 * KEY_BITS) {1'b0}};
-      ex_tgt_state_q <= 4'd0;
-      ex_bnd_rows_q <= {ROWS{1'b0}};
-      ex_restore_q <= 1'b0;
-      ex_chain_q <= 1'b0;
-      ex_predv_q <= 1'b0;
-      ex_pred_q <= {RID_W{1'b0}};
-      ex_pred_row_q <= {ROW_W{1'b0}};
-      ex_pred_slot_q <= {SLOT_W{1'b0}};
-      rs_used_q <= {RS_SHARE_W{1'b0}};
-      ex_resend_q <= 1'b0;
-    end else begin
-      ex_first_q <= 1'b0;
-
-      case (ex_state_q)
-        // A restoration move runs as a one-move chain with no completion
-        EX_IDLE: begin
-          if (bd_take) begin
-            ex_resend_q <= 1'b1;
-            ex_restore_q <= 1'b0;
-            ex_prog_q <= PRG_BIND;
-            ex_state_q <= EX_RESEND;
-          end else if (rs_take) begin
-            ex_resend_q <= 1'b0;
-            ex_restore_q <= 1'b1;
-            ex_prog_q <= PRG_NONE;
-            ex_bnd_rows_q <= {ROWS{1'b0}};
-            if (rs_used_q != {RS_SHARE_W{1'b1}}) rs_used_q <= rs_used_q + 1'b1;
-            ex_state_q <= EX_RS_VAC;
-            ex_first_q <= 1'b1;
-          end else if (cm_take) begin
-            ex_resend_q <= 1'b0;
-            ex_restore_q <= 1'b0;
-            ex_chain_q <= 1'b0;
-            ex_predv_q <= 1'b0;
-            ex_pred_q <= {RID_W{1'b0}};
-            rs_used_q <= {RS_SHARE_W{1'b0}};
-            ex_status_q <= ST_OK;
-            ex_prog_q <= PRG_NONE;
-            ex_lost_q <= 2'b00;
-            ex_bnd_rows_q <= {ROWS{1'b0}};
-            ex_state_q <= EX_DECODE;
-            ex_first_q <= 1'b1;
-          end
-        end
-
-        EX_DECODE: begin
-          ex_first_q <= 1'b1;
-          if (ex_malformed) begin
-            ex_status_q <= ST_MALFORMED;
-            ex_state_q  <= EX_ISSUE;
-          end else if (ex_is_fence) begin
-            ex_state_q <= EX_ISSUE;
-          end else if (ex_is_bind) begin
-            ex_state_q <= EX_BIND;
-          end else begin
-            ex_state_q <= EX_MAP;
-          end
-        end
-
-        // Rule ID map
-        EX_MAP: begin
-          if (sh_map_rd_valid) begin
-            ex_first_q <= 1'b1;
-            ex_pos_q   <= sh_map_rd_data[RM_POS_LSB+:POS_W];
-            if (sh_map_rd_ded) begin
-              ex_status_q <= ST_LOST_RECORD;
-              ex_state_q  <= EX_ISSUE;
-            end else if (ex_is_insert) begin
-              if (sh_map_rd_data[RM_INUSE]) begin
-                ex_status_q <= ST_RID_IN_USE;
-                ex_state_q  <= EX_ISSUE;
-              end else if (ex_wide_q != ex_prof_wide) begin
-                ex_status_q <= ST_WRONG_WIDTH;
-                ex_state_q  <= EX_ISSUE;
-              end else begin
-                ex_state_q <= EX_PLACE;
-              end
-            end else if (!sh_map_rd_data[RM_INUSE]) begin
-              ex_status_q <= ST_RID_UNKNOWN;
-              ex_state_q  <= EX_ISSUE;
-            end else begin
-              ex_state_q <= EX_REC;
-            end
-          end
-        end
-
-        // Record of an existing rule
-        EX_REC: begin
-          if (sh_rec_rd_valid) begin
-            ex_first_q <= 1'b1;
-            ex_meta_q  <= sh_rec_rd_meta;
-            ex_value_q <= sh_rec_rd_value;
-            ex_mask_q  <= sh_rec_rd_mask;
-            ex_live_q  <= ~ex_rd_lost & ex_rd_valid_state;
-            ex_lost_q  <= sh_rec_rd_ded & ex_pos_banks;
-            if (ex_is_modify && (ex_prof_q != ex_pos_prof)) begin
-              ex_status_q <= ST_MALFORMED;
-              ex_state_q  <= EX_ISSUE;
-            end else if ((ex_is_read || ex_is_modify && ex_actonly_q) &&
-                         (ex_rd_lost || !ex_rd_valid_state)) begin
-              ex_status_q <= ST_LOST_RECORD;
-              ex_state_q  <= EX_ISSUE;
-            end else if (ex_is_read) begin
-              ex_state_q <= EX_ISSUE;
-            end else if (ex_is_delete) begin
-              ex_prog_q  <= PRG_DELETE;
-              ex_state_q <= EX_ISSUE;
-            end else if (ex_actonly_q) begin
-              ex_prog_q  <= PRG_ACTION;
-              ex_state_q <= EX_ISSUE;
-            end else if (ex_wide_q != ex_prof_wide) begin
-              ex_status_q <= ST_WRONG_WIDTH;
-              ex_state_q  <= EX_ISSUE;
-            end else begin
-              ex_state_q <= EX_PLACE;
-            end
-          end
-        end
-
-        EX_PLACE: begin
-          if (pl_done) begin
-            ex_first_q <= 1'b1;
-            ex_tgt_row_q <= pl_row;
-            ex_tgt_slot_q <= pl_slot;
-            if (pl_status == PL_FULL) begin
-              ex_status_q <= ST_TABLE_FULL;
-              ex_state_q  <= EX_ISSUE;
-            end else if ((pl_status == PL_MOVE) && !pl_down_ok && !pl_up_ok) begin
-              ex_status_q <= ST_TABLE_FULL;
-              ex_state_q  <= EX_ISSUE;
-            end else if (pl_status == PL_MOVE) begin
-              ex_state_q <= EX_SCAN;
-            end else begin
-              ex_state_q <= EX_TARGET;
-            end
-          end
-        end
-
-        EX_TARGET: begin
-          if (sh_rec_rd_valid) begin
-            ex_first_q <= 1'b1;
-            ex_tgt_value_q <= sh_rec_rd_value;
-            ex_tgt_mask_q <= sh_rec_rd_mask;
-            ex_tgt_state_q <= ex_rd_state;
-            ex_pred_row_q <= ex_tgt_row_q;
-            ex_pred_slot_q <= ex_tgt_slot_q;
-            if (ex_tgt_bad) begin
-              ex_status_q <= ST_LOST_RECORD;
-              ex_state_q  <= EX_ISSUE;
-            end else begin
-              ex_prog_q  <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
-              ex_state_q <= EX_PRED;
-            end
-          end
-        end
-
-        // Last valid rule ahead of the new one. The chain toward higher
-        // positions ends at rule A, which is that rule and was read by the scan.
-        EX_PRED: begin
-          if (pd_done) begin
-            ex_first_q <= 1'b1;
-            ex_predv_q <= 1'b0;
-            ex_pred_row_q <= pd_found_row;
-            ex_pred_slot_q <= pd_found_slot;
-            if (pd_found) ex_state_q <= EX_PRED_REC;
-            else if (ex_chain_q) ex_state_q <= EX_MV_SRC;
-            else ex_state_q <= EX_ISSUE;
-          end
-        end
-
-        EX_PRED_REC: begin
-          if (sh_rec_rd_valid) begin
-            ex_first_q <= 1'b1;
-            ex_pred_q  <= ex_pred_rid;
-            ex_predv_q <= 1'b1;
-            if (!ex_pred_live) begin
-              ex_status_q <= ST_LOST_RECORD;
-              ex_prog_q   <= PRG_NONE;
-              ex_state_q  <= EX_ISSUE;
-            end else if (ex_chain_q) begin
-              ex_state_q <= EX_MV_SRC;
-            end else begin
-              ex_state_q <= EX_ISSUE;
-            end
-          end
-        end
-
-        EX_RESEND: begin
-          if (bd_issue) begin
-            ex_prog_q  <= PRG_NONE;
-            ex_state_q <= EX_IDLE;
-          end
-        end
-
-        // Vacancy of a restoration move, whose record gives the old bits
-        EX_RS_VAC: begin
-          if (sh_rec_rd_valid) begin
-            ex_first_q <= 1'b1;
-            ex_tgt_value_q <= sh_rec_rd_value;
-            ex_tgt_mask_q <= sh_rec_rd_mask;
-            ex_tgt_state_q <= ex_rd_state;
-            if (!mv_rd_free) ex_state_q <= EX_IDLE;
-            else ex_state_q <= EX_MV_SRC;
-          end
-        end
-
-        // Every record of the chain is read before anything moves, so a lost
-        // record refuses the command with nothing changed. The reads are
-        // issued back to back and checked in order as they return.
-        EX_SCAN: begin
-          if (sc_drained) begin
-            ex_first_q <= 1'b1;
-            if (ex_status_q != ST_OK) ex_state_q <= EX_ISSUE;
-          end
-
-          if (sc_check) begin
-            ex_first_q <= 1'b1;
-            if (mv_at_vac_q) begin
-              ex_tgt_value_q <= sh_rec_rd_value;
-              ex_tgt_mask_q  <= sh_rec_rd_mask;
-              ex_tgt_state_q <= ex_rd_state;
-            end
-            if (sc_bad) begin
-              if (!mv_alt_ok_q) ex_status_q <= ST_LOST_RECORD;
-            end else if (sc_end) begin
-              ex_chain_q <= 1'b1;
-              ex_pred_q <= ex_rd_rid;
-              ex_predv_q <= 1'b1;
-              ex_pred_row_q <= mv_cur_row_q;
-              ex_pred_slot_q <= mv_cur_slot_q;
-              if (mv_side_q) ex_state_q <= EX_PRED;
-              else ex_state_q <= EX_MV_SRC;
-            end
-          end
-        end
-
-        // One move: read the rule, send its program, then write its new
-        // record, map entry, index entry and occupancy, and retire the old slot
-        EX_MV_SRC: begin
-          if (sh_rec_rd_valid) begin
-            ex_first_q <= 1'b1;
-            if (ex_restore_q && !mv_src_live) ex_state_q <= EX_IDLE;
-            else ex_state_q <= EX_MV_ISSUE;
-          end
-        end
-
-        EX_MV_ISSUE: begin
-          if (mv_issue) begin
-            ex_first_q <= 1'b1;
-            ex_state_q <= EX_MV_DST;
-          end
-        end
-
-        // A move inside one row keeps that row's first and last rule, so only
-        // a move from one row to the next needs its bounds refreshed
-        EX_MV_DST: begin
-          ex_first_q <= 1'b1;
-          if (mv_cur_row_q != mv_src_row) begin
-            ex_bnd_rows_q[mv_cur_row_q] <= 1'b1;
-            ex_bnd_rows_q[mv_src_row]   <= 1'b1;
-          end
-          if (ex_is_modify && (ex_pos_q == {mv_src_row, mv_src_slot}))
-            ex_pos_q <= {mv_cur_row_q, mv_cur_slot_q};
-          ex_state_q <= EX_MV_OLD;
-        end
-
-        // The emptied slot keeps the moved rule's bits, which are the old
-        // bits for the next write into it
-        EX_MV_OLD: begin
-          ex_first_q <= 1'b1;
-          ex_tgt_value_q <= mv_value_q;
-          ex_tgt_mask_q <= mv_mask_q;
-          ex_tgt_state_q <= {SH_STALE, SH_STALE};
-          if (ex_restore_q) begin
-            ex_state_q <= EX_BOUND;
-          end else if (mv_left_q == POS_ONE) begin
-            ex_tgt_row_q <= mv_src_row;
-            ex_tgt_slot_q <= mv_src_slot;
-            ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
-            ex_state_q <= EX_ISSUE;
-          end else begin
-            ex_state_q <= EX_MV_SRC;
-          end
-        end
-
-        EX_BIND: begin
-          ex_first_q <= 1'b1;
-          if (ex_pair_busy) ex_status_q <= ST_PAIR_NOT_EMPTY;
-          else ex_prog_q <= PRG_BIND;
-          ex_state_q <= EX_ISSUE;
-        end
-
-        EX_ISSUE: begin
-          if (ex_issue) begin
-            ex_first_q <= 1'b1;
-            if (ex_prog_q == PRG_NONE) ex_state_q <= EX_IDLE;
-            else ex_state_q <= EX_WRITE;
-          end
-        end
-
-        // New record, map entry, index entry and occupancy, or the changed
-        // record of the old rule
-        EX_WRITE: begin
-          ex_first_q <= 1'b1;
-          if (ex_prog_q == PRG_BIND) begin
-            ex_state_q <= EX_IDLE;
-          end else if (ex_prog_q == PRG_MODIFY) begin
-            ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
-            ex_state_q <= EX_RETIRE;
-          end else if (ex_prog_q == PRG_ACTION) begin
-            ex_state_q <= EX_IDLE;
-          end else if (ex_prog_q == PRG_DELETE) begin
-            ex_bnd_rows_q[ex_pos_row] <= 1'b1;
-            ex_state_q <= (|ex_lost_q) ? EX_ERASE : EX_BOUND;
-          end else begin
-            ex_bnd_rows_q[ex_tgt_row_q] <= 1'b1;
-            ex_state_q <= EX_BOUND;
-          end
-        end
-
-        // Old copy of a fully modified rule
-        EX_RETIRE: begin
-          ex_first_q <= 1'b1;
-          ex_bnd_rows_q[ex_pos_row] <= 1'b1;
-          ex_state_q <= (|ex_lost_q) ? EX_ERASE : EX_BOUND;
-        end
-
-        // Lost record rewrite: clear the old slot's columns, write an empty
-        // record, then tell the rebuild engine once the tokens have entered
-        EX_ERASE: begin
-          if (er_issue) ex_state_q <= EX_ERASE_WR;
-        end
-
-        EX_ERASE_WR: begin
-          ex_state_q <= EX_FIXED;
-        end
-
-        EX_FIXED: begin
-          if (tk_idle) begin
-            ex_lost_q[er_bank] <= 1'b0;
-            if (ex_lost_q != 2'b11) begin
-              ex_first_q <= 1'b1;
-              ex_state_q <= EX_BOUND;
-            end
-          end
-        end
-
-        // Bounds of every row written, one row at a time
-        EX_BOUND: begin
-          if (ex_first_q) begin
-            if (ex_bnd_rows_q == {ROWS{1'b0}}) ex_state_q <= EX_IDLE;
-            else ex_bnd_rows_q[pl_bnd_row] <= 1'b0;
-          end else if (pl_done) begin
-            ex_first_q <= 1'b1;
-          end
-        end
-
-        default: ex_state_q <= EX_IDLE;
-      endcase
-    end
-  end
+  dw_ue_seq u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cm_valid       (cm_valid),
+      .cm_take        (cm_take),
+      .ex_is_insert   (ex_is_insert),
+      .ex_is_delete   (ex_is_delete),
+      .ex_is_modify   (ex_is_modify),
+      .ex_is_read     (ex_is_read),
+      .ex_is_bind     (ex_is_bind),
+      .ex_is_fence    (ex_is_fence),
+      .ex_malformed   (ex_malformed),
+      .ex_wide_q      (ex_wide_q),
+      .ex_actonly_q   (ex_actonly_q),
+      .ex_prof_wide   (ex_prof_wide),
+      .ex_prof_q      (ex_prof_q),
+      .ex_pair        (ex_pair),
+      .ex_rows        (ex_rows),
+      .ex_pos_row     (ex_pos_row),
+      .ex_pos_prof    (ex_pos_prof),
+      .ex_pos_banks   (ex_pos_banks),
+      .ex_tgt_banks   (ex_tgt_banks),
+      .sh_occ_bits    (sh_occ_bits),
+      .ex_occ_row_err (ex_occ_row_err),
+      .sh_rec_rd_valid(sh_rec_rd_valid),
+      .sh_rec_rd_value(sh_rec_rd_value),
+      .sh_rec_rd_mask (sh_rec_rd_mask),
+      .sh_rec_rd_meta (sh_rec_rd_meta),
+      .sh_rec_rd_ded  (sh_rec_rd_ded),
+      .sh_map_rd_valid(sh_map_rd_valid),
+      .sh_map_rd_data (sh_map_rd_data),
+      .sh_map_rd_ded  (sh_map_rd_ded),
+      .pl_done        (pl_done),
+      .pl_status      (pl_status),
+      .pl_row         (pl_row),
+      .pl_slot        (pl_slot),
+      .pl_down_ok     (pl_down_ok),
+      .pl_up_ok       (pl_up_ok),
+      .pl_err         (pl_err),
+      .pl_bnd_row     (pl_bnd_row),
+      .ex_place_err   (ex_place_err),
+      .ue_sh_hold_req (ue_sh_hold_req),
+      .sh_hold_done   (sh_hold_done),
+      .pd_done        (pd_done),
+      .pd_found       (pd_found),
+      .pd_found_row   (pd_found_row),
+      .pd_found_slot  (pd_found_slot),
+      .pd_err         (pd_err),
+      .mv_side_q      (mv_side_q),
+      .mv_alt_ok_q    (mv_alt_ok_q),
+      .mv_at_vac_q    (mv_at_vac_q),
+      .mv_cur_row_q   (mv_cur_row_q),
+      .mv_cur_slot_q  (mv_cur_slot_q),
+      .mv_left_q      (mv_left_q),
+      .mv_done_q      (mv_done_q),
+      .mv_value_q     (mv_value_q),
+      .mv_mask_q      (mv_mask_q),
+      .mv_src_row     (mv_src_row),
+      .mv_src_slot    (mv_src_slot),
+      .mv_rd_free     (mv_rd_free),
+      .mv_src_live    (mv_src_live),
+      .ex_pred_live   (ex_pred_live),
+      .ex_rd_rid      (ex_rd_rid),
+      .ex_pred_rid    (ex_pred_rid),
+      .sc_check       (sc_check),
+      .sc_bad         (sc_bad),
+      .sc_end         (sc_end),
+      .sc_drained     (sc_drained),
+      .er_issue       (er_issue),
+      .er_bank        (er_bank),
+      .tk_free        (tk_free),
+      .tk_idle        (tk_idle),
+      .cp_free        (cp_free),
+      .rs_req         (rs_req),
+      .rs_want        (rs_want),
+      .rs_take        (rs_take),
+      .rs_done        (rs_done),
+      .rs_fail        (rs_fail),
+      .ue_cpl_restore (ue_cpl_restore),
+      .sr_lock_req    (sr_lock_req),
+      .ue_lock_ack    (ue_lock_ack),
+      .lk_hold        (lk_hold),
+      .ss_bind_lost   (ss_bind_lost),
+      .bd_take        (bd_take),
+      .ex_lost_pair   (ex_lost_pair),
+      .bd_issue       (bd_issue),
+      .cp_resend      (cp_resend),
+      .ex_issue       (ex_issue),
+      .mv_issue       (mv_issue),
+      .ex_busy        (ex_busy),
+      .ex_state_q     (ex_state_q),
+      .ex_first_q     (ex_first_q),
+      .ex_status_q    (ex_status_q),
+      .ex_prog_q      (ex_prog_q),
+      .ex_pos_q       (ex_pos_q),
+      .ex_meta_q      (ex_meta_q),
+      .ex_value_q     (ex_value_q),
+      .ex_mask_q      (ex_mask_q),
+      .ex_live_q      (ex_live_q),
+      .ex_lost_even   (ex_lost_even),
+      .ex_tgt_row_q   (ex_tgt_row_q),
+      .ex_tgt_slot_q  (ex_tgt_slot_q),
+      .ex_tgt_value_q (ex_tgt_value_q),
+      .ex_tgt_mask_q  (ex_tgt_mask_q),
+      .ex_tgt_state_q (ex_tgt_state_q),
+      .ex_bnd_rows_q  (ex_bnd_rows_q),
+      .ex_restore_q   (ex_restore_q),
+      .ex_predv_q     (ex_predv_q),
+      .ex_pred_q      (ex_pred_q),
+      .ex_pred_row_q  (ex_pred_row_q),
+      .ex_pred_slot_q (ex_pred_slot_q),
+      .ex_resend_q    (ex_resend_q)
+  );
 
   // ==========================================================================
   // Shadow accesses

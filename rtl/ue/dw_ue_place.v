@@ -25,10 +25,14 @@ module dw_ue_place (
     pl_up_row,
     pl_up_slot,
     pl_up_moves,
+    pl_err,
     sh_occ_bits,
     sh_pb_high,
     sh_pb_low,
     sh_pi_row_prio,
+    sh_pi_row_err,
+    sh_pb_err,
+    pl_occ_row_err,
     ue_sh_pi_ld_en,
     ue_sh_pi_ld_row,
     ue_sh_pb_wr_en,
@@ -98,11 +102,15 @@ module dw_ue_place (
   output reg [ROW_W-1:0] pl_up_row;
   output reg [SLOT_W-1:0] pl_up_slot;
   output reg [POS_W-1:0] pl_up_moves;
+  output reg pl_err;
 
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  input wire [SLOTS-1:0] sh_pi_row_err;
+  input wire [ROWS-1:0] sh_pb_err;
+  input wire [ROWS-1:0] pl_occ_row_err;
 
   output wire ue_sh_pi_ld_en;
   output reg [ROW_W-1:0] ue_sh_pi_ld_row;
@@ -122,6 +130,7 @@ module dw_ue_place (
   reg [ROW_W-1:0] pl_excl_row_q;
   reg [SLOT_W-1:0] pl_excl_slot_q;
   reg [ROW_W-1:0] pl_bnd_row_q;
+  reg pl_bnd_mode_q;
 
   // Rank of each row among the profile rows, which is its place in the
   // profile position order
@@ -418,6 +427,31 @@ module dw_ue_place (
   assign pl_up_count = pl_u1_q - pl_b1_q;
 
   // ==========================================================================
+  // Check status of the reads
+  // ==========================================================================
+
+  // A gap search reads the bounds and free bitmap words of the profile's rows
+  // (and of their pair partners, for the live pair check) in most of its
+  // steps, and a loaded index row in its compare steps. A double-bit error
+  // in any of them is kept until the result and makes the engine place the
+  // rule again after the rebuild.
+  reg [ROWS-1:0] pl_pair_rows;
+  wire pl_search;
+  wire pl_cmp;
+  wire pl_rd_err;
+  integer pair_row;
+
+  always @(*) begin
+    for (pair_row = 0; pair_row < ROWS; pair_row = pair_row + 1)
+    pl_pair_rows[pair_row] = pl_rows_q[pair_row] | pl_rows_q[pair_row^1];
+  end
+
+  assign pl_search = (pl_state_q != ST_IDLE) & ~pl_bnd_mode_q;
+  assign pl_cmp = (pl_state_q == ST_X_CMP) | (pl_state_q == ST_A_CMP) | (pl_state_q == ST_K_CMP);
+  assign pl_rd_err = pl_search & ((|(sh_pb_err & pl_rows_q)) | (|(pl_occ_row_err & pl_pair_rows)) |
+                                  (pl_cmp & (|sh_pi_row_err)));
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
 
@@ -443,6 +477,8 @@ module dw_ue_place (
       pl_excl_row_q <= {ROW_W{1'b0}};
       pl_excl_slot_q <= {SLOT_W{1'b0}};
       pl_bnd_row_q <= {ROW_W{1'b0}};
+      pl_bnd_mode_q <= 1'b0;
+      pl_err <= 1'b0;
       pl_occ_q <= {SLOTS{1'b0}};
       pl_occ_b_q <= {SLOTS{1'b0}};
       pl_gt_q <= {SLOTS{1'b0}};
@@ -493,6 +529,7 @@ module dw_ue_place (
     end else begin
       pl_done <= 1'b0;
       ue_sh_pb_wr_en <= 1'b0;
+      if (pl_rd_err) pl_err <= 1'b1;
 
       case (pl_state_q)
         ST_IDLE: begin
@@ -503,6 +540,8 @@ module dw_ue_place (
             pl_excl_row_q <= pl_excl_row;
             pl_excl_slot_q <= pl_excl_slot;
             pl_bnd_row_q <= pl_bnd_row;
+            pl_bnd_mode_q <= pl_bounds;
+            pl_err <= 1'b0;
             if (pl_bounds) pl_state_q <= ST_B_LOAD;
             else if (pl_excl_en) pl_state_q <= ST_X_LOAD;
             else pl_state_q <= ST_ROWS;

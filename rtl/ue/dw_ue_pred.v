@@ -13,10 +13,12 @@ module dw_ue_pred (
     pd_excl_row,
     pd_excl_slot,
     sh_occ_bits,
+    pd_occ_row_err,
     pd_done,
     pd_found,
     pd_found_row,
-    pd_found_slot
+    pd_found_slot,
+    pd_err
 );
 
   `include "dw_acl_defs.vh"
@@ -46,11 +48,13 @@ module dw_ue_pred (
   input wire [ROW_W-1:0] pd_excl_row;
   input wire [SLOT_W-1:0] pd_excl_slot;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [ROWS-1:0] pd_occ_row_err;
 
   output reg pd_done;
   output reg pd_found;
   output reg [ROW_W-1:0] pd_found_row;
   output reg [SLOT_W-1:0] pd_found_slot;
+  output reg pd_err;
 
   // ==========================================================================
   // Request
@@ -147,8 +151,13 @@ module dw_ue_pred (
       pd_found <= 1'b0;
       pd_found_row <= {ROW_W{1'b0}};
       pd_found_slot <= {SLOT_W{1'b0}};
+      pd_err <= 1'b0;
     end else begin
       pd_done <= 1'b0;
+
+      // The search reads the free bitmap words of the profile's rows, and a
+      // double-bit error in one of them is kept until the result
+      if ((pd_state_q != PD_IDLE) && (|(pd_occ_row_err & pd_rows_q))) pd_err <= 1'b1;
 
       case (pd_state_q)
         PD_IDLE: begin
@@ -159,6 +168,7 @@ module dw_ue_pred (
             pd_excl_en_q <= pd_excl_en;
             pd_excl_row_q <= pd_excl_row;
             pd_excl_slot_q <= pd_excl_slot;
+            pd_err <= 1'b0;
             pd_state_q <= PD_ROW;
           end
         end

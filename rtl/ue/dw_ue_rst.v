@@ -7,6 +7,7 @@ module dw_ue_rst (
     rst_n,
     ue_bind_state,
     sh_occ_bits,
+    rs_occ_err,
     rs_idle,
     rs_clear,
     rs_req,
@@ -50,6 +51,7 @@ module dw_ue_rst (
   input wire rst_n;
   input wire [PAIRS*BIND_W-1:0] ue_bind_state;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire rs_occ_err;
 
   input wire rs_idle;
   input wire rs_clear;
@@ -359,8 +361,11 @@ module dw_ue_rst (
   assign rs_lo_ok = rs_lo_any_q & ~rs_lo_bad_q;
   assign rs_hi_ok = rs_hi_any_q & ~rs_hi_bad_q;
   assign rs_pick_lo = rs_lo_ok & (~rs_hi_ok | (rs_lo_reach <= rs_hi_reach));
-  assign rs_req = (rs_state_q == RS_REQ) & rs_idle;
-  assign rs_want = (rs_state_q != RS_PICK) | rs_cand_any;
+  // The planner reads the free bitmap in every step. While a word holds a
+  // double-bit error that a rebuild will clear, no move is asked for and
+  // commands are not held back, and the plan starts again after the rebuild.
+  assign rs_req = (rs_state_q == RS_REQ) & rs_idle & ~rs_occ_err;
+  assign rs_want = ((rs_state_q != RS_PICK) | rs_cand_any) & ~rs_occ_err;
 
   // ==========================================================================
   // Sequence
@@ -391,7 +396,7 @@ module dw_ue_rst (
 
       case (rs_state_q)
         RS_PICK: begin
-          if (rs_cand_any && rs_idle) begin
+          if (rs_cand_any && rs_idle && !rs_occ_err) begin
             rs_target_q <= rs_cand_index;
             rs_lo_bad_q <= 1'b0;
             rs_hi_bad_q <= 1'b0;
@@ -468,6 +473,9 @@ module dw_ue_rst (
 
         default: rs_state_q <= RS_PICK;
       endcase
+
+      // A move already taken was planned from whole words and runs on
+      if (rs_occ_err && (rs_state_q != RS_WAIT)) rs_state_q <= RS_PICK;
     end
   end
 

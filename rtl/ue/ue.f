@@ -14,5 +14,6 @@ rtl/ue/dw_ue_cpl.v
 rtl/ue/dw_ue_shio.v
 rtl/ue/dw_ue_rewrite.v
 rtl/ue/dw_ue_issue.v
+rtl/ue/dw_ue_seq.v
 rtl/ue/dw_ue_exec.v
 rtl/ue/dw_ue.v

@@ -30,8 +30,8 @@ bind dw_sh_hold dw_sh_hold_chk u_hold_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .hold_busy        (hd_busy),
-    .engine_map_answer(map_rd_valid),
+    .engine_map_answer(map_rd_valid | ue_hold_req),
     .engine_index_load(ue_sh_pi_ld_en),
-    .answer           (sh_map_rd_valid),
+    .answer           (sh_map_rd_valid | hd_hold_done),
     .open_words       (hd_open)
 );

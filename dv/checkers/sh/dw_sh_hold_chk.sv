@@ -14,7 +14,7 @@ module dw_sh_hold_chk (
 
   a_one_map_read :
   assert property (@(posedge clk) disable iff (!rst_n) engine_map_answer |-> !hold_busy)
-  else $error("engine map read while an earlier answer is held");
+  else $error("engine map read or hold request while an earlier answer is held");
 
   a_no_load_while_held :
   assert property (@(posedge clk) disable iff (!rst_n) engine_index_load |-> !hold_busy)
@@ -22,7 +22,7 @@ module dw_sh_hold_chk (
 
   a_answer_whole :
   assert property (@(posedge clk) disable iff (!rst_n) answer |-> $past(!open_words))
-  else $error("map answer released with a placement word under rebuild");
+  else $error("map answer or hold end with a placement word under rebuild");
 
   c_held :
   cover property (@(posedge clk) disable iff (!rst_n) hold_busy && open_words);

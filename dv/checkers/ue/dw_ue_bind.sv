@@ -89,3 +89,44 @@ bind dw_ue dw_ue_lost_chk #(
     .ue_lost_fixed_valid(ue_lost_fixed_valid),
     .ue_lost_fixed_row  (ue_lost_fixed_row)
 );
+
+bind dw_ue dw_ue_late_chk #(
+    .Rows          (ROWS),
+    .Slots         (SLOTS),
+    .OccWords      (OCC_WORDS),
+    .MovesW        (CPL_MOVES_W),
+    .PlaceState    (EX_PLACE),
+    .TargetState   (EX_TARGET),
+    .ScanState     (EX_SCAN),
+    .MoveSrcState  (EX_MV_SRC),
+    .MoveIssueState(EX_MV_ISSUE),
+    .PredState     (EX_PRED),
+    .PredRecState  (EX_PRED_REC)
+) u_late_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pl_start         (pl_start),
+    .pl_bounds        (pl_bounds),
+    .pl_done          (pl_done),
+    .pl_rows          (pl_rows),
+    .pd_start         (pd_start),
+    .pd_done          (pd_done),
+    .ue_sh_pi_ld_en   (ue_sh_pi_ld_en),
+    .sh_pi_row_err    (sh_pi_row_err),
+    .sh_pb_err        (sh_pb_err),
+    .sh_occ_err       (sh_occ_err),
+    .occ_row_err      (ue_occ_row_err),
+    .ex_state_q       (u_exec.ex_state_q),
+    .ex_restore_q     (u_exec.ex_restore_q),
+    .mv_done_q        (u_exec.mv_done_q),
+    .rs_state_q       (u_rst.rs_state_q),
+    .rs_take          (rs_take),
+    .tk_start         (tk_start),
+    .ue_sh_rec_en     (ue_sh_rec_en),
+    .ue_sh_rec_key_we (ue_sh_rec_key_we),
+    .ue_sh_rec_meta_we(ue_sh_rec_meta_we),
+    .ue_sh_map_en     (ue_sh_map_en),
+    .ue_sh_map_we     (ue_sh_map_we),
+    .ue_sh_pi_wr_en   (ue_sh_pi_wr_en),
+    .ue_sh_occ_wr_en  (ue_sh_occ_wr_en)
+);

@@ -10,7 +10,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF -v mutant=mutant.v gold.v dw_ue.v dw_ue_cmd.v dw_ue_exec.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_place.v dw_ue_cpl.v dw_ue_penc.v dw_secded_enc.v dw_secded_dec.v dw_secded_pick.v dw_ue_bind.v dw_ue_dec.v dw_ue_chain.v dw_ue_shio.v dw_ue_move.v dw_ue_pred.v dw_ue_rst.v m13.sv --top m13_config
+read_slang -DDW_ACL_CFG_PROOF -v mutant=mutant.v gold.v dw_ue.v dw_ue_cmd.v dw_ue_seq.v dw_ue_exec.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_place.v dw_ue_cpl.v dw_ue_penc.v dw_secded_enc.v dw_secded_dec.v dw_secded_pick.v dw_ue_bind.v dw_ue_dec.v dw_ue_chain.v dw_ue_shio.v dw_ue_move.v dw_ue_pred.v dw_ue_rst.v m13.sv --top m13_config
 prep -top m13
 
 [files]
@@ -21,6 +21,7 @@ ue_ports.svh
 ue_gold.svh
 ../../../rtl/ue/dw_ue.v
 ../../../rtl/ue/dw_ue_cmd.v
+../../../rtl/ue/dw_ue_seq.v
 ../../../rtl/ue/dw_ue_exec.v
 ../../../rtl/ue/dw_ue_rewrite.v
 ../../../rtl/ue/dw_ue_issue.v

@@ -29,6 +29,7 @@ module m28 (
   wire [ROW_W-1:0] mutant_pl_up_row;
   wire [SLOT_W-1:0] mutant_pl_up_slot;
   wire [POS_W-1:0] mutant_pl_up_moves;
+  wire mutant_pl_err;
   wire mutant_ue_sh_pi_ld_en;
   wire [ROW_W-1:0] mutant_ue_sh_pi_ld_row;
   wire mutant_ue_sh_pb_wr_en;
@@ -59,10 +60,14 @@ module m28 (
       .pl_up_row       (mutant_pl_up_row),
       .pl_up_slot      (mutant_pl_up_slot),
       .pl_up_moves     (mutant_pl_up_moves),
+      .pl_err          (mutant_pl_err),
       .sh_occ_bits     (u_gold.sh_occ_bits),
       .sh_pb_high      (u_gold.sh_pb_high),
       .sh_pb_low       (u_gold.sh_pb_low),
       .sh_pi_row_prio  (u_gold.sh_pi_row_prio),
+      .sh_pi_row_err   (u_gold.sh_pi_row_err),
+      .sh_pb_err       (u_gold.sh_pb_err),
+      .pl_occ_row_err  (u_gold.ue_occ_row_err),
       .ue_sh_pi_ld_en  (mutant_ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row (mutant_ue_sh_pi_ld_row),
       .ue_sh_pb_wr_en  (mutant_ue_sh_pb_wr_en),
@@ -92,6 +97,7 @@ module m28 (
     if (u_gold.pl_done) assert (mutant_pl_status == u_gold.pl_status);
     if (u_gold.pl_done) assert (mutant_pl_row == u_gold.pl_row);
     if (u_gold.pl_done) assert (mutant_pl_slot == u_gold.pl_slot);
+    if (u_gold.pl_done) assert (mutant_pl_err == u_gold.pl_err);
     if (u_gold.pl_start) assert (mutant_pl_down_ok == u_gold.pl_down_ok);
     if (u_gold.pl_start) assert (mutant_pl_down_row == u_gold.pl_down_row);
     if (u_gold.pl_start) assert (mutant_pl_down_slot == u_gold.pl_down_slot);
@@ -118,6 +124,8 @@ module m28 (
       assert (u_mutant.pl_excl_row_q == u_gold.u_place.pl_excl_row_q);
       assert ((u_mutant.pl_excl_slot_q == u_gold.u_place.pl_excl_slot_q) || (!rst_n || (!loaded && u_gold.u_place.pl_state_q == u_gold.u_place.ST_IDLE)));
       assert (u_mutant.pl_bnd_row_q == u_gold.u_place.pl_bnd_row_q);
+      assert (u_mutant.pl_bnd_mode_q == u_gold.u_place.pl_bnd_mode_q);
+      assert (u_mutant.pl_err == u_gold.u_place.pl_err);
       assert (u_mutant.pl_occ_q == u_gold.u_place.pl_occ_q);
       assert (u_mutant.pl_occ_b_q == u_gold.u_place.pl_occ_b_q);
       assert (u_mutant.pl_gt_q == u_gold.u_place.pl_gt_q);

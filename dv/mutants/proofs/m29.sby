@@ -10,12 +10,13 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF -v mutant=mutant.v gold.v dw_ue.v dw_ue_cmd.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_tok.v dw_ue_place.v dw_ue_cpl.v dw_ue_penc.v dw_secded_enc.v dw_secded_dec.v dw_secded_pick.v dw_ue_bind.v dw_ue_dec.v dw_ue_chain.v dw_ue_shio.v dw_ue_move.v dw_ue_pred.v dw_ue_rst.v m29.sv --top m29_config
+read_slang -DDW_ACL_CFG_PROOF -v mutant=mutant.v gold.v dw_ue.v dw_ue_exec.v dw_ue_cmd.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_tok.v dw_ue_place.v dw_ue_cpl.v dw_ue_penc.v dw_secded_enc.v dw_secded_dec.v dw_secded_pick.v dw_ue_bind.v dw_ue_dec.v dw_ue_chain.v dw_ue_shio.v dw_ue_move.v dw_ue_pred.v dw_ue_rst.v m29.sv --top m29_config
 prep -top m29
 
 [files]
-gold.v ../../../gold/rtl/ue/dw_ue_exec.v
-mutant.v ../../../rtl/ue/dw_ue_exec.v
+gold.v ../../../gold/rtl/ue/dw_ue_seq.v
+mutant.v ../../../rtl/ue/dw_ue_seq.v
+../../../rtl/ue/dw_ue_exec.v
 ../../../rtl/ue/dw_ue_rewrite.v
 ../../../rtl/ue/dw_ue_issue.v
 m29.sv

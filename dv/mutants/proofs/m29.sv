@@ -1,5 +1,5 @@
 // ============================================================================
-// m29.sv: command executor against mutant 29 inside the update engine
+// m29.sv: command sequencer against mutant 29 inside the update engine
 // ============================================================================
 
 module m29 (
@@ -36,6 +36,7 @@ module m29 (
   wire [POS_W-1:0] mutant_ue_sh_occ_wr_pos;
   wire mutant_ue_sh_occ_wr_value;
   wire mutant_pl_start;
+  wire mutant_ue_sh_hold_req;
   wire mutant_pl_bounds;
   wire [PRIO_W-1:0] mutant_pl_prio;
   wire [ROWS-1:0] mutant_pl_rows;
@@ -129,6 +130,7 @@ module m29 (
       .ue_sh_occ_wr_pos    (mutant_ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (mutant_ue_sh_occ_wr_value),
       .sh_occ_bits         (u_gold.sh_occ_bits),
+      .ex_occ_row_err      (u_gold.ue_occ_row_err),
       .pl_start            (mutant_pl_start),
       .pl_bounds           (mutant_pl_bounds),
       .pl_prio             (mutant_pl_prio),
@@ -149,6 +151,9 @@ module m29 (
       .pl_up_row           (u_gold.pl_up_row),
       .pl_up_slot          (u_gold.pl_up_slot),
       .pl_up_moves         (u_gold.pl_up_moves),
+      .pl_err              (u_gold.pl_err),
+      .ue_sh_hold_req      (mutant_ue_sh_hold_req),
+      .sh_hold_done        (u_gold.sh_hold_done),
       .tk_start            (mutant_tk_start),
       .tk_prog             (mutant_tk_prog),
       .tk_row              (mutant_tk_row),
@@ -177,6 +182,7 @@ module m29 (
       .pd_found            (u_gold.pd_found),
       .pd_found_row        (u_gold.pd_found_row),
       .pd_found_slot       (u_gold.pd_found_slot),
+      .pd_err              (u_gold.pd_err),
       .rs_req              (u_gold.rs_req),
       .rs_want             (u_gold.rs_want),
       .rs_take             (mutant_rs_take),
@@ -274,6 +280,7 @@ module m29 (
     if (u_gold.ue_sh_occ_wr_en) assert (mutant_ue_sh_occ_wr_pos == u_gold.ue_sh_occ_wr_pos);
     if (u_gold.ue_sh_occ_wr_en) assert (mutant_ue_sh_occ_wr_value == u_gold.ue_sh_occ_wr_value);
     assert (mutant_pl_start == u_gold.pl_start);
+    assert (mutant_ue_sh_hold_req == u_gold.ue_sh_hold_req);
     if (u_gold.pl_start) assert (mutant_pl_bounds == u_gold.pl_bounds);
     if (u_gold.pl_start) assert (mutant_pl_prio == u_gold.pl_prio);
     if (u_gold.pl_start) assert (mutant_pl_rows == u_gold.pl_rows);
@@ -414,18 +421,20 @@ module m29 (
       assert (u_mutant.ex_restore_q == u_gold.u_exec.ex_restore_q);
       assert (u_mutant.u_chain.mv_rs_row_q == u_gold.u_exec.u_chain.mv_rs_row_q);
       assert (u_mutant.u_chain.mv_rs_slot_q == u_gold.u_exec.u_chain.mv_rs_slot_q);
-      assert (u_mutant.ex_chain_q == u_gold.u_exec.ex_chain_q);
+      assert (u_mutant.u_seq.ex_chain_q == u_gold.u_exec.u_seq.ex_chain_q);
       assert (u_mutant.ex_predv_q == u_gold.u_exec.ex_predv_q);
       assert (u_mutant.ex_pred_q == u_gold.u_exec.ex_pred_q);
       assert (u_mutant.ex_pred_row_q == u_gold.u_exec.ex_pred_row_q);
       assert (u_mutant.ex_pred_slot_q == u_gold.u_exec.ex_pred_slot_q);
-      assert (u_mutant.rs_used_q == u_gold.u_exec.rs_used_q);
-      assert (u_mutant.ex_lost_q == u_gold.u_exec.ex_lost_q);
+      assert (u_mutant.u_seq.rs_used_q == u_gold.u_exec.u_seq.rs_used_q);
+      assert (u_mutant.u_seq.ex_lost_q == u_gold.u_exec.u_seq.ex_lost_q);
       assert (u_mutant.u_rewrite.ue_lost_fixed_valid == u_gold.u_exec.u_rewrite.ue_lost_fixed_valid);
       assert (u_mutant.u_rewrite.ue_lost_fixed_row == u_gold.u_exec.u_rewrite.ue_lost_fixed_row);
       assert (u_mutant.ex_resend_q == u_gold.u_exec.ex_resend_q);
+      assert (u_mutant.u_seq.ex_rd_err_q == u_gold.u_exec.u_seq.ex_rd_err_q);
+      assert (!u_gold.u_exec.u_seq.ex_rd_err_q || (!u_gold.u_exec.ex_restore_q && (u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PLACE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_TARGET || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED_REC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_SCAN || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_SRC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_HOLD)));
       assert (u_mutant.ue_lock_ack == u_gold.u_exec.ue_lock_ack);
-      assert (u_mutant.ex_resent_q == u_gold.u_exec.ex_resent_q);
+      assert (u_mutant.u_seq.ex_resent_q == u_gold.u_exec.u_seq.ex_resent_q);
       assert ((u_mutant.ex_tgt_row_q == u_gold.u_exec.ex_tgt_row_q) || (!rst_n || (!loaded && (u_gold.u_exec.ex_restore_q || (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED_REC)) && u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY)));
       assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
       assert (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RS_VAC || u_gold.u_exec.ex_restore_q);
@@ -443,6 +452,6 @@ endmodule
 config m29_config;
   design work.m29;
   default liblist work;
-  instance m29.u_mutant use mutant.dw_ue_exec;
+  instance m29.u_mutant.u_seq use mutant.dw_ue_seq;
 endconfig
 // verilog_format: on

@@ -32,6 +32,10 @@
     sh_map_rd_data,
     sh_map_rd_ded,
     sh_pi_row_prio,
+    sh_pi_row_err,
+    sh_hold_done,
     sh_pb_high,
     sh_pb_low,
-    sh_occ_bits
+    sh_pb_err,
+    sh_occ_bits,
+    sh_occ_err

@@ -98,6 +98,11 @@ module tb_ue;
   logic [POSITIONS-1:0] sh_occ_bits;
   logic [POSITIONS/VAL_DATA_W-1:0] sh_occ_sec;
   logic [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
+  logic [SLOTS-1:0] sh_pi_row_err;
+  logic [ROWS-1:0] sh_pb_err;
+  logic [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
+  logic ue_sh_hold_req;
+  logic sh_hold_done;
 
   assign acl_init_done = ue_init_done;
 
@@ -171,16 +176,21 @@ module tb_ue;
       .ue_sh_pi_ld_en      (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
+      .sh_pi_row_err       (sh_pi_row_err),
+      .ue_sh_hold_req      (ue_sh_hold_req),
+      .sh_hold_done        (sh_hold_done),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
       .sh_pb_high          (sh_pb_high),
       .sh_pb_low           (sh_pb_low),
+      .sh_pb_err           (sh_pb_err),
       .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
-      .sh_occ_bits         (sh_occ_bits)
+      .sh_occ_bits         (sh_occ_bits),
+      .sh_occ_err          (sh_occ_err)
   );
 
   dw_sh u_sh (
@@ -216,6 +226,9 @@ module tb_ue;
       .sh_pi_row_prio    (sh_pi_row_prio),
       .sh_pi_row_sec     (sh_pi_row_sec),
       .sh_pi_row_ded     (sh_pi_row_ded),
+      .sh_pi_row_err     (sh_pi_row_err),
+      .ue_sh_hold_req    (ue_sh_hold_req),
+      .sh_hold_done      (sh_hold_done),
       .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
@@ -224,12 +237,14 @@ module tb_ue;
       .sh_pb_low         (sh_pb_low),
       .sh_pb_sec         (sh_pb_sec),
       .sh_pb_ded         (sh_pb_ded),
+      .sh_pb_err         (sh_pb_err),
       .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
       .sh_occ_bits       (sh_occ_bits),
       .sh_occ_sec        (sh_occ_sec),
       .sh_occ_ded        (sh_occ_ded),
+      .sh_occ_err        (sh_occ_err),
       .sr_sh_rd_req      (2'b00),
       .sr_sh_rd_addr     ('0),
       .sh_sr_rd_gnt      (),
@@ -2443,6 +2458,97 @@ module tb_ue;
     end
   endtask
 
+  // ==========================================================================
+  // Late placement errors (section 11.6)
+  // ==========================================================================
+
+  // Hold requests of the engine, one per placement stopped by a read that
+  // met a double-bit error
+  int hold_reqs = 0;
+
+  always @(posedge clk) if (rst_n && ue_sh_hold_req) hold_reqs++;
+
+  localparam int LatePiW = PRIO_W + PI_CHK_W;
+  localparam int LatePbW = 2 * PRIO_W + dw_chk_w(2 * PRIO_W);
+  localparam int LateOccW = VAL_DATA_W + VAL_CHK_W;
+
+  // Two flipped bits in an index entry, a row bound or a free bitmap word,
+  // each chosen so that a placement reading the word as it is would misplace
+  // the rule: the entry of a rule of priority 100 reads above 150, the high
+  // bound of a row of priority 50 reads above 150, and the middle of the gap
+  // and the position below it read as taken
+  function automatic void late_flip(int kind, int pos, int pos2, int row);
+    case (kind)
+      0: begin
+        u_sh.u_prio.pi_mem_q[pos*LatePiW+8] ^= 1'b1;
+        u_sh.u_prio.pi_mem_q[pos*LatePiW+9] ^= 1'b1;
+      end
+      1: begin
+        u_sh.u_prio.pb_mem_q[row*LatePbW+12] ^= 1'b1;
+        u_sh.u_prio.pb_mem_q[row*LatePbW+13] ^= 1'b1;
+      end
+      default: begin
+        u_sh.u_occ.occ_mem_q[(pos/VAL_DATA_W)*LateOccW+pos%VAL_DATA_W] ^= 1'b1;
+        u_sh.u_occ.occ_mem_q[(pos2/VAL_DATA_W)*LateOccW+pos2%VAL_DATA_W] ^= 1'b1;
+      end
+    endcase
+  endfunction
+
+  // Rules of priority 200, 100 and 50 in an empty narrow profile of two rows
+  // lie at 15, 31 and 47 of 64 positions (section 10.2, as in
+  // directed_placement). An insert of priority 150 then belongs in the
+  // middle of the gap from 16 to 30, at 23. The error arises after the map
+  // answer and before placement reads the word, so the engine stops, waits
+  // for the rebuild and places the rule at 23 all the same.
+  task automatic directed_late();
+    int n = 2 * SLOTS;
+    int pos_a = (n - 1) / 2;
+    int pos_b = ((n - 1) / 2 - 1) / 2;
+    int pos_c = ((n - 1) / 2 + n) / 2;
+    int want = ((pos_b + 1) + (pos_a + 1)) / 2 - 1;
+    string kinds[3] = '{"index entry", "row bound", "free bitmap word"};
+    for (int kind = 0; kind < 3; kind++) begin
+      int holds;
+      int waited = 0;
+      reset_dut();
+      bind_pair(0, 0);
+      expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK, pos_a);
+      expect_status(rule_cmd(OP_INSERT, 11, 0, 200), ST_OK, pos_b);
+      expect_status(rule_cmd(OP_INSERT, 12, 0, 50), ST_OK, pos_c);
+      wait_idle();
+      holds = hold_reqs;
+      fork
+        begin
+          int spins = 0;
+          do begin
+            @(negedge clk);
+            spins++;
+          end while (!sh_map_rd_valid && spins < 10000);
+          if (kind == 2) late_flip(kind, want, want - 1, 0);
+          else late_flip(kind, pos_a, pos_b, pos_c / SLOTS);
+        end
+      join_none
+      expect_status(rule_cmd(OP_INSERT, 13, 0, 150), ST_OK, want);
+      wait_idle();
+      if (hold_reqs == holds) begin
+        $display("ERROR: ", "late %0s error: the insert was not stopped", kinds[kind]);
+        errors++;
+      end
+      if (sh_pi_row_err != '0 || sh_pb_err != '0 || sh_occ_err != '0) begin
+        $display("ERROR: ", "late %0s error: the word was not rebuilt", kinds[kind]);
+        errors++;
+      end
+      $display("late %0s error: %0d placement restarts", kinds[kind], hold_reqs - holds);
+      // The rules keep their order and read back
+      for (int rid = 10; rid <= 13; rid++) begin
+        cmd_t c = new_cmd(OP_READ);
+        c.rid = rid;
+        expect_status(c, ST_OK);
+      end
+      wait_idle();
+    end
+  endtask
+
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
   // (profile 1)
   task automatic full_sequence();
@@ -2473,6 +2579,7 @@ module tb_ue;
     directed_lost();
     lose_binding(0);
     directed_gap(1, 300);
+    directed_late();
 
     reset_dut();
     bind_pair(0, 0);
@@ -2544,6 +2651,7 @@ module tb_ue;
     directed_modify();
     directed_sec();
     directed_lost();
+    directed_late();
 
     reset_dut();
     bind_pair(0, 1);
@@ -2567,7 +2675,7 @@ module tb_ue;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     void'($value$plusargs("load_updates=%d", load_updates));
-    if ($value$plusargs("rs_share=%d", rs_share)) force u_ue.u_exec.rs_share = 4'(rs_share);
+    if ($value$plusargs("rs_share=%d", rs_share)) force u_ue.u_exec.u_seq.rs_share = 4'(rs_share);
 
     // Reset starts with a falling edge so that the asynchronous reset acts
     // before the first clock
@@ -2613,17 +2721,12 @@ module tb_ue;
         errors++;
       end
     end
-    // MOVE_NEEDED is never produced while moves can reach a vacancy
-    for (int st = 0; st <= 8; st++) begin
+    for (int st = 0; st <= 7; st++) begin
       int seen;
       seen = 0;
       for (int op = 1; op <= 6; op++) seen += outcome[op][st];
-      if (seen == 0 && st != ST_MOVE_NEEDED) begin
+      if (seen == 0) begin
         $display("ERROR: ", "status %0d never produced", st);
-        errors++;
-      end
-      if (seen != 0 && st == ST_MOVE_NEEDED) begin
-        $display("ERROR: ", "MOVE_NEEDED produced %0d times", seen);
         errors++;
       end
     end
