@@ -745,10 +745,14 @@ it, so a word read by many lookups is logged and counted once and written
 back once. A report of a new word takes a free entry and is logged and
 counted. A single-bit error is then written back with a SEC write-back token,
 which sets the bit to its corrected value in slot order and takes the first
-call of the scheduler after repair tokens. A double-bit error is handed to the
-rebuild engine instead. A single-bit entry that sees a double-bit error in its
-word is logged and counted again, as a double-bit error, and goes to the
-rebuild engine without its write-back. An entry is freed 128 cycles after its
+call of the scheduler after repair tokens. A token that the repair engine has
+offered to the scheduler waits, unchanged, until the scheduler takes it, so a
+repair token that arrives while a write-back waits goes after it. A
+double-bit error is handed to the rebuild engine instead. A single-bit entry
+that sees a double-bit error in its word is logged and counted again, as a
+double-bit error, and goes to the rebuild engine without its write-back, or
+after it when the write-back was already offered. An entry is freed 128
+cycles after its
 write-back was taken or its rebuild ended, so reads already in flight merge
 into it. The shadow side corrects and rebuilds its own words (section 11.6),
 and its reports enter the table only to be logged, counted and merged. An
@@ -789,14 +793,17 @@ damaged row bound or free bitmap word is marked, only when its report is
 taken.
 
 The write-back of a single-bit error is dropped when a write to its word
-enters the slot stream before the write-back is taken, because the corrected
-value it carries may be out of date. The writes that count are a column write
-or repair write of the array word, a valid set, clear or repair in the valid
-word, and an action write of the position. A write of the whole word has
-already repaired the error, and an error left in place by a write of other
-bits is found again by a later read and logged again. A write that entered
-between the read and its report is not seen, and the write-back then leaves
-at most one wrong bit, which the next read corrects.
+enters the slot stream before the write-back is offered to the scheduler,
+because the corrected value it carries may be out of date. The writes that
+count are a column write or repair write of the array word, a valid set,
+clear or repair in the valid word, and an action write of the position. A
+write of the whole word has already repaired the error, and an error left in
+place by a write of other bits is found again by a later read and logged
+again. An offered write-back is sent. It waits only while overdue update or
+bubble tokens, or the empty slot after an array injection, go first. A write
+that entered between the read and its report, or that enters while an
+offered write-back waits, is not seen, and the write-back then leaves at most
+one wrong bit, which the next read corrects.
 
 Array and action table scrub reads, injections into those tables, and column
 writes over a lost shadow record need a slot with no lookup. When such a token

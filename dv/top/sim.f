@@ -21,6 +21,8 @@ dv/checkers/top/dw_acl_top_bind.sv
 -f dv/checkers/sh/checkers.f
 -f dv/checkers/ue/checkers.f
 -f dv/checkers/sr/checkers.f
+-f dv/checkers/ss/checkers.f
+dv/checkers/ss/dw_ss_top_bind.sv
 -f dv/checkers/sh/rbd_checkers.f
 -f dv/checkers/ct/checkers.f
 dv/checkers/sh/dw_sr_lock_chk.sv

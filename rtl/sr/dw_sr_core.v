@@ -175,6 +175,7 @@ module dw_sr_core (
   wire pd_wb_valid;
   wire pd_wb_ready;
   wire [TOK_W-1:0] pd_wb_data;
+  wire pd_wb_shown;
   wire pd_overflow;
   // Entry state is read by the bound checker only
   /* verilator lint_save */
@@ -210,6 +211,7 @@ module dw_sr_core (
       .pd_wb_valid    (pd_wb_valid),
       .pd_wb_ready    (pd_wb_ready),
       .pd_wb_data     (pd_wb_data),
+      .pd_wb_shown    (pd_wb_shown),
       .pd_ded_valid   (pd_ded_valid),
       .pd_ded_ready   (pd_ded_ready),
       .pd_ded_table   (pd_ded_table),
@@ -264,7 +266,12 @@ module dw_sr_core (
   wire in_tok_valid;
   wire in_tok_ready;
   wire [TOK_W-1:0] in_tok_data;
+  // The scheduler keeps the slot after an array injection free, so the gap
+  // flag is read by the bound checker only
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
   wire in_tok_gap;
+  /* verilator lint_restore */
 
   dw_sr_inj u_inj (
       .clk            (clk),
@@ -304,10 +311,10 @@ module dw_sr_core (
       .pd_wb_valid     (pd_wb_valid),
       .pd_wb_ready     (pd_wb_ready),
       .pd_wb_data      (pd_wb_data),
+      .pd_wb_shown     (pd_wb_shown),
       .in_tok_valid    (in_tok_valid),
       .in_tok_ready    (in_tok_ready),
       .in_tok_data     (in_tok_data),
-      .in_tok_gap      (in_tok_gap),
       .sc_tok_valid    (sc_tok_valid),
       .sc_tok_ready    (sc_tok_ready),
       .sc_tok_data     (sc_tok_data),

@@ -123,24 +123,29 @@ module dw_sr_inj (
   // lookup taken by the range encoder in cycle t is on its output in cycle
   // t + 2, so kb_valid registered once tells the next slot. After
   // INJ_WAIT_MAX cycles without such a pair the token takes any empty slot.
+  // A token shown and not taken stays shown until it is taken, and the
+  // scheduler keeps the pair rule from then on.
   reg in_busy_q;
+  reg in_shown_q;
   reg in_lk_next_q;
   reg [INJ_WAIT_W-1:0] in_wait_q;
   wire in_accept;
 
   assign in_tok_valid = in_busy_q & acl_init_done &
-      (~in_tok_gap | ~in_lk_next_q | (in_wait_q == WAIT_LAST));
+      (in_shown_q | ~in_tok_gap | ~in_lk_next_q | (in_wait_q == WAIT_LAST));
   assign in_accept = in_tok_valid & in_tok_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_busy_q    <= 1'b0;
+      in_shown_q   <= 1'b0;
       in_lk_next_q <= 1'b0;
       in_wait_q    <= {INJ_WAIT_W{1'b0}};
       sr_sh_inj_go <= 1'b0;
       sr_inj_done  <= 1'b0;
     end else begin
       in_lk_next_q <= kb_valid;
+      in_shown_q   <= in_tok_valid & ~in_tok_ready;
       sr_sh_inj_go <= rg_inj_go & in_table_sh;
       sr_inj_done  <= in_accept | sh_inj_done | (rg_inj_go & in_table_tok & ~in_addr_ok);
 

@@ -11,10 +11,10 @@ module dw_sr_mux (
     pd_wb_valid,
     pd_wb_ready,
     pd_wb_data,
+    pd_wb_shown,
     in_tok_valid,
     in_tok_ready,
     in_tok_data,
-    in_tok_gap,
     sc_tok_valid,
     sc_tok_ready,
     sc_tok_data,
@@ -41,11 +41,11 @@ module dw_sr_mux (
   input wire pd_wb_valid;
   output wire pd_wb_ready;
   input wire [TOK_W-1:0] pd_wb_data;
+  output wire pd_wb_shown;
 
   input wire in_tok_valid;
   output wire in_tok_ready;
   input wire [TOK_W-1:0] in_tok_data;
-  input wire in_tok_gap;
   input wire sc_tok_valid;
   output wire sc_tok_ready;
   input wire [TOK_W-1:0] sc_tok_data;
@@ -61,18 +61,26 @@ module dw_sr_mux (
   // Priority port
   // ==========================================================================
 
-  // Rebuild tokens go ahead of write-backs. No repair token goes in the slot
-  // after an array injection, whose stage write uses that slot's write cycle.
-  reg mx_gap_q;
+  // Rebuild tokens go ahead of write-backs that are not yet shown. A token
+  // shown and not taken stays on the port unchanged until it is taken, so a
+  // rebuild token that arrives while a write-back waits goes after it. The
+  // slot after an array injection carries no token: the scheduler holds its
+  // ready low for that slot, and a shown token waits through it.
+  reg  mx_pri_wb_q;
+  wire mx_pri_wb;
 
-  assign sr_tok_pri_valid = ~mx_gap_q & (rb_tok_valid | pd_wb_valid);
-  assign sr_tok_pri_data = rb_tok_valid ? rb_tok_data : pd_wb_data;
-  assign rb_tok_ready = sr_tok_pri_ready & ~mx_gap_q;
-  assign pd_wb_ready = sr_tok_pri_ready & ~mx_gap_q & ~rb_tok_valid;
+  assign mx_pri_wb = mx_pri_wb_q | ~rb_tok_valid;
+  assign sr_tok_pri_valid = mx_pri_wb ? pd_wb_valid : rb_tok_valid;
+  assign sr_tok_pri_data = mx_pri_wb ? pd_wb_data : rb_tok_data;
+  assign rb_tok_ready = sr_tok_pri_ready & ~mx_pri_wb;
+  assign pd_wb_ready = sr_tok_pri_ready & mx_pri_wb;
+
+  // The pending table keeps a shown write-back on its port
+  assign pd_wb_shown = mx_pri_wb;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) mx_gap_q <= 1'b0;
-    else mx_gap_q <= in_tok_valid & in_tok_ready & in_tok_gap;
+    if (!rst_n) mx_pri_wb_q <= 1'b0;
+    else mx_pri_wb_q <= mx_pri_wb & pd_wb_valid & ~sr_tok_pri_ready;
   end
 
   // ==========================================================================

@@ -29,6 +29,7 @@ module dw_sr_pend (
     pd_wb_valid,
     pd_wb_ready,
     pd_wb_data,
+    pd_wb_shown,
     pd_ded_valid,
     pd_ded_ready,
     pd_ded_table,
@@ -100,6 +101,7 @@ module dw_sr_pend (
   output reg pd_wb_valid;
   input wire pd_wb_ready;
   output reg [TOK_W-1:0] pd_wb_data;
+  input wire pd_wb_shown;
 
   output reg pd_ded_valid;
   input wire pd_ded_ready;
@@ -445,6 +447,7 @@ module dw_sr_pend (
 
   wire [PEND_ENTRIES-1:0] pe_wb_cand;
   wire [PEND_ENTRIES-1:0] pe_wb_first;
+  wire [PEND_ENTRIES-1:0] pe_wb_held;
   wire [PEND_ENTRIES-1:0] pe_ded_cand;
   wire [PEND_ENTRIES-1:0] pe_ded_first;
   wire [PEND_ENTRIES-1:0] pe_rb_done;
@@ -470,8 +473,12 @@ module dw_sr_pend (
 
   generate
     for (entry = 0; entry < PEND_ENTRIES; entry = entry + 1) begin : g_cand
+      localparam [PEND_IDX_W-1:0] CAND_INDEX = entry;
       wire [PS_W-1:0] pe_state;
       assign pe_state = pe_state_q[entry*PS_W+:PS_W];
+      // The entry's write-back is shown and waits for the port
+      assign pe_wb_held[entry] = (pe_state == PS_WB_OUT) & (wb_idx_q == CAND_INDEX) &
+          pd_wb_valid & pd_wb_shown & ~wb_accept;
       assign pe_wb_cand[entry] = (pe_state == PS_WB) & ~pe_upgrade[entry] & ~pe_written[entry];
       assign pe_ded_cand[entry] = (pe_state == PS_DED);
       assign pe_rb_done[entry] = rb_done_valid & (pe_state == PS_RBD) &
@@ -487,8 +494,10 @@ module dw_sr_pend (
   assign ded_load = (~pd_ded_valid | ded_accept) & (|pe_ded_cand);
 
   // An offered write-back is taken back when its word is written or a
-  // double-bit error is found in it before the port takes it
-  assign wb_kill = pd_wb_valid & ~wb_accept & (pe_written[wb_idx_q] | pe_upgrade[wb_idx_q]);
+  // double-bit error is found in it before the port shows it. Once shown it
+  // stays until the port takes it.
+  assign wb_kill = pd_wb_valid & ~wb_accept & ~pd_wb_shown &
+      (pe_written[wb_idx_q] | pe_upgrade[wb_idx_q]);
 
   reg [PEND_IDX_W-1:0] wb_pick_idx;
   reg [PEND_IDX_W-1:0] ded_pick_idx;
@@ -599,6 +608,10 @@ module dw_sr_pend (
           pe_ded_next   = win_ded;
           pe_hold_next  = HOLD_LOAD;
           pe_state_next = ~win_repair ? PS_HOLD : (win_ded ? PS_DED : PS_WB);
+        end else if (pe_upgrade[entry] && pe_wb_held[entry]) begin
+          // The shown write-back goes first, then the rebuild
+          pe_ded_next  = 1'b1;
+          pe_hold_next = HOLD_LOAD;
         end else if (pe_upgrade[entry]) begin
           pe_ded_next   = 1'b1;
           pe_hold_next  = HOLD_LOAD;
@@ -614,7 +627,10 @@ module dw_sr_pend (
               end
             end
             PS_WB_OUT: begin
-              if ((wb_accept && wb_idx_q == ENTRY_INDEX) || pe_written[entry]) begin
+              if (wb_accept && wb_idx_q == ENTRY_INDEX && pe_ded_q[entry]) begin
+                pe_state_next = PS_DED;
+              end else if ((wb_accept && wb_idx_q == ENTRY_INDEX) ||
+                           (pe_written[entry] && !pe_wb_held[entry])) begin
                 pe_state_next = PS_HOLD;
                 pe_hold_next  = HOLD_LOAD;
               end

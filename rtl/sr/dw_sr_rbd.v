@@ -83,7 +83,7 @@ module dw_sr_rbd (
   input wire rst_n;
 
   input wire pd_ded_valid;
-  output reg pd_ded_ready;
+  output wire pd_ded_ready;
   input wire [ERR_TABLE_W-1:0] pd_ded_table;
   input wire [ROW_W-1:0] pd_ded_row;
   input wire [STAGE_W-1:0] pd_ded_stage;
@@ -91,12 +91,12 @@ module dw_sr_rbd (
   input wire [POS_W-1:0] pd_ded_pos;
   input wire [STAT_W-1:0] pd_ded_age;
 
-  output reg rb_done_valid;
-  output reg [ERR_TABLE_W-1:0] rb_done_table;
-  output reg [ROW_W-1:0] rb_done_row;
-  output reg [STAGE_W-1:0] rb_done_stage;
-  output reg [WORD_W-1:0] rb_done_word;
-  output reg [POS_W-1:0] rb_done_pos;
+  output wire rb_done_valid;
+  output wire [ERR_TABLE_W-1:0] rb_done_table;
+  output wire [ROW_W-1:0] rb_done_row;
+  output wire [STAGE_W-1:0] rb_done_stage;
+  output wire [WORD_W-1:0] rb_done_word;
+  output wire [POS_W-1:0] rb_done_pos;
 
   output wire rb_tok_valid;
   input wire rb_tok_ready;
@@ -119,9 +119,9 @@ module dw_sr_rbd (
   input wire sh_shadow_lost;
 
   output wire rb_open;
-  output reg rb_stat_done;
-  output reg [STAT_W-1:0] rb_stat_cycles;
-  output reg rb_shadow_lost;
+  output wire rb_stat_done;
+  output wire [STAT_W-1:0] rb_stat_cycles;
+  output wire rb_shadow_lost;
 
   // ==========================================================================
   // State
@@ -146,13 +146,6 @@ module dw_sr_rbd (
   reg [ACT_W-1:0] tact_q[0:ALL_TGTS-1];
   reg [RID_W-1:0] trid_q[0:ALL_TGTS-1];
   reg [STAT_W-1:0] tcyc_q[0:ALL_TGTS-1];
-
-  reg byp_v_q;
-  reg [ERR_TABLE_W-1:0] byp_table_q;
-  reg [ROW_W-1:0] byp_row_q;
-  reg [STAGE_W-1:0] byp_stage_q;
-  reg [WORD_W-1:0] byp_word_q;
-  reg [POS_W-1:0] byp_pos_q;
 
   reg [ROWS-1:0] lock_req_q;
 
@@ -200,8 +193,6 @@ module dw_sr_rbd (
     else lock_req_q <= sr_lock_req;
   end
 
-  assign rb_open = (|j_busy) | byp_v_q;
-
   // Valid word of a slot, from its top bits
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,85 +233,85 @@ module dw_sr_rbd (
   endfunction
 
   // ==========================================================================
-  // Intake
+  // Intake and completion reports
   // ==========================================================================
 
-  reg [1:0] in_kind;
-  reg in_bypass;
-  reg [ROW_W-1:0] in_row;
-  reg in_join_ok;
-  reg [JOB_W-1:0] in_join_job;
-  reg [TGT_W-1:0] in_join_tgt;
-  reg in_open_ok;
-  reg [JOB_W-1:0] in_open_job;
-  reg [TGT_W-1:0] free_tgt;
-  reg free_any;
-  wire in_take;
+  wire [1:0] in_kind;
+  wire [ROW_W-1:0] in_row;
   wire in_join;
+  wire [JOB_W-1:0] in_join_job;
+  wire [TGT_W-1:0] in_join_tgt;
   wire in_open;
+  wire [JOB_W-1:0] in_open_job;
+  wire byp_v;
+  wire [ALL_TGTS-1:0] t_reported;
+  reg [JOBS-1:0] j_joinable;
+  reg [JOBS-1:0] j_free;
+  reg [JOBS*ROW_W-1:0] j_row_all;
+  reg [ALL_TGTS*2-1:0] t_kind_all;
+  reg [ALL_TGTS*STAGE_W-1:0] t_stage_all;
+  reg [ALL_TGTS*WORD_W-1:0] t_word_all;
+  reg [ALL_TGTS*POS_W-1:0] t_pos_all;
+  reg [ALL_TGTS*STAT_W-1:0] t_cyc_all;
 
   always @(*) begin
-    in_bypass = 1'b0;
-    in_kind   = TG_ARRAY;
-    case (pd_ded_table)
-      ET_ARRAY:  in_kind = TG_ARRAY;
-      ET_VALID:  in_kind = TG_VALID;
-      ET_ACTION: in_kind = TG_ACTION;
-      default:   in_bypass = 1'b1;
-    endcase
-    in_row = (in_kind == TG_ACTION) ? pd_ded_pos[POS_W-1:SLOT_W] : pd_ded_row;
-
-    in_join_ok = 1'b0;
-    in_join_job = {JOB_W{1'b0}};
-    in_join_tgt = {TGT_W{1'b0}};
-    in_open_ok = 1'b0;
-    in_open_job = {JOB_W{1'b0}};
-    for (jx = JOBS - 1; jx >= 0; jx = jx - 1) begin
-      free_any = 1'b0;
-      free_tgt = {TGT_W{1'b0}};
-      for (kx = TARGETS - 1; kx >= 0; kx = kx - 1) begin
-        if (!tv_q[jx*TARGETS+kx]) begin
-          free_any = 1'b1;
-          free_tgt = kx[TGT_W-1:0];
-        end
-      end
-      if (((js_q[jx] == JS_FLAG) || (js_q[jx] == JS_LOCK) || (js_q[jx] == JS_READ)) &&
-          (jrow_q[jx] == in_row) && (jflag_q[jx] || (in_kind == TG_ACTION)) && free_any) begin
-        in_join_ok  = 1'b1;
-        in_join_job = jx[JOB_W-1:0];
-        in_join_tgt = free_tgt;
-      end
-      if (js_q[jx] == JS_FREE) begin
-        in_open_ok  = 1'b1;
-        in_open_job = jx[JOB_W-1:0];
-      end
+    for (jx = 0; jx < JOBS; jx = jx + 1) begin
+      j_joinable[jx] = (js_q[jx] == JS_FLAG) | (js_q[jx] == JS_LOCK) | (js_q[jx] == JS_READ);
+      j_free[jx] = (js_q[jx] == JS_FREE);
+      j_row_all[jx*ROW_W+:ROW_W] = jrow_q[jx];
     end
-    pd_ded_ready = in_bypass ? ~byp_v_q : (in_join_ok | in_open_ok);
-  end
-
-  assign in_take = pd_ded_valid & pd_ded_ready & ~in_bypass;
-  assign in_join = in_take & in_join_ok;
-  assign in_open = in_take & ~in_join_ok;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      byp_v_q <= 1'b0;
-      byp_table_q <= {ERR_TABLE_W{1'b0}};
-      byp_row_q <= {ROW_W{1'b0}};
-      byp_stage_q <= {STAGE_W{1'b0}};
-      byp_word_q <= {WORD_W{1'b0}};
-      byp_pos_q <= {POS_W{1'b0}};
-    end else if (pd_ded_valid && pd_ded_ready && in_bypass) begin
-      byp_v_q <= 1'b1;
-      byp_table_q <= pd_ded_table;
-      byp_row_q <= pd_ded_row;
-      byp_stage_q <= pd_ded_stage;
-      byp_word_q <= pd_ded_word;
-      byp_pos_q <= pd_ded_pos;
-    end else if (byp_v_q) begin
-      byp_v_q <= 1'b0;
+    for (kx = 0; kx < ALL_TGTS; kx = kx + 1) begin
+      t_kind_all[kx*2+:2] = tkind_q[kx];
+      t_stage_all[kx*STAGE_W+:STAGE_W] = tstage_q[kx];
+      t_word_all[kx*WORD_W+:WORD_W] = tword_q[kx];
+      t_pos_all[kx*POS_W+:POS_W] = tpos_q[kx];
+      t_cyc_all[kx*STAT_W+:STAT_W] = tcyc_q[kx];
     end
   end
+
+  dw_sr_rbd_pd u_pd (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pd_ded_valid  (pd_ded_valid),
+      .pd_ded_ready  (pd_ded_ready),
+      .pd_ded_table  (pd_ded_table),
+      .pd_ded_row    (pd_ded_row),
+      .pd_ded_stage  (pd_ded_stage),
+      .pd_ded_word   (pd_ded_word),
+      .pd_ded_pos    (pd_ded_pos),
+      .job_joinable  (j_joinable),
+      .job_free      (j_free),
+      .job_flag      (jflag_q),
+      .job_row       (j_row_all),
+      .tgt_valid     (tv_q),
+      .tgt_rep       (trep_q),
+      .tgt_kind      (t_kind_all),
+      .tgt_stage     (t_stage_all),
+      .tgt_word      (t_word_all),
+      .tgt_pos       (t_pos_all),
+      .tgt_cycles    (t_cyc_all),
+      .in_kind       (in_kind),
+      .in_row        (in_row),
+      .in_join       (in_join),
+      .in_join_job   (in_join_job),
+      .in_join_tgt   (in_join_tgt),
+      .in_open       (in_open),
+      .in_open_job   (in_open_job),
+      .byp_valid     (byp_v),
+      .t_reported    (t_reported),
+      .sh_shadow_lost(sh_shadow_lost),
+      .rb_done_valid (rb_done_valid),
+      .rb_done_table (rb_done_table),
+      .rb_done_row   (rb_done_row),
+      .rb_done_stage (rb_done_stage),
+      .rb_done_word  (rb_done_word),
+      .rb_done_pos   (rb_done_pos),
+      .rb_stat_done  (rb_stat_done),
+      .rb_stat_cycles(rb_stat_cycles),
+      .rb_shadow_lost(rb_shadow_lost)
+  );
+
+  assign rb_open = (|j_busy) | byp_v;
 
   // ==========================================================================
   // Shadow readers, one per bank
@@ -402,7 +393,6 @@ module dw_sr_rbd (
   wire [TGT_W+JOB_W-1:0] sd_t;
   wire sd_end;
   reg [ALL_TGTS-1:0] sd_tgt_end;
-  wire [ALL_TGTS-1:0] t_reported;
 
   always @(*) begin
     snd_any = |j_sending;
@@ -666,62 +656,6 @@ module dw_sr_rbd (
       if (t_capture[tx] && (t_slot[tx] == tpos_q[tx][SLOT_W-1:0])) begin
         tact_q[tx] <= t_act[tx];
         trid_q[tx] <= t_rid[tx];
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Completion reports
-  // ==========================================================================
-
-  reg rep_any;
-  reg [$clog2(ALL_TGTS)-1:0] rep_t;
-  reg [ALL_TGTS-1:0] rep_onehot;
-
-  always @(*) begin
-    rep_any = 1'b0;
-    rep_t   = {$clog2(ALL_TGTS) {1'b0}};
-    for (tx = ALL_TGTS - 1; tx >= 0; tx = tx - 1) begin
-      if (trep_q[tx]) begin
-        rep_any = 1'b1;
-        rep_t   = tx[$clog2(ALL_TGTS)-1:0];
-      end
-    end
-    rep_onehot = {ALL_TGTS{1'b0}};
-    if (rep_any && !byp_v_q) rep_onehot[rep_t] = 1'b1;
-  end
-
-  assign t_reported = rep_onehot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rb_done_valid <= 1'b0;
-      rb_done_table <= {ERR_TABLE_W{1'b0}};
-      rb_done_row <= {ROW_W{1'b0}};
-      rb_done_stage <= {STAGE_W{1'b0}};
-      rb_done_word <= {WORD_W{1'b0}};
-      rb_done_pos <= {POS_W{1'b0}};
-      rb_stat_done <= 1'b0;
-      rb_stat_cycles <= {STAT_W{1'b0}};
-      rb_shadow_lost <= 1'b0;
-    end else begin
-      rb_shadow_lost <= sh_shadow_lost;
-      rb_done_valid  <= byp_v_q | rep_any;
-      rb_stat_done   <= ~byp_v_q & rep_any;
-      if (byp_v_q) begin
-        rb_done_table <= byp_table_q;
-        rb_done_row   <= byp_row_q;
-        rb_done_stage <= byp_stage_q;
-        rb_done_word  <= byp_word_q;
-        rb_done_pos   <= byp_pos_q;
-      end else if (rep_any) begin
-        rb_done_table <= (tkind_q[rep_t] == TG_ARRAY) ? ET_ARRAY :
-            ((tkind_q[rep_t] == TG_VALID) ? ET_VALID : ET_ACTION);
-        rb_done_row <= jrow_q[rep_t[$clog2(ALL_TGTS)-1:TGT_W]];
-        rb_done_stage <= tstage_q[rep_t];
-        rb_done_word <= tword_q[rep_t];
-        rb_done_pos <= tpos_q[rep_t];
-        rb_stat_cycles <= tcyc_q[rep_t];
       end
     end
   end

@@ -106,13 +106,17 @@ module dw_sr_scrub (
   wire sc_act_last;
   wire sc_arr_start;
   wire sc_act_start;
+  wire sc_act_wait;
 
   assign sc_accept = sc_tok_valid & sc_tok_ready;
   assign sc_arr_last = sc_accept & sc_arr_busy_q & (sc_word_q == WORD_LAST);
   assign sc_act_last = sc_accept & ~sc_arr_busy_q & sc_act_busy_q & (sc_pos_q == POS_LAST);
 
-  // Array walks go first, for a pass or after a pending-table overflow
-  assign sc_arr_start = ~sc_arr_busy_q & (sc_need_arr_q | sc_extra_q);
+  // Array walks go first, for a pass or after a pending-table overflow. An
+  // action scrub read shown and not taken stays on the port, so an array
+  // walk starts after it is taken.
+  assign sc_act_wait = sc_tok_valid & ~sc_tok_ready & ~sc_arr_busy_q;
+  assign sc_arr_start = ~sc_arr_busy_q & ~sc_act_wait & (sc_need_arr_q | sc_extra_q);
   assign sc_act_start = ~sc_arr_busy_q & ~sc_arr_start & ~sc_act_busy_q & sc_need_act_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -22,11 +22,14 @@ bind dw_sr_core dw_sr_chk u_sr_chk (
     .sr_err_addr     (sr_err_addr),
     .sr_scrub_pass   (sr_scrub_pass),
     .sr_tok_pri_valid(sr_tok_pri_valid),
+    .sr_tok_pri_ready(sr_tok_pri_ready),
     .sr_tok_pri_data (sr_tok_pri_data),
     .sr_tok_bub_valid(sr_tok_bub_valid),
+    .sr_tok_bub_ready(sr_tok_bub_ready),
     .sr_tok_bub_data (sr_tok_bub_data),
     .in_tok_valid    (in_tok_valid),
     .in_tok_ready    (in_tok_ready),
+    .in_tok_data     (in_tok_data),
     .in_tok_gap      (in_tok_gap),
     .in_wait_q       (u_inj.in_wait_q)
 );

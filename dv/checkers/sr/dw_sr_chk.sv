@@ -22,11 +22,14 @@ module dw_sr_chk (
     sr_err_addr,
     sr_scrub_pass,
     sr_tok_pri_valid,
+    sr_tok_pri_ready,
     sr_tok_pri_data,
     sr_tok_bub_valid,
+    sr_tok_bub_ready,
     sr_tok_bub_data,
     in_tok_valid,
     in_tok_ready,
+    in_tok_data,
     in_tok_gap,
     in_wait_q
 );
@@ -53,11 +56,14 @@ module dw_sr_chk (
   input logic [LOG_ADDR_W-1:0] sr_err_addr;
   input logic sr_scrub_pass;
   input logic sr_tok_pri_valid;
+  input logic sr_tok_pri_ready;
   input logic [TOK_W-1:0] sr_tok_pri_data;
   input logic sr_tok_bub_valid;
+  input logic sr_tok_bub_ready;
   input logic [TOK_W-1:0] sr_tok_bub_data;
   input logic in_tok_valid;
   input logic in_tok_ready;
+  input logic [TOK_W-1:0] in_tok_data;
   input logic in_tok_gap;
   input logic [INJ_WAIT_W-1:0] in_wait_q;
 
@@ -74,6 +80,7 @@ module dw_sr_chk (
   logic [TOK_KIND_W-1:0] pri_kind;
   logic [TOK_KIND_W-1:0] bub_kind;
   logic kb_valid_q;
+  logic in_shown_q;
 
   always_comb begin
     wb_out_count  = 0;
@@ -97,8 +104,13 @@ module dw_sr_chk (
   assign bub_kind = sr_tok_bub_data[TOK_KIND_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) kb_valid_q <= 1'b0;
-    else kb_valid_q <= kb_valid;
+    if (!rst_n) begin
+      kb_valid_q <= 1'b0;
+      in_shown_q <= 1'b0;
+    end else begin
+      kb_valid_q <= kb_valid;
+      in_shown_q <= in_tok_valid && !in_tok_ready;
+    end
   end
 
   // ==========================================================================
@@ -191,15 +203,43 @@ module dw_sr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !acl_init_done |-> !sr_tok_bub_valid)
   else $error("scrub read or injection before initialization");
 
+  // The scheduler holds its ready low in the slot after an array injection,
+  // and a shown token waits through it
   a_gap_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_tok_valid && in_tok_ready && in_tok_gap |=> !sr_tok_pri_valid)
-  else $error("priority token in the slot after an array injection");
+      in_tok_valid && in_tok_ready && in_tok_gap |=>
+      !(sr_tok_pri_valid && sr_tok_pri_ready) && !(sr_tok_bub_valid && sr_tok_bub_ready))
+  else $error("token taken in the slot after an array injection");
 
+  // An array injection is first shown with no lookup in the next slot, or
+  // at the wait limit. Once shown it stays, and the scheduler keeps the rule.
   a_gap_lookahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_tok_valid && in_tok_ready && in_tok_gap |-> !kb_valid_q || in_wait_q == INJ_WAIT_W'(INJ_WAIT_MAX))
-  else $error("array injection taken with a lookup in the next slot before the wait limit");
+      in_tok_valid && in_tok_gap && !in_shown_q |-> !kb_valid_q || in_wait_q == INJ_WAIT_W'(INJ_WAIT_MAX))
+  else $error("array injection shown with a lookup in the next slot before the wait limit");
+
+  // A token shown on a port to the slot scheduler stays, unchanged, until
+  // the scheduler takes it
+  a_pri_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sr_tok_pri_valid && !sr_tok_pri_ready |=> sr_tok_pri_valid && $stable(
+      sr_tok_pri_data
+  ))
+  else $error("priority token dropped or changed before it was taken");
+
+  a_bub_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sr_tok_bub_valid && !sr_tok_bub_ready |=> sr_tok_bub_valid && $stable(
+      sr_tok_bub_data
+  ))
+  else $error("bubble token dropped or changed before it was taken");
+
+  a_inj_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_tok_valid && !in_tok_ready |=> in_tok_valid && $stable(
+      in_tok_data
+  ))
+  else $error("injection token dropped or changed before it was taken");
 
   a_pass_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) sr_scrub_pass |=> !sr_scrub_pass)

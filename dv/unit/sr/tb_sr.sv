@@ -300,7 +300,7 @@ module tb_sr;
             sr_tok_bub_data[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY)
           last_gap_accept = cycle;
       end
-      if (sr_tok_pri_valid && cycle == last_gap_accept + 1) pri_after_gap++;
+      if (sr_tok_pri_valid && sr_tok_pri_ready && cycle == last_gap_accept + 1) pri_after_gap++;
       if (pd_ded_valid && pd_ded_ready) begin
         handoff_t h;
         h.cycle = cycle;
@@ -355,9 +355,13 @@ module tb_sr;
       rb_done_word = h.word;
       rb_done_pos = h.pos;
     end
-    sr_tok_pri_ready = (pri_mode == 1) || (pri_mode == 2 && $urandom_range(0, 1) == 0);
-    sr_tok_bub_ready = (bub_mode == 1) || (bub_mode == 2 && $urandom_range(0, 1) == 0) ||
-        (bub_mode == 3 && cycle % 8 == 0);
+    // Like the scheduler, no token is taken in the slot after an array
+    // injection
+    sr_tok_pri_ready = (last_gap_accept != cycle - 1) &&
+        ((pri_mode == 1) || (pri_mode == 2 && $urandom_range(0, 1) == 0));
+    sr_tok_bub_ready = (last_gap_accept != cycle - 1) &&
+        ((bub_mode == 1) || (bub_mode == 2 && $urandom_range(0, 1) == 0) ||
+        (bub_mode == 3 && cycle % 8 == 0));
     pd_ded_ready = (pd_mode == 1) || (pd_mode == 2 && $urandom_range(0, 1) == 0);
   end
 
@@ -720,29 +724,49 @@ module tb_sr;
     settle();
   endtask
 
-  // A second flipped bit in a word waiting for its write-back
+  // A second flipped bit in a word waiting for its write-back. A write-back
+  // not yet shown is dropped; one already shown goes first, then the
+  // rebuild hand-off.
   task automatic test_upgrade();
     $display("single then double error in one word");
     pri_mode = 0;
     pd_mode  = 1;
     pulse_bv(ET_ARRAY, 0, 3, 1, 40, 1'b1, 'h1a, 1'b0);
+    pulse_bv(ET_ARRAY, 0, 2, 1, 41, 1'b0, 'h1b, 1'b0);
     tick(3);
-    pulse_bv(ET_ARRAY, 0, 3, 1, 0, 1'b0, 'h06, 1'b1);
+    pulse_bv(ET_ARRAY, 0, 2, 1, 0, 1'b0, 'h06, 1'b1);
+    pulse_bv(ET_ARRAY, 0, 2, 1, 41, 1'b0, 'h1b, 1'b0);
+    pulse_bv(ET_ARRAY, 0, 3, 1, 0, 1'b0, 'h07, 1'b1);
     pulse_bv(ET_ARRAY, 0, 3, 1, 40, 1'b1, 'h1a, 1'b0);
     tick(4);
+    expect_count("hand-offs while a shown write-back waits", handoffs.size(), 1);
     pri_mode = 1;
-    tick(4);
-    expect_count("reports of single then double", reports.size(), 2);
-    expect_report(1, 1'b1, ET_ARRAY, array_addr(0, 3, 1), 'h06, "upgrade");
-    expect_count("hand-off of the upgraded entry", handoffs.size(), 1);
-    expect_count("write-backs of the upgraded entry", pri_tokens.size(), 0);
+    tick(6);
+    expect_count("reports of single then double", reports.size(), 4);
+    expect_report(2, 1'b1, ET_ARRAY, array_addr(0, 2, 1), 'h06, "upgrade, write-back not shown");
+    expect_report(3, 1'b1, ET_ARRAY, array_addr(0, 3, 1), 'h07, "upgrade, write-back shown");
+    expect_count("hand-offs of the upgraded entries", handoffs.size(), 2);
+    expect_count("write-backs of the upgraded entries", pri_tokens.size(), 1);
+    if (pri_tokens.size() == 1 && handoffs.size() == 2) begin
+      checks++;
+      if (pri_tokens[0].data !== wb_token(ET_ARRAY, 0, 3, 1, 0, 40, 1'b1))
+        fail($sformatf("write-back of the upgraded entries %h", pri_tokens[0].data));
+      checks++;
+      if (handoffs[0].stage != 2 || handoffs[1].stage != 3)
+        fail("hand-offs of the upgraded entries out of order");
+      checks++;
+      if (handoffs[1].cycle <= pri_tokens[0].cycle)
+        fail("hand-off before the shown write-back was taken");
+    end
     settle();
   endtask
 
-  // A write to the word before the write-back is sent drops the write-back
+  // A write to the word before the write-back is shown drops the write-back.
+  // A write-back already shown stays on the port and is sent.
   task automatic test_snoop();
     tok_t wanted[$];
-    tok_t col;
+    tok_t col_even;
+    tok_t col_odd;
     tok_t act;
     $display("write-back dropped after a write");
     pri_mode = 0;
@@ -752,54 +776,91 @@ module tb_sr;
     tick();
     clear_inputs();
     tick(3);
+    checks++;
+    if (!sr_tok_pri_valid || sr_tok_pri_data !== wb_token(
+            ET_ARRAY, 2 % ROWS, 7 % STAGES, 5 % WORDS, 0, 11, 1'b0
+        ))
+      fail("first write-back not shown");
 
-    // column write of the pair of row 2, even row only, same word
-    col = '0;
-    col[TOK_KIND_W-1:0] = TK_COL;
-    col[TC_PAIR+:PAIR_W] = PAIR_W'((2 % ROWS) / 2);
-    col[TC_ROWEN+:2] = 2'b01;
-    col[TC_WORD+:WORD_W] = WORD_W'(5 % WORDS);
+    // column writes of the pair of rows 2 and 3, odd row then even row,
+    // same word, and an action write of the position
+    col_odd = '0;
+    col_odd[TOK_KIND_W-1:0] = TK_COL;
+    col_odd[TC_PAIR+:PAIR_W] = PAIR_W'((2 % ROWS) / 2);
+    col_odd[TC_ROWEN+:2] = 2'b10;
+    col_odd[TC_WORD+:WORD_W] = WORD_W'(5 % WORDS);
+    col_even = col_odd;
+    col_even[TC_ROWEN+:2] = 2'b01;
     act = '0;
     act[TOK_KIND_W-1:0] = TK_ACT;
     act[TA_POS+:POS_W] = POS_W'(9);
-    ss_slot_tok = col;
+    ss_slot_tok = col_odd;
     tick();
     ss_slot_tok = act;
+    tick();
+    ss_slot_tok = col_even;
     tick();
     ss_slot_tok = '0;
     pri_mode = 1;
     tick(6);
-    wanted.push_back(wb_token(ET_ARRAY, 3 % ROWS, 7 % STAGES, 5 % WORDS, 0, 12, 1'b1));
+    wanted.push_back(wb_token(ET_ARRAY, 2 % ROWS, 7 % STAGES, 5 % WORDS, 0, 11, 1'b0));
     expect_tokens("write-backs left after writes", pri_tokens, wanted);
     settle();
   endtask
 
   // Rebuild tokens go ahead of write-backs and a waiting token stays put
+  task automatic send_rb(tok_t rb_token);
+    while (!rb_tok_ready) tick();
+    tick();
+    rb_tok_valid = 1'b0;
+  endtask
+
   task automatic test_mux();
     tok_t rb_token;
     $display("priority port order");
-    pri_mode = 0;
-    pulse_bv(ET_ARRAY, 0, 0, 0, 1, 1'b1, 3, 1'b0);
-    tick(3);
     rb_token = '0;
     rb_token[TOK_KIND_W-1:0] = TK_FLAG;
     rb_token[TF_ROW+:ROW_W] = ROW_W'(ROWS - 1);
     rb_token[TF_SET] = 1'b1;
-    rb_tok_data = rb_token;
+
+    // A rebuild token waiting goes ahead of a new write-back
+    pri_mode = 0;
+    tick();
+    rb_tok_data  = rb_token;
     rb_tok_valid = 1'b1;
-    tick(2);
+    pulse_bv(ET_ARRAY, 0, 0, 0, 1, 1'b1, 3, 1'b0);
+    tick(3);
     checks++;
     if (!sr_tok_pri_valid || sr_tok_pri_data !== rb_token) fail("rebuild token not offered first");
     pri_mode = 1;
-    while (!rb_tok_ready) tick();
-    tick();
-    rb_tok_valid = 1'b0;
+    send_rb(rb_token);
     tick(4);
     expect_count("priority tokens", pri_tokens.size(), 2);
     if (pri_tokens.size() == 2) begin
       checks++;
       if (pri_tokens[0].data !== rb_token || pri_tokens[1].data[TOK_KIND_W-1:0] != TK_SECWB)
         fail("rebuild token did not go first");
+    end
+    settle();
+
+    // A shown write-back stays on the port when a rebuild token arrives
+    pri_mode = 0;
+    pulse_bv(ET_ARRAY, 0, 0, 0, 1, 1'b1, 3, 1'b0);
+    tick(3);
+    rb_tok_data  = rb_token;
+    rb_tok_valid = 1'b1;
+    tick(2);
+    checks++;
+    if (!sr_tok_pri_valid || sr_tok_pri_data[TOK_KIND_W-1:0] != TK_SECWB)
+      fail("shown write-back replaced by a rebuild token");
+    pri_mode = 1;
+    send_rb(rb_token);
+    tick(4);
+    expect_count("priority tokens after a shown write-back", pri_tokens.size(), 2);
+    if (pri_tokens.size() == 2) begin
+      checks++;
+      if (pri_tokens[0].data[TOK_KIND_W-1:0] != TK_SECWB || pri_tokens[1].data !== rb_token)
+        fail("shown write-back did not go first");
     end
     settle();
   endtask
@@ -900,6 +961,49 @@ module tb_sr;
     expect_count("passes while disabled", scrub_go_cycles.size(), 0);
     expect_count("scrub reads while disabled", bub_tokens.size(), 0);
     bub_mode = 0;
+  endtask
+
+  // An array walk that comes due while an action scrub read waits on the
+  // port starts only after that read is taken
+  task automatic test_scrub_hold();
+    tok_t waiting;
+    int   first;
+    $display("scrub read held through an array walk start");
+    pri_mode = 1;
+    bub_mode = 1;
+    rg_scrub_ivl = 1;
+    reset_dut();
+    flush_monitors();
+    rg_scrub_en = 1'b1;
+    while (bub_tokens.size() < WORDS + 3) tick();
+    bub_mode = 0;
+    rg_scrub_en = 1'b0;
+    tick(2);
+    waiting = sr_tok_bub_data;
+    checks++;
+    if (!sr_tok_bub_valid || waiting[TOK_KIND_W-1:0] != TK_ASCRUB)
+      fail("no action scrub read waiting");
+    pri_mode = 0;
+    for (int i = 0; i < ENTRIES + 2; i++)
+      pulse_bv(ET_ARRAY, i % ROWS, i / ROWS, 1, 2, 1'b1, 3, 1'b0);
+    tick(8);
+    checks++;
+    if (!sr_tok_bub_valid || sr_tok_bub_data !== waiting)
+      fail($sformatf("waiting action scrub read replaced by %h", sr_tok_bub_data));
+    first = bub_tokens.size();
+    bub_mode = 1;
+    tick(4);
+    checks++;
+    if (bub_tokens.size() < first + 2) begin
+      fail("no scrub reads after the port is ready");
+    end else if (bub_tokens[first].data !== waiting ||
+                 bub_tokens[first+1].data !== tok_t'({WORD_W'(0), TK_SCRUB})) begin
+      fail($sformatf(
+           "reads after the wait: %h, %h", bub_tokens[first].data, bub_tokens[first+1].data));
+    end
+    tick(WORDS + POSITIONS + 8);
+    bub_mode = 0;
+    settle();
   endtask
 
   task automatic inject(logic [ERR_TABLE_W-1:0] table_id, int addr, int bit0, int bit1, logic two);
@@ -1159,6 +1263,7 @@ module tb_sr;
     test_merge();
 
     test_scrub();
+    test_scrub_hold();
 
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 50) $display("TEST PASSED");

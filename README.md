@@ -164,14 +164,6 @@ random tests of `make test-full` were not run.
   `update_rate_full_wide`) and the one-priority burst
   (`burst_one_priority_full`) are in `make test-full` but have not been run,
   so no full-size update figure exists.
-- The scrub and injection token port of the repair unit does not hold its
-  token until the slot scheduler takes it. An array injection is withdrawn
-  while a lookup is due in the next slot, and an action scrub read is
-  replaced by an array scrub read when an array walk starts. Bound at the top
-  level, the scheduler's checker (`a_bub_hold` in `dv/checkers/ss`) fails in
-  `err_inject_array`, `rebuild_mid_insert`, `ded_two_rows` and
-  `lost_record_rewrite`, so the slot scheduler's checkers are left out of the
-  top-level testbench. Every other unit's bound checkers are compiled into it.
 - A double-bit error in both copies of one pair binding at once cannot be
   rebuilt. Lookups stay flagged until a `BIND` of the empty pair or a reset.
 - Placement waits for the rebuild of a damaged priority index entry, row
@@ -202,8 +194,7 @@ random tests of `make test-full` were not run.
 - `make pnr`, coverage and formal proofs of the block's properties have not
   been built or run. The only SymbiYosys runs are the mutant equivalence
   proofs.
-- `rtl/sr/dw_sr_rbd.v` holds about 620 lines of logic, over the 600-line
-  guide. `rtl/ue/dw_ue_exec.v` holds about 340 lines of logic but 1,254 lines
-  in all, most of them ports and connections, because its sequencer was not
+- `rtl/ue/dw_ue_exec.v` holds about 340 lines of logic but 1,254 lines in
+  all, most of them ports and connections, because its sequencer was not
   split further.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
