@@ -1001,9 +1001,11 @@ passes on one report per cycle for each of its sources (each record bank, the
 rule ID map, the priority index, the row bounds and the free bitmaps), and a
 report that finds the previous one of its source still waiting is dropped. A
 single-bit error is written back only when its report is passed on, so a
-dropped report leaves the error for a later read to find. A load of an index
-row that finds several damaged entries reports one of them, a double-bit error
-first, and writes back only the entry it reports.
+dropped report leaves the error for a later read to find. The rule ID map
+keeps up to two corrected entries waiting for a free cycle of its port, and a
+single-bit error of a third entry read while both wait is dropped the same
+way. A load of an index row that finds several damaged entries reports one
+of them, a double-bit error first, and writes back only the entry it reports.
 
 A lost record is reported by the first read that finds it and is then marked.
 Later reads of a marked record, by the update engine, a rebuild or the

@@ -27,6 +27,8 @@ module dw_ct (
     ct_err_ded,
     ct_err_syndrome,
     ct_err_addr,
+    ct_drop_valid,
+    ct_drop_ded,
     ct_ctr_err,
     ct_init_done
 );
@@ -89,6 +91,8 @@ module dw_ct (
   output wire ct_err_ded;
   output wire [LOG_SYN_W-1:0] ct_err_syndrome;
   output wire [LOG_ADDR_W-1:0] ct_err_addr;
+  output reg [1:0] ct_drop_valid;
+  output reg [1:0] ct_drop_ded;
   output reg ct_ctr_err;
   output reg ct_init_done;
 
@@ -334,7 +338,8 @@ module dw_ct (
   // ==========================================================================
 
   // A read can find errors in both words. Each word has its own queue, and
-  // the packet queue drains first.
+  // the packet queue drains first. An event that finds its queue full is
+  // counted and counted as a dropped log entry at once.
   wire ct_pkt_ev;
   wire ct_byte_ev;
   wire [EV_W-1:0] ct_pkt_ev_data;
@@ -347,10 +352,10 @@ module dw_ct (
   wire [EV_W-1:0] ct_byte_q_data;
   wire [EV_W-1:0] ct_ev_head;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Events are dropped when a queue is full, see the datasheet
   wire ct_pkt_q_ready;
   wire ct_byte_q_ready;
+  // Occupancy is read by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(EV_DEPTH+1)-1:0] ct_pkt_q_count;
   wire [$clog2(EV_DEPTH+1)-1:0] ct_byte_q_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -399,6 +404,16 @@ module dw_ct (
       .out_data (ct_byte_q_data),
       .count    (ct_byte_q_count)
   );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ct_drop_valid <= 2'b00;
+      ct_drop_ded   <= 2'b00;
+    end else begin
+      ct_drop_valid <= {ct_byte_ev & ~ct_byte_q_ready, ct_pkt_ev & ~ct_pkt_q_ready};
+      ct_drop_ded   <= {ct_byte_ded_s2, ct_pkt_ded_s2};
+    end
+  end
 
   assign ct_ev_head = ct_pkt_q_valid ? ct_pkt_q_data : ct_byte_q_data;
   assign ct_err_valid = ct_pkt_q_valid | ct_byte_q_valid;

@@ -67,6 +67,7 @@ module dw_rg (
     sr_err_table,
     sr_err_syndrome,
     sr_err_addr,
+    sr_drop_valid,
     sr_shadow_lost,
     sr_scrub_pass,
     sr_rbd_done,
@@ -76,6 +77,8 @@ module dw_rg (
     ct_err_ded,
     ct_err_syndrome,
     ct_err_addr,
+    ct_drop_valid,
+    ct_drop_ded,
     ct_ctr_err,
     rg_snap_go,
     rg_snap_rid,
@@ -186,6 +189,7 @@ module dw_rg (
   input wire [ERR_TABLE_W-1:0] sr_err_table;
   input wire [LOG_SYN_W-1:0] sr_err_syndrome;
   input wire [LOG_ADDR_W-1:0] sr_err_addr;
+  input wire sr_drop_valid;
   input wire sr_shadow_lost;
   input wire sr_scrub_pass;
   input wire sr_rbd_done;
@@ -197,6 +201,8 @@ module dw_rg (
   input wire ct_err_ded;
   input wire [LOG_SYN_W-1:0] ct_err_syndrome;
   input wire [LOG_ADDR_W-1:0] ct_err_addr;
+  input wire [1:0] ct_drop_valid;
+  input wire [1:0] ct_drop_ded;
   input wire ct_ctr_err;
   output wire rg_snap_go;
   output wire [RID_W-1:0] rg_snap_rid;
@@ -498,8 +504,12 @@ module dw_rg (
 
   // Each table has one source. The scrubber reports the tables it sweeps,
   // one new error per cycle, and the counters report their own words.
+  // Errors that found no pending entry or queue place are counted but not
+  // logged, up to two per table and kind in a cycle.
   wire [ERR_TABLES-1:0] rg_err_valid;
   wire [ERR_TABLES-1:0] rg_err_ded;
+  wire [ERR_TABLES*2-1:0] rg_err_drop_sec;
+  wire [ERR_TABLES*2-1:0] rg_err_drop_ded;
   wire [ERR_TABLES*LOG_SYN_W-1:0] rg_err_syndrome;
   wire [ERR_TABLES*LOG_ADDR_W-1:0] rg_err_addr;
   wire [AXIL_DATA_W-1:0] rg_err_rd_data;
@@ -517,16 +527,28 @@ module dw_rg (
             rg_bind_ev_syndrome_q[LOG_SYN_W+:LOG_SYN_W] : rg_cfg_ev_syndrome;
         assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = bind_turn ?
             rg_bind_ev_addr_q[LOG_ADDR_W+:LOG_ADDR_W] : rg_cfg_ev_addr;
+        assign rg_err_drop_sec[table_index*2+:2] = 2'd0;
+        assign rg_err_drop_ded[table_index*2+:2] = 2'd0;
       end else if (table_index == ET_COUNTER) begin : g_counter
         assign rg_err_valid[table_index] = ct_err_valid;
         assign rg_err_ded[table_index] = ct_err_ded;
         assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = ct_err_syndrome;
         assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = ct_err_addr;
+        assign rg_err_drop_sec[table_index*2+:2] =
+            {1'b0, ct_drop_valid[0] & ~ct_drop_ded[0]} + {1'b0, ct_drop_valid[1] & ~ct_drop_ded[1]};
+        assign rg_err_drop_ded[table_index*2+:2] =
+            {1'b0, ct_drop_valid[0] & ct_drop_ded[0]} + {1'b0, ct_drop_valid[1] & ct_drop_ded[1]};
       end else begin : g_scrub
         assign rg_err_valid[table_index] = sr_err_valid & (sr_err_table == table_index);
         assign rg_err_ded[table_index] = sr_err_ded;
         assign rg_err_syndrome[table_index*LOG_SYN_W+:LOG_SYN_W] = sr_err_syndrome;
         assign rg_err_addr[table_index*LOG_ADDR_W+:LOG_ADDR_W] = sr_err_addr;
+        assign rg_err_drop_sec[table_index*2+:2] = {
+          1'b0, sr_drop_valid & (sr_err_table == table_index) & ~sr_err_ded
+        };
+        assign rg_err_drop_ded[table_index*2+:2] = {
+          1'b0, sr_drop_valid & (sr_err_table == table_index) & sr_err_ded
+        };
       end
     end
   endgenerate
@@ -538,6 +560,8 @@ module dw_rg (
       .err_ded         (rg_err_ded),
       .err_syndrome    (rg_err_syndrome),
       .err_addr        (rg_err_addr),
+      .err_drop_sec    (rg_err_drop_sec),
+      .err_drop_ded    (rg_err_drop_ded),
       .err_wr_en       (rg_wr_en),
       .err_wr_addr     (rg_wr_addr),
       .err_rd_addr     (rg_rd_addr),

@@ -9,6 +9,8 @@ module dw_rg_err (
     err_ded,
     err_syndrome,
     err_addr,
+    err_drop_sec,
+    err_drop_ded,
     err_wr_en,
     err_wr_addr,
     err_rd_addr,
@@ -29,6 +31,9 @@ module dw_rg_err (
   localparam integer DROP_W = 16;
   localparam integer COUNT_W = 32;
   localparam integer TABLE_IDX_W = $clog2(ERR_TABLES);
+  // Events of one cycle that are counted as dropped: a lost log place and
+  // up to two unlogged errors of each kind for every table
+  localparam integer DROP_NOW_W = $clog2(ERR_TABLES * 5 + 1);
 
   // Log entry fields
   localparam integer LE_TABLE = 0;
@@ -48,6 +53,8 @@ module dw_rg_err (
   input wire [ERR_TABLES-1:0] err_ded;
   input wire [ERR_TABLES*LOG_SYN_W-1:0] err_syndrome;
   input wire [ERR_TABLES*LOG_ADDR_W-1:0] err_addr;
+  input wire [ERR_TABLES*2-1:0] err_drop_sec;
+  input wire [ERR_TABLES*2-1:0] err_drop_ded;
 
   input wire err_wr_en;
   input wire [AXIL_ADDR_W-1:0] err_wr_addr;
@@ -80,25 +87,40 @@ module dw_rg_err (
       reg [COUNT_W-1:0] ded_count_q;
       wire sec_event;
       wire ded_event;
+      wire [1:0] sec_events;
+      wire [1:0] ded_events;
+      wire [COUNT_W:0] sec_sum;
+      wire [COUNT_W:0] ded_sum;
       wire sec_clear;
       wire ded_clear;
 
       assign sec_event = err_valid[table_index] & ~err_ded[table_index];
       assign ded_event = err_valid[table_index] & err_ded[table_index];
+      assign sec_events = err_drop_sec[table_index*2+:2];
+      assign ded_events = err_drop_ded[table_index*2+:2];
+      assign sec_sum = {1'b0, sec_count_q} + {{(COUNT_W - 1) {1'b0}}, sec_events} +
+          {{COUNT_W{1'b0}}, sec_event};
+      assign ded_sum = {1'b0, ded_count_q} + {{(COUNT_W - 1) {1'b0}}, ded_events} +
+          {{COUNT_W{1'b0}}, ded_event};
       assign sec_clear = err_wr_counter & (err_wr_table == table_index) & ~err_wr_kind_ded;
       assign ded_clear = err_wr_counter & (err_wr_table == table_index) & err_wr_kind_ded;
 
-      // A clear and an event in one cycle leave the event counted
+      // A clear and an event in one cycle leave the event counted. The
+      // counts saturate.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sec_count_q <= {COUNT_W{1'b0}};
           ded_count_q <= {COUNT_W{1'b0}};
         end else begin
-          if (sec_clear) sec_count_q <= {{(COUNT_W - 1) {1'b0}}, sec_event};
-          else if (sec_event && (sec_count_q != {COUNT_W{1'b1}})) sec_count_q <= sec_count_q + 1'b1;
+          if (sec_clear)
+            sec_count_q <= {{(COUNT_W - 2) {1'b0}}, sec_events} + {{(COUNT_W - 1) {1'b0}}, sec_event};
+          else if (sec_sum[COUNT_W]) sec_count_q <= {COUNT_W{1'b1}};
+          else sec_count_q <= sec_sum[COUNT_W-1:0];
 
-          if (ded_clear) ded_count_q <= {{(COUNT_W - 1) {1'b0}}, ded_event};
-          else if (ded_event && (ded_count_q != {COUNT_W{1'b1}})) ded_count_q <= ded_count_q + 1'b1;
+          if (ded_clear)
+            ded_count_q <= {{(COUNT_W - 2) {1'b0}}, ded_events} + {{(COUNT_W - 1) {1'b0}}, ded_event};
+          else if (ded_sum[COUNT_W]) ded_count_q <= {COUNT_W{1'b1}};
+          else ded_count_q <= ded_sum[COUNT_W-1:0];
         end
       end
 
@@ -124,7 +146,7 @@ module dw_rg_err (
   wire err_log_valid;
   wire [LE_W-1:0] err_log_head;
   wire [LOG_COUNT_W-1:0] err_log_count;
-  reg [TABLE_IDX_W:0] err_drop_now;
+  reg [DROP_NOW_W-1:0] err_drop_now;
   reg [DROP_W-1:0] err_drop_q;
   wire [DROP_W:0] err_drop_sum;
   integer drop_index;
@@ -166,13 +188,15 @@ module dw_rg_err (
   );
 
   always @(*) begin
-    err_drop_now = {(TABLE_IDX_W + 1) {1'b0}};
+    err_drop_now = {DROP_NOW_W{1'b0}};
     for (drop_index = 0; drop_index < ERR_TABLES; drop_index = drop_index + 1) begin
-      err_drop_now = err_drop_now + {{TABLE_IDX_W{1'b0}}, err_lost[drop_index]};
+      err_drop_now = err_drop_now + {{(DROP_NOW_W - 1) {1'b0}}, err_lost[drop_index]} +
+          {{(DROP_NOW_W - 2) {1'b0}}, err_drop_sec[drop_index*2+:2]} +
+          {{(DROP_NOW_W - 2) {1'b0}}, err_drop_ded[drop_index*2+:2]};
     end
   end
 
-  assign err_drop_sum = {1'b0, err_drop_q} + {{(DROP_W - TABLE_IDX_W) {1'b0}}, err_drop_now};
+  assign err_drop_sum = {1'b0, err_drop_q} + {{(DROP_W + 1 - DROP_NOW_W) {1'b0}}, err_drop_now};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,9 +206,9 @@ module dw_rg_err (
       err_irq_overflow <= 1'b0;
     end else begin
       err_drop_q <= err_drop_sum[DROP_W] ? {DROP_W{1'b1}} : err_drop_sum[DROP_W-1:0];
-      err_irq_sec <= |(err_valid & ~err_ded);
-      err_irq_ded <= |(err_valid & err_ded);
-      err_irq_overflow <= |err_lost;
+      err_irq_sec <= (|(err_valid & ~err_ded)) | (|err_drop_sec);
+      err_irq_ded <= (|(err_valid & err_ded)) | (|err_drop_ded);
+      err_irq_overflow <= (|err_lost) | (|err_drop_sec) | (|err_drop_ded);
     end
   end
 

@@ -62,6 +62,7 @@ module dw_sh (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
+    sh_err_ready,
     sh_shadow_lost,
     sr_sh_scrub_go,
     sh_scrub_done,
@@ -162,6 +163,7 @@ module dw_sh (
   output wire [ERR_TABLE_W-1:0] sh_err_table;
   output wire [LOG_SYN_W-1:0] sh_err_syndrome;
   output wire [LOG_ADDR_W-1:0] sh_err_addr;
+  input wire sh_err_ready;
   output wire sh_shadow_lost;
 
   input wire sr_sh_scrub_go;
@@ -627,6 +629,7 @@ module dw_sh (
       .sh_err_table   (sh_err_table),
       .sh_err_syndrome(sh_err_syndrome),
       .sh_err_addr    (sh_err_addr),
+      .sh_err_ready   (sh_err_ready),
       .sh_shadow_lost (sh_shadow_lost),
       .rec_ev_drop    (rec_ev_drop),
       .map_ev_drop    (map_ev_drop),

@@ -30,6 +30,7 @@ module dw_sh_evt (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
+    sh_err_ready,
     sh_shadow_lost,
     rec_ev_drop,
     map_ev_drop,
@@ -91,6 +92,7 @@ module dw_sh_evt (
   output reg [ERR_TABLE_W-1:0] sh_err_table;
   output reg [LOG_SYN_W-1:0] sh_err_syndrome;
   output reg [LOG_ADDR_W-1:0] sh_err_addr;
+  input wire sh_err_ready;
   output reg sh_shadow_lost;
   output reg [BANKS-1:0] rec_ev_drop;
   output reg map_ev_drop;
@@ -108,7 +110,10 @@ module dw_sh_evt (
   integer b;
 
   // One holding register per source; an event that finds its register full
-  // is dropped, and the word is found again by a later read or scrub
+  // is dropped, and the word is found again by a later read or scrub. The
+  // report register holds its report until the report queue takes it, and
+  // its source takes no other event until then, so a report once taken from
+  // its source is never lost.
   reg [EV_SOURCES-1:0] ev_v_q;
   reg [EV_W-1:0] ev_q[0:EV_SOURCES-1];
   reg [EV_SOURCES-1:0] ev_in;
@@ -116,6 +121,10 @@ module dw_sh_evt (
   reg [EV_SOURCES-1:0] ev_out;
   reg [EV_SOURCES-1:0] ev_take;
   reg ev_pick_any;
+  reg ev_out_free;
+  reg [2:0] ev_out_src_q;
+  reg [EV_SOURCES-1:0] ev_out_held;
+  reg [EV_SOURCES-1:0] ev_room;
   reg [2:0] ev_pick;
   reg pb_wb_any;
   reg [ROW_W-1:0] pb_wb_row;
@@ -215,14 +224,18 @@ module dw_sh_evt (
         ev_pick = i[2:0];
       end
     end
+    ev_out_free = ~sh_err_valid | sh_err_ready;
     ev_out = {EV_SOURCES{1'b0}};
-    if (ev_pick_any) ev_out[ev_pick] = 1'b1;
+    if (ev_pick_any && ev_out_free) ev_out[ev_pick] = 1'b1;
+    ev_out_held = {EV_SOURCES{1'b0}};
+    if (!ev_out_free) ev_out_held[ev_out_src_q] = 1'b1;
+    ev_room = (~ev_v_q | ev_out) & ~ev_out_held;
 
     // Events taken and dropped this cycle. A single-bit error is written
     // back only once its report is taken, so a dropped report leaves the
     // error in place for a later read to find.
-    ev_take = {EV_SOURCES{mt_active}} & ev_in & (~ev_v_q | ev_out);
-    for (b = 0; b < BANKS; b = b + 1) rec_ev_drop[b] = ev_in[b] & ev_v_q[b] & ~ev_out[b];
+    ev_take = {EV_SOURCES{mt_active}} & ev_in & ev_room;
+    for (b = 0; b < BANKS; b = b + 1) rec_ev_drop[b] = ev_in[b] & ~ev_room[b];
     map_ev_drop = ev_in[2] & ~ev_take[2];
     pi_ev_take = ev_take[3];
     pb_take = {ROWS{1'b0}};
@@ -247,12 +260,14 @@ module dw_sh_evt (
       sh_err_table <= {ERR_TABLE_W{1'b0}};
       sh_err_syndrome <= {LOG_SYN_W{1'b0}};
       sh_err_addr <= {LOG_ADDR_W{1'b0}};
+      ev_out_src_q <= 3'd0;
       sh_shadow_lost <= 1'b0;
     end else begin
       sh_shadow_lost <= |(rec_ev_valid & rec_ev_ded & ~rec_ev_drop);
-      sh_err_valid   <= ev_pick_any;
-      if (ev_pick_any) begin
+      if (ev_out_free) sh_err_valid <= ev_pick_any;
+      if (ev_pick_any && ev_out_free) begin
         {sh_err_ded, sh_err_table, sh_err_syndrome, sh_err_addr} <= ev_q[ev_pick];
+        ev_out_src_q <= ev_pick;
       end
       for (i = 0; i < EV_SOURCES; i = i + 1) begin
         if (ev_take[i]) ev_v_q[i] <= 1'b1;
@@ -263,7 +278,7 @@ module dw_sh_evt (
 
   always @(posedge clk) begin
     for (i = 0; i < EV_SOURCES; i = i + 1) begin
-      if (ev_in[i] && (!ev_v_q[i] || ev_out[i])) ev_q[i] <= ev_in_data[i];
+      if (ev_in[i] && ev_room[i]) ev_q[i] <= ev_in_data[i];
     end
   end
 

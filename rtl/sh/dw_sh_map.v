@@ -75,16 +75,23 @@ module dw_sh_map (
   // Port sharing
   // ==========================================================================
 
-  // The engine owns the port whenever it asks. A corrected entry waits in a
-  // register for a free cycle and is dropped when the entry is written first
-  // or when the report stage drops its report, so a later read finds it.
-  reg wb_pend_q;
-  reg wb_new_q;
-  wire wb_cancel;
-  reg [RID_W-1:0] wb_rid_q;
-  reg [RM_DATA_W-1:0] wb_data_q;
-  wire eng_go;
+  // The engine owns the port whenever it asks. A corrected entry waits in one
+  // of two write-back registers for a free cycle, so an error read while
+  // another write-back waits is held too. A write-back is dropped when the
+  // entry is written first or when the report stage drops its report, so a
+  // later read finds it. A single-bit error that finds both registers in use
+  // is not reported, and a later read finds it.
+  localparam integer WB_SLOTS = 2;
+
+  reg [WB_SLOTS-1:0] wb_pend_q;
+  reg [WB_SLOTS-1:0] wb_new_q;
+  reg [RID_W-1:0] wb_rid_q[0:WB_SLOTS-1];
+  reg [RM_DATA_W-1:0] wb_data_q[0:WB_SLOTS-1];
+  wire [WB_SLOTS-1:0] wb_cancel;
+  wire [WB_SLOTS-1:0] wb_ready;
+  wire wb_sel;
   wire wb_go;
+  wire eng_go;
   wire mt_go;
   wire eng_rd;
   wire mt_rd;
@@ -100,19 +107,21 @@ module dw_sh_map (
   wire map_ded_s1;
 
   assign eng_go = ~init_en & map_en;
-  assign wb_cancel = wb_new_q & map_ev_drop;
-  assign wb_go = ~init_en & ~map_en & wb_pend_q & ~wb_cancel;
-  assign mt_go = ~init_en & ~map_en & ~wb_pend_q & mt_map_req;
+  assign wb_cancel = wb_new_q & {WB_SLOTS{map_ev_drop}};
+  assign wb_ready = wb_pend_q & ~wb_cancel;
+  assign wb_sel = ~wb_ready[0];
+  assign wb_go = ~init_en & ~map_en & (|wb_ready);
+  assign mt_go = ~init_en & ~map_en & ~(|wb_pend_q) & mt_map_req;
   assign map_mt_gnt = mt_go;
   assign eng_rd = eng_go & ~map_we;
   assign mt_rd = mt_go & ~mt_map_we & ~mt_map_raw_we;
   assign map_wr_en = init_en | (eng_go & map_we) | wb_go | (mt_go & (mt_map_we | mt_map_raw_we));
-  assign map_addr = init_en ? init_rid : (eng_go ? map_rid : (wb_go ? wb_rid_q : mt_map_rid));
+  assign map_addr = init_en ? init_rid : (eng_go ? map_rid : (wb_go ? wb_rid_q[wb_sel] : mt_map_rid));
 
   always @(*) begin
     if (init_en) map_wr_entry = {RM_DATA_W{1'b0}};
     else if (eng_go) map_wr_entry = map_wr_data;
-    else if (wb_go) map_wr_entry = wb_data_q;
+    else if (wb_go) map_wr_entry = wb_data_q[wb_sel];
     else map_wr_entry = mt_map_data;
   end
 
@@ -157,9 +166,41 @@ module dw_sh_map (
   reg map_mt_s1;
   reg [RID_W-1:0] map_rid_s1;
   wire map_wr_other;
+  wire map_sec_rd;
+  wire map_sec_dup;
+  wire map_sec_new;
+  wire [WB_SLOTS-1:0] wb_clear;
+  wire [WB_SLOTS-1:0] wb_keep;
+  wire [WB_SLOTS-1:0] wb_avail;
+  wire [WB_SLOTS-1:0] wb_alloc;
 
   // A write to the entry after its read makes the corrected copy stale
   assign map_wr_other = map_wr_en & ~init_en & ~wb_go;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < WB_SLOTS; slot = slot + 1) begin : g_slot
+      wire slot_out;
+      wire slot_written;
+      assign slot_out = wb_go & (wb_sel == (slot != 0));
+      assign slot_written = wb_pend_q[slot] & map_wr_other & (map_addr == wb_rid_q[slot]);
+      assign wb_clear[slot] = slot_out | wb_cancel[slot] | slot_written;
+      // A register whose write-back goes out now also corrects a new read
+      // of its entry
+      assign wb_keep[slot] = wb_pend_q[slot] & ~wb_cancel[slot] & ~slot_written &
+          (wb_rid_q[slot] == map_rid_s1);
+      assign wb_avail[slot] = ~wb_pend_q[slot] | wb_clear[slot];
+    end
+  endgenerate
+
+  // A single-bit error of an entry with no write-back waiting takes the
+  // first free register
+  assign map_sec_rd = (map_eng_s1 | map_mt_s1) & map_sec_s1 & ~map_ded_s1 &
+      ~(map_wr_other & (map_addr == map_rid_s1));
+  assign map_sec_dup = |wb_keep;
+  assign map_sec_new = map_sec_rd & ~map_sec_dup;
+  assign wb_alloc = {WB_SLOTS{map_sec_new}} & wb_avail &
+      (~wb_avail + {{(WB_SLOTS - 1) {1'b0}}, 1'b1});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,8 +213,8 @@ module dw_sh_map (
       map_rd_ded <= 1'b0;
       map_ev_valid <= 1'b0;
       map_ev_ded <= 1'b0;
-      wb_pend_q <= 1'b0;
-      wb_new_q <= 1'b0;
+      wb_pend_q <= {WB_SLOTS{1'b0}};
+      wb_new_q <= {WB_SLOTS{1'b0}};
     end else begin
       map_eng_s1 <= eng_rd;
       map_mt_s1 <= mt_rd;
@@ -184,19 +225,15 @@ module dw_sh_map (
         map_rd_sec  <= map_sec_s1;
         map_rd_ded  <= map_ded_s1;
       end
-      map_ev_valid <= (map_eng_s1 | map_mt_s1) & (map_sec_s1 | map_ded_s1);
+      map_ev_valid <= (map_eng_s1 | map_mt_s1) & (map_sec_s1 | map_ded_s1) &
+          ~(map_sec_new & ~(|wb_avail));
       map_ev_ded <= map_ded_s1;
-
-      wb_new_q <= 1'b0;
-      if (wb_go || wb_cancel || (wb_pend_q && map_wr_other && (map_addr == wb_rid_q)))
-        wb_pend_q <= 1'b0;
-      else if (!wb_pend_q && (map_eng_s1 || map_mt_s1) && map_sec_s1 && !map_ded_s1 &&
-               !(map_wr_other && (map_addr == map_rid_s1))) begin
-        wb_pend_q <= 1'b1;
-        wb_new_q  <= 1'b1;
-      end
+      wb_new_q <= wb_alloc;
+      wb_pend_q <= (wb_pend_q & ~wb_clear) | wb_alloc;
     end
   end
+
+  integer fill;
 
   always @(posedge clk) begin
     map_rid_s1 <= map_addr;
@@ -205,9 +242,11 @@ module dw_sh_map (
       map_ev_rid <= map_rid_s1;
       map_ev_syndrome <= map_syndrome_s1;
     end
-    if (!wb_pend_q && (map_eng_s1 || map_mt_s1)) begin
-      wb_rid_q  <= map_rid_s1;
-      wb_data_q <= map_data_s1;
+    for (fill = 0; fill < WB_SLOTS; fill = fill + 1) begin
+      if (wb_alloc[fill]) begin
+        wb_rid_q[fill]  <= map_rid_s1;
+        wb_data_q[fill] <= map_data_s1;
+      end
     end
   end
 

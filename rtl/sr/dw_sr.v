@@ -20,6 +20,7 @@ module dw_sr (
     sr_err_table,
     sr_err_syndrome,
     sr_err_addr,
+    sr_drop_valid,
     sr_shadow_lost,
     sr_scrub_pass,
     sr_rbd_done,
@@ -66,6 +67,7 @@ module dw_sr (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
+    sh_err_ready,
     sh_shadow_lost,
     sr_sh_scrub_go,
     sh_scrub_done,
@@ -106,6 +108,7 @@ module dw_sr (
   output wire [ERR_TABLE_W-1:0] sr_err_table;
   output wire [LOG_SYN_W-1:0] sr_err_syndrome;
   output wire [LOG_ADDR_W-1:0] sr_err_addr;
+  output wire sr_drop_valid;
   output wire sr_shadow_lost;
   output wire sr_scrub_pass;
   output wire sr_rbd_done;
@@ -159,6 +162,7 @@ module dw_sr (
   input wire [ERR_TABLE_W-1:0] sh_err_table;
   input wire [LOG_SYN_W-1:0] sh_err_syndrome;
   input wire [LOG_ADDR_W-1:0] sh_err_addr;
+  output wire sh_err_ready;
   input wire sh_shadow_lost;
 
   output wire sr_sh_scrub_go;
@@ -211,6 +215,7 @@ module dw_sr (
       .sr_err_table    (sr_err_table),
       .sr_err_syndrome (sr_err_syndrome),
       .sr_err_addr     (sr_err_addr),
+      .sr_drop_valid   (sr_drop_valid),
       .sr_scrub_pass   (sr_scrub_pass),
       .sr_tok_pri_valid(sr_tok_pri_valid),
       .sr_tok_pri_ready(sr_tok_pri_ready),
@@ -238,6 +243,7 @@ module dw_sr (
       .sh_err_table    (sh_err_table),
       .sh_err_syndrome (sh_err_syndrome),
       .sh_err_addr     (sh_err_addr),
+      .sh_err_ready    (sh_err_ready),
       .kb_valid        (kb_valid),
       .ss_slot_tok     (ss_slot_tok),
       .sr_sh_scrub_go  (sr_sh_scrub_go),

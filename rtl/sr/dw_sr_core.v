@@ -20,6 +20,7 @@ module dw_sr_core (
     sr_err_table,
     sr_err_syndrome,
     sr_err_addr,
+    sr_drop_valid,
     sr_scrub_pass,
     sr_tok_pri_valid,
     sr_tok_pri_ready,
@@ -47,6 +48,7 @@ module dw_sr_core (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
+    sh_err_ready,
     kb_valid,
     ss_slot_tok,
     sr_sh_scrub_go,
@@ -103,6 +105,7 @@ module dw_sr_core (
   output wire [ERR_TABLE_W-1:0] sr_err_table;
   output wire [LOG_SYN_W-1:0] sr_err_syndrome;
   output wire [LOG_ADDR_W-1:0] sr_err_addr;
+  output wire sr_drop_valid;
   output wire sr_scrub_pass;
 
   output wire sr_tok_pri_valid;
@@ -134,6 +137,7 @@ module dw_sr_core (
   input wire [ERR_TABLE_W-1:0] sh_err_table;
   input wire [LOG_SYN_W-1:0] sh_err_syndrome;
   input wire [LOG_ADDR_W-1:0] sh_err_addr;
+  output wire sh_err_ready;
 
   input wire kb_valid;
   input wire [TOK_W-1:0] ss_slot_tok;
@@ -206,6 +210,7 @@ module dw_sr_core (
       .sh_err_table   (sh_err_table),
       .sh_err_syndrome(sh_err_syndrome),
       .sh_err_addr    (sh_err_addr),
+      .sh_err_ready   (sh_err_ready),
       .ss_slot_tok    (ss_slot_tok),
       .pd_wb_valid    (pd_wb_valid),
       .pd_wb_ready    (pd_wb_ready),
@@ -229,6 +234,7 @@ module dw_sr_core (
       .sr_err_table   (sr_err_table),
       .sr_err_syndrome(sr_err_syndrome),
       .sr_err_addr    (sr_err_addr),
+      .sr_drop_valid  (sr_drop_valid),
       .pd_overflow    (pd_overflow),
       .pd_entry_state (pd_entry_state),
       .pd_entry_key   (pd_entry_key)

@@ -25,6 +25,7 @@ module dw_sr_pend (
     sh_err_table,
     sh_err_syndrome,
     sh_err_addr,
+    sh_err_ready,
     ss_slot_tok,
     pd_wb_valid,
     pd_wb_ready,
@@ -48,6 +49,7 @@ module dw_sr_pend (
     sr_err_table,
     sr_err_syndrome,
     sr_err_addr,
+    sr_drop_valid,
     pd_overflow,
     pd_entry_state,
     pd_entry_key
@@ -94,6 +96,7 @@ module dw_sr_pend (
   input wire [ERR_TABLE_W-1:0] sh_err_table;
   input wire [LOG_SYN_W-1:0] sh_err_syndrome;
   input wire [LOG_ADDR_W-1:0] sh_err_addr;
+  output wire sh_err_ready;
 
   input wire [TOK_W-1:0] ss_slot_tok;
 
@@ -122,6 +125,7 @@ module dw_sr_pend (
   output reg [ERR_TABLE_W-1:0] sr_err_table;
   output reg [LOG_SYN_W-1:0] sr_err_syndrome;
   output reg [LOG_ADDR_W-1:0] sr_err_addr;
+  output reg sr_drop_valid;
 
   output reg pd_overflow;
   output wire [PEND_ENTRIES*PS_W-1:0] pd_entry_state;
@@ -208,16 +212,18 @@ module dw_sr_pend (
 
   // Shadow-side reports wait in a queue for their turn and for a free entry,
   // because the shadow side marks a lost record as reported and does not
-  // report it again. A report that finds the queue full is dropped.
+  // report it again. The shadow side holds a report while the queue is full.
   wire sh_head_valid;
   wire sh_head_pop;
   wire [SH_EV_W-1:0] sh_head;
-  // Room and occupancy are read by the checker only
+  wire sh_queue_ready;
+  // Occupancy is read by the checker only
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire sh_queue_ready;
   wire [$clog2(SH_QUEUE_DEPTH+1)-1:0] sh_queue_count;
   /* verilator lint_restore */
+
+  assign sh_err_ready = sh_queue_ready;
 
   dw_fifo_sync #(
       .DEPTH  (SH_QUEUE_DEPTH),
@@ -685,13 +691,38 @@ module dw_sr_pend (
   // Report and overflow
   // ==========================================================================
 
+  // A new array or action word that finds every entry in use is counted and
+  // counted as a dropped log entry at once. The word refused last is held,
+  // so its repeated reads are not counted again while the table stays full.
+  reg refused_valid_q;
+  reg [PEND_KEY_W-1:0] refused_key_q;
+  wire win_refused;
+  wire win_drop;
+
+  assign win_refused = win_any & win_new & ~pe_any_free & ~ev_win[SRC_SH];
+  assign win_drop = win_refused & ~(refused_valid_q & (refused_key_q == win_key));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sr_err_valid <= 1'b0;
-      pd_overflow  <= 1'b0;
+      refused_valid_q <= 1'b0;
+      refused_key_q   <= {PEND_KEY_W{1'b0}};
+    end else if (pe_any_free) begin
+      refused_valid_q <= 1'b0;
+    end else if (win_drop) begin
+      refused_valid_q <= 1'b1;
+      refused_key_q   <= win_key;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sr_err_valid  <= 1'b0;
+      sr_drop_valid <= 1'b0;
+      pd_overflow   <= 1'b0;
     end else begin
-      sr_err_valid <= win_report;
-      pd_overflow  <= win_any & win_new & ~pe_any_free & ~ev_win[SRC_SH];
+      sr_err_valid  <= win_report;
+      sr_drop_valid <= win_drop;
+      pd_overflow   <= win_refused;
     end
   end
 

@@ -559,6 +559,8 @@ module dw_acl_top (
   wire ct_err_ded;
   wire [LOG_SYN_W-1:0] ct_err_syndrome;
   wire [LOG_ADDR_W-1:0] ct_err_addr;
+  wire [1:0] ct_drop_valid;
+  wire [1:0] ct_drop_ded;
   wire ct_ctr_err;
 
   dw_ct u_ct (
@@ -586,6 +588,8 @@ module dw_acl_top (
       .ct_err_ded      (ct_err_ded),
       .ct_err_syndrome (ct_err_syndrome),
       .ct_err_addr     (ct_err_addr),
+      .ct_drop_valid   (ct_drop_valid),
+      .ct_drop_ded     (ct_drop_ded),
       .ct_ctr_err      (ct_ctr_err),
       .ct_init_done    (ct_init_done)
   );
@@ -601,6 +605,7 @@ module dw_acl_top (
   wire [ERR_TABLE_W-1:0] sr_err_table;
   wire [LOG_SYN_W-1:0] sr_err_syndrome;
   wire [LOG_ADDR_W-1:0] sr_err_addr;
+  wire sr_drop_valid;
   wire sr_shadow_lost;
   wire sr_scrub_pass;
   wire sr_rbd_done;
@@ -633,6 +638,7 @@ module dw_acl_top (
   wire [ERR_TABLE_W-1:0] sh_err_table;
   wire [LOG_SYN_W-1:0] sh_err_syndrome;
   wire [LOG_ADDR_W-1:0] sh_err_addr;
+  wire sh_err_ready;
   wire sh_shadow_lost;
   wire sh_scrub_done;
   wire sh_inj_done;
@@ -698,6 +704,7 @@ module dw_acl_top (
       .sh_err_table      (sh_err_table),
       .sh_err_syndrome   (sh_err_syndrome),
       .sh_err_addr       (sh_err_addr),
+      .sh_err_ready      (sh_err_ready),
       .sh_shadow_lost    (sh_shadow_lost),
       .sr_sh_scrub_go    (sr_sh_scrub_go),
       .sh_scrub_done     (sh_scrub_done),
@@ -728,6 +735,7 @@ module dw_acl_top (
       .sr_err_table       (sr_err_table),
       .sr_err_syndrome    (sr_err_syndrome),
       .sr_err_addr        (sr_err_addr),
+      .sr_drop_valid      (sr_drop_valid),
       .sr_shadow_lost     (sr_shadow_lost),
       .sr_scrub_pass      (sr_scrub_pass),
       .sr_rbd_done        (sr_rbd_done),
@@ -774,6 +782,7 @@ module dw_acl_top (
       .sh_err_table       (sh_err_table),
       .sh_err_syndrome    (sh_err_syndrome),
       .sh_err_addr        (sh_err_addr),
+      .sh_err_ready       (sh_err_ready),
       .sh_shadow_lost     (sh_shadow_lost),
       .sr_sh_scrub_go     (sr_sh_scrub_go),
       .sh_scrub_done      (sh_scrub_done),
@@ -855,6 +864,7 @@ module dw_acl_top (
       .sr_err_table        (sr_err_table),
       .sr_err_syndrome     (sr_err_syndrome),
       .sr_err_addr         (sr_err_addr),
+      .sr_drop_valid       (sr_drop_valid),
       .sr_shadow_lost      (sr_shadow_lost),
       .sr_scrub_pass       (sr_scrub_pass),
       .sr_rbd_done         (sr_rbd_done),
@@ -864,6 +874,8 @@ module dw_acl_top (
       .ct_err_ded          (ct_err_ded),
       .ct_err_syndrome     (ct_err_syndrome),
       .ct_err_addr         (ct_err_addr),
+      .ct_drop_valid       (ct_drop_valid),
+      .ct_drop_ded         (ct_drop_ded),
       .ct_ctr_err          (ct_ctr_err),
       .rg_snap_go          (rg_snap_go),
       .rg_snap_rid         (rg_snap_rid),

@@ -21,5 +21,8 @@ bind dw_ct dw_ct_chk #(
     .ct_err_valid   (ct_err_valid),
     .ct_err_ded     (ct_err_ded),
     .ct_err_syndrome(ct_err_syndrome),
-    .ct_err_addr    (ct_err_addr)
+    .ct_err_addr    (ct_err_addr),
+    .ev             ({ct_byte_ev, ct_pkt_ev}),
+    .ev_ready       ({ct_byte_q_ready, ct_pkt_q_ready}),
+    .drop_valid     (ct_drop_valid)
 );

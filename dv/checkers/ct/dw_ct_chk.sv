@@ -21,7 +21,10 @@ module dw_ct_chk #(
     input logic                ct_err_valid,
     input logic                ct_err_ded,
     input logic [        11:0] ct_err_syndrome,
-    input logic [        23:0] ct_err_addr
+    input logic [        23:0] ct_err_addr,
+    input logic [         1:0] ev,
+    input logic [         1:0] ev_ready,
+    input logic [         1:0] drop_valid
 );
 
   // Snapshot and injection requests
@@ -70,6 +73,20 @@ module dw_ct_chk #(
       {ct_err_ded, ct_err_syndrome, ct_err_addr}
   ))
   else $error("counter error event fields unknown");
+
+  // Every error event of a counter word takes a queue place or is counted
+  // at once as a dropped log entry, never both
+  a_event_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) ev != 2'b00 |=> drop_valid == $past(
+      ev & ~ev_ready
+  ))
+  else $error("counter error event neither queued nor counted");
+
+  a_drop_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid != 2'b00 |-> (drop_valid & ~$past(
+      ev & ~ev_ready
+  )) == 2'b00)
+  else $error("counter error counted as dropped with room in its queue");
 
   a_snap_waits :
   assert property (@(posedge clk) disable iff (!rst_n) snap_pend && !hit && ct_init_done |=> !snap_pend || $past(

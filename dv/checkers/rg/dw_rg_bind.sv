@@ -73,3 +73,22 @@ bind dw_rg_cfg dw_rg_cfg_chk #(
     .hi_write (cfg_wr_en & (cfg_wr_is_miss_hi | cfg_wr_is_fail_hi)),
     .wr_error (cfg_wr_error)
 );
+
+bind dw_rg_err dw_rg_err_chk #(
+    .TABLES (ERR_TABLES),
+    .COUNT_W(COUNT_W),
+    .DROP_W (DROP_W)
+) u_err_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .err_valid    (err_valid),
+    .err_ded      (err_ded),
+    .drop_sec     (err_drop_sec),
+    .drop_ded     (err_drop_ded),
+    .counter_write(err_wr_counter),
+    .sec_count    (err_sec_count),
+    .ded_count    (err_ded_count),
+    .log_push     (err_log_push),
+    .dropped      (err_drop_q),
+    .irq_overflow (err_irq_overflow)
+);

@@ -17,13 +17,35 @@ bind dw_sh_port dw_sh_port_chk u_port_chk (
     .yield_count(yield_count_q)
 );
 
-bind dw_sh_map dw_sh_map_chk u_map_chk (
+bind dw_sh_map dw_sh_map_chk #(
+    .RID_W(RID_W)
+) u_map_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .init_en      (init_en),
     .engine_go    (eng_go),
     .write_back_go(wb_go),
-    .maint_go     (mt_go)
+    .maint_go     (mt_go),
+    .wb_pend      (wb_pend_q),
+    .wb_new       (wb_new_q),
+    .wb_rids      ({wb_rid_q[1], wb_rid_q[0]}),
+    .sec_new      (map_sec_new),
+    .ev_valid     (map_ev_valid),
+    .ev_ded       (map_ev_ded)
+);
+
+bind dw_sh_evt dw_sh_evt_chk #(
+    .SOURCES (EV_SOURCES),
+    .FIELDS_W(EV_W)
+) u_evt_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .taken     (ev_take),
+    .holding   (ev_v_q),
+    .out_src   (ev_out_src_q),
+    .out_valid (sh_err_valid),
+    .out_ready (sh_err_ready),
+    .out_fields({sh_err_ded, sh_err_table, sh_err_syndrome, sh_err_addr})
 );
 
 bind dw_sh_hold dw_sh_hold_chk u_hold_chk (

@@ -30,3 +30,23 @@ bind dw_sr_core dw_sr_chk u_sr_chk (
     .in_tok_gap      (in_tok_gap),
     .in_wait_q       (u_inj.in_wait_q)
 );
+
+bind dw_sr_pend dw_sr_pend_chk #(
+    .KEY_W   (PEND_KEY_W),
+    .FIELDS_W(SH_EV_W)
+) u_pend_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .sh_err_valid  (sh_err_valid),
+    .sh_err_ready  (sh_err_ready),
+    .sh_err_fields ({sh_err_ded, sh_err_table, sh_err_addr, sh_err_syndrome}),
+    .sh_queue_count(sh_queue_count),
+    .sh_head_pop   (sh_head_pop),
+    .ev_sh_win     (ev_win[SRC_SH]),
+    .win_any       (win_any),
+    .win_new       (win_new),
+    .win_key       (win_key),
+    .pe_any_free   (pe_any_free),
+    .sr_err_valid  (sr_err_valid),
+    .sr_drop_valid (sr_drop_valid)
+);

@@ -52,6 +52,8 @@ module tb_ct;
   logic ct_err_ded;
   logic [LOG_SYN_W-1:0] ct_err_syndrome;
   logic [LOG_ADDR_W-1:0] ct_err_addr;
+  logic [1:0] ct_drop_valid;
+  logic [1:0] ct_drop_ded;
   logic ct_ctr_err;
   logic ct_init_done;
 
@@ -80,6 +82,8 @@ module tb_ct;
       .ct_err_ded      (ct_err_ded),
       .ct_err_syndrome (ct_err_syndrome),
       .ct_err_addr     (ct_err_addr),
+      .ct_drop_valid   (ct_drop_valid),
+      .ct_drop_ded     (ct_drop_ded),
       .ct_ctr_err      (ct_ctr_err),
       .ct_init_done    (ct_init_done)
   );
@@ -107,6 +111,7 @@ module tb_ct;
 
   event_t exp_events[$];
   event_t got_events[$];
+  int got_drops[2][2];
   int ded_pulses;
   int errors;
   int checks;
@@ -199,6 +204,7 @@ module tb_ct;
 
   task automatic observe();
     if (ct_err_valid) got_events.push_back('{ct_err_ded, ct_err_syndrome, ct_err_addr});
+    for (int w = 0; w < 2; w++) if (ct_drop_valid[w]) got_drops[w][ct_drop_ded[w]]++;
     if (ct_ctr_err) ded_pulses++;
     if (ct_snap_done) begin
       int match = -1;
@@ -521,6 +527,81 @@ module tb_ct;
     events_check("no further errors");
   endtask
 
+  // Flips one stored bit of a counter word (64 data and 8 check bits, the
+  // packet word first) between two cycles
+  task automatic upset(int rid, int word, int code_bit);
+    @(negedge clk);
+    observe();
+    u_dut.u_pipe.u_ram.g_model.ram_mem[rid][word*72+code_bit] =
+        ~u_dut.u_pipe.u_ram.g_model.ram_mem[rid][word*72+code_bit];
+  endtask
+
+  // Section 12.3: errors in both counters of consecutively read rule IDs fill
+  // the byte word's queue of four, and each further event is counted at once
+  // as an error and a dropped log entry
+  task automatic test_full_queue();
+    int rid;
+    rid = (int'(u_dut.ct_scrub_rid_q) + RULE_IDS / 2) % (RULE_IDS - 8);
+    idle(8);
+    got_events.delete();
+    got_drops = '{default: 0};
+    // An injection reads its rule ID and so reports an error already in the
+    // other word; upsets of both words are flipped in the counter memory
+    for (int i = 0; i < 6; i++) begin
+      upset(rid + i, 0, 5);
+      upset(rid + i, 1, 7 + i);
+    end
+    for (int i = 0; i < 6; i++) cycle(1, 1, 1, rid + i, 30);
+    for (int i = 0; i < 6; i++)
+      exp_events.push_back('{1'b0, flip_syndrome(5, 0, 0), LOG_ADDR_W'(rid + i)});
+    for (int i = 0; i < 4; i++)
+      exp_events.push_back('{1'b0, flip_syndrome(7 + i, 0, 0), LOG_ADDR_W'((1 << 12) | (rid + i))});
+    idle(SWEEP_CYCLES);
+    events_check("errors of six consecutive rule IDs");
+    checks++;
+    if (got_drops[0][0] + got_drops[0][1] != 0)
+      fail($sformatf(
+           "%0d packet word errors counted without a queue place, expected 0",
+           got_drops[0][0] + got_drops[0][1]
+           ));
+    checks++;
+    if (got_drops[1][0] != 2 || got_drops[1][1] != 0)
+      fail($sformatf(
+           "byte word errors that found the queue full: %0d single and %0d double counted, expected 2 and 0",
+           got_drops[1][0],
+           got_drops[1][1]
+           ));
+    for (int i = 0; i < 6; i++) snap_check(rid + i);
+
+    // The same with double-bit errors: each restarts its count, and the
+    // two events that find the byte queue full are counted as double-bit
+    got_drops = '{default: 0};
+    for (int i = 0; i < 6; i++) begin
+      upset(rid + i, 0, 5);
+      upset(rid + i, 0, 9);
+      upset(rid + i, 1, 7);
+      upset(rid + i, 1, 20 + i);
+    end
+    for (int i = 0; i < 6; i++) begin
+      cycle(1, 1, 1, rid + i, 30);
+      m_pkt[rid+i] = 1;
+      m_byte[rid+i] = 30;
+      m_sticky[rid+i] = 1;
+    end
+    for (int i = 0; i < 6; i++)
+      exp_events.push_back('{1'b1, flip_syndrome(5, 9, 1), LOG_ADDR_W'(rid + i)});
+    for (int i = 0; i < 4; i++)
+      exp_events.push_back('{1'b1, flip_syndrome(7, 20 + i, 1), LOG_ADDR_W'((1 << 12) | (rid + i))
+                           });
+    idle(SWEEP_CYCLES);
+    events_check("double-bit errors of six consecutive rule IDs");
+    checks++;
+    if (got_drops[1][1] != 2 || got_drops[1][0] != 0 || got_drops[0][0] + got_drops[0][1] != 0)
+      fail($sformatf(
+           "double-bit errors counted without a queue place: %0d, expected 2", got_drops[1][1]));
+    for (int i = 0; i < 6; i++) snap_check(rid + i, 1);
+  endtask
+
   task automatic test_reset_in_traffic();
     for (int n = 0; n < 100; n++) cycle(1, 1, 1, 3, 200);
     snap_start(3, 0);
@@ -540,6 +621,7 @@ module tb_ct;
     test_snap_under_hits();
     test_random();
     test_errors();
+    test_full_queue();
     test_reset_in_traffic();
     idle(SWEEP_CYCLES);
     events_check("end of test");

@@ -102,7 +102,6 @@ module rg_hdr_check (
       ST_PAIR_NOT_EMPTY,
       ST_MALFORMED,
       ST_LOST_RECORD,
-      ST_MOVE_NEEDED,
       // profile control fields
       (
       (1 << PC_KTYPE_W) - 1

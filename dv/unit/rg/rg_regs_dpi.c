@@ -98,7 +98,6 @@ static const unsigned int rg_regs_table[] = {
     DW_ACL_ST_PAIR_NOT_EMPTY,
     DW_ACL_ST_MALFORMED,
     DW_ACL_ST_LOST_RECORD,
-    DW_ACL_ST_MOVE_NEEDED,
     /* profile control fields */
     DW_ACL_PROF_KTYPE_MASK,
     DW_ACL_PROF_OPT_VLAN,

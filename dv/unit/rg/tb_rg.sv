@@ -116,6 +116,7 @@ module tb_rg;
   logic [2:0] sr_err_table = '0;
   logic [11:0] sr_err_syndrome = '0;
   logic [23:0] sr_err_addr = '0;
+  logic sr_drop_valid = 1'b0;
   logic sr_shadow_lost = 1'b0;
   logic sr_scrub_pass = 1'b0;
   logic sr_rbd_done = 1'b0;
@@ -125,6 +126,8 @@ module tb_rg;
   logic ct_err_ded = 1'b0;
   logic [11:0] ct_err_syndrome = '0;
   logic [23:0] ct_err_addr = '0;
+  logic [1:0] ct_drop_valid = '0;
+  logic [1:0] ct_drop_ded = '0;
   logic ct_ctr_err = 1'b0;
   logic rg_snap_go;
   logic [$clog2(RULE_IDS)-1:0] rg_snap_rid;
@@ -199,6 +202,7 @@ module tb_rg;
       .sr_err_table        (sr_err_table),
       .sr_err_syndrome     (sr_err_syndrome),
       .sr_err_addr         (sr_err_addr),
+      .sr_drop_valid       (sr_drop_valid),
       .sr_shadow_lost      (sr_shadow_lost),
       .sr_scrub_pass       (sr_scrub_pass),
       .sr_rbd_done         (sr_rbd_done),
@@ -208,6 +212,8 @@ module tb_rg;
       .ct_err_ded          (ct_err_ded),
       .ct_err_syndrome     (ct_err_syndrome),
       .ct_err_addr         (ct_err_addr),
+      .ct_drop_valid       (ct_drop_valid),
+      .ct_drop_ded         (ct_drop_ded),
       .ct_ctr_err          (ct_ctr_err),
       .rg_snap_go          (rg_snap_go),
       .rg_snap_rid         (rg_snap_rid),
@@ -1676,6 +1682,71 @@ module tb_rg;
 
   // Reset while a write and a read are in flight
   // Error events of the scrubber and the counters, alone and colliding
+  // Section 13.6: an error counted without a pending entry or a queue place
+  // raises its table's count and the dropped count, sets LOG_OVERFLOW and
+  // leaves the log as it is, even with the log empty
+  task automatic test_unlogged();
+    int unsigned dropped_before;
+    drain_log();
+    reg_write(REG_IRQ_RAW, '1);
+    for (int t = 0; t < 8; t++) begin
+      reg_write(REG_ERR_BASE + 16'(ERR_STRIDE * t), 0);
+      reg_write(REG_ERR_BASE + 16'(ERR_STRIDE * t + 4), 0);
+    end
+    reg_check(REG_LOG_STATUS);
+    dropped_before = m_dropped;
+    // An array single-bit error and an action double-bit error refused by a
+    // full pending table, in two cycles
+    @(negedge clk);
+    sr_drop_valid = 1'b1;
+    sr_err_ded = 1'b0;
+    sr_err_table = ET_ARRAY;
+    model_error(1'b0, 12'h0, 24'h0, ET_ARRAY, 1'b0);
+    @(negedge clk);
+    sr_err_ded   = 1'b1;
+    sr_err_table = ET_ACTION;
+    model_error(1'b1, 12'h0, 24'h0, ET_ACTION, 1'b0);
+    @(negedge clk);
+    sr_drop_valid = 1'b0;
+    repeat (EVENT_SETTLE) @(posedge clk);
+    reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * ET_ARRAY));
+    reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * ET_ACTION + 4));
+    reg_check(REG_LOG_STATUS);
+    reg_check(REG_IRQ_RAW);
+    checks_unlogged(dropped_before + 2, "after two refused array and action errors");
+    // Both counter queues full in one cycle, one single and one double, with
+    // a logged counter error beside them
+    reg_write(REG_IRQ_RAW, '1);
+    @(negedge clk);
+    ct_drop_valid = 2'b11;
+    ct_drop_ded = 2'b10;
+    ct_err_valid = 1'b1;
+    ct_err_ded = 1'b0;
+    ct_err_syndrome = 12'h05;
+    ct_err_addr = 24'h17;
+    model_error(1'b0, 12'h0, 24'h0, ET_COUNTER, 1'b0);
+    model_error(1'b1, 12'h0, 24'h0, ET_COUNTER, 1'b0);
+    model_error(1'b0, 12'h05, 24'h17, ET_COUNTER);
+    @(negedge clk);
+    ct_drop_valid = '0;
+    ct_err_valid  = 1'b0;
+    repeat (EVENT_SETTLE) @(posedge clk);
+    reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * ET_COUNTER));
+    reg_check(REG_ERR_BASE + 16'(ERR_STRIDE * ET_COUNTER + 4));
+    reg_check(REG_LOG_STATUS);
+    reg_check(REG_IRQ_RAW);
+    checks_unlogged(dropped_before + 4, "after two counter errors that found their queues full");
+    check_log();
+    reg_write(REG_IRQ_RAW, '1);
+  endtask
+
+  // The dropped count in LOG_STATUS against the figure the test expects
+  task automatic checks_unlogged(input int unsigned dropped, input string where);
+    if (m_dropped != dropped)
+      fail($sformatf("%s: model dropped count %0d, expected %0d", where, m_dropped, dropped));
+    if (!m_irq_raw[IRQ_LOG_OVERFLOW]) fail($sformatf("%s: LOG_OVERFLOW not expected", where));
+  endtask
+
   task automatic test_sources();
     drain_log();
     reg_write(REG_IRQ_RAW, '1);
@@ -1695,18 +1766,28 @@ module tb_rg;
       bit [23:0] ct_addr = 24'(rnd_below(2 * RULE_IDS));
       bit lost_now = rnd_below(40) == 0;
       bit ctr_err_now = ct_now && ct_ded;
+      // Errors that found the pending table or a counter queue full are
+      // counted but not logged (sections 11.3, 12.3 and 13.6)
+      bit sr_unlogged = sr_now && rnd_below(3) == 0;
+      bit [1:0] ct_unlogged = 2'(rnd_below(4));
+      bit [1:0] ct_unlogged_ded = 2'(rnd_below(4));
       // Drain the log now and then so that both full and free cases occur
       if (n % 50 == 49) begin
         @(negedge clk);
         sr_err_valid = 1'b0;
+        sr_drop_valid = 1'b0;
         ct_err_valid = 1'b0;
+        ct_drop_valid = '0;
         sr_shadow_lost = 1'b0;
         ct_ctr_err = 1'b0;
         check_log();
         continue;
       end
       @(negedge clk);
-      sr_err_valid = sr_now;
+      sr_err_valid = sr_now && !sr_unlogged;
+      sr_drop_valid = sr_unlogged;
+      ct_drop_valid = ct_unlogged;
+      ct_drop_ded = ct_unlogged_ded;
       sr_err_ded = sr_ded;
       sr_err_table = sr_table;
       sr_err_syndrome = sr_syn;
@@ -1718,10 +1799,12 @@ module tb_rg;
       sr_shadow_lost = lost_now;
       ct_ctr_err = ctr_err_now;
       sr_repair_open = rnd_below(2) == 1;
-      if (sr_now) model_error(sr_ded, sr_syn, sr_addr, sr_table);
+      if (sr_now) model_error(sr_ded, sr_syn, sr_addr, sr_table, !sr_unlogged);
+      for (int q = 0; q < 2; q++)
+      if (ct_unlogged[q]) model_error(ct_unlogged_ded[q], 12'h0, 24'h0, ET_COUNTER, 1'b0);
       if (ct_now) begin
         // The lower-numbered table takes the log, the other is dropped
-        if (sr_now) begin
+        if (sr_now && !sr_unlogged) begin
           model_error(ct_ded, ct_syn, ct_addr, ET_COUNTER, 1'b0);
         end else begin
           model_error(ct_ded, ct_syn, ct_addr, ET_COUNTER);
@@ -1732,7 +1815,9 @@ module tb_rg;
     end
     @(negedge clk);
     sr_err_valid = 1'b0;
+    sr_drop_valid = 1'b0;
     ct_err_valid = 1'b0;
+    ct_drop_valid = '0;
     sr_shadow_lost = 1'b0;
     ct_ctr_err = 1'b0;
     repeat (EVENT_SETTLE) @(posedge clk);
@@ -1934,6 +2019,8 @@ module tb_rg;
     test_bind_errors();
     $display("[%0d] test_bind_collision", cycle);
     test_bind_collision();
+    $display("[%0d] test_unlogged", cycle);
+    test_unlogged();
     $display("[%0d] test_sources", cycle);
     test_sources();
     $display("[%0d] test_injection_requests", cycle);

@@ -81,6 +81,7 @@ module tb_sh_port;
   logic [ERR_TABLE_W-1:0] sh_err_table;
   logic [LOG_SYN_W-1:0] sh_err_syndrome;
   logic [LOG_ADDR_W-1:0] sh_err_addr;
+  logic sh_err_ready = 1'b1;
   logic sh_shadow_lost;
   logic sr_sh_scrub_go = 1'b0;
   logic sh_scrub_done;
@@ -162,7 +163,8 @@ module tb_sh_port;
   int lost_pulses = 0;
 
   always @(posedge clk) begin
-    if (rst_n && sh_err_valid) begin
+    // A report counts when the report queue takes it
+    if (rst_n && sh_err_valid && sh_err_ready) begin
       event_t e;
       e.ded = sh_err_ded;
       e.table_id = sh_err_table;
@@ -740,6 +742,128 @@ module tb_sh_port;
                  1'b0, ET_PRIO, 24'(sec_pos)
              )
              ));
+    end
+
+    // Section 11.3: while the report queue is full the shadow side holds its
+    // report, its source passes on no other, and a lost record is reported
+    // exactly once. A single-bit error that its source could not pass on is
+    // not written back, and the next read reports it and writes it back.
+    repair_pct = 0;
+    wait_cycles(20);
+    events.delete();
+    lost_pulses = 0;
+    begin
+      int addr_l;
+      int addr_a;
+      int addr_b;
+      logic [LOG_ADDR_W-1:0] la;
+      logic [LOG_ADDR_W-1:0] sa;
+      logic [LOG_ADDR_W-1:0] sb;
+      addr_l = SH_BANK_DEPTH - 7;
+      addr_a = SH_BANK_DEPTH - 9;
+      addr_b = SH_BANK_DEPTH - 11;
+      la = shadow_addr(0, addr_l, 7);
+      sa = shadow_addr(0, addr_a, 0);
+      sb = shadow_addr(0, addr_b, 1);
+      inject(ET_SHADOW, la, 2, 40, 1'b1);
+      inject(ET_SHADOW, sa, 5, 0, 1'b0);
+      inject(ET_SHADOW, sb, 6, 0, 1'b0);
+      @(negedge clk);
+      sh_err_ready = 1'b0;
+      for (int n = 0; n < 3; n++) begin
+        eng_read(addr_l, ded2);
+        if (ded2 != 2'b01) fail("lost record not seen by the engine while the queue is full");
+        wait_cycles(20);
+      end
+      eng_read(addr_a, ded2);
+      eng_read(addr_b, ded2);
+      wait_cycles(50);
+      if (events.size() != 0) fail("report taken while the queue was full");
+      if (!sh_err_valid) fail("no report held for the full queue");
+      if (lost_pulses != 1)
+        fail($sformatf("%0d shadow-lost pulses while held, expected 1", lost_pulses));
+      @(negedge clk);
+      sh_err_ready = 1'b1;
+      wait_cycles(10);
+      if (count_events(1'b1, ET_SHADOW, la) != 1)
+        fail($sformatf(
+             "held lost record reported %0d times, expected once", count_events(1'b1, ET_SHADOW, la)
+             ));
+      if (count_events(1'b0, ET_SHADOW, sa) != 0 || count_events(1'b0, ET_SHADOW, sb) != 0)
+        fail("single-bit error passed on while its source's last report waited");
+      events.delete();
+      eng_read(addr_l, ded2);
+      eng_read(addr_a, ded2);
+      eng_read(addr_b, ded2);
+      wait_cycles(10);
+      if (count_events(1'b1, ET_SHADOW, la) != 0) fail("lost record reported again after the hold");
+      if (count_events(1'b0, ET_SHADOW, sa) != 1 || count_events(1'b0, ET_SHADOW, sb) != 1)
+        fail("single-bit errors left in place not reported by the next read");
+      events.delete();
+      eng_read(addr_a, ded2);
+      eng_read(addr_b, ded2);
+      wait_cycles(10);
+      if (events.size() != 0) fail("single-bit errors not written back once reported");
+      if (lost_pulses != 1) fail($sformatf("%0d shadow-lost pulses, expected 1", lost_pulses));
+      eng_write(addr_l, 2'b01, random_record(1'b0), random_record(1'b1));
+    end
+
+    // A rule ID map single-bit error read while another write-back waits is
+    // held for its own write-back. The engine reads a damaged entry in the
+    // cycle after a scrub read of another damaged entry, before the scrub
+    // read's write-back can go out.
+    events.delete();
+    begin
+      int rid_s;
+      int rid_e;
+      int waited;
+      rid_s = 60;
+      rid_e = 70;
+      map_write(rid_s, {1'b1, POS_W'(3)});
+      map_write(rid_e, {1'b1, POS_W'(4)});
+      inject(ET_RIDMAP, 24'(rid_s), 2, 0, 1'b0);
+      inject(ET_RIDMAP, 24'(rid_e), 5, 0, 1'b0);
+      scrub_start();
+      // Checked in the middle of each cycle, where the port's choice of the
+      // cycle is settled
+      waited = 0;
+      @(negedge clk);
+      while (!(u_sh.u_map.mt_go && !u_sh.u_map.mt_map_we && !u_sh.u_map.mt_map_raw_we &&
+               u_sh.u_map.mt_map_rid == RID_W'(rid_s)) && waited < 200000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 200000) fail("scrub never read the damaged map entry");
+      // The engine read, then an engine write that keeps the port
+      @(negedge clk);
+      ue_sh_map_en  = 1'b1;
+      ue_sh_map_rid = RID_W'(rid_e);
+      @(negedge clk);
+      ue_sh_map_we = 1'b1;
+      ue_sh_map_rid = RID_W'(rid_e + 10);
+      ue_sh_map_data = {1'b1, POS_W'(5)};
+      map_m[rid_e+10] = {1'b1, POS_W'(5)};
+      @(negedge clk);
+      ue_sh_map_en = 1'b0;
+      ue_sh_map_we = 1'b0;
+      // Both write-backs wait together (the case this test is for)
+      if (u_sh.u_map.wb_pend_q != 2'b11) fail("the engine's map read found no write-back waiting");
+      wait_cycles(60);
+      if (count_events(
+              1'b0, ET_RIDMAP, 24'(rid_s)
+          ) != 1 || count_events(
+              1'b0, ET_RIDMAP, 24'(rid_e)
+          ) != 1)
+        fail("map single-bit errors read back to back not reported once each");
+      while (!sh_scrub_done) @(negedge clk);
+      wait_cycles(10);
+      events.delete();
+      map_read(rid_s, ded1);
+      map_read(rid_e, ded1);
+      wait_cycles(10);
+      if (count_events(1'b0, ET_RIDMAP, 24'(rid_e)) != 0)
+        fail("map single-bit error read while another write-back waited not written back");
+      if (events.size() != 0) fail("map single-bit errors not all written back");
     end
 
     repair_pct = 0;

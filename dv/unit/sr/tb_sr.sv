@@ -71,6 +71,7 @@ module tb_sr;
   logic [ERR_TABLE_W-1:0] sr_err_table;
   logic [LOG_SYN_W-1:0] sr_err_syndrome;
   logic [LOG_ADDR_W-1:0] sr_err_addr;
+  logic sr_drop_valid;
   logic sr_scrub_pass;
   logic sr_tok_pri_valid;
   logic sr_tok_pri_ready;
@@ -98,6 +99,7 @@ module tb_sr;
   logic [ERR_TABLE_W-1:0] sh_err_table;
   logic [LOG_SYN_W-1:0] sh_err_syndrome;
   logic [LOG_ADDR_W-1:0] sh_err_addr;
+  logic sh_err_ready;
   logic kb_valid;
   tok_t ss_slot_tok;
   logic sr_sh_scrub_go;
@@ -145,6 +147,7 @@ module tb_sr;
       .sr_err_table(sr_err_table),
       .sr_err_syndrome(sr_err_syndrome),
       .sr_err_addr(sr_err_addr),
+      .sr_drop_valid(sr_drop_valid),
       .sr_scrub_pass(sr_scrub_pass),
       .sr_tok_pri_valid(sr_tok_pri_valid),
       .sr_tok_pri_ready(sr_tok_pri_ready),
@@ -172,6 +175,7 @@ module tb_sr;
       .sh_err_table(sh_err_table),
       .sh_err_syndrome(sh_err_syndrome),
       .sh_err_addr(sh_err_addr),
+      .sh_err_ready(sh_err_ready),
       .kb_valid(kb_valid),
       .ss_slot_tok(ss_slot_tok),
       .sr_sh_scrub_go(sr_sh_scrub_go),
@@ -261,6 +265,9 @@ module tb_sr;
   int errors;
   int checks;
   report_t reports[$];
+  report_t drops[$];
+  int sh_taken_count;
+  logic sh_taken;
   token_t pri_tokens[$];
   token_t bub_tokens[$];
   handoff_t handoffs[$];
@@ -275,7 +282,18 @@ module tb_sr;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     kb_history[cycle] = kb_valid;
+    sh_taken <= rst_n && sh_err_valid && sh_err_ready;
     if (rst_n) begin
+      if (sh_err_valid && sh_err_ready) sh_taken_count <= sh_taken_count + 1;
+      if (sr_drop_valid) begin
+        report_t r;
+        r.cycle = cycle;
+        r.ded = sr_err_ded;
+        r.table_id = sr_err_table;
+        r.syndrome = sr_err_syndrome;
+        r.addr = sr_err_addr;
+        drops.push_back(r);
+      end
       if (sr_err_valid) begin
         report_t r;
         r.cycle = cycle;
@@ -486,6 +504,7 @@ module tb_sr;
 
   task automatic flush_monitors();
     reports.delete();
+    drops.delete();
     pri_tokens.delete();
     bub_tokens.delete();
     handoffs.delete();
@@ -630,6 +649,7 @@ module tb_sr;
       pulse_bv(ET_ARRAY, i % ROWS, i / ROWS, 1, 2, 1'b1, 3, 1'b0);
     tick(WORDS + 10);
     expect_count("reports with a full table", reports.size(), ENTRIES);
+    expect_count("words counted as dropped with a full table", drops.size(), 2);
     words_seen = 0;
     in_order   = 1'b1;
     foreach (bub_tokens[i]) begin
@@ -659,6 +679,156 @@ module tb_sr;
     tick(HOLD + 8);
     expect_count("shadow report once an entry is free", reports.size(), ENTRIES + 1);
     expect_report(ENTRIES, 1'b1, ET_SHADOW, 'h80_0042, 'h19, "waiting shadow report");
+    bub_mode = 0;
+    settle();
+  endtask
+
+  // Fill every entry with array single-bit errors that are not written back
+  task automatic fill_table();
+    pri_mode = 0;
+    for (int i = 0; i < ENTRIES; i++) pulse_bv(ET_ARRAY, i % ROWS, i / ROWS, 2, 1, 1'b0, 5, 1'b0);
+    tick(4);
+    expect_count("entries filled", reports.size(), ENTRIES);
+  endtask
+
+  task automatic expect_drop(int index, logic ded, logic [ERR_TABLE_W-1:0] table_id,
+                             logic [LOG_ADDR_W-1:0] addr, int syndrome, string label);
+    checks++;
+    if (index >= drops.size()) begin
+      fail($sformatf("%s: dropped count %0d missing", label, index));
+      return;
+    end
+    if (drops[index].ded !== ded || drops[index].table_id !== table_id ||
+        drops[index].addr !== addr)
+      fail($sformatf(
+           "%s: counted ded %b table %0d addr %h, expected %b %0d %h",
+           label,
+           drops[index].ded,
+           drops[index].table_id,
+           drops[index].addr,
+           ded,
+           table_id,
+           addr
+           ));
+  endtask
+
+  // Section 11.3: a new array or action word that finds all 8 entries in use
+  // is counted at once, with no entry and no log entry. A read of the word
+  // refused last is not counted again while the table stays full, a word
+  // refused before another one is counted once more, and a read that finds
+  // an entry free logs and counts the word once more.
+  task automatic test_full_count();
+    logic [LOG_ADDR_W-1:0] word_a;
+    $display("full table counts");
+    flush_monitors();
+    bub_mode = 1;
+    fill_table();
+    word_a = array_addr(0, 0, 3);
+
+    pulse_bv(ET_ARRAY, 0, 0, 3, 4, 1'b1, 'h15, 1'b0);
+    tick(2);
+    expect_count("refused word counted at once", drops.size(), 1);
+    expect_drop(0, 1'b0, ET_ARRAY, word_a, 'h15, "refused array word");
+    for (int i = 0; i < 3; i++) pulse_bv(ET_ARRAY, 0, 0, 3, 4, 1'b1, 'h15, 1'b0);
+    tick(2);
+    expect_count("word refused last read again", drops.size(), 1);
+
+    set_at(9, 6, 1'b0, 'h41, 1'b1);
+    tick();
+    clear_inputs();
+    tick(2);
+    expect_count("second refused word counted", drops.size(), 2);
+    expect_drop(1, 1'b1, ET_ACTION, LOG_ADDR_W'(9), 'h41, "refused action word");
+    set_at(9, 6, 1'b0, 'h41, 1'b1);
+    tick();
+    clear_inputs();
+    tick(2);
+    expect_count("action word refused last read again", drops.size(), 2);
+
+    pulse_bv(ET_ARRAY, 0, 0, 3, 4, 1'b1, 'h15, 1'b0);
+    tick(2);
+    expect_count("earlier refused word counted once more", drops.size(), 3);
+    expect_drop(2, 1'b0, ET_ARRAY, word_a, 'h15, "earlier refused word");
+    pulse_bv(ET_ARRAY, 0, 0, 3, 4, 1'b1, 'h15, 1'b0);
+    tick(2);
+    expect_count("it is then the word refused last", drops.size(), 3);
+    expect_count("no log entry while the table is full", reports.size(), ENTRIES);
+    expect_count("no write-back of a refused word", pri_tokens.size(), 0);
+
+    // Entries free 128 cycles after their write-backs
+    pri_mode = 1;
+    tick(ENTRIES + HOLD + 10);
+    expect_count("write-backs of the entries", pri_tokens.size(), ENTRIES);
+    pulse_bv(ET_ARRAY, 0, 0, 3, 4, 1'b1, 'h15, 1'b0);
+    tick(4);
+    expect_count("refused word logged once an entry is free", reports.size(), ENTRIES + 1);
+    expect_report(ENTRIES, 1'b0, ET_ARRAY, word_a, 'h15, "refused word logged");
+    expect_count("logged word not counted as dropped", drops.size(), 3);
+    tick(4);
+    expect_count("refused word written back", pri_tokens.size(), ENTRIES + 1);
+    bub_mode = 0;
+    settle();
+  endtask
+
+  // Present one shadow report and hold it until the queue takes it. Returns
+  // the cycles it was held past its first offer.
+  task automatic send_sh(logic [ERR_TABLE_W-1:0] table_id, int addr, int syndrome, logic ded,
+                         int limit, output int held);
+    int taken_before;
+    taken_before = sh_taken_count;
+    held = 0;
+    set_sh(table_id, addr, syndrome, ded);
+    tick();
+    while (sh_taken_count == taken_before && held < limit) begin
+      held++;
+      tick();
+    end
+    if (sh_taken_count != taken_before) sh_err_valid = 1'b0;
+  endtask
+
+  // Section 11.3: while the shadow queue is full the shadow side holds its
+  // next report, and no shadow report is lost
+  task automatic test_sh_queue();
+    int held;
+    int reports_before;
+    $display("shadow queue back-pressure");
+    flush_monitors();
+    bub_mode = 1;
+    fill_table();
+
+    // New shadow words wait at the head of the queue for an entry, so four
+    // fill the queue at once
+    for (int k = 0; k < 4; k++) begin
+      send_sh(ET_SHADOW, 'h80_0100 + 8 * k, 'h10 + k, k == 2, 4, held);
+      expect_count($sformatf("shadow report %0d taken at once", k), held, 0);
+    end
+    send_sh(ET_SHADOW, 'h80_0100 + 8 * 4, 'h14, 1'b1, 30, held);
+    checks++;
+    if (held != 30 || !sh_err_valid || sh_err_ready)
+      fail($sformatf("fifth shadow report not held (held %0d, ready %b)", held, sh_err_ready));
+    expect_count("shadow reports logged with the table full", reports.size(), ENTRIES);
+    expect_count("shadow reports counted as dropped", drops.size(), 0);
+
+    // Entries free after their write-backs, and the held report is taken
+    pri_mode = 1;
+    held = 0;
+    while (!sh_taken && held < ENTRIES + HOLD + 40) begin
+      held++;
+      tick();
+    end
+    sh_err_valid = 1'b0;
+    checks++;
+    if (!sh_taken) fail("held shadow report never taken");
+    send_sh(ET_RIDMAP, 77, 'h15, 1'b0, 4, held);
+    expect_count("shadow report after the queue drained", held, 0);
+    tick(20);
+    reports_before = ENTRIES;
+    expect_count("every shadow report logged", reports.size(), ENTRIES + 6);
+    for (int k = 0; k < 5; k++)
+      expect_report(reports_before + k, k == 2 || k == 4, ET_SHADOW, 'h80_0100 + 8 * k, 'h10 + k,
+                    $sformatf("shadow report %0d", k));
+    expect_report(reports_before + 5, 1'b0, ET_RIDMAP, 77, 'h15, "shadow report after drain");
+    expect_count("shadow reports never counted as dropped", drops.size(), 0);
     bub_mode = 0;
     settle();
   endtask
@@ -1045,13 +1215,23 @@ module tb_sr;
     pri_mode = 2;
     pd_mode  = 2;
     for (int i = 0; i < 4000; i++) begin
-      int kind;
+      int   kind;
+      logic sh_keep;
       kind = $urandom_range(0, 9);
+      // A shadow report that the queue did not take stays as it is
+      sh_keep = sh_err_valid && !sh_taken;
       clear_inputs();
+      sh_err_valid = sh_keep;
+      if (sh_keep && kind >= 6 && kind < 7) kind = 9;
       if (kind < 4)
         set_bv(ET_ARRAY, $urandom_range(0, 1), $urandom_range(0, 1), 0, 5, 1'b1, 3, 1'b0);
       else if (kind < 6) set_at($urandom_range(0, 2), 7, 1'b0, 'h87, 1'b0);
       else if (kind < 7) set_sh(ET_RIDMAP, $urandom_range(0, 1), 'h11, 1'b0);
+      tick();
+    end
+    while (sh_err_valid && !sh_taken) begin
+      bv_err_valid = 1'b0;
+      at_err_valid = 1'b0;
       tick();
     end
     clear_inputs();
@@ -1115,6 +1295,7 @@ module tb_sr;
   initial begin : main
     process::self().srandom(SEED);
     cycle = 0;
+    sh_taken_count = 0;
     errors = 0;
     checks = 0;
     last_gap_accept = -10;
@@ -1140,6 +1321,8 @@ module tb_sr;
     test_formats();
     test_sources();
     test_overflow();
+    test_full_count();
+    test_sh_queue();
     test_ded();
     test_upgrade();
     test_snoop();

@@ -243,6 +243,7 @@ module tb_ue;
       .sh_err_table      (),
       .sh_err_syndrome   (),
       .sh_err_addr       (),
+      .sh_err_ready      (1'b1),
       .sh_shadow_lost    (),
       .sr_sh_scrub_go    (1'b0),
       .sh_scrub_done     (),
