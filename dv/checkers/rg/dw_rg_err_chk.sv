@@ -25,41 +25,42 @@ module dw_rg_err_chk #(
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [DROP_W-1:0] DROP_MAX = '1;
 
-  // Events of a cycle: logged or not, each one counts once in its table
-  genvar t;
-  generate
-    for (t = 0; t < TABLES; t++) begin : g_table
-      int sec_now;
-      int ded_now;
-      logic [COUNT_W-1:0] sec_q;
-      logic [COUNT_W-1:0] ded_q;
+  // Events of a cycle: logged or not, each one counts once in its table.
+  // The count a table must reach is kept for each table, and the tables
+  // that miss it are gathered into one vector and asserted whole.
+  logic [TABLES-1:0] check_q;
+  longint want_sec_q[TABLES];
+  longint want_ded_q[TABLES];
+  logic [TABLES-1:0] missed;
 
-      assign sec_now = int'(drop_sec[t*2+:2]) + int'(err_valid[t] && !err_ded[t]);
-      assign ded_now = int'(drop_ded[t*2+:2]) + int'(err_valid[t] && err_ded[t]);
-      assign sec_q   = sec_count[t*COUNT_W+:COUNT_W];
-      assign ded_q   = ded_count[t*COUNT_W+:COUNT_W];
-
-      a_sec_counted :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          sec_now > 0 && !counter_write |=> sec_q == COUNT_MAX ||
-          longint'(sec_q) == longint'($past(
-          sec_q
-      )) + longint'($past(
-          sec_now
-      )))
-      else $error("table %0d single-bit errors not counted", t);
-
-      a_ded_counted :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ded_now > 0 && !counter_write |=> ded_q == COUNT_MAX ||
-          longint'(ded_q) == longint'($past(
-          ded_q
-      )) + longint'($past(
-          ded_now
-      )))
-      else $error("table %0d double-bit errors not counted", t);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q <= '0;
+    end else begin
+      for (int i = 0; i < TABLES; i++) begin
+        int sec_now;
+        int ded_now;
+        sec_now = int'(drop_sec[i*2+:2]) + int'(err_valid[i] && !err_ded[i]);
+        ded_now = int'(drop_ded[i*2+:2]) + int'(err_valid[i] && err_ded[i]);
+        check_q[i] <= !counter_write;
+        want_sec_q[i] <= longint'(sec_count[i*COUNT_W+:COUNT_W]) + longint'(sec_now);
+        want_ded_q[i] <= longint'(ded_count[i*COUNT_W+:COUNT_W]) + longint'(ded_now);
+      end
     end
-  endgenerate
+  end
+
+  always_comb begin
+    for (int i = 0; i < TABLES; i++) begin
+      missed[i] = check_q[i] && !(sec_count[i*COUNT_W+:COUNT_W] == COUNT_MAX ||
+                                  longint'(sec_count[i*COUNT_W+:COUNT_W]) == want_sec_q[i]) ||
+          check_q[i] && !(ded_count[i*COUNT_W+:COUNT_W] == COUNT_MAX ||
+                          longint'(ded_count[i*COUNT_W+:COUNT_W]) == want_ded_q[i]);
+    end
+  end
+
+  a_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) missed == '0)
+  else $error("errors of tables %b not counted", missed);
 
   // Reported and not logged: every such error is a dropped log entry
   int reported_now;

@@ -1681,7 +1681,6 @@ module tb_rg;
   endtask
 
   // Reset while a write and a read are in flight
-  // Error events of the scrubber and the counters, alone and colliding
   // Section 13.6: an error counted without a pending entry or a queue place
   // raises its table's count and the dropped count, sets LOG_OVERFLOW and
   // leaves the log as it is, even with the log empty
@@ -1747,6 +1746,7 @@ module tb_rg;
     if (!m_irq_raw[IRQ_LOG_OVERFLOW]) fail($sformatf("%s: LOG_OVERFLOW not expected", where));
   endtask
 
+  // Error events of the scrubber and the counters, alone and colliding
   task automatic test_sources();
     drain_log();
     reg_write(REG_IRQ_RAW, '1);
