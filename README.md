@@ -183,14 +183,25 @@ random tests of `make test-full` were not run.
   take 1,055 cycles and four take 1,401, over the 850-cycle limit
   (`make test TESTS=sr_rbd`). The four valid words of a row report errors
   lowest word first.
-- An error event that finds the 8-entry pending-error table full, or a
-  counter error that finds its 4-entry queue full, is neither counted nor
-  logged until a later read finds the word again. A shadow report that finds
-  the 4-entry shadow queue full is dropped for good when the shadow side has
-  already written the word back or marked it, because the queue gives the
-  shadow side no ready signal. A rule ID map single-bit error read while
-  another write-back waits is reported but not written back, so a read more
-  than 128 cycles later counts it again.
+- An array or action error that finds all 8 pending-error entries in use,
+  and a counter error that finds its 4-entry queue full, is counted at once
+  in `ERR[t]` and as a dropped entry in `LOG_STATUS` and sets
+  `IRQ_RAW.LOG_OVERFLOW`, but its log entry is lost. The array or action
+  word is logged, counted again and repaired when a later read finds an entry
+  free (unit tests `sr`, `ct`, `rg`). The shadow side now holds a report
+  until the 4-entry shadow queue takes it, so no shadow report is lost there,
+  and a lost record held this way is reported once (`sr`, `sh_port`). The
+  shadow side makes a single-bit write-back or a lost, damaged-bound or
+  damaged-bitmap mark when a report leaves its source for the shadow side's
+  report registers (one per source and one towards the queue), while
+  datasheet section 11.3 has it made only when the queue takes the report.
+  From those registers a report is never dropped. A report whose source still
+  has one waiting is dropped there with neither, and a later read finds the
+  error. The rule ID map holds two corrected entries for write-back, so an
+  error read while another write-back waits is written back (`sh_port`); a
+  third one read while both wait is not reported until a later read. The
+  small top-level tests `err_*`, `lost_record`, `lost_rid_map`,
+  `counter_inject`, `registers` and `every_lookup_upset` pass with this.
 - `make synth` has not completed on the whole block, so the block's cell
   count and timing are not known. A run with ABC's area script, on the tree
   before this release's shadow and update engine changes, took about 2.7
