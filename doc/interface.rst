@@ -786,11 +786,11 @@ Reports of the shadow side wait in a queue of 4 and are taken, oldest first,
 in a cycle in which the array and the action table have nothing new to log. A
 shadow report of a new word that finds all 8 entries in use waits at the head
 of the queue until an entry is free. While the queue is full the shadow side
-holds its next report at its source, and the source passes on no other report
-until the queue takes it, so no shadow report is lost between the shadow side
-and the table. A held single-bit error is written back, and a lost record or
-damaged row bound or free bitmap word is marked, only when its report is
-taken.
+holds the report it has passed on in its output register, and passes on no
+other report until the queue takes it, so no shadow report is lost between the
+shadow side and the table. A single-bit error is written back, and a lost
+record or damaged row bound or free bitmap word is marked, when its report is
+passed on to that register, because from there it is always taken.
 
 The write-back of a single-bit error is dropped when a write to its word
 enters the slot stream before the write-back is offered to the scheduler,
