@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/top
++incdir+dv/checkers/top
 -f rtl/dw_acl.f
 dv/top/acl_tb_pkg.sv
 dv/top/acl_model.sv
@@ -10,6 +11,8 @@ dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
+dv/checkers/top/dw_acl_top_fault_chk.sv
+dv/checkers/top/dw_acl_top_fault_bind.sv
 -f dv/checkers/common/checkers.f
 -f dv/checkers/kb/checkers.f
 -f dv/checkers/re/checkers.f
