@@ -1,0 +1,52 @@
+// ============================================================================
+// fault_double_action.sv: double-bit action fault is flagged or harmless
+// ============================================================================
+
+module fault_double_action (
+    clk
+);
+
+  `include "dw_acl_defs.vh"
+
+  input wire clk;
+
+  wire gold_valid;
+  wire [RS_DATA_W-1:0] gold_data;
+  wire fault_valid;
+  wire [RS_DATA_W-1:0] fault_data;
+  wire [ACT_W-1:0] fail_act;
+  wire must_flag;
+  wire flagged;
+
+  dw_fault_action_miter #(
+      .DOUBLE(1)
+  ) u_miter (
+      .clk        (clk),
+      .gold_valid (gold_valid),
+      .gold_data  (gold_data),
+      .fault_valid(fault_valid),
+      .fault_data (fault_data),
+      .fail_act   (fail_act),
+      .must_flag  (must_flag)
+  );
+
+  // Fail-safe result of the lookup, as the result selection rules give it
+  assign flagged = fault_data[RS_FAILSAFE] && fault_data[RS_ERROR] && !fault_data[RS_HIT] &&
+      !fault_data[RS_MISS] && (fault_data[RS_RID_LSB+:RS_RID_W] == 0) &&
+      (fault_data[RS_ACT_LSB+:ACT_W] == fail_act) &&
+      (fault_data[RS_PROF_LSB+:PROF_W] == gold_data[RS_PROF_LSB+:PROF_W]) &&
+      (fault_data[RS_LEN_LSB+:LEN_W] == gold_data[RS_LEN_LSB+:LEN_W]) &&
+      (fault_data[RS_DATA_W-1:RS_LEN_LSB+LEN_W] == 0);
+
+  // Each result is the fault-free one or flagged, and a lookup the resolver
+  // or a damaged profile marked is always flagged
+  always @(*) begin
+    assert (fault_valid == gold_valid);
+    if (gold_valid) begin
+      assert ((fault_data == gold_data) || flagged);
+      assert (!must_flag || flagged);
+      assert (gold_data[RS_FAILSAFE] == must_flag);
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+// ============================================================================
+// fault_single_code.sv: decoder lemma at every proof-build data width
+// ============================================================================
+
+// Array and valid words (8), range and staging registers (32), profile
+// actions (64), action table words (68). Profile control registers share
+// width 8 with the array.
+module fault_single_code (
+    clk
+);
+
+  input wire clk;
+
+  dw_fault_code_width #(
+      .DATA_W(8),
+      .DOUBLE(0)
+  ) u_width_8 ();
+
+  dw_fault_code_width #(
+      .DATA_W(32),
+      .DOUBLE(0)
+  ) u_width_32 ();
+
+  dw_fault_code_width #(
+      .DATA_W(64),
+      .DOUBLE(0)
+  ) u_width_64 ();
+
+  dw_fault_code_width #(
+      .DATA_W(68),
+      .DOUBLE(0)
+  ) u_width_68 ();
+
+endmodule
