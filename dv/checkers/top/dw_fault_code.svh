@@ -110,7 +110,7 @@ function automatic [FC_DATA_MAX:0] fc_decode(
 
     log2 = 0;
     for (index = 0; index < FC_POS_W; index = index + 1) if (syndrome[index]) log2 = index;
-    data_index = int'(syndrome) - 1 - log2;
+    data_index = int'(syndrome) - 2 - log2;
 
     uncorrectable = 1'b0;
     corrected = data;
