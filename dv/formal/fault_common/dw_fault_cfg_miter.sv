@@ -3,13 +3,12 @@
 // ============================================================================
 
 // Copy 0 is fault-free, copy 1 takes the fault through the register
-// injection path. Both copies leave reset in the first cycle and then take
-// the same register writes. DOUBLE selects a fault of up to two bits. The
-// event stall is held, so no error is reported or written back and the
-// fault stays in its word for the whole run. Every register of the
-// fault-free copy is taken to decode with no error. It is written only
-// through the encoder, and proving encoder and decoder agree across a
-// register takes the solver longer than the run allows.
+// injection path. Both copies leave reset in the first cycle, so every
+// register holds its reset value, and no register is written. DOUBLE
+// selects a fault of up to two bits. The event stall is held, so no error is
+// reported or written back and the fault stays in its word for the whole
+// run. With free register writes the solver must prove encoder and decoder
+// agree across a register, which it does not finish in the time allowed.
 module dw_fault_cfg_miter #(
     parameter integer DOUBLE = 0
 ) (
@@ -56,8 +55,7 @@ module dw_fault_cfg_miter #(
   // Free inputs
   // ==========================================================================
 
-  // register writes, shared by both copies
-  (* anyseq *) wire in_wr_en;
+  // register write port, shared by both copies and left idle
   (* anyseq *) wire [AXIL_ADDR_W-1:0] in_wr_addr;
   (* anyseq *) wire [AXIL_DATA_W-1:0] in_wr_data;
   (* anyseq *) wire [STRB_W-1:0] in_wr_strb;
@@ -90,7 +88,7 @@ module dw_fault_cfg_miter #(
       dw_rg_cfg u_cfg (
           .clk            (clk),
           .rst_n          (~first),
-          .cfg_wr_en      (in_wr_en),
+          .cfg_wr_en      (1'b0),
           .cfg_wr_addr    (in_wr_addr),
           .cfg_wr_data    (in_wr_data),
           .cfg_wr_strb    (in_wr_strb),
@@ -137,9 +135,8 @@ module dw_fault_cfg_miter #(
   generate
     for (word = 0; word < RANGES; word = word + 1) begin : g_range_pair
       dw_fault_dec_pair #(
-          .DATA_W    (RANGE_W),
-          .DOUBLE    (DOUBLE),
-          .GOLD_CLEAN(1)
+          .DATA_W(RANGE_W),
+          .DOUBLE(DOUBLE)
       ) u_pair (
           .enable        (1'b1),
           .gold_data_in  (g_copy[GOLD].u_cfg.g_range[word].u_word.word_data_q),
@@ -156,9 +153,8 @@ module dw_fault_cfg_miter #(
 
     for (word = 0; word < PROFILES; word = word + 1) begin : g_prof_pair
       dw_fault_dec_pair #(
-          .DATA_W    (PROF_CTRL_W),
-          .DOUBLE    (DOUBLE),
-          .GOLD_CLEAN(1)
+          .DATA_W(PROF_CTRL_W),
+          .DOUBLE(DOUBLE)
       ) u_ctrl_pair (
           .enable        (1'b1),
           .gold_data_in  (g_copy[GOLD].u_cfg.g_prof[word].u_ctrl.word_data_q),
@@ -173,9 +169,8 @@ module dw_fault_cfg_miter #(
       );
 
       dw_fault_dec_pair #(
-          .DATA_W    (ACT_W),
-          .DOUBLE    (DOUBLE),
-          .GOLD_CLEAN(1)
+          .DATA_W(ACT_W),
+          .DOUBLE(DOUBLE)
       ) u_miss_pair (
           .enable        (1'b1),
           .gold_data_in  (g_copy[GOLD].u_cfg.g_prof[word].u_miss.word_data_q),
@@ -190,9 +185,8 @@ module dw_fault_cfg_miter #(
       );
 
       dw_fault_dec_pair #(
-          .DATA_W    (ACT_W),
-          .DOUBLE    (DOUBLE),
-          .GOLD_CLEAN(1)
+          .DATA_W(ACT_W),
+          .DOUBLE(DOUBLE)
       ) u_fail_pair (
           .enable        (1'b1),
           .gold_data_in  (g_copy[GOLD].u_cfg.g_prof[word].u_fail.word_data_q),
@@ -209,9 +203,8 @@ module dw_fault_cfg_miter #(
   endgenerate
 
   dw_fault_dec_pair #(
-      .DATA_W    (ACT_W / 2),
-      .DOUBLE    (DOUBLE),
-      .GOLD_CLEAN(1)
+      .DATA_W(ACT_W / 2),
+      .DOUBLE(DOUBLE)
   ) u_stage_pair (
       .enable        (1'b1),
       .gold_data_in  (g_copy[GOLD].u_cfg.u_stage.word_data_q),

@@ -7,13 +7,11 @@
 // unchanged and raise no uncorrectable error, and two flips must raise one.
 // The code proofs assert this for every data width the block decodes, and
 // the miters assume it of every decoder pair, so the solver never has to
-// prove a parity identity across the whole pipeline. GOLD_CLEAN also
-// assumes that the fault-free word always decodes with no error.
+// prove a parity identity across the whole pipeline.
 module dw_fault_dec_pair #(
     parameter integer DATA_W = 8,
     parameter integer DOUBLE = 0,
-    parameter integer PROVE = 0,
-    parameter integer GOLD_CLEAN = 0
+    parameter integer PROVE  = 0
 ) (
     enable,
     gold_data_in,
@@ -63,7 +61,6 @@ module dw_fault_dec_pair #(
   assign two_flips  = (flip_count == 2'd2);
 
   always @(*) begin
-    if ((GOLD_CLEAN != 0) && (PROVE == 0)) assume (gold_clean);
     if (enable && gold_clean && one_flip) begin
       if (PROVE != 0) begin
         assert (fault_data_out == gold_data_out);

@@ -49,4 +49,9 @@ module fault_double_action (
     end
   end
 
+  // Reach: a lookup reads a word with two changed bits and fails
+  always @(*) begin
+    cover (gold_valid && gold_data[RS_HIT] && fault_data[RS_FAILSAFE]);
+  end
+
 endmodule

@@ -44,4 +44,9 @@ module fault_double_array (
     end
   end
 
+  // Reach: a lookup is flagged by a double fault
+  always @(*) begin
+    cover (gold_side[SD_LK] && fault_ded);
+  end
+
 endmodule

@@ -63,4 +63,9 @@ module fault_double_cfg (
 
   always @(*) assert (gold_bad == 0);
 
+  // Reach: a double fault marks a profile damaged
+  always @(*) begin
+    cover (fault_bad != 0);
+  end
+
 endmodule

@@ -38,4 +38,10 @@ module fault_single_action (
     end
   end
 
+  // Reach: a lookup reads a word the fault has changed
+  always @(*) begin
+    cover (u_miter.g_copy[0].u_at.at_lk_s2 && u_miter.g_copy[0].u_at.at_hit_s2 &&
+           (u_miter.g_copy[1].u_at.at_word_s2 != u_miter.g_copy[0].u_at.at_word_s2));
+  end
+
 endmodule

@@ -45,4 +45,30 @@ module fault_single_array (
     end
   end
 
+  // Reach: lookups read a changed data bit and a changed check bit
+  wire [ROWS*STAGES-1:0] data_changed;
+  wire [ROWS*STAGES-1:0] check_changed;
+
+  genvar row;
+  genvar stage;
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+        assign data_changed[row*STAGES+stage] =
+            u_miter.g_copy[0].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_lk_s1 &&
+            (u_miter.g_copy[0].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_read_s1 !=
+             u_miter.g_copy[1].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_read_s1);
+        assign check_changed[row*STAGES+stage] =
+            u_miter.g_copy[0].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_lk_s1 &&
+            (u_miter.g_copy[0].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_check_rd_s1 !=
+             u_miter.g_copy[1].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_check_rd_s1);
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    cover (|data_changed);
+    cover (|check_changed);
+  end
+
 endmodule

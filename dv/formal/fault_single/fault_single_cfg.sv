@@ -49,4 +49,10 @@ module fault_single_cfg (
     assert (gold_bad == 0);
   end
 
+  // Reach: a fail-safe register holds a changed bit
+  always @(*) begin
+    cover (u_miter.g_copy[0].u_cfg.g_prof[0].u_fail.word_data_q !=
+           u_miter.g_copy[1].u_cfg.g_prof[0].u_fail.word_data_q);
+  end
+
 endmodule

@@ -1,0 +1,37 @@
+# ============================================================================
+# fault_double_array_reach.sby: reach of double-bit faults in the array and valid matrix
+# ============================================================================
+
+[options]
+mode cover
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DDW_ACL_CFG_PROOF dw_ram_1r1w.v dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_bv.v dw_bv_row.v dw_bv_stage.v dw_bv_valid.v dw_pr.v dw_pr_tree.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_array_miter.sv fault_double_array.sv --top fault_double_array
+prep -flatten -top fault_double_array
+# The faulty copy's decoders give way to the decoder lemma
+cutpoint w:u_miter.g_copy?1?.u_bv.*.u_dec.data_out w:u_miter.g_copy?1?.u_bv.*.u_dec.double_error
+
+[files]
+fault_double_array.sv
+../fault_common/dw_fault_array_miter.sv
+../fault_common/dw_ram_1r1w.v
+../fault_common/dw_fault_count.sv
+../fault_common/dw_fault_dec_pair.sv
+../../../rtl/common/dw_secded_enc.v
+../../../rtl/common/dw_secded_dec.v
+../../../rtl/common/dw_secded_col.v
+../../../rtl/bv/dw_bv.v
+../../../rtl/bv/dw_bv_row.v
+../../../rtl/bv/dw_bv_stage.v
+../../../rtl/bv/dw_bv_valid.v
+../../../rtl/bv/dw_bv_ops.vh
+../../../rtl/pr/dw_pr.v
+../../../rtl/pr/dw_pr_tree.v
+../../../rtl/include/dw_acl_defs.vh
+../../../rtl/include/dw_acl_cfg_proof.vh
+../../../rtl/include/dw_acl_cfg_small.vh
+../../../rtl/include/dw_acl_cfg_full.vh
