@@ -614,7 +614,186 @@ maintenance bubbles, scrub passes, rebuilds (one, two at once, a second
 rebuild of one row), array, valid and action injections and the log
 overflow.
 
-7. Open points
+7. Formal proofs
+================
+
+The proofs run in SymbiYosys at the proof size (``DW_ACL_CFG_PROOF``: 2 rows
+of 8 slots, 2-bit strides, a 12-bit key). Each proof directory in
+``dv/formal`` holds its harnesses and ``.sby`` files. A proof passes only when
+SymbiYosys reports PASS, and a bounded proof covers only its stated depth.
+
+7.1 Single-bit and double-bit faults
+------------------------------------
+
+Two properties of the datasheet (section 7.2 and section 11.2) are proved
+here. A single-bit fault in any word read by lookups never changes a result
+(``dv/formal/fault_single``). A double-bit fault in one word never gives an
+unflagged result, so every result is either the fault-free one or carries
+FAIL, ERR, a zero rule ID and the profile's fail-safe action
+(``dv/formal/fault_double``).
+
+Each harness is a miter. Two copies of a part of the lookup path take the
+same inputs, and the second copy also takes one fault event at a free cycle.
+The assertions compare the two copies at every cycle. The lookup path is
+proved in three parts, joined at ports through which every value a lookup
+reads must pass, and a fourth proof covers the SECDED decoder on its own.
+
+=============  ==========================  =================================
+Proof          Copies                      Assertion
+=============  ==========================  =================================
+``_code``      ``dw_secded_dec``, data     One flip leaves the data and
+               widths 8, 32, 64 and 68     raises no uncorrectable error,
+                                           two flips raise one
+``_array``     ``dw_bv`` and ``dw_pr``     Each lookup leaves the resolver
+                                           with the fault-free hit, position
+                                           and flag (single), or flagged
+                                           (double)
+``_action``    ``dw_at``                   Each result is the fault-free one
+                                           (single), or the fault-free one
+                                           or flagged (double). A lookup
+                                           flagged by the resolver or a
+                                           damaged profile always fails
+``_cfg``       ``dw_rg_cfg``               Every profile and range value
+                                           read by lookups, and every damage
+                                           mark, is the fault-free one
+                                           (single). A profile whose values
+                                           differ is marked damaged in the
+                                           same cycle (double)
+=============  ==========================  =================================
+
+The fault reaches each table as listed below. No fault port or switch is
+added to the RTL.
+
+=================  ===========================================================
+Word               Fault
+=================  ===========================================================
+Array data bits    A proof model of ``dw_ram_1r1w`` (``dv/formal/fault_common``)
+                   replaces the RAM wrapper and flips free stored bits at any
+                   clock edge
+Array check bits   An injection token of the block (``TK_INJ``) in a slot with
+                   no lookup, followed by a slot with no lookup and no token
+                   (datasheet section 11.4). Its two bit positions are free
+                   over the whole code word
+Valid words        An injection token in a slot with no lookup, any bits
+Action words       The RAM model, data and check bits at any clock edge
+Configuration      The register injection path of ``dw_rg_cfg`` at any cycle,
+                   any register and bits (double: every register but the
+                   staging register, which no lookup reads)
+=================  ===========================================================
+
+A single fault is one flipped bit. A double fault is two bits of one word in
+one cycle, and the RAM model also allows one. At most one event is made in a
+run, from step 0 on in the ``_array`` proofs and from step 1 on in the
+others. The injection path reaches the array check
+bits only in the slots named above, so an upset of those bits while a lookup
+or a token sits in either slot is not covered.
+
+The harnesses constrain the following and leave everything else free.
+
+* Both copies start with the same free array, valid matrix and action table,
+  after initialization and with no slot in flight.
+* The fault-free copy's decoders find no error in any word a lookup reads.
+  Its tables never change, so this is the same as a table of valid words. A
+  separate encoder check would make the solver prove two XOR trees equal,
+  which it does not finish in the time allowed.
+* The slot stream carries lookups with free keys, profiles, lengths, row
+  masks and pair modes, and no update, scrub, write-back, flag or repair
+  token. The action table takes free profile actions and damage marks.
+* The configuration copies leave reset in the first cycle and take no
+  register write, so every register holds its reset value. The event stall
+  is held, so no error is reported or written back.
+* In the ``_array``, ``_action`` and ``_cfg`` proofs, the faulty copy's
+  decoder outputs are cut free (Yosys ``cutpoint``) and bound by the decoder
+  lemma of ``dw_fault_dec_pair`` as an assumption. The ``_code`` proof shows
+  that lemma for the real decoder at every width used, so each system proof
+  needs no parity reasoning.
+
+The parts join as follows. A single fault in the array gives both copies the
+same resolver output, and the action table then gives the same result. For a
+double fault the resolver output is either the fault-free one or carries the
+flag, and the ``_action`` proof shows that a flagged lookup fails whatever its
+hit and position. The action table reads the configuration only through the
+profile actions and damage marks, which the ``_cfg`` proof covers.
+
+Every system proof is bounded, and no unbounded proof was tried. In the
+``_array`` proofs a lookup that enters the array at step *k* leaves the
+resolver at step *k* + 11, so depth 14 checks the lookups entering at steps 0
+to 2. The fault may come from step 0 on and changes a table at the next clock
+edge. The lookup of step 0 therefore meets the fault before or after each of
+its reads (valid matrix at step 1, stage *s* at step *s* + 2), and the
+lookups of steps 1 and 2 meet faults made before they enter, among them an
+array injection at step 0 with its free slot at step 1. In the ``_action``
+proofs the result follows the resolver output by 3 cycles, so depth 6 checks
+lookups at the resolver output in steps 0 to 2 against a fault from step 1
+on. In the ``_cfg`` proofs reset takes step 0 and no register is written, so
+the registers stay constant until the fault. An injection at step 1 changes
+the stored word at the next edge and the value and damage mark one cycle
+later, so depth 4 sees both, and a later fault only shifts the same sequence.
+The tables change only by the fault, so a longer run adds a case only if one
+lookup could change the result of another, which these depths check for up
+to three lookups in flight and not beyond. The ``_code`` proofs are
+combinational and complete at depth 1.
+
+The runs are listed below. They were made on a shared machine under heavy
+load (a load average of about 40 on 8 cores), so the times are long.
+
+==========================  ===============  =====  ======  ===========
+Run                         Engine           Depth  Result  Wall time
+==========================  ===============  =====  ======  ===========
+fault_single_code           smtbmc bitwuzla  1      PASS    3 min 16 s
+fault_single_array          smtbmc bitwuzla  14     PASS    11 min 29 s
+fault_single_action         smtbmc yices     6      PASS    7 min 30 s
+fault_single_cfg            smtbmc yices     4      PASS    6 min 35 s
+fault_double_code           smtbmc bitwuzla  1      PASS    3 min 20 s
+fault_double_array          smtbmc yices     14     PASS    34 min 43 s
+fault_double_action         smtbmc yices     6      PASS    16 min 32 s
+fault_double_cfg            smtbmc bitwuzla  4      PASS    12 min 56 s
+fault_single_array_reach    smtbmc yices     8      PASS    4 min 21 s
+fault_single_action_reach   smtbmc yices     6      PASS    9 min 24 s
+fault_single_cfg_reach      smtbmc yices     6      PASS    3 min 32 s
+fault_double_array_reach    smtbmc yices     12     PASS    3 min 30 s
+fault_double_action_reach   smtbmc yices     6      PASS    4 min 14 s
+fault_double_cfg_reach      smtbmc yices     6      PASS    5 min 10 s
+==========================  ===============  =====  ======  ===========
+
+The ``_reach`` runs are cover runs of the same harnesses. They show a lookup
+reading a changed data bit and a changed check bit, a flagged lookup, and a
+changed or damaged register, so the assumptions leave the faults reachable.
+The runs over the aim of 10 minutes were not repeated on an idle machine.
+
+The following are not covered by these proofs. The pair bindings read by
+lookups sit in the slot scheduler, which the harnesses leave out. The row
+repair flags of the action table carry no code. The rebuild is not in the
+harnesses, so the double-fault proofs show the flag for every lookup that
+reads the word, for as long as the word stays damaged. SEC write-backs and
+configuration write-backs are not made. The configuration proofs cover
+registers at their reset values only, with no register write, so a fault
+that meets a write of its register is not covered. The hold of a
+configuration damage mark after a rewrite (section 11.5) is not proved, nor
+is the path from the range checkers through the key builder. The result
+buffer has no check bits (section 11.2).
+
+7.2 Fault checker in simulation
+-------------------------------
+
+The same two properties are written as concurrent SVA in
+``dv/checkers/top/dw_acl_top_fault_chk.sv``, bound into ``dw_acl_top`` by
+``dv/top/sim.f``, so every small and proof top-level test runs them. The
+checker decodes every word a lookup reads in the array, the valid matrix and
+the action table with a reference SECDED code written from the datasheet
+(``dv/checkers/top/dw_fault_code.svh``). It checks that each such read is
+decoded as the reference decodes it, that a lookup which read an
+uncorrectable word is answered with FAIL, ERR, a zero rule ID and its
+profile's fail-safe action, and that a lookup with no uncorrectable read, no
+row under repair and no damaged register is never answered with FAIL.
+
+In a scratch build of the array, resolver and action table with this checker
+bound, single-bit and double-bit injections passed it, a decoder with its
+correction removed failed the read check, and an action table that ignores
+the resolver's flag failed the double-bit check. The top-level tests have
+not yet been run with the checker bound.
+
+8. Open points
 ==============
 
 The model's choices where the datasheet is open are listed in

@@ -4,7 +4,7 @@
 
 [options]
 mode cover
-depth 8
+depth 12
 
 [engines]
 smtbmc yices

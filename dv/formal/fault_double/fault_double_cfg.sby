@@ -4,10 +4,10 @@
 
 [options]
 mode bmc
-depth 6
+depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_double_cfg.sv --top fault_double_cfg

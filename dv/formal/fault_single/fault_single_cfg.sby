@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 6
+depth 4
 
 [engines]
 smtbmc yices
