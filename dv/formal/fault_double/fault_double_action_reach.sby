@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_double_action_reach.sby: reach of double-bit faults in the action table
+# fault_double_action_reach.sby: cover run of the double-bit action proof
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_double_array_reach.sby: reach of double-bit faults in the array and valid matrix
+# fault_double_array_reach.sby: cover run of the double-bit array proof
 # ============================================================================
 
 [options]

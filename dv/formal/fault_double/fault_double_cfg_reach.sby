@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_double_cfg_reach.sby: reach of double-bit faults in the configuration registers
+# fault_double_cfg_reach.sby: cover run of the double-bit configuration proof
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_single_action_reach.sby: reach of single-bit faults in the action table
+# fault_single_action_reach.sby: cover run of the single-bit action proof
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_single_array_reach.sby: reach of single-bit faults in the array and valid matrix
+# fault_single_array_reach.sby: cover run of the single-bit array proof
 # ============================================================================
 
 [options]

@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_single_cfg_reach.sby: reach of single-bit faults in the configuration registers
+# fault_single_cfg_reach.sby: cover run of the single-bit configuration proof
 # ============================================================================
 
 [options]
