@@ -787,10 +787,11 @@ uncorrectable word is answered with FAIL, ERR, a zero rule ID and its
 profile's fail-safe action, and that a lookup with no uncorrectable read, no
 row under repair and no damaged register is never answered with FAIL.
 
-In a scratch build of the array, resolver and action table with this checker
-bound, single-bit and double-bit injections passed it, a decoder with its
-correction removed failed the read check, and an action table that ignores
-the resolver's flag failed the double-bit check. The top-level tests have
+In scratch builds of the array, resolver and action table at the proof and
+small sizes with this checker bound, array injections of one and two bits
+passed it, a decoder with its correction removed failed the read check, and
+an action table that ignores the resolver's flag failed the double-bit
+check. The top-level tests have
 not yet been run with the checker bound.
 
 8. Open points
