@@ -7,7 +7,7 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: check lint test test-full elab format format-check clean mutants
+.PHONY: check lint test test-full elab format format-check clean mutants formal
 
 # Lint runs beside the tests, because its full-size builds take one core each
 # for about 25 minutes. The macro-mapped build goes last, so that its 14 GB
@@ -54,6 +54,26 @@ clean:
 
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)
+
+# Every SymbiYosys job under dv/formal, each task in build/formal. A task
+# that does not end in PASS (a failure, an error, an undecided proof or a
+# timeout) fails the target.
+FORMAL_JOBS    = $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_TIMEOUT ?= 1200
+
+formal:
+	@mkdir -p build/formal; status=0; \
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  start=$$(date +%s); \
+	  ( cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f $$name.sby \
+	      --prefix $(CURDIR)/build/formal/$$name ) > build/formal/$$name.log 2>&1; \
+	  result=$$?; \
+	  echo "$$name: $$([ $$result -eq 0 ] && echo PASS || echo FAIL) ($$(( $$(date +%s) - start )) s)"; \
+	  [ $$result -eq 0 ] || { grep -h "summary\|DONE" build/formal/$$name.log | tail -5; status=1; }; \
+	done; \
+	[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs found"; status=1; }; \
+	exit $$status
 
 .PHONY: synth synth-row
 
