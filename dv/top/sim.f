@@ -9,6 +9,7 @@ dv/checkers/top/acl_chk_pkg.sv
 dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
+dv/checkers/top/dw_acl_top_update_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
 -f dv/checkers/common/checkers.f
 -f dv/checkers/kb/checkers.f
