@@ -49,6 +49,7 @@ module fv_update_bound (
       .cmd_mask       (cmd_mask),
       .cmd_action     ({60'd0, cmd_action}),
       .preload_done   (),
+      .program_done   (),
       .lk_accept      (),
       .res_valid      (),
       .res_data       (),

@@ -7,7 +7,8 @@ module fv_update_env #(
     parameter integer CMD_GAP   = 16,
     parameter integer LK_ALWAYS = 0,
     parameter integer KEY_W     = 12,
-    parameter integer PRELOAD   = 0
+    parameter integer QUIET     = 0,
+    parameter integer PROGRAM   = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -26,6 +27,7 @@ module fv_update_env #(
 
     // lookups and results
     output wire         preload_done,
+    output wire         program_done,
     output wire         lk_accept,
     output wire         res_valid,
     output wire [127:0] res_data,
@@ -519,66 +521,53 @@ module fv_update_env #(
   endgenerate
 
   // ==========================================================================
-  // Command source
+  // Program
   // ==========================================================================
 
-  // ==========================================================================
-  // Preload
-  // ==========================================================================
+  // Fixed commands sent after the bind. The first QUIET are inserts sent
+  // back to back with no lookups, to build a table of six rules with those
+  // of priority 3 and 1 in neighbouring positions. The rest run under
+  // lookups: an insert between those two, which moves one rule, a full
+  // modify to the lowest priority, an action-only modify and a delete.
+  localparam integer PROGRAM_W = 4;
 
-  // Fixed inserts sent back to back after the bind, with no lookups, so the
-  // free commands start from a table of six rules. The priorities leave two
-  // rules in neighbouring positions, so an insert between them moves one.
-  localparam integer PRELOAD_W = 3;
+  reg [PROGRAM_W-1:0] prog_count_q;
+  reg [1:0] prog_kind;
+  reg prog_actonly;
+  reg [2:0] prog_rid;
+  reg [15:0] prog_prio;
+  reg [KEY_W-1:0] prog_value;
+  reg [KEY_W-1:0] prog_mask;
+  reg [3:0] prog_action;
 
-  reg [PRELOAD_W-1:0] pre_count_q;
-  reg [15:0] pre_prio;
-  reg [KEY_W-1:0] pre_value;
-  reg [KEY_W-1:0] pre_mask;
-
-  assign preload_done = src_bound_q && (pre_count_q == PRELOAD[PRELOAD_W-1:0]) &&
-      (src_state_q == SRC_IDLE || !src_pre_q);
-
+  // Column-aligned command table
+  // verilog_format: off
   always @(*) begin
-    case (pre_count_q)
-      3'd0: begin
-        pre_prio  = 16'd7;
-        pre_value = 12'h001;
-        pre_mask  = 12'h00f;
-      end
-      3'd1: begin
-        pre_prio  = 16'd5;
-        pre_value = 12'h002;
-        pre_mask  = 12'h00f;
-      end
-      3'd2: begin
-        pre_prio  = 16'd3;
-        pre_value = 12'h000;
-        pre_mask  = 12'h001;
-      end
-      3'd3: begin
-        pre_prio  = 16'd1;
-        pre_value = 12'h000;
-        pre_mask  = 12'h000;
-      end
-      3'd4: begin
-        pre_prio  = 16'd6;
-        pre_value = 12'h003;
-        pre_mask  = 12'h00f;
-      end
-      default: begin
-        pre_prio  = 16'd4;
-        pre_value = 12'h010;
-        pre_mask  = 12'h0f0;
-      end
+    case (prog_count_q)
+      4'd0:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd0, 16'd7, 12'h001, 12'h00f, 4'd1};
+      4'd1:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd1, 16'd5, 12'h002, 12'h00f, 4'd2};
+      4'd2:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd2, 16'd3, 12'h000, 12'h001, 4'd3};
+      4'd3:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd3, 16'd1, 12'h000, 12'h000, 4'd4};
+      4'd4:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd4, 16'd6, 12'h003, 12'h00f, 4'd5};
+      4'd5:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd5, 16'd4, 12'h010, 12'h0f0, 4'd6};
+      4'd6:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd6, 16'd2, 12'h004, 12'h00c, 4'd7};
+      4'd7:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_MODIFY, 1'b0, 3'd1, 16'd0, 12'h002, 12'h00e, 4'd8};
+      4'd8:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_MODIFY, 1'b1, 3'd0, 16'd7, 12'h001, 12'h00f, 4'd9};
+      default: {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_DELETE, 1'b0, 3'd2, 16'd3, 12'h000, 12'h001, 4'd3};
     endcase
   end
+  // verilog_format: on
+
+  // lookups start when the quiet inserts are done
+  assign preload_done = src_bound_q && (prog_count_q >= QUIET[PROGRAM_W-1:0]) &&
+      !(src_pre_q && (src_state_q != SRC_IDLE));
 
   // ==========================================================================
   // Command source
   // ==========================================================================
 
-  wire src_preload;
+  wire src_program;
+  wire src_quiet;
   wire src_start;
   wire src_fire;
   wire src_last;
@@ -588,9 +577,11 @@ module fv_update_env #(
   reg legal;
   reg prio_free;
 
-  assign src_preload = src_bound_q && (pre_count_q != PRELOAD[PRELOAD_W-1:0]);
+  assign src_program = src_bound_q && (prog_count_q != PROGRAM[PROGRAM_W-1:0]);
+  assign src_quiet = src_bound_q && (prog_count_q < QUIET[PROGRAM_W-1:0]);
   assign src_start = (src_state_q == SRC_IDLE) &&
-      (src_preload || ((src_gap_q >= CMD_GAP) && cmd_go));
+      (!src_bound_q || (((src_gap_q >= CMD_GAP) || src_quiet) && (src_program || cmd_go)));
+  assign program_done = src_bound_q && !src_program && (src_state_q == SRC_IDLE);
   assign src_beats = (!src_bind_q && (hold_kind_q == KIND_INSERT ||
                       (hold_kind_q == KIND_MODIFY && !hold_actonly_q))) ? 2'd3 : 2'd1;
   assign s_cmd_tvalid = (src_state_q == SRC_SEND);
@@ -635,20 +626,20 @@ module fv_update_env #(
   end
 
   always @(*) begin
-    if (src_start && src_bound_q && !src_preload) assume (legal);
+    if (src_start && src_bound_q && !src_program) assume (legal);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       src_state_q <= SRC_IDLE;
       src_bound_q <= 1'b0;
-      src_bind_q  <= 1'b0;
-      src_beat_q  <= 2'd0;
-      src_gap_q   <= {GAP_W{1'b0}};
-      src_tag_q   <= 16'd0;
-      cmd_live_q  <= 1'b0;
-      src_pre_q   <= 1'b0;
-      pre_count_q <= {PRELOAD_W{1'b0}};
+      src_bind_q <= 1'b0;
+      src_beat_q <= 2'd0;
+      src_gap_q <= {GAP_W{1'b0}};
+      src_tag_q <= 16'd0;
+      cmd_live_q <= 1'b0;
+      src_pre_q <= 1'b0;
+      prog_count_q <= {PROGRAM_W{1'b0}};
     end else begin
       case (src_state_q)
         SRC_IDLE: begin
@@ -658,8 +649,8 @@ module fv_update_env #(
             src_bind_q  <= !src_bound_q;
             src_bound_q <= 1'b1;
             src_beat_q  <= 2'd0;
-            src_pre_q   <= src_preload;
-            if (src_preload) pre_count_q <= pre_count_q + 1'b1;
+            src_pre_q   <= src_quiet;
+            if (src_program) prog_count_q <= prog_count_q + 1'b1;
           end
         end
         SRC_SEND: begin
@@ -669,8 +660,8 @@ module fv_update_env #(
           end
         end
         default: begin
-          // No lookup is taken before the preload ends, so the first free
-          // command may follow it at once
+          // No lookup is taken before the quiet inserts end, so the next
+          // command may follow them at once
           if (cpl_fire) begin
             src_state_q <= SRC_IDLE;
             src_gap_q   <= (src_bind_q || src_pre_q) ? {GAP_W{1'b1}} : {GAP_W{1'b0}};
@@ -685,14 +676,14 @@ module fv_update_env #(
   end
 
   always @(posedge clk) begin
-    if (src_start && src_preload) begin
-      hold_kind_q    <= KIND_INSERT;
-      hold_actonly_q <= 1'b0;
-      hold_rid_q     <= pre_count_q;
-      hold_prio_q    <= pre_prio;
-      hold_value_q   <= pre_value;
-      hold_mask_q    <= pre_mask;
-      hold_action_q  <= {{(64 - PRELOAD_W) {1'b0}}, pre_count_q} + 64'd1;
+    if (src_start && src_program) begin
+      hold_kind_q    <= prog_kind;
+      hold_actonly_q <= prog_actonly;
+      hold_rid_q     <= prog_rid;
+      hold_prio_q    <= prog_prio;
+      hold_value_q   <= prog_value;
+      hold_mask_q    <= prog_mask;
+      hold_action_q  <= {60'd0, prog_action};
     end else if (src_start) begin
       hold_kind_q    <= cmd_kind;
       hold_actonly_q <= cmd_actonly;
