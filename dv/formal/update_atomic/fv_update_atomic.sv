@@ -4,7 +4,6 @@
 
 module fv_update_atomic (
     input wire        clk,
-    input wire        lk_offer,
     input wire [11:0] lk_key,
     input wire        lk_watch
 );
@@ -52,14 +51,14 @@ module fv_update_atomic (
   fv_update_env #(
       .RID_LIMIT(RIDS),
       .CMD_GAP  (EARLY + 1),
-      .LK_ALWAYS(0),
+      .LK_ALWAYS(1),
       .KEY_W    (KEY_W),
       .QUIET    (6),
       .PROGRAM  (10)
   ) u_env (
       .clk            (clk),
       .rst_n          (rst_done),
-      .lk_offer       (lk_offer),
+      .lk_offer       (1'b1),
       .lk_key         (watch_start ? lk_key : {KEY_W{1'b0}}),
       .cmd_go         (1'b0),
       .cmd_kind       (2'd0),
@@ -159,7 +158,8 @@ module fv_update_atomic (
   wire [ANSWER_W-1:0] answer_now;
   wire [ANSWER_W-1:0] answer_next;
 
-  // One lookup is watched in a trace, and the others carry key 0. Lookups
+  // Lookups are offered in every cycle once the quiet inserts are done. One
+  // of them is watched in a trace, and the others carry key 0. Lookups
   // change no table, so their keys cannot change the watched result.
   assign watch_start = lk_accept && lk_watch && !watch_used_q;
   assign rule_first = cmd_first && cmd_rule;
