@@ -1491,4 +1491,11 @@ and 90% fill
 Rebuild of a double-bit error                850 cycles
 Scrub of every word                          1 ms
 Initialization                               16,384 cycles
+Update in the proof build                    392 cycles
 ===========================================  =====================
+
+The update limit of the proof build (section 15) follows from the insert time
+of section 10.3, 50 + 19 *m* cycles, with its longest chain of *m* = 15 moves
+(one free position among the 16 of its pair) and the wait for three
+restoration moves of section 10.4 at 19 cycles each. A move of the proof
+build sends 6 tokens instead of 18, so the limit is an upper bound.

@@ -624,3 +624,109 @@ shadow word layout, the reporting of shadow errors, recovery from a rule ID
 map error, the old slot of a lost rule, key type changes of a damaged bound
 profile, when a single-bit configuration error is counted, the damage mark
 hold time, and the unreachable pair binding copy.
+
+8. Formal proofs
+================
+
+The proofs run under ``make formal``, which runs every SymbiYosys job in
+``dv/formal`` and fails unless each task ends in PASS. They use the proof
+build, in which one pair of two rows holds the 16 positions of a profile.
+
+8.1 Update harness
+------------------
+
+Both update proofs drive the real update engine, rule shadow, slot scheduler,
+array with its valid matrix, priority resolver and action table
+(``dv/formal/update_env``). The key builder and range encoder are replaced by
+a four-cycle delay line, so a lookup reaches the scheduler at the time it
+would through them, and the key is fed directly. The scrubber is absent, so
+no repair, scrub or injection token is sent, and every profile is IPv4 with
+zero miss and fail-safe actions.
+
+The command source binds pair 0 to profile 0 and then sends commands of that
+profile, one at a time, each offered after the previous completion. Every
+command is legal, so every completion must answer OK. The source is used in
+two ways, listed below.
+
+=============  ================================================================
+Source         Commands
+=============  ================================================================
+Program        Six INSERTs sent back to back with no lookups, which leave the
+               rules of priority 3 and 1 in neighbouring positions, and then,
+               under lookups, an INSERT of priority 2 between them (one move),
+               a full MODIFY of the priority-5 rule to priority 0 (five moves),
+               an action-only MODIFY and a DELETE. Keys, masks and actions are
+               fixed, and the commands under lookups are spaced 16 cycles
+               after each completion
+Free           Any of INSERT, DELETE, full MODIFY and action-only MODIFY at
+               any time after the previous completion, with rule IDs 0 to 7
+               (unused for INSERT, in use otherwise), priorities 0 to 7 never
+               equal to that of another rule in use, free 12-bit values and
+               masks, and actions free in bits 3:0 and zero above
+=============  ================================================================
+
+Lookups are offered in every cycle, in the program from the end of the quiet
+inserts. The completion stream is always ready.
+
+8.2 Results
+-----------
+
+The proofs are listed below.
+
+=============  ==========================  ========  =====  ==================
+Job            Property                    Engine    Depth  Run time
+=============  ==========================  ========  =====  ==================
+update_atomic  A lookup during an update   abc bmc3  612    558 s (308 s in
+               returns the old or the new                   the solver)
+               table's answer (program)
+update_bound   An update token waits at    abc pdr   none   261 s (45 s in
+               most 4 slots under lookups                   the solver)
+               in every cycle (free)
+=============  ==========================  ========  =====  ==================
+
+The run times were taken on a shared eight-core machine under a load of
+about 40, where most of the time went to reading and mapping the design. A
+copy of the RTL with column writes sent one slot too far fails
+``update_atomic`` at cycle 365, and one with update tokens held off every
+lookup slot fails ``update_bound`` within 40 cycles.
+
+``update_atomic`` watches one lookup, whose cycle and 12-bit key are free,
+and keeps the answers of the table before and after the command that the
+update visibility rules (datasheet 11.1) let it see. The other lookups carry
+key 0, which loses nothing because lookups change no table. The watched
+result must equal one of the two answers, with HIT, rule ID and action, or
+MISS. A lookup accepted while a command is in flight
+may see that command, and so may one accepted 15 cycles or less before the
+command's first beat. Because commands are spaced 16 cycles, no lookup sits
+in the window of two commands. No two rules in use share a priority, so the
+answer of a table is its highest matching priority. The
+proof also asserts one result per lookup and an OK status for every
+command.
+
+The bounded depth covers the whole program. The last command (the DELETE)
+completes at cycle 588, and a result leaves 20 cycles after its lookup, so a
+depth of 612 cycles checks every lookup accepted up to and after that
+completion. The proof also asserts that the program has ended by cycle 600,
+so a stalled program cannot pass it. The proof covers this command sequence only. Other sequences,
+longer chains, restoration after a command, wide pairs and ties are left to
+the top-level tests and the checker below.
+
+``update_bound`` proves, with no bound on depth, the part of the update limit
+that lookup load touches. Lookups are offered in every cycle, and every
+update token except a read-verified column write is taken within 4 slots
+(datasheet 11.3). The engine's own time from first beat to completion does
+not depend on lookups beyond these waits. It is checked against the update
+limit only in simulation, by the checker below, because no bounded depth that
+closes reaches the 392 cycles of the proof build's limit.
+
+8.3 Checkers in simulation
+--------------------------
+
+``dw_acl_top_update_chk`` is bound into ``dw_acl_top`` in every top-level
+build. It holds the valid bit and rule ID of every position as the slot
+stream sets them and asserts that no column write (including a
+read-verified one) reaches a valid slot and that an action write to a valid
+slot keeps its rule ID, so a lookup sees each slot either empty or holding a
+whole rule. It also asserts that a command whose first beat is taken while
+no other command is outstanding completes within the update limit (850
+cycles, 392 in the proof build), unless a rebuild opens meanwhile.

@@ -92,6 +92,7 @@ runs it with one job per core, at most eight. The targets are:
 | `make test-full` | Top-level tests at full size (about 6 GB and 40 CPU-minutes to build) |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size (not yet part of `make check`) |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
 
