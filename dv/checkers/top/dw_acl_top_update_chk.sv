@@ -76,15 +76,13 @@ module dw_acl_top_update_chk #(
     if (kind == KIND_VALID) begin
       for (int row = 0; row < ROWS; row++) begin
         if (slot_tok[TV_CLR_EN] && ((clr_row == ROW_W'(row)) ||
-                                    (slot_tok[TV_CLR_WIDE] && (clr_row[ROW_W-1:1] ==
-                                                               ROW_W'(row) >> 1)))) begin
+                                    (slot_tok[TV_CLR_WIDE] && ((clr_row >> 1) == ROW_W'(row >> 1))))) begin
           valid_next[row*SLOTS+int'(clr_slot)] = 1'b0;
         end
       end
       for (int row = 0; row < ROWS; row++) begin
         if (slot_tok[TV_SET_EN] && ((set_row == ROW_W'(row)) ||
-                                    (slot_tok[TV_SET_WIDE] && (set_row[ROW_W-1:1] ==
-                                                               ROW_W'(row) >> 1)))) begin
+                                    (slot_tok[TV_SET_WIDE] && ((set_row >> 1) == ROW_W'(row >> 1))))) begin
           valid_next[row*SLOTS+int'(set_slot)] = 1'b1;
         end
       end
@@ -110,8 +108,11 @@ module dw_acl_top_update_chk #(
       valid_q <= '0;
     end else begin
       valid_q <= valid_next;
-      if (kind == KIND_ACT) rid_q[act_pos] <= act_rid;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kind == KIND_ACT) rid_q[act_pos] <= act_rid;
   end
 
   // A lookup sees each slot either invalid or holding a complete rule, so
