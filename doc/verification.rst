@@ -673,22 +673,23 @@ inserts. The completion stream is always ready.
 
 The proofs are listed below.
 
-=============  ==========================  ========  =====  ==================
+=============  ==========================  ========  =====  ==============
 Job            Property                    Engine    Depth  Run time
-=============  ==========================  ========  =====  ==================
-update_atomic  A lookup during an update   abc bmc3  612    558 s (308 s in
-               returns the old or the new                   the solver)
+=============  ==========================  ========  =====  ==============
+update_atomic  A lookup during an update   abc bmc3  612    283 s
+               returns the old or the new
                table's answer (program)
-update_bound   An update token waits at    abc pdr   none   261 s (45 s in
-               most 4 slots under lookups                   the solver)
+update_bound   An update token waits at    abc pdr   none   70 s
+               most 4 slots under lookups
                in every cycle (free)
-=============  ==========================  ========  =====  ==================
+=============  ==========================  ========  =====  ==============
 
-The run times were taken on a shared eight-core machine under a load of
-about 40, where most of the time went to reading and mapping the design. A
+The run times are those of one ``make formal`` run on a shared eight-core
+machine under a load of about 15. Under a load of about 40 the same jobs took
+558 and 261 seconds, most of it spent reading and mapping the design. A
 copy of the RTL with column writes sent one slot too far fails
-``update_atomic`` at cycle 365, and one with update tokens held off every
-lookup slot fails ``update_bound`` within 40 cycles.
+``update_atomic`` at cycle 365, and one in which update tokens take only
+slots with no lookup fails a 40-cycle bounded run of ``update_bound``.
 
 ``update_atomic`` watches one lookup, whose cycle and 12-bit key are free,
 and keeps the answers of the table before and after the command that the
