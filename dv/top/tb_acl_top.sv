@@ -157,112 +157,130 @@ module tb_acl_top;
   end
 
   // ==========================================================================
-  // Calls for the random tests
+  // Test suite
   // ==========================================================================
 
-  function automatic void env_fail(string msg);
-    env.fail(msg);
-  endfunction
+  // The tests are methods of a class declared here, so they still see the
+  // module's clock, interfaces and handles. Verilator inlines a module task
+  // at every call, which turned the test dispatch into one coroutine of about
+  // 100,000 lines and made the build slow. Class methods are never inlined,
+  // so each test helper is compiled once.
+  class acl_top_tests;
 
-  task automatic env_idle(int cycles);
-    env.idle(cycles);
-  endtask
+    // ========================================================================
+    // Calls for the random tests
+    // ========================================================================
 
-  function automatic void env_set_lk_rate(int percent);
-    env.set_lk_rate(percent);
-  endfunction
+    function automatic void env_fail(string msg);
+      env.fail(msg);
+    endfunction
 
-  function automatic void env_set_line_rate();
-    env.set_line_rate();
-  endfunction
+    task automatic env_idle(int cycles);
+      env.idle(cycles);
+    endtask
 
-  function automatic void env_set_rs_ready(int percent);
-    env.set_rs_ready(percent);
-  endfunction
+    function automatic void env_set_lk_rate(int percent);
+      env.set_lk_rate(percent);
+    endfunction
 
-  function automatic void env_set_cpl_ready(int percent);
-    env.set_cpl_ready(percent);
-  endfunction
+    function automatic void env_set_line_rate();
+      env.set_line_rate();
+    endfunction
 
-  function automatic void env_lk_send(lk_beat_t d, lk_user_t u);
-    void'(env.lk.send(d, u));
-  endfunction
+    function automatic void env_set_rs_ready(int percent);
+      env.set_rs_ready(percent);
+    endfunction
 
-  function automatic void env_cmd_start(cmd_beats_t beats, output acl_cmd_item item);
-    item = env.cmd_start(beats);
-  endfunction
+    function automatic void env_set_cpl_ready(int percent);
+      env.set_cpl_ready(percent);
+    endfunction
 
-  task automatic env_cmd_send(cmd_beats_t beats);
-    acl_cmd_item item = env.cmd_start(beats);
-    env.cmd_sent(item);
-  endtask
+    function automatic void env_lk_send(lk_beat_t d, lk_user_t u);
+      void'(env.lk.send(d, u));
+    endfunction
 
-  task automatic env_cmd_done(acl_cmd_item item, int limit = 20000);
-    env.cmd_done(item, limit);
-  endtask
+    function automatic void env_cmd_start(cmd_beats_t beats, output acl_cmd_item item);
+      item = env.cmd_start(beats);
+    endfunction
 
-  task automatic env_reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
-                               output bit [1:0] resp);
-    env.reg_write(addr, data, strb, resp);
-  endtask
+    task automatic env_cmd_send(cmd_beats_t beats);
+      acl_cmd_item item = env.cmd_start(beats);
+      env.cmd_sent(item);
+    endtask
 
-  task automatic env_reg_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    env.reg_read(addr, data, resp);
-  endtask
+    task automatic env_cmd_done(acl_cmd_item item, int limit = 20000);
+      env.cmd_done(item, limit);
+    endtask
 
-  task automatic env_drain(int limit = 400000);
-    env.drain(limit);
-  endtask
+    task automatic env_reg_write(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                                 output bit [1:0] resp);
+      env.reg_write(addr, data, strb, resp);
+    endtask
 
-  function automatic void expect_eq(string what, longint seen, longint expected);
-    env.expect_eq(what, seen, expected);
-  endfunction
+    task automatic env_reg_read(bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp);
+      env.reg_read(addr, data, resp);
+    endtask
 
-  function automatic void measure(string name, real value, string unit, real limit, bit pass);
-    directed.measure(name, value, unit, limit, pass);
-  endfunction
+    task automatic env_drain(int limit = 400000);
+      env.drain(limit);
+    endtask
 
-  function automatic void measure_count(string name, longint value, string unit, longint limit,
-                                        bit pass);
-    directed.measure_count(name, value, unit, limit, pass);
-  endfunction
+    function automatic void expect_eq(string what, longint seen, longint expected);
+      env.expect_eq(what, seen, expected);
+    endfunction
 
-  task automatic start_block();
-    directed.start_block();
-  endtask
+    function automatic void measure(string name, real value, string unit, real limit, bit pass);
+      directed.measure(name, value, unit, limit, pass);
+    endfunction
 
-  task automatic reg_wr(bit [15:0] addr, bit [31:0] data, bit [1:0] expect_resp = RESP_OKAY,
-                        bit [3:0] strb = 4'hF);
-    directed.reg_wr(addr, data, expect_resp, strb);
-  endtask
+    function automatic void measure_count(string name, longint value, string unit, longint limit,
+                                          bit pass);
+      directed.measure_count(name, value, unit, limit, pass);
+    endfunction
 
-  task automatic reg_rd(bit [15:0] addr, output bit [31:0] data);
-    directed.reg_rd(addr, data);
-  endtask
+    task automatic start_block();
+      directed.start_block();
+    endtask
 
-  task automatic set_action(int prof, bit [15:0] lo_offset, bit [63:0] act);
-    directed.set_action(prof, lo_offset, act);
-  endtask
+    task automatic reg_wr(bit [15:0] addr, bit [31:0] data, bit [1:0] expect_resp = RESP_OKAY,
+                          bit [3:0] strb = 4'hF);
+      directed.reg_wr(addr, data, expect_resp, strb);
+    endtask
 
-  // ==========================================================================
-  // Tests
-  // ==========================================================================
+    task automatic reg_rd(bit [15:0] addr, output bit [31:0] data);
+      directed.reg_rd(addr, data);
+    endtask
 
-  `include "tests_random.sv"
-  `include "tests_review.sv"
-  `include "tests_errors.sv"
-  `include "tests_update.sv"
-  `include "tests_counters.sv"
+    task automatic set_action(int prof, bit [15:0] lo_offset, bit [63:0] act);
+      directed.set_action(prof, lo_offset, act);
+    endtask
+
+    // ========================================================================
+    // Tests
+    // ========================================================================
+
+    `include "tests_random.sv"
+    `include "tests_review.sv"
+    `include "tests_errors.sv"
+    `include "tests_update.sv"
+    `include "tests_counters.sv"
+
+    task automatic run_test(string name);
+      bit known;
+      directed.run(name, known);
+      if (!known) random_test(name, known);
+      if (!known) review_test(name, known);
+      if (!known) error_test(name, known);
+      if (!known) update_test(name, known);
+      if (!known) counter_test(name, known);
+      if (!known) env.fail($sformatf("unknown test %s", name));
+    endtask
+
+  endclass
 
   task automatic run_test(string name);
-    bit known;
-    directed.run(name, known);
-    if (!known) random_test(name, known);
-    if (!known) review_test(name, known);
-    if (!known) error_test(name, known);
-    if (!known) update_test(name, known);
-    if (!known) counter_test(name, known);
-    if (!known) env.fail($sformatf("unknown test %s", name));
+    acl_top_tests tests = new();
+    tests.run_test(name);
   endtask
 
 endmodule
