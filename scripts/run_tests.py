@@ -14,6 +14,9 @@ dv/top/sim.f.
 Tests start longest first by the run times in dv/tests/test_times.txt, a
 copy of the file that every run writes to its build folder.
 
+Every build is compiled with line, branch and cover-property coverage, and
+every test writes coverage.dat in its own folder for make coverage.
+
 Tests named in dv/tests/known_issues.txt (`<name> <reason>`) still run. A
 failure there is reported as KNOWN-FAIL and a pass as UNEXPECTED-PASS, and
 neither fails the run.
@@ -67,6 +70,12 @@ VERILATOR_TOP = ["verilator", "--cc", "--exe", "--main"] + VERILATOR[2:]
 LONG_FUNCTION_LINES = 1000
 LONG_FUNCTION_OPT = "-O0"
 
+# Line and branch coverage of the RTL and the cover properties of the
+# checkers. The control file turns line coverage off for the testbench and
+# must come before the sources.
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage/coverage.vlt"]
+COVERAGE_FILE = "coverage.dat"
+
 # Unit tests run for seconds, so their C++ is compiled without optimization,
 # which halves the build time
 UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
@@ -100,8 +109,9 @@ class Build:
         os.makedirs(self.directory, exist_ok=True)
         if self.top == TOP_BENCH:
             return self._compile_top(timeout)
-        command = VERILATOR + ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir",
-                               self.directory, "-o", "sim"] + self.arguments
+        command = (VERILATOR + COVERAGE_OPTIONS +
+                   ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir", self.directory,
+                    "-o", "sim"] + self.arguments)
         with open(self.log, "w") as log:
             return self._step(command, log, timeout) or self._check_binary()
 
@@ -111,8 +121,9 @@ class Build:
         # them. Those files are compiled without optimization, the rest as
         # usual, each file on its own so that the jobs share the work.
         deadline = time.time() + timeout
-        command = (VERILATOR_TOP + ["--top-module", self.top, "-Mdir", self.directory,
-                                    "-o", "sim"] + self.arguments)
+        command = (VERILATOR_TOP + COVERAGE_OPTIONS +
+                   ["--top-module", self.top, "-Mdir", self.directory, "-o", "sim"] +
+                   self.arguments)
         with open(self.log, "w") as log:
             error = self._step(command, log, timeout)
             if error:
@@ -316,11 +327,15 @@ def run_test(test, build_timeout, run_timeout):
         directory = os.path.join(BUILD_ROOT, test.build.config, test.name)
         os.makedirs(directory, exist_ok=True)
         test.log = os.path.join(directory, "run.log")
+        coverage = os.path.join(directory, COVERAGE_FILE)
+        if os.path.exists(coverage):
+            os.remove(coverage)
         arguments = list(test.plusargs)
         if not any(argument.startswith("+verilator+seed+") for argument in arguments):
             seed = zlib.crc32(test.name.encode()) % 1000000 + 1
             arguments.insert(0, f"+verilator+seed+{seed}")
         arguments.insert(0, "+verilator+rand+reset+2")
+        arguments.append("+verilator+coverage+file+" + COVERAGE_FILE)
         if test.build.top == TOP_BENCH:
             arguments.append("+cases=" + os.path.abspath(CASES_DIR))
         command = [os.path.abspath(test.build.binary)] + arguments
