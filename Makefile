@@ -7,7 +7,7 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: check lint test test-full elab format format-check clean mutants
+.PHONY: check lint test test-full elab format format-check clean mutants coverage
 
 # Lint runs beside the tests, because its full-size builds take one core each
 # for about 25 minutes. The macro-mapped build goes last, so that its 14 GB
@@ -38,6 +38,11 @@ test-full:
 
 elab:
 	scripts/elab.sh
+
+# Merges the coverage data of the last make test, which runs first when
+# there is none
+coverage:
+	python3 scripts/coverage.py -j $(JOBS)
 
 format:
 	verible-verilog-format --inplace $(SOURCES)
