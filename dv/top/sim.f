@@ -10,6 +10,10 @@ dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
+dv/checkers/top/dw_acl_top_cover.sv
+dv/checkers/rg/dw_rg_cover.sv
+dv/checkers/rg/dw_rg_err_cover.sv
+dv/checkers/top/dw_acl_top_cover_bind.sv
 -f dv/checkers/common/checkers.f
 -f dv/checkers/kb/checkers.f
 -f dv/checkers/re/checkers.f
