@@ -574,11 +574,136 @@ injects the staging register at its own offset (0x0600). For case R4,
 moves must pass a lost record needs injection into the rule shadow, which the
 current build does not have.
 
-6. Cover points
-===============
+6. Coverage
+===========
 
-The cover points below are counted from the printed output of the tests.
-They are not collected as covergroups yet.
+6.1 Line and branch coverage
+----------------------------
+
+Every build of ``make test`` is compiled with Verilator's line and cover
+property coverage (``--coverage-line``, ``--coverage-user``), and every test
+writes ``coverage.dat`` in its own build folder. Line coverage of the
+testbench and checkers is turned off by ``dv/coverage/coverage.vlt``. ``make
+coverage`` merges the files of the last ``make test`` with
+``verilator_coverage`` into ``build/coverage/merged.dat``, with an lcov file
+and annotated sources beside it, and runs ``make test`` first when no data
+exists. It prints the figures below for each unit folder of ``rtl/`` and
+fails when a unit is under its target, a cover point was never hit, or the
+data is missing.
+
+==========  =========================================================  ======
+Figure      Counted as                                                 Target
+==========  =========================================================  ======
+Lines       Source lines of the unit's statements, hit when any           90%
+            instance in any build ran them
+Branches    Arms of every if, case and conditional operator, merged       90%
+            the same way
+==========  =========================================================  ======
+
+Verilator gives line points only to procedural statements, so a continuous
+assignment has no line of its own, and a conditional operator in it counts
+as a branch. Lines of the shared ``rtl/include`` folder belong to no unit and
+are not reported. A test that fails ends with ``$fatal``, which writes no
+coverage data, so only passing tests count.
+
+Code that cannot be reached in the builds that ``make test`` runs is listed
+in ``dv/coverage/exclusions.txt`` by file, line range and reason. Code that
+is reachable but not reached is never excluded, and a unit under its target
+is listed among the known issues of the README.
+
+6.2 Cover properties
+--------------------
+
+The cover points of the requirements and the datasheet are cover properties
+in bound checkers and are counted from the coverage data. Each must be hit at
+least once by the top-level tests. They are listed below.
+
+====================================================  ===========================================
+Cover point                                           Checker and condition
+====================================================  ===========================================
+All-wildcard rule of lowest priority hit              ``dw_acl_top_cover``: a result hits a rule
+                                                      whose mask is all zero and no live rule of
+                                                      its profile has a lower priority
+Delete of a rule hit by a lookup in flight            ``dw_acl_top_cover``: a result hits a rule
+                                                      between the header and the completion of
+                                                      its DELETE
+INSERT into a full table                              ``dw_acl_top_cover``: TABLE_FULL completion
+INSERT into a pair of the wrong width                 ``dw_acl_top_cover``: WRONG_WIDTH completion
+Same rule hit on consecutive cycles                   ``dw_acl_top_cover``: two results in adjacent
+                                                      cycles hit one rule ID
+Range checker rewritten under traffic                 ``dw_acl_top_cover``: a ``RANGE[i]`` write
+                                                      address taken with lookups in flight
+Double-bit error in the shadow during repair          ``dw_rg_cover``: shadow DED reported while a
+                                                      rebuild is open
+Every opcode and every completion status              ``dw_acl_top_cover``: one point each at the
+                                                      header handshake
+SEC and DED in every table                            ``dw_rg_err_cover``: one point per table and
+                                                      kind at the error counters
+Every interrupt source                                ``dw_rg_err_cover`` (SEC, DED, LOG_OVERFLOW),
+                                                      ``dw_rg_cover`` (SHADOW_LOST, CMD_REFUSED,
+                                                      COUNTER_ERROR)
+Every register read, every writable register written  ``dw_acl_top_cover``: covergroup bins, one
+                                                      per register and array index
+Reset in mid-traffic                                  ``dw_acl_top_cover``: reset asserted with a
+                                                      lookup or command outstanding
+AXI4-Lite access in the first cycle after reset       ``dw_acl_top_cover``: AR or AW valid in the
+                                                      first cycle out of reset
+====================================================  ===========================================
+
+The register map is covered by covergroup bins because it holds 169
+registers. Verilator's ``get_coverage()`` returns 0, so every count is taken
+from the coverage data. The checkers sit in ``dv/checkers/top`` and
+``dv/checkers/rg`` and are compiled only into the top-level testbench, so no
+unit test can hit them. The cover properties of the other checkers are also
+required to be hit.
+
+6.3 Results
+-----------
+
+The figures below come from ``make coverage`` on the data of the tests
+listed under them, all built with coverage. A full ``make test`` with
+coverage did not fit in the time available on the shared machine.
+
+The figures of each unit are listed below. The ``top`` unit holds only
+instances and wiring, so it has no coverage point.
+
+=======  ========  =========  ========  =========
+Unit     Lines     Hit/total  Branches  Hit/total
+=======  ========  =========  ========  =========
+at         100.0%      76/76    100.0%      40/40
+bv         100.0%    175/175    100.0%    151/151
+common     100.0%      36/36    100.0%      78/78
+ct         100.0%      68/68    100.0%      71/71
+kb         100.0%      44/44    100.0%      22/22
+pr         100.0%        9/9    100.0%        8/8
+re         100.0%        4/4    100.0%      10/10
+rg         100.0%    161/161     95.2%    197/207
+ro         100.0%        5/5    100.0%        8/8
+sh          97.7%    419/429     95.0%    320/337
+sr         100.0%    418/418     99.0%    293/296
+ss         100.0%      34/34    100.0%      51/51
+top           n/a        0/0       n/a        0/0
+ue          98.8%    757/766     97.5%    538/552
+=======  ========  =========  ========  =========
+
+The data came from 37 of the 39 unit test builds and 70 of the 79 small
+and proof top-level tests. The unit test ``rg`` does not build at this
+commit, because its header check still names the MOVE_NEEDED status that the
+datasheet dropped, and ``sh_port`` was still running. The top-level tests
+``update_rate_small``, ``update_rate_wide``, ``rand_small_fill_1``,
+``rand_small_fill_2``, ``update_stress_1``, ``update_stress_3``,
+``restore_meet`` and ``equal_prio_restore`` had not finished when the data
+was taken, and ``equal_priority_fill`` fails as listed, so it writes no data.
+
+Of the 385 cover points and bins, 384 were hit. The cover point of the
+LOG_OVERFLOW interrupt (``c_irq_log_overflow``) was never hit, because none of
+these tests overflowed the error log, so ``make coverage`` fails.
+
+6.4 Further cover points
+------------------------
+
+The cover points below are counted from the printed output of the tests
+and are not yet collected as cover properties.
 
 =================================================  =============================
 Cover point                                        Where

@@ -91,6 +91,7 @@ runs it with one job per core, at most eight. The targets are:
 | `make test`      | Unit tests and the small and proof top-level tests                   |
 | `make test-full` | Top-level tests at full size (about 6 GB and 40 CPU-minutes to build) |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
+| `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
@@ -114,6 +115,32 @@ which run one after the other for memory (756 and 864 seconds), and by the
 proof-size top-level testbench, which took about 25 minutes to build.
 `dv/tests/test_times.txt` holds the run times of that run, so later runs start
 the longest tests first.
+
+Nearly all of that build time went to the testbench, not to the design, and
+`rid_range` itself runs in under a second. The tests were tasks of the
+testbench module, and Verilator inlines a module task at every call, so the
+test dispatch became one coroutine of about 100,000 source lines. The tests
+are now methods of a class declared in the testbench module, and each is
+compiled once. On the development machine, shared with other jobs at a load
+of 25 to 50, the proof-size build of the new testbench without coverage took
+336 CPU-seconds (13 minutes with two compiler jobs), while the verilation
+alone of the old testbench was stopped after more than 10.9 CPU-minutes
+(about 30 minutes) without finishing. The profile of `update_rate_small` (1,445
+samples over its first 90 seconds) puts 51% of the time in the design, 16% in
+the bound checkers and interfaces and 8% in the model, scoreboard and
+bus-functional models, so that test is bound by simulating the design.
+`.ci/run` has not been timed since these changes.
+
+Every test build now carries line and cover-property coverage, so that `make
+coverage` only merges the data of `make test`. On the same loaded machine
+the small top-level testbench verilated in 627 seconds with coverage and 647
+without, with 56.1 MB of C++ against 50.1 MB, and its build with two compiler
+jobs took 28 minutes. The proof-size top-level build took 475 CPU-seconds
+with coverage and the new cover checkers, against 366 without them (30% more).
+The unit test `kb` ran for 3.2 CPU-seconds with coverage against 2.5 without,
+but `pr`, whose encoder trees are built of conditional operators that each
+count as a branch, ran for 30.3 against 7.1 (4.3 times). The run time of a
+top-level test with and without coverage has not been compared.
 
 ## Measured results
 
@@ -199,9 +226,13 @@ random tests of `make test-full` were not run.
   3.0 hours, still in that mapping, to make room for the full-size tests. The flow times one row on its own and the
   block with an extracted timing model of the row in place of the 16 rows,
   because timing the whole netlist at two corners needs about 30 GB.
-- `make pnr`, coverage and formal proofs of the block's properties have not
-  been built or run. The only SymbiYosys runs are the mutant equivalence
-  proofs.
+- `make pnr` and formal proofs of the block's properties have not been
+  built or run. The only SymbiYosys runs are the mutant equivalence proofs.
+- `make coverage` fails, because no test that was run with it overflowed the
+  error log, so the cover point of the LOG_OVERFLOW interrupt was never hit. Every unit is over 90%
+  of its lines and branches on the tests it was run with, which were not the
+  whole of `make test` (verification plan, section 6.3). `make coverage` is
+  not yet part of `make check`.
 - `rtl/sr/dw_sr_rbd.v` holds about 620 lines of logic, over the 600-line
   guide. `rtl/ue/dw_ue_exec.v` holds about 340 lines of logic but 1,254 lines
   in all, most of them ports and connections, because its sequencer was not
