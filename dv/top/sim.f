@@ -14,6 +14,10 @@ dv/checkers/top/dw_acl_top_update_chk.sv
 dv/checkers/top/dw_acl_top_bind.sv
 dv/checkers/top/dw_acl_top_fault_chk.sv
 dv/checkers/top/dw_acl_top_fault_bind.sv
+dv/checkers/top/dw_acl_top_cover.sv
+dv/checkers/rg/dw_rg_cover.sv
+dv/checkers/rg/dw_rg_err_cover.sv
+dv/checkers/top/dw_acl_top_cover_bind.sv
 -f dv/checkers/common/checkers.f
 -f dv/checkers/kb/checkers.f
 -f dv/checkers/re/checkers.f
