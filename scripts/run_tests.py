@@ -14,8 +14,10 @@ dv/top/sim.f.
 Tests start longest first by the run times in dv/tests/test_times.txt, a
 copy of the file that every run writes to its build folder.
 
-Every build is compiled with line, branch and cover-property coverage, and
-every test writes coverage.dat in its own folder for make coverage.
+Every build but the full-size ones is compiled with line, branch and
+cover-property coverage, and every test writes coverage.dat in its own folder
+for make coverage. Full-size builds leave coverage out, because their tests
+are bound by simulating the array.
 
 Tests named in dv/tests/known_issues.txt (`<name> <reason>`) still run. A
 failure there is reported as KNOWN-FAIL and a pass as UNEXPECTED-PASS, and
@@ -105,11 +107,14 @@ class Build:
                 self.done = True
         return self.error
 
+    def coverage(self):
+        return [] if self.config == "full" else COVERAGE_OPTIONS
+
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
         if self.top == TOP_BENCH:
             return self._compile_top(timeout)
-        command = (VERILATOR + COVERAGE_OPTIONS +
+        command = (VERILATOR + self.coverage() +
                    ["-j", str(BUILD_JOBS), "--top-module", self.top, "-Mdir", self.directory,
                     "-o", "sim"] + self.arguments)
         with open(self.log, "w") as log:
@@ -121,7 +126,7 @@ class Build:
         # them. Those files are compiled without optimization, the rest as
         # usual, each file on its own so that the jobs share the work.
         deadline = time.time() + timeout
-        command = (VERILATOR_TOP + COVERAGE_OPTIONS +
+        command = (VERILATOR_TOP + self.coverage() +
                    ["--top-module", self.top, "-Mdir", self.directory, "-o", "sim"] +
                    self.arguments)
         with open(self.log, "w") as log:
