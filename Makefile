@@ -60,25 +60,31 @@ clean:
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)
 
-# Every SymbiYosys job under dv/formal, each task in build/formal. A task
-# that does not end in PASS (a failure, an error, an undecided proof or a
-# timeout) fails the target.
+# Every SymbiYosys job under dv/formal, each task in build/formal, JOBS at a
+# time. A task that does not end in PASS (a failure, an error, an undecided
+# proof or a timeout) fails the target.
 FORMAL_JOBS    = $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_TIMEOUT ?= 1200
+FORMAL_NAMES   = $(basename $(notdir $(FORMAL_JOBS)))
+FORMAL_TIMEOUT ?= 1800
 
 formal:
-	@mkdir -p build/formal; status=0; \
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  start=$$(date +%s); \
-	  ( cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f $$name.sby \
-	      --prefix $(CURDIR)/build/formal/$$name ) > build/formal/$$name.log 2>&1; \
-	  result=$$?; \
-	  echo "$$name: $$([ $$result -eq 0 ] && echo PASS || echo FAIL) ($$(( $$(date +%s) - start )) s)"; \
-	  [ $$result -eq 0 ] || { grep -h "summary\|DONE" build/formal/$$name.log | tail -5; status=1; }; \
+	@mkdir -p build/formal; rm -f build/formal/*.result; \
+	[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs found"; exit 1; }; \
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_NAMES)); \
+	status=0; \
+	for name in $(FORMAL_NAMES); do \
+	  grep -qx PASS build/formal/$$name.result 2> /dev/null || status=1; \
 	done; \
-	[ -n "$(FORMAL_JOBS)" ] || { echo "no formal jobs found"; status=1; }; \
 	exit $$status
+
+formal-%:
+	@job=$(filter %/$*.sby,$(FORMAL_JOBS)); start=$$(date +%s); \
+	( cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f $*.sby \
+	    --prefix $(CURDIR)/build/formal/$* ) > build/formal/$*.log 2>&1; \
+	result=$$?; \
+	echo $$([ $$result -eq 0 ] && echo PASS || echo FAIL) > build/formal/$*.result; \
+	echo "$*: $$(cat build/formal/$*.result) ($$(( $$(date +%s) - start )) s)"; \
+	[ $$result -eq 0 ] || { grep -h "summary\|DONE" build/formal/$*.log | tail -5; exit 1; }
 
 .PHONY: synth synth-row
 
