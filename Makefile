@@ -9,19 +9,24 @@ SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o 
 
 .PHONY: check lint test test-full elab format format-check clean mutants formal coverage
 
-# Lint runs beside the tests, because its full-size builds take one core each
-# for about 25 minutes. The macro-mapped build goes last, so that its 14 GB
-# fall after the test builds have finished.
+# Lint and the proofs run beside the tests, because lint's full-size builds
+# take one core each for about 25 minutes and the longest proofs as long. The
+# macro-mapped lint build goes last, so that its 14 GB fall after the test
+# builds have finished. Coverage merges the data that the tests leave.
 check:
 	@mkdir -p build; \
 	LINT_BUILDS="small proof full macro" $(MAKE) --no-print-directory lint JOBS=2 \
 	  > build/check_lint.log 2>&1 & lint_pid=$$!; \
+	$(MAKE) --no-print-directory formal JOBS=2 > build/check_formal.log 2>&1 & formal_pid=$$!; \
 	$(MAKE) --no-print-directory -k test JOBS=$(JOBS); test_status=$$?; \
-	wait $$lint_pid; lint_status=$$?; \
-	cat build/check_lint.log; \
+	$(MAKE) --no-print-directory coverage; coverage_status=$$?; \
 	$(MAKE) --no-print-directory -k elab mutants JOBS=$(JOBS); rest_status=$$?; \
-	echo "check: lint $$lint_status, test $$test_status, elab and mutants $$rest_status"; \
-	[ $$lint_status -eq 0 ] && [ $$test_status -eq 0 ] && [ $$rest_status -eq 0 ]
+	wait $$lint_pid; lint_status=$$?; \
+	wait $$formal_pid; formal_status=$$?; \
+	cat build/check_lint.log build/check_formal.log; \
+	echo "check: lint $$lint_status, test $$test_status, coverage $$coverage_status, elab and mutants $$rest_status, formal $$formal_status"; \
+	[ $$lint_status -eq 0 ] && [ $$test_status -eq 0 ] && [ $$coverage_status -eq 0 ] && \
+	  [ $$rest_status -eq 0 ] && [ $$formal_status -eq 0 ]
 
 lint:
 	LINT_JOBS=$(JOBS) scripts/lint.sh
