@@ -739,8 +739,8 @@ maintenance bubbles, scrub passes, rebuilds (one, two at once, a second
 rebuild of one row), array, valid and action injections and the log
 overflow.
 
-7. Formal proofs
-================
+7. Fault proofs
+===============
 
 The proofs run in SymbiYosys at the proof size (``DW_ACL_CFG_PROOF``: 2 rows
 of 8 slots, 2-bit strides, a 12-bit key). Each proof directory in
@@ -919,18 +919,7 @@ an action table that ignores the resolver's flag failed the double-bit
 check. The top-level tests have
 not yet been run with the checker bound.
 
-8. Open points
-==============
-
-The model's choices where the datasheet is open are listed in
-``dv/tests/FAILURES.md`` under *Specification questions*. They concern which
-feature bit governs injection into the rule shadow and the rule ID map, the
-shadow word layout, the reporting of shadow errors, recovery from a rule ID
-map error, the old slot of a lost rule, key type changes of a damaged bound
-profile, when a single-bit configuration error is counted, the damage mark
-hold time, and the unreachable pair binding copy.
-
-8. Formal proofs
+8. Update proofs
 ================
 
 The proofs run under ``make formal``, which runs every SymbiYosys job in
@@ -1036,3 +1025,14 @@ slot keeps its rule ID, so a lookup sees each slot either empty or holding a
 whole rule. It also asserts that a command whose first beat is taken while
 no other command is outstanding completes within the update limit (850
 cycles, 392 in the proof build), unless a rebuild opens meanwhile.
+
+9. Open points
+==============
+
+The model's choices where the datasheet is open are listed in
+``dv/tests/FAILURES.md`` under *Specification questions*. They concern which
+feature bit governs injection into the rule shadow and the rule ID map, the
+shadow word layout, the reporting of shadow errors, recovery from a rule ID
+map error, the old slot of a lost rule, key type changes of a damaged bound
+profile, when a single-bit configuration error is counted, the damage mark
+hold time, and the unreachable pair binding copy.
