@@ -226,7 +226,7 @@ cfg_inject_profile    The same for a profile's control register, miss action
                       and fail-safe action, where only that profile fails safe
 equal_priority_fill   Fills a profile with rules of one priority, then runs
                       DELETE and INSERT pairs at that priority near 90% fill,
-                      and measures MOVE_NEEDED refusals and the longest update
+                      and measures the refusals and the longest update
 update_rate_small     INSERT, DELETE and full MODIFY with uniformly random
                       priorities and rule IDs, spaced uniformly from 0 to 850
                       cycles (1 M updates per second), 1,500 of them on a
@@ -434,7 +434,52 @@ full_scrub_pass        Back-to-back scrub passes (``SCRUB_IVL`` of 1) with
                        time that the ``SCRUB_PASSES`` reads allow for one pass
                        is checked against 425,000 cycles. It also runs at full
                        size (``full_scrub_pass_full``, make test-full)
+pending_table_fill     Eight double-bit errors in array words of rows 0 and 1,
+                       held in the pending table by a lost record in each row.
+                       One single-bit array error of row 2 then must be
+                       counted once at once, counted once as dropped and set
+                       LOG_OVERFLOW, with no log entry and no further count
+                       while it is the word refused last. Three more words
+                       (array, action single- and double-bit) are refused:
+                       nothing is logged while the table is full and every
+                       count is a dropped entry. After DELETE of the lost
+                       rules each refused word is logged and counted once
+                       more, within the range the reads allow, the double-bit
+                       action word is flagged and rebuilt, and a second flip
+                       in each single-bit word counts as single-bit again
+shadow_queue_fill      Three lost records, two rule ID map and two index
+                       single-bit errors read by READs while a rebuild of
+                       row 3 shares the shadow port, then single-bit errors
+                       in 14 records of row 2 (more than the pending table
+                       and the queue of 4 hold) read in one burst by the
+                       rebuild of row 2 under READs. Every error is counted
+                       and logged exactly once, nothing is dropped, each lost
+                       record is logged once and sets SHADOW_LOST, and no
+                       record error is found again
+late_ded_placement     36 INSERTs, each with a double-bit error in the
+                       priority entry of a neighbouring rule, the row bound
+                       or the free bitmap word of its row, injected 0 to 33
+                       cycles after the first beat. Rule order and every
+                       lookup are checked by the model, reported positions
+                       follow rule order at the end, each error is counted
+                       and logged once, and every completion comes within the
+                       update limit plus one rebuild time (1,700 cycles)
+ridmap_sec_writeback   Twelve rounds of a single-bit error in a rule ID map
+                       entry read by a READ 0 to 44 cycles into the rebuild
+                       of a row whose shadow record also holds a single-bit
+                       error. The map error is counted once, READs more than
+                       128 cycles later find nothing, and a second flip in the
+                       entry is a single-bit error again
 =====================  =========================================================
+
+An error that finds all 8 pending-table entries in use is counted at once and
+as a dropped log entry, and a word refused before another one can be counted
+again by a later read (datasheet 11.3). The error tests therefore check each
+count against a range: at least once per refusal that must happen, at most
+once per read that could find the table full (each lookup of the profile reads
+a word once, and a scrub read needs a slot of its own). Every check also holds
+the sum of all ERR counts less the log entries to the new dropped entries, and
+LOG_OVERFLOW to be set exactly when entries were dropped.
 
 The rebuild tests use word 0 of stages 30 and 38 of a narrow profile with no
 optional fields, whose key bits are always zero there, so that every lookup of
@@ -461,8 +506,9 @@ Table                One bit                   Two bits                  Updates
 ===================  ========================  ========================  ==========
 Array                err_inject_array,         err_inject_array,         Other pair,
                      every_lookup_upset,       every_lookup_upset,       same row in
-                     err_random_stress         rebuild_mid_insert,       the review
-                                               ded_move_chain,           cases
+                     pending_table_fill,       pending_table_fill,       the review
+                     err_random_stress         rebuild_mid_insert,       cases
+                                               ded_move_chain,
                                                ded_restoration,
                                                rebuild_updates,
                                                ded_two_rows,
@@ -471,21 +517,30 @@ Array                err_inject_array,         err_inject_array,         Other p
 Valid matrix         err_inject_valid,         err_inject_valid,         Other pair
                      err_random_stress         err_random_stress
 Action table         err_inject_action,        err_inject_action,        Other pair
+                     pending_table_fill,       pending_table_fill
                      err_random_stress         err_random_stress
-Rule shadow, key     err_inject_shadow_key,    err_inject_shadow_key     Other pair
+Rule shadow, key     err_inject_shadow_key,    err_inject_shadow_key,    Other pair
+                     shadow_queue_fill,        shadow_queue_fill
                      err_random_stress
 Rule shadow, meta    err_inject_shadow,        err_inject_shadow,        Other pair,
-                     err_random_stress         lost_record_rewrite,      same rule
-                                               shadow_ded_rebuild,       after loss
-                                               second_rebuild_flag
+                     shadow_queue_fill,        lost_record_rewrite,      same rule
+                     ridmap_sec_writeback,     shadow_ded_rebuild,       after loss
+                     err_random_stress         second_rebuild_flag,
+                                               shadow_queue_fill,
+                                               pending_table_fill
 Rule ID map          err_inject_ridmap,        err_inject_ridmap,        Other pair
-                     err_random_stress         err_random_stress
+                     shadow_queue_fill,        err_random_stress
+                     ridmap_sec_writeback,
+                     err_random_stress
 Priority index       err_inject_prio,          err_inject_prio,          Other pair,
-                     err_random_stress         err_random_stress         neighbours
+                     shadow_queue_fill,        late_ded_placement,       neighbours,
+                     err_random_stress         err_random_stress         same profile
 Row bounds           err_inject_bounds,        err_inject_bounds,        Other pair,
-                     err_random_stress         err_random_stress         neighbours
+                     err_random_stress         late_ded_placement,       neighbours,
+                                               err_random_stress         same profile
 Free bitmaps         err_inject_bitmap,        err_inject_bitmap,        Other pair,
-                     err_random_stress         err_random_stress         neighbours
+                     err_random_stress         late_ded_placement,       neighbours,
+                                               err_random_stress         same profile
 Lookup binding copy  None                      lost_binding_repair       None
 Engine binding copy  ue_bind (unit)            ue_bind (unit)            None
 Configuration        cfg_inject_range,         cfg_inject_range,         None

@@ -1216,24 +1216,16 @@ class acl_directed;
     refused_count += 4;
     check_unchanged(r1, r2, "after binds on pairs with rules");
 
-    // Equal priorities close their gap before the table is full. A build
-    // with moves places the next insert and modify, one without refuses them.
+    // Equal priorities close their gap before the table is full. Moves place
+    // the next insert and modify; the datasheet has no refusal for a
+    // placement that needs moves (MOVE_NEEDED is gone), so it must succeed.
     for (int i = 0; i < equal_count; i++) insert_rule(v4_rule(40 + i, 1, 10, 32'h0C00_0000 + i, 0));
     over = v4_rule(39, 1, 10, 32'h0C00_0039, 0);
-    if (BUILD_FEATURES[FEAT_MOVES]) begin
-      insert_rule(over);
-      modify(1, 1, 1'b0, 10, r1.act, r1.value, r1.mask);
-      void'(look(v4_hdr(32'h0C00_0039, 0), 1, 39, "rule placed by moves"));
-      check_unchanged(r1, r2, "after an insert and a modify placed by moves");
-      delete_rule(39);
-    end else begin
-      refuse(cmd_pack(cmd_rule(OP_INSERT, 39, 1, 1'b0, 10, over.act, over.value, over.mask)),
-             ST_MOVE_NEEDED);
-      refuse(cmd_pack(cmd_rule(OP_MODIFY, 1, 1, 1'b0, 10, r1.act, r1.value, r1.mask)),
-             ST_MOVE_NEEDED);
-      void'(look(v4_hdr(32'h0C00_0039, 0), 1, WANT_MISS, "refused rule is absent"));
-      check_unchanged(r1, r2, "after move-needed refusals");
-    end
+    insert_rule(over);
+    modify(1, 1, 1'b0, 10, r1.act, r1.value, r1.mask);
+    void'(look(v4_hdr(32'h0C00_0039, 0), 1, 39, "rule placed by moves"));
+    check_unchanged(r1, r2, "after an insert and a modify placed by moves");
+    delete_rule(39);
     for (int i = 0; i < equal_count; i++) delete_rule(40 + i);
 
     // fill the wide profile exactly, without moves

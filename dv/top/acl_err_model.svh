@@ -52,6 +52,11 @@ class acl_err_event;
   longint           last_fail;
   longint           clean_read;
 
+  // counted refusals by a full pending table or counter queue (section
+  // 11.3, 12.3): each is counted in ERR and as a dropped log entry
+  int               refused_min;
+  int               refused_max;
+
   function new();
     closed     = -1;
     first_fail = -1;
@@ -73,6 +78,8 @@ typedef struct {
   bit [11:0] syndrome;
   bit [11:0] syndrome_care;
   bit [23:0] addr;
+  // a counter event that may find its queue full is logged or dropped
+  bit        optional;
 } er_log_t;
 
 // ============================================================================
@@ -89,6 +96,15 @@ class acl_err_model;
   er_log_t            log_q       [$];
   bit           [5:0] irq_events;
 
+  // A word that finds the pending table full, or a counter event that finds
+  // its queue full, is counted at once and as a dropped log entry; a word
+  // that finds the table full again may be counted again (section 11.3).
+  // sec and ded are the least counts, these the further counts allowed.
+  int unsigned        sec_extra   [8];
+  int unsigned        ded_extra   [8];
+  int unsigned        drop_min;
+  int unsigned        drop_max;
+
   // a flagged lookup is allowed this long after the repair was seen done
   int                 close_margin     = 64;
   int                 messages;
@@ -101,11 +117,58 @@ class acl_err_model;
   function void clear();
     events.delete();
     log_q.delete();
+    clear_counts();
+  endfunction
+
+  // expected counts, log and events of one step
+  function void clear_counts();
+    log_q.delete();
     foreach (sec[t]) begin
       sec[t] = 0;
       ded[t] = 0;
+      sec_extra[t] = 0;
+      ded_extra[t] = 0;
     end
+    drop_min   = 0;
+    drop_max   = 0;
     irq_events = '0;
+  endfunction
+
+  // The error of e found the pending table (array, valid, action) full at
+  // its first read, at least rmin and at most rmax times counted while
+  // refused; it is logged and counted once more when an entry is free.
+  function void refused(acl_err_event e, int rmin, int rmax);
+    e.refused_min = rmin;
+    e.refused_max = rmax;
+    if (e.flips == 1) begin
+      sec[e.table_id] += rmin;
+      sec_extra[e.table_id] += rmax - rmin;
+    end else begin
+      ded[e.table_id] += rmin;
+      ded_extra[e.table_id] += rmax - rmin;
+    end
+    drop_min += rmin;
+    drop_max += rmax;
+  endfunction
+
+  // widens the refusals allowed for e to rmax
+  function void refused_upto(acl_err_event e, int rmax);
+    if (rmax <= e.refused_max) return;
+    if (e.flips == 1) sec_extra[e.table_id] += rmax - e.refused_max;
+    else ded_extra[e.table_id] += rmax - e.refused_max;
+    drop_max += rmax - e.refused_max;
+    e.refused_max = rmax;
+  endfunction
+
+  // A counter event that may find its queue of four full (section 12.3):
+  // it is counted either way, and either logged or counted as dropped.
+  function void queue_may_fill(acl_err_event e);
+    foreach (log_q[i])
+      if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
+        log_q[i].optional = 1'b1;
+        drop_max++;
+        return;
+      end
   endfunction
 
   // ==========================================================================
@@ -210,6 +273,7 @@ class acl_err_model;
     l.table_id = table_id;
     l.kind     = (flips == 2);
     l.addr     = addr;
+    l.optional = 1'b0;
     syndrome_of(table_id, addr, flips, bit0, bit1, l.syndrome, l.syndrome_care);
     log_q.push_back(l);
     return e;

@@ -203,7 +203,6 @@ package acl_model_pkg;
     bit              [        31:0] stat_lookups;
     bit              [        31:0] scrub_ivl;
     bit                             staging_dmg;
-    bit                             moves_present;
     bit              [        31:0] features;
 
     // counters and the snapshot registers
@@ -224,6 +223,12 @@ package acl_model_pkg;
     bit                             rec_lost               [ POSITIONS];
     bit              [IRQ_BITS-1:0] irq_unknown;
     bit                             log_unknown;
+    // shadow errors injected but not yet known to be read (shadow_read())
+    int                             shadow_unread;
+    // counter error events that may have found their queue full, so each is
+    // either logged or counted as dropped (section 12.3)
+    int                             log_flex;
+    bit                             counter_err_ids        [bit [12:0]];
 
     // set when the last command hit an open point of the datasheet
     bit                             last_ambiguous;
@@ -234,7 +239,6 @@ package acl_model_pkg;
       features = FEATURES_VALUE;
       foreach (inject_present[t]) inject_present[t] = (t == int'(ET_CONFIG));
       inject_present[ET_COUNTER] = features[FT_COUNTERS];
-      moves_present = features[FT_MOVES];
       reset();
     endfunction
 
@@ -293,6 +297,9 @@ package acl_model_pkg;
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
       irq_unknown = '0;
       log_unknown = 1'b0;
+      shadow_unread = 0;
+      log_flex = 0;
+      counter_err_ids.delete();
     endfunction
 
     // ========================================================================
@@ -830,7 +837,6 @@ package acl_model_pkg;
       else if (keyed) begin
         // the block chooses the place, so these depend on positions
         if (profile_has_empty_pair(prof)) alt_st.push_back(ST_TABLE_FULL);
-        if (!moves_present) alt_st.push_back(ST_MOVE_NEEDED);
         if (profile_has_lost(prof)) alt_st.push_back(ST_LOST_RECORD);
       end else if (op == OP_BIND && pair_bound[pair] && !pair_surely_empty(pair)) begin
         if (pair_surely_held(pair)) st = ST_PAIR_NOT_EMPTY;
@@ -1172,6 +1178,22 @@ package acl_model_pkg;
       end
       k = counter_of(rid);
       log_error(ET_COUNTER, flips == 2, {11'd0, bytes, 12'(rid)}, 24'h001FFF);
+      // An event that finds its queue of four full is counted in ERR[6] and
+      // as dropped instead of logged. Only a run of five consecutive rule IDs
+      // with errors can fill a queue, so from then on every counter event
+      // may go either way: ERR[6] stays exact, the log count and the dropped
+      // count are not compared, and LOG_OVERFLOW may be set.
+      counter_err_ids[{bytes, 12'(rid)}] = 1'b1;
+      if (log_flex > 0) log_flex++;
+      else begin
+        int run = 1;
+        for (int d = 1; d < 5 && rid >= d && counter_err_ids.exists({bytes, 12'(rid - d)}); d++)
+          run++;
+        for (int d = 1; d < 5 && rid + d < RULE_IDS && counter_err_ids.exists({bytes, 12'(rid + d)}); d++)
+          run++;
+        if (run >= 5) log_flex = run;
+      end
+      if (log_flex > 0) irq_unknown[IRQ_LOG_OVERFLOW] = 1'b1;
       if (flips == 2) begin
         if (bytes) k.byte_open = 1'b1;
         else k.pkt_open = 1'b1;
@@ -1230,14 +1252,19 @@ package acl_model_pkg;
         int row = 2 * (inj_addr[15:3] / SLOTS) + inj_addr[23];
         int slot = inj_addr[15:3] % SLOTS;
         if (row >= ROWS || slot >= SLOTS) return;
-        if (flips == 2) rec_lost[row*SLOTS+slot] = 1'b1;
-        // The datasheet has shadow errors both logged and not reported, and
-        // a lost record is logged again by later reads, which can fill the log.
-        irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
-        irq_unknown[IRQ_SEC] = 1'b1;
-        irq_unknown[IRQ_DED] = 1'b1;
-        irq_unknown[IRQ_LOG_OVERFLOW] = 1'b1;
-        log_unknown = 1'b1;
+        // A marked lost record reports nothing until it is written. Any
+        // other error is reported by the first read that finds it, and no
+        // shadow report is dropped on its way to the table (section 11.3),
+        // so it is counted and logged once, and a lost record sets
+        // SHADOW_LOST once. The model logs it now; its registers are
+        // compared once the test has declared every such word read.
+        if (rec_lost[row*SLOTS+slot]) return;
+        if (flips == 2) begin
+          rec_lost[row*SLOTS+slot] = 1'b1;
+          irq_raw[IRQ_SHADOW_LOST] = 1'b1;
+        end
+        log_error(ET_SHADOW, flips == 2, inj_addr[23:0], 24'hFFFFFF);
+        shadow_unread++;
       end
     endfunction
 
@@ -1456,7 +1483,7 @@ package acl_model_pkg;
       end else if (a >= REG_ERR_BASE && a < REG_ERR_BASE + 8 * ERR_TABLES) begin
         int t = (a - REG_ERR_BASE) / 8;
         data = a[2] ? err_ded[t] : err_sec[t];
-        if (!settled || (log_unknown && t != ET_CONFIG)) care = '0;
+        if (!settled || (log_unknown_now() && t != ET_CONFIG)) care = '0;
       end else begin
         case (a)
           REG_ID: data = ID_VALUE;
@@ -1472,12 +1499,12 @@ package acl_model_pkg;
           REG_STATUS: begin
             data = {28'd0, log_q.size() > 0, 1'b0, 1'b0, 1'b0};
             care = settled ? 32'hFFFF_FFFC : 32'hFFFF_FFF4;
-            if (log_unknown) care[3] = 1'b0;
+            if (log_unknown_now() || log_flex > 0) care[3] = 1'b0;
             if (rebuild_possible) care[2] = 1'b0;
           end
           REG_IRQ_RAW: begin
             data = {26'd0, irq_raw};
-            care = ~{26'd0, irq_unknown};
+            care = ~{26'd0, irq_unknown_now()};
             if (!settled) care = '0;
           end
           REG_IRQ_ENABLE: begin
@@ -1486,24 +1513,24 @@ package acl_model_pkg;
           end
           REG_IRQ_PENDING: begin
             data = {26'd0, irq_raw & irq_enable};
-            care = ~{26'd0, irq_unknown};
+            care = ~{26'd0, irq_unknown_now()};
             if (!settled) care = '0;
           end
           REG_LOG_STATUS: begin
             data = {log_drops, 8'd0, 8'(log_q.size())};
-            if (!settled || log_unknown) care = '0;
+            if (!settled || log_unknown_now() || log_flex > 0) care = '0;
           end
           REG_LOG_HEAD0: begin
             if (log_q.size() > 0) data = {28'd0, log_q[0].kind, log_q[0].table_id};
             care = 32'hFFFF_000F;
-            if (!settled || log_unknown) care = '0;
+            if (!settled || log_unknown_now() || log_flex > 0) care = '0;
           end
           REG_LOG_HEAD1: begin
             if (log_q.size() > 0) begin
               data = {8'd0, log_q[0].addr};
               care = {8'hFF, log_q[0].addr_care};
             end
-            if (!settled || log_unknown) care = '0;
+            if (!settled || log_unknown_now() || log_flex > 0) care = '0;
           end
           REG_INJ_CTRL: begin
             data = {inj_ctrl[31], 26'd0, inj_ctrl[4], 1'b0, inj_ctrl[2:0]};
@@ -1578,7 +1605,29 @@ package acl_model_pkg;
     endfunction
 
     function bit irq_known();
-      return (irq_unknown & irq_enable) == '0;
+      return (irq_unknown_now() & irq_enable) == '0;
+    endfunction
+
+    // The test has seen every shadow word injected so far read by the
+    // block (a command on the rule, a rebuild or a scrub pass), so its
+    // count, log entry and interrupt bits are now settled.
+    function void shadow_read();
+      shadow_unread = 0;
+    endfunction
+
+    function bit [IRQ_BITS-1:0] irq_unknown_now();
+      bit [IRQ_BITS-1:0] u = irq_unknown;
+      if (shadow_unread > 0) begin
+        u[IRQ_SHADOW_LOST] = 1'b1;
+        u[IRQ_SEC] = 1'b1;
+        u[IRQ_DED] = 1'b1;
+        u[IRQ_LOG_OVERFLOW] = 1'b1;
+      end
+      return u;
+    endfunction
+
+    function bit log_unknown_now();
+      return log_unknown || shadow_unread > 0;
     endfunction
 
     // ========================================================================

@@ -509,12 +509,10 @@ module tb_acl_model;
     end
   endtask
 
-  // the MOVE_NEEDED cases below are those of a build without moves
   task automatic case_refusals();
     cmd_beats_t q;
     int         c0;
 
-    m.moves_present = 1'b0;
     m.reset();
     g = 0;
     c = 0;
@@ -581,22 +579,19 @@ module tb_acl_model;
     rd(16'h0420, 32'h0000_0090, 32'hF3);
     wr(16'h0420, 32'h0000_0000);
 
-    // MOVE_NEEDED: halve the gap above 20 (31) until it closes:
+    // halve the gap above 20 (31) until it closes:
     // 15, 7, 3, 1, 0, then none left above position 0
     void'(send("insert 21", narrow_cmd(OP_INSERT, 21, 1, 20, 64'h21, 0, 0), ST_OK, 15));
     void'(send("insert 22", narrow_cmd(OP_INSERT, 22, 1, 30, 64'h22, 0, 0), ST_OK, 7));
     void'(send("insert 23", narrow_cmd(OP_INSERT, 23, 1, 40, 64'h23, 0, 0), ST_OK, 3));
     void'(send("insert 24", narrow_cmd(OP_INSERT, 24, 1, 50, 64'h24, 0, 0), ST_OK, 1));
     void'(send("insert 25", narrow_cmd(OP_INSERT, 25, 1, 60, 64'h25, 0, 0), ST_OK, 0));
-    // whether a placement needs moves depends on positions, so the model
-    // takes MOVE_NEEDED from the block, and nothing else in its place
+    // an insert above all then needs moves, and the datasheet
+    // gives no refusal for it: MOVE_NEEDED (0x08) is no status any more, so
+    // the model refuses it and places the rule itself, which is deleted again
     q = narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0);
-    void'(answer_one("insert 26 above all", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    q = narrow_cmd(OP_MODIFY, 20, 1, 70, 64'h26, 0, 0);
-    void'(answer_one("full modify into closed gap", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    q = narrow_cmd(OP_INSERT, 26, 1, 60, 64'h26, 0, 0);
-    void'(answer_one("insert 26 tie with top", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    // a lower one still fits: A = 31 (rule 20), B = 64 -> 47
+    void'(answer_one("insert 26 above all, status 0x08", q, block_cpl(q[0], 8'h08), 1'b0));
+    void'(send("delete 26 placed by the model", one(OP_DELETE, 26), ST_OK));
     void'(send("insert 26 below", narrow_cmd(OP_INSERT, 26, 1, 5, 64'h26, 0, 0), ST_OK, 47));
     look("refusals changed nothing", v4(1, 2, 3, 4, 5), 1, 64, res(64'h25, 25, 1, "hit", 64));
 
@@ -642,12 +637,11 @@ module tb_acl_model;
         "wide action-only modify of full table", one(OP_MODIFY, 100, 2, 0, 0, 1, 64'h99), ST_OK
     ));
     void'(send("fence", one(OP_FENCE, 0), ST_OK));
-    rd(16'h0944, 32'd27);  // refusals in this case
+    rd(16'h0944, 32'd24);  // refusals in this case
     // no lost record, so LOST_RECORD is wrong; the model then inserts 28
     q = narrow_cmd(OP_INSERT, 28, 1, 1, 64'h28, 0, 0);
     void'(answer_one("no record lost", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
     void'(send("delete 28", one(OP_DELETE, 28), ST_OK));
-    m.moves_present = 1'b1;
   endtask
 
   task automatic case_wide();

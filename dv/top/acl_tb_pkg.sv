@@ -233,7 +233,6 @@ package acl_tb_pkg;
   localparam bit [7:0] ST_PAIR_NOT_EMPTY = 8'h05;
   localparam bit [7:0] ST_MALFORMED = 8'h06;
   localparam bit [7:0] ST_LOST_RECORD = 8'h07;
-  localparam bit [7:0] ST_MOVE_NEEDED = 8'h08;
 
   // ==========================================================================
   // Register map
@@ -547,7 +546,6 @@ package acl_tb_pkg;
       ST_PAIR_NOT_EMPTY: return "PAIR_NOT_EMPTY";
       ST_MALFORMED:      return "MALFORMED";
       ST_LOST_RECORD:    return "LOST_RECORD";
-      ST_MOVE_NEEDED:    return "MOVE_NEEDED";
       default:           return $sformatf("status_%02h", s);
     endcase
   endfunction

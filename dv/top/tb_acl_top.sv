@@ -218,6 +218,12 @@ module tb_acl_top;
     env.expect_eq(what, seen, expected);
   endfunction
 
+  function automatic void expect_range(string what, longint seen, longint lo, longint hi);
+    checks++;
+    if (seen < lo || seen > hi)
+      env_fail($sformatf("%s: %0d, expected %0d to %0d", what, seen, lo, hi));
+  endfunction
+
   function automatic void measure(string name, real value, string unit, real limit, bit pass);
     directed.measure(name, value, unit, limit, pass);
   endfunction
@@ -251,6 +257,7 @@ module tb_acl_top;
   `include "tests_random.sv"
   `include "tests_review.sv"
   `include "tests_errors.sv"
+  `include "tests_errfill.sv"
   `include "tests_update.sv"
   `include "tests_counters.sv"
 

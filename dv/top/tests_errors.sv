@@ -32,6 +32,8 @@ acl_lk_item er_kept[$];
 bit er_keep;
 int er_rid_next;
 int er_quiet_rid = -1;
+// LOG_STATUS dropped count at the last check
+int unsigned er_drop_base;
 
 // ============================================================================
 // Registers
@@ -53,13 +55,24 @@ endtask
 task automatic er_inject(string name, bit [2:0] table_id, bit [23:0] addr, int bit0, int bit1,
                          int flips, output acl_err_event e, input bit detect = 1'b1,
                          input bit every_lookup = 1'b0);
+  er_inject_prep(addr, bit0, bit1);
+  er_inject_go(name, table_id, addr, bit0, bit1, flips, e, detect, every_lookup);
+endtask
+
+// the address and bits, written ahead so that GO alone can be timed
+task automatic er_inject_prep(bit [23:0] addr, int bit0, int bit1);
+  reg_wr(REG_INJ_ADDR, {8'd0, addr});
+  reg_wr(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
+endtask
+
+task automatic er_inject_go(string name, bit [2:0] table_id, bit [23:0] addr, int bit0, int bit1,
+                            int flips, output acl_err_event e, input bit detect = 1'b1,
+                            input bit every_lookup = 1'b0);
   acl_axil_write        w;
   bit            [31:0] data;
   bit            [ 1:0] resp;
   bit                   ok;
   longint               start;
-  reg_wr(REG_INJ_ADDR, {8'd0, addr});
-  reg_wr(REG_INJ_BITS, {16'(bit1), 16'(bit0)});
   e = er.add(name, table_id, addr, bit0, bit1, flips, sys.cycle, ER_NEVER, detect);
   if (every_lookup) er.reach_all(e);
   axil.write(REG_INJ_CTRL, {1'b1, 26'd0, flips == 2, 1'b0, table_id}, 4'hF, w);
@@ -126,24 +139,53 @@ task automatic er_wait_counts(string what, int limit);
   if (!done) env_fail($sformatf("%s: errors not counted within %0d cycles", what, limit));
 endtask
 
-// Every counter exactly, every log entry in any order, the interrupt events;
-// then counters, log and events are cleared for the next step.
+// Every counter within its allowed range (exactly, unless words found the
+// pending table full), every log entry in any order, the dropped count and
+// the interrupt events, LOG_OVERFLOW included. Every counted error is
+// either logged or counted as dropped (section 13.6), so the counts that
+// came on top of the logged entries must equal the new dropped entries.
+// Then counters, log and events are cleared for the next step.
 task automatic er_check_counts(string what);
-  bit [31:0] data;
-  bit [31:0] head0;
-  bit [31:0] head1;
-  int        entries;
+  bit     [31:0] data;
+  bit     [31:0] head0;
+  bit     [31:0] head1;
+  int            entries;
+  int unsigned   dropped;
+  longint        counted = 0;
   for (int t = 0; t < 8; t++) begin
     er_read(reg_err_sec(t), data);
-    expect_eq($sformatf("%s: ERR[%0d].SEC", what, t), longint'(data), longint'(er.sec[t]));
+    counted += data;
+    if (er.sec_extra[t] == 0)
+      expect_eq($sformatf("%s: ERR[%0d].SEC", what, t), longint'(data), longint'(er.sec[t]));
+    else
+      expect_range($sformatf("%s: ERR[%0d].SEC", what, t), longint'(data), longint'(er.sec[t]),
+                   longint'(er.sec[t] + er.sec_extra[t]));
     er_read(reg_err_ded(t), data);
-    expect_eq($sformatf("%s: ERR[%0d].DED", what, t), longint'(data), longint'(er.ded[t]));
+    counted += data;
+    if (er.ded_extra[t] == 0)
+      expect_eq($sformatf("%s: ERR[%0d].DED", what, t), longint'(data), longint'(er.ded[t]));
+    else
+      expect_range($sformatf("%s: ERR[%0d].DED", what, t), longint'(data), longint'(er.ded[t]),
+                   longint'(er.ded[t] + er.ded_extra[t]));
   end
 
   er_read(REG_LOG_STATUS, data);
   entries = data[LS_COUNT_LSB+:8];
-  expect_eq($sformatf("%s: log entries", what), longint'(entries), longint'(er.log_q.size()));
-  expect_eq($sformatf("%s: log entries dropped", what), longint'(data[LS_DROPPED_LSB+:16]), 0);
+  dropped = data[LS_DROPPED_LSB+:16] - er_drop_base;
+  er_drop_base = data[LS_DROPPED_LSB+:16];
+  begin
+    int need = 0;
+    foreach (er.log_q[i]) if (!er.log_q[i].optional) need++;
+    expect_range($sformatf("%s: log entries", what), longint'(entries), longint'(need),
+                 longint'(er.log_q.size()));
+  end
+  if (er.drop_max == 0)
+    expect_eq($sformatf("%s: log entries dropped", what), longint'(dropped), 0);
+  else
+    expect_range($sformatf("%s: log entries dropped", what), longint'(dropped),
+                 longint'(er.drop_min), longint'(er.drop_max));
+  expect_eq($sformatf("%s: errors counted but neither logged nor counted as dropped", what),
+            counted - longint'(entries), longint'(dropped));
   for (int n = 0; n < entries; n++) begin
     int found = -1;
     er_read(REG_LOG_HEAD0, head0);
@@ -169,29 +211,30 @@ task automatic er_check_counts(string what);
     reg_wr(REG_LOG_POP, 0);
   end
   foreach (er.log_q[i])
-    env_fail($sformatf(
-             "%s: no log entry for table %0d kind %0d address %06h",
-             what,
-             er.log_q[i].table_id,
-             er.log_q[i].kind,
-             er.log_q[i].addr
-             ));
+    if (!er.log_q[i].optional)
+      env_fail($sformatf(
+               "%s: no log entry for table %0d kind %0d address %06h",
+               what,
+               er.log_q[i].table_id,
+               er.log_q[i].kind,
+               er.log_q[i].addr
+               ));
   er_read(REG_LOG_STATUS, data);
   expect_eq($sformatf("%s: log entries after popping", what), longint'(data[LS_COUNT_LSB+:8]), 0);
 
   er_read(REG_IRQ_RAW, data);
   expect_eq($sformatf("%s: IRQ_RAW error events", what), longint'(data[2:0]),
             longint'(er.irq_events[2:0]));
+  // a dropped entry sets LOG_OVERFLOW, and nothing else does
+  expect_eq($sformatf("%s: IRQ_RAW.LOG_OVERFLOW", what), longint'(data[IRQ_LOG_OVERFLOW]),
+            longint'(dropped > 0));
   reg_wr(REG_IRQ_RAW, 32'h3F);
 
   for (int t = 0; t < 8; t++) begin
     reg_wr(reg_err_sec(t), 0);
     reg_wr(reg_err_ded(t), 0);
-    er.sec[t] = 0;
-    er.ded[t] = 0;
   end
-  er.log_q.delete();
-  er.irq_events = '0;
+  er.clear_counts();
 endtask
 
 // waits for lookups to show the word repaired: a lookup that reads it comes
@@ -233,6 +276,7 @@ task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
   er_kept.delete();
   er_keep = 1'b0;
   er_quiet_rid = -1;
+  er_drop_base = 0;
   er_read_pct = 50;
   er_rid_next = 16;
   rnd_fields_init();
@@ -1877,6 +1921,10 @@ task automatic error_test(input string name, output bit known);
     "err_random_stress":     er_stress(30);
     "err_scrub_shadow":      er_scrub_shadow();
     "err_inject_prio_pair":  er_prio_pair(8);
+    "pending_table_fill":    er_pending_fill();
+    "shadow_queue_fill":     er_shadow_queue_fill();
+    "late_ded_placement":    er_late_placement(36);
+    "ridmap_sec_writeback":  er_ridmap_writeback(12);
     default:                 known = 1'b0;
   endcase
 endtask

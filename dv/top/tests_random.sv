@@ -827,7 +827,6 @@ task automatic review_equal_prio();
   int positions;
   int placed = 0;
   int first_refusal = -1;
-  int move_needed;
   bit [383:0] value;
   bit [383:0] mask;
 
@@ -898,10 +897,9 @@ task automatic review_equal_prio();
   end
   env_drain();
 
-  // MOVE_NEEDED is only given while the profile has a free position
+  // every status is checked by the model, which takes no 0x08 (MOVE_NEEDED
+  // is no status of the datasheet any more)
   rnd_report_status(test_name);
-  move_needed = rnd_status_count.exists(ST_MOVE_NEEDED) ? rnd_status_count[ST_MOVE_NEEDED] : 0;
-  measure_count("equal_prio_move_needed", longint'(move_needed), "refusals", 0, move_needed == 0);
   measure_count("equal_prio_update_max", rnd_upd_max, "cycles", longint'(UPDATE_LIMIT),
                 rnd_upd_max <= longint'(UPDATE_LIMIT));
   $display("equal_priority_fill: %0d commands took more than %0d cycles", rnd_upd_slow,

@@ -1,0 +1,622 @@
+// ============================================================================
+// tests_errfill.sv: a full pending-error table, shadow reports that wait for
+// the queue, late index errors under placement, rule ID map write-back
+// ============================================================================
+
+// IPv4 key stages 26 to 39 (bits 104 to 159: DSCP, TCP flags, VLAN and the
+// ingress port) are zero in every lookup of a profile with no options, so
+// word 0 of each is read by every lookup of the profile
+localparam int ER_STAGE_ZERO_LO = 26;
+localparam int ER_STAGE_ZERO_HI = 39;
+
+localparam int ER_PENDING_ENTRIES = 8;
+localparam int ER_SHADOW_QUEUE = 4;
+
+// ============================================================================
+// Helpers
+// ============================================================================
+
+// restoration moves rules, and so rewrites their words, without a command;
+// injections that must stay until read wait until it is at rest
+task automatic er_restore_rest(string what, int limit = 40000);
+  bit     [31:0] a;
+  bit     [31:0] b;
+  longint        start = sys.cycle;
+  er_read(REG_STAT_RESTORE, a);
+  forever begin
+    env_idle(600);
+    er_read(REG_STAT_RESTORE, b);
+    if (a == b) break;
+    a = b;
+    if (sys.cycle - start > limit) begin
+      env_fail($sformatf("%s: restoration still moving rules after %0d cycles", what, limit));
+      break;
+    end
+  end
+endtask
+
+// a rule of the profile in the given row, -1 position when there is none
+task automatic er_rule_in_row(int prof, int row, ref acl_rule skip[$], output acl_rule r,
+                              output int pos);
+  acl_rule all[$];
+  model.rules_of(prof, all);
+  all.shuffle();
+  r   = null;
+  pos = -1;
+  foreach (all[i]) begin
+    int  p;
+    bit  used = 1'b0;
+    foreach (skip[k]) if (skip[k] == all[i]) used = 1'b1;
+    if (used) continue;
+    er_pos_of(all[i].rid, p);
+    if (p / SLOTS == row) begin
+      r   = all[i];
+      pos = p;
+      return;
+    end
+  end
+endtask
+
+// Reads ERR, the log count, the dropped count since the last check and
+// LOG_OVERFLOW without popping or clearing anything
+task automatic er_peek(output int unsigned sec[8], output int unsigned ded[8],
+                       output int entries, output int unsigned dropped, output bit overflow);
+  bit [31:0] data;
+  for (int t = 0; t < 8; t++) begin
+    er_read(reg_err_sec(t), data);
+    sec[t] = data;
+    er_read(reg_err_ded(t), data);
+    ded[t] = data;
+  end
+  er_read(REG_LOG_STATUS, data);
+  entries  = data[LS_COUNT_LSB+:8];
+  dropped  = data[LS_DROPPED_LSB+:16] - er_drop_base;
+  er_read(REG_IRQ_RAW, data);
+  overflow = data[IRQ_LOG_OVERFLOW];
+endtask
+
+// CTRL.SCRUB_EN; a pass in progress runs to its end
+task automatic er_scrub(bit on);
+  reg_wr(REG_CTRL, {31'd0, on});
+  if (!on) env_idle(3 * ER_STRESS_IVL);
+endtask
+
+// lookups of a profile accepted from a cycle on, which can each read a word
+// of the profile's rows once
+function automatic int er_lookups_since(int prof, longint from, longint upto);
+  int n = 0;
+  foreach (er_kept[i]) begin
+    if (int'(er_kept[i].user[LK_USER_PROF_LSB+:4]) != prof) continue;
+    if (er_kept[i].accept >= from && er_kept[i].accept <= upto) n++;
+  end
+  return n;
+endfunction
+
+// ============================================================================
+// pending_table_fill
+// ============================================================================
+
+// Eight double-bit errors in array words of rows 0 and 1 are held in the
+// pending table: both rows hold a lost shadow record, so their rebuilds keep
+// their reasons until the lost rules are deleted, and an entry is freed only
+// 128 cycles after its rebuild ends (section 11.3). Then:
+//  1. One single-bit error in an array word of row 2 that every lookup of
+//     profile B reads finds the table full: counted once at once, one
+//     dropped entry, LOG_OVERFLOW, no log entry, and not counted again by
+//     the reads that follow while it is the word refused last.
+//  2. A second array word and two action words (one single-, one double-bit
+//     error) also find it full: each counted at least once, nothing logged
+//     while the table is full, every count a dropped entry.
+//  3. The lost rules are deleted, the rebuilds end and the entries free:
+//     each refused word is logged and counted once more, every single-bit
+//     error written back (a second flip in the same word is counted as a
+//     single-bit error again, and no result changes), the double-bit action
+//     word flagged and rebuilt.
+task automatic er_pending_fill();
+  string               name = "pending_table_fill";
+  acl_rule             skip       [$];
+  acl_rule             lost_rule  [2];
+  int                  lost_pos   [2];
+  acl_rule             b_sec;
+  acl_rule             b_ded;
+  int                  b_sec_pos;
+  int                  b_ded_pos;
+  acl_err_event        held       [$];
+  acl_err_event        refused    [$];
+  acl_err_event        x;
+  acl_err_event        e;
+  acl_err_event        ad;
+  int unsigned         sec        [8];
+  int unsigned         ded        [8];
+  int                  entries;
+  int unsigned         dropped;
+  bit                  overflow;
+  longint              t0;
+  longint              t_end;
+  int                  reads_b;
+  int                  stage = ER_STAGE_ZERO_LO;
+
+  er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  for (int row = 0; row < 2; row++) begin
+    er_rule_in_row(ER_PROF_A, row, skip, lost_rule[row], lost_pos[row]);
+    if (lost_rule[row] == null) begin
+      env_fail($sformatf("%s: no rule of profile A in row %0d", name, row));
+      return;
+    end
+    skip.push_back(lost_rule[row]);
+  end
+  er_rule_in_row(ER_PROF_B, 2 + $urandom_range(1, 0), skip, b_sec, b_sec_pos);
+  skip.push_back(b_sec);
+  er_rule_in_row(ER_PROF_B, 2 + $urandom_range(1, 0), skip, b_ded, b_ded_pos);
+  if (b_sec == null || b_ded == null) begin
+    env_fail($sformatf("%s: profile B has too few rules", name));
+    return;
+  end
+  $display("%s: lost rules %0d (position %0d) and %0d (position %0d), action words %0d and %0d",
+           name, lost_rule[0].rid, lost_pos[0], lost_rule[1].rid, lost_pos[1], b_sec_pos,
+           b_ded_pos);
+  er_restore_rest(name);
+
+  er_keep     = 1'b1;
+  er_read_pct = 20;
+  er_targets.push_back(b_sec);
+  er_targets.push_back(b_ded);
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      // the lost records that hold the rebuilds of rows 0 and 1
+      for (int row = 0; row < 2; row++) begin
+        er_inject($sformatf("lost record of rule %0d", lost_rule[row].rid), ET_SHADOW,
+                  er_shadow_addr(row, lost_pos[row] % SLOTS), 0, 5, 2, e);
+        rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, lost_rule[row].rid),
+                   ST_LOST_RECORD);
+      end
+      er_wait_counts("lost records", 4000);
+      env_idle(300);
+      er_check_counts("lost records");
+
+      // eight held double-bit errors, four in each row, two check bits each
+      for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
+        int row = n / 4;
+        er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
+                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2,
+                  e);
+        er.reach_word(e, row, stage, 0);
+        held.push_back(e);
+        stage++;
+      end
+      er_wait_flag(held[0]);
+      er_wait_counts("eight held errors", 4000);
+      env_idle(400);
+      er_check_counts("eight held errors");
+
+      // 1. one word refused: counted once, dropped once, nothing logged
+      er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, stage, 0),
+                er_check_bit(1), er_check_bit(1), 1, x);
+      er.refused(x, 1, 1);
+      refused.push_back(x);
+      for (int k = 0; k < 2; k++) begin
+        env_idle(k == 0 ? 200 : 1500);
+        er_peek(sec, ded, entries, dropped, overflow);
+        expect_eq($sformatf("%s: ERR[0].SEC of the one refused word, check %0d", name, k),
+                  longint'(sec[ET_ARRAY]), 1);
+        expect_eq($sformatf("%s: dropped entries for the one refused word, check %0d", name, k),
+                  longint'(dropped), 1);
+        expect_eq($sformatf("%s: log entries while the table is full, check %0d", name, k),
+                  longint'(entries), 0);
+        expect_eq($sformatf("%s: LOG_OVERFLOW for the refused word, check %0d", name, k),
+                  longint'(overflow), 1);
+      end
+
+      // 2. more refused words, single- and double-bit, array and action
+      t0 = sys.cycle;
+      er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, stage + 1, 0),
+                er_check_bit(2), er_check_bit(2), 1, e);
+      er.refused(e, 1, 1);
+      refused.push_back(e);
+      er_inject($sformatf("refused single-bit error in the action word of rule %0d", b_sec.rid),
+                ET_ACTION, 24'(b_sec_pos), 5, 5, 1, e);
+      er.refused(e, 1, 1);
+      refused.push_back(e);
+      er_inject($sformatf("refused double-bit error in the action word of rule %0d", b_ded.rid),
+                ET_ACTION, 24'(b_ded_pos), 3, 41, 2, ad);
+      er.reach_winner(ad, b_ded_pos / SLOTS, b_ded.rid);
+      er.refused(ad, 1, 1);
+      refused.push_back(ad);
+      er_wait_flag(ad);
+      env_idle(1500);
+      er_peek(sec, ded, entries, dropped, overflow);
+      checks++;
+      if (sec[ET_ARRAY] < 2 || sec[ET_ACTION] < 1 || ded[ET_ACTION] < 1)
+        env_fail($sformatf(
+                 "%s: refused words not all counted: ERR[0].SEC %0d, ERR[2].SEC %0d, ERR[2].DED %0d",
+                 name, sec[ET_ARRAY], sec[ET_ACTION], ded[ET_ACTION]));
+      expect_eq($sformatf("%s: log entries while four words are refused", name), longint'(entries),
+                0);
+      expect_eq($sformatf("%s: refused counts that are not dropped entries", name),
+                longint'(sec[ET_ARRAY] + sec[ET_ACTION] + ded[ET_ACTION]), longint'(dropped));
+      expect_eq($sformatf("%s: LOG_OVERFLOW with four refused words", name), longint'(overflow), 1);
+
+      // 3. free the table: the lost rules are deleted, the rebuilds end
+      foreach (lost_rule[row])
+        rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
+      foreach (held[i]) er_wait_clean(held[i]);
+      er_wait_clean(ad);
+      er_wait_counts("refused words logged", ER_REPAIR_WAIT);
+      env_idle(1000);
+      t_end = sys.cycle;
+
+      // a word is counted again only by a read that finds the table full:
+      // every lookup of profile B reads each array word once, and a scrub
+      // read needs a slot of its own
+      reads_b = er_lookups_since(ER_PROF_B, t0 - LATENCY_LIMIT, t_end);
+      foreach (refused[i]) er.refused_upto(refused[i], reads_b + int'((t_end - t0) / 16) + 2);
+      $display("%s: %0d lookups of profile B and %0d cycles while words were refused", name,
+               reads_b, t_end - t0);
+      er_check_counts("refused words logged once the table was free");
+
+      // every single-bit error was written back: a second flip in each word
+      // is a single-bit error again, counted and logged once
+      er_inject("second single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ZERO_HI, 0),
+                er_check_bit(0), er_check_bit(0), 1, e);
+      er_inject("second flip in the first refused word", ET_ARRAY, x.addr, er_check_bit(4),
+                er_check_bit(4), 1, e);
+      er_inject("second flip in the refused action word", ET_ACTION, 24'(b_sec_pos), 9, 9, 1, e);
+      er_wait_counts("second flips", 4000);
+      env_idle(2000);
+      er_check_counts("second flips after the write-backs");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name, 1'b0);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// shadow_queue_fill
+// ============================================================================
+
+// Shadow reports wait in a queue of 4 for the pending table, and while the
+// queue is full the shadow side holds the next report at its source, so no
+// report is lost (section 11.3). Round 1: lost records, rule ID map and
+// priority index errors of profile A, read by READ commands while a rebuild
+// of row 3 shares the shadow port with them. Round 2: single-bit errors in
+// more records of row 2 than the table and the queue hold together, read in
+// one burst by the rebuild of row 2 while READ commands also use the port.
+// Every error is counted and logged exactly once, nothing is dropped, and
+// each lost record is logged once and sets SHADOW_LOST.
+task automatic er_shadow_queue_fill();
+  string               name = "shadow_queue_fill";
+  bit           [31:0] ctrl;
+  acl_rule             all        [$];
+  acl_rule             a_rules    [$];
+  int                  a_pos      [$];
+  acl_rule             skip       [$];
+  acl_err_event        e;
+  acl_err_event        rb;
+  int                  slots      [$];
+  int                  records;
+  bit                  reading;
+  int                  lost_answers;
+
+  er_begin(ER_STRESS_IVL);
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  model.rules_of(ER_PROF_A, all);
+  all.shuffle();
+  for (int i = 0; i < 7; i++) begin
+    int p;
+    er_pos_of(all[i].rid, p);
+    a_rules.push_back(all[i]);
+    a_pos.push_back(p);
+  end
+  er_restore_rest(name);
+
+  // more records than the table (8, less the rebuild's entry) and the
+  // queue (4) and the held report at the source take together
+  records = ER_PENDING_ENTRIES + ER_SHADOW_QUEUE + 2;
+  for (int s = 0; s < SLOTS; s++) slots.push_back(s);
+  slots.shuffle();
+  while (slots.size() > records) void'(slots.pop_back());
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      // The scrubber is stopped while the errors go in, so that the
+      // commands and the rebuild find them, and started again to find any
+      // that a report dropped inside the shadow side left (section 11.6).
+      er_scrub(1'b0);
+      // round 1: three lost records, two map entries, two index entries
+      for (int i = 0; i < 3; i++)
+        er_inject($sformatf("lost record of rule %0d", a_rules[i].rid), ET_SHADOW, er_shadow_addr(
+                  a_pos[i] / SLOTS, a_pos[i] % SLOTS, (i == 0) ? 7 : i), 1 + i, 60 + i, 2, e);
+      for (int i = 3; i < 5; i++)
+        er_inject($sformatf("rule ID map entry of rule %0d", a_rules[i].rid), ET_RIDMAP, 24'(
+                  a_rules[i].rid), i - 3, i - 3, 1, e);
+      for (int i = 5; i < 7; i++)
+        er_inject($sformatf("priority entry of position %0d", a_pos[i]), ET_PRIO, 24'(a_pos[i]),
+                  2 * i, 2 * i, 1, e);
+      er_inject("rebuild of row 3 sharing the shadow port", ET_ARRAY, er_array_addr(
+                3, ER_STAGE_ALL, 0), er_check_bit(0), er_check_bit(2), 2, rb);
+      er.reach_word(rb, 3, ER_STAGE_ALL, 0);
+      rnd_cmd_limit = 4;
+      for (int k = 0; k < 3; k++)
+        foreach (a_rules[i]) rnd_issue(rnd_simple_cmd(OP_READ, a_rules[i].rid));
+      rnd_wait_commands();
+      er_scrub(1'b1);
+      er_wait_clean(rb);
+      er_wait_counts("round 1", ER_REPAIR_WAIT);
+      env_idle(600);
+      er_check_counts("round 1: lost records, map and index entries");
+
+      // a marked lost record is reported by no later read
+      for (int i = 0; i < 3; i++)
+        rv_command("READ of the lost rule again", rnd_simple_cmd(OP_READ, a_rules[i].rid),
+                   ST_LOST_RECORD);
+      env_idle(600);
+      er_check_counts("round 1: no lost record reported twice");
+
+      // round 2: a burst of single-bit errors in records of row 2
+      er_scrub(1'b0);
+      foreach (slots[i])
+        er_inject($sformatf("record of row 2 slot %0d", slots[i]), ET_SHADOW, er_shadow_addr(
+                  2, slots[i], (i % 2 == 0) ? 7 : (i / 2) % ER_KEY_WORDS), 3 + i, 3 + i, 1, e);
+      er_inject("rebuild of row 2 reading every record", ET_ARRAY, er_array_addr(
+                2, ER_STAGE_ALL2, 0), er_check_bit(1), er_check_bit(3), 2, rb);
+      er.reach_word(rb, 2, ER_STAGE_ALL2, 0);
+      model.rules_of(ER_PROF_B, all);
+      foreach (all[i]) rnd_issue(rnd_simple_cmd(OP_READ, all[i].rid));
+      rnd_wait_commands();
+      er_scrub(1'b1);
+      er_wait_clean(rb);
+      er_wait_counts("round 2", ER_REPAIR_WAIT);
+      env_idle(600);
+      er_check_counts("round 2: a burst of shadow reports");
+
+      // every record error was written back: the next reads find none
+      foreach (all[i]) rnd_issue(rnd_simple_cmd(OP_READ, all[i].rid));
+      rnd_wait_commands();
+      env_idle(2 * ER_STRESS_IVL);
+      er_check_counts("round 2: nothing found again");
+
+      // the lost rules are deleted, which rewrites their records
+      for (int i = 0; i < 3; i++)
+        rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, a_rules[i].rid), ST_OK);
+      env_idle(600);
+      er_check_counts("lost rules deleted");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// late_ded_placement
+// ============================================================================
+
+// A double-bit error in a priority index entry, a row bound or a free
+// bitmap word, injected at a swept delay after the first beat of an INSERT
+// whose placement reads that word. Some land before the hold, some between
+// the hold and placement's read (section 11.6, last paragraphs), some after.
+// Every completion keeps rule order (the model checks PRED and every
+// lookup), comes within the update limit plus one rebuild time, and each
+// error is counted and logged once.
+task automatic er_late_placement(int rounds);
+  string name = "late_ded_placement";
+  int    worst = 0;
+  int    worst_round = -1;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 24);
+  er_fill(ER_PROF_B, 16);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        int                  kind = n % 3;
+        int                  delay = 3 * (n / 3);
+        acl_rule             all                    [$];
+        acl_rule             a;
+        int                  pos;
+        int                  row;
+        int                  took;
+        bit           [23:0] addr;
+        int                  b0;
+        int                  b1;
+        acl_cmd_item         item;
+        acl_err_event        e;
+        string               what;
+
+        // room for the insert, then a neighbour of its priority
+        while (model.free_positions(ER_PROF_A) <= 8) begin
+          acl_rule victim = rnd_some_rule(ER_PROF_A);
+          rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        end
+        model.rules_of(ER_PROF_A, all);
+        a = all[rnd_pick(all.size())];
+        er_pos_of(a.rid, pos);
+        row = pos / SLOTS;
+        case (kind)
+          0: begin
+            what = $sformatf("priority entry %0d", pos);
+            addr = 24'(pos);
+            b0   = n % 16;
+            b1   = 16 + n % 5;
+          end
+          1: begin
+            what = $sformatf("row bound of row %0d", row);
+            addr = er_bounds_addr(row);
+            b0   = n % 32;
+            b1   = 32 + n % 6;
+          end
+          default: begin
+            what = $sformatf("free bitmap word of row %0d", row);
+            addr = er_bitmap_addr(row, pos % SLOTS);
+            b0   = pos % SLOTS;
+            b1   = (pos + 1 + n) % SLOTS;
+          end
+        endcase
+        er_restore_rest(name);
+        er_inject_prep(addr, b0, b1);
+
+        // an insert of the neighbour's priority or one next to it
+        env_cmd_start(er_insert_cmd(er_rid_next++, ER_PROF_A,
+                                    int'(a.prio) + $urandom_range(1, 0) - ((n % 2) ? 1 : 0),
+                                    $urandom()), item);
+        env.cmd_sent(item);
+        env_idle(delay);
+        er_inject_go($sformatf("round %0d: %s, %0d cycles after the first beat", n, what, delay),
+                     ET_PRIO, addr, b0, b1, 2, e);
+        env_cmd_done(item);
+        if (item.cpl_seen) begin
+          took = int'(item.cpl_first_valid - item.first_beat);
+          $display("%s: round %0d, %s injected %0d cycles after the first beat, status %s, completion after %0d cycles",
+                   name, n, what, e.from - item.first_beat,
+                   status_name(item.cpl_beats[0][CPL_STATUS_LSB+:8]), took);
+          if (took > worst) begin
+            worst = took;
+            worst_round = n;
+          end
+          checks++;
+          if (took > UPDATE_LIMIT + ER_RBD_LIMIT)
+            env_fail($sformatf(
+                     "%s: round %0d completed after %0d cycles, over the update limit plus one rebuild (%0d)",
+                     name, n, took, UPDATE_LIMIT + ER_RBD_LIMIT));
+        end
+
+        // the next command on the profile reads the rebuilt word
+        er_neighbours(a, 2);
+        er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
+        env_idle(400);
+        er_check_counts($sformatf("round %0d: %s", n, what));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  measure_count("late_ded_placement_update_max", longint'(worst), "cycles",
+                longint'(UPDATE_LIMIT + ER_RBD_LIMIT), worst <= UPDATE_LIMIT + ER_RBD_LIMIT);
+  $display("%s: longest completion in round %0d", name, worst_round);
+  er_expect_idle_repair(name);
+  er_readback();
+  begin
+    string fault;
+    er_restore_rest(name);
+    er_readback();
+    fault = model.position_order_fault(ER_PROF_A);
+    checks++;
+    if (fault != "") env_fail($sformatf("%s: reported positions out of rule order: %s", name, fault));
+  end
+  er_finish(name);
+endtask
+
+// ============================================================================
+// ridmap_sec_writeback
+// ============================================================================
+
+// A single-bit error in a rule ID map entry is read by a READ while the
+// write-back of a single-bit error in a shadow record, read by the rebuild
+// of its row, waits for the shadow port. The delay between the two is swept.
+// The map entry must be written back: the error is counted once, later reads
+// of the entry more than 128 cycles on find nothing, and a second flip in
+// the entry is a single-bit error again, not a lost entry.
+task automatic er_ridmap_writeback(int rounds);
+  string name = "ridmap_sec_writeback";
+  acl_rule all[$];
+
+  er_begin();
+  model.inject_present[ET_RIDMAP] = 1'b1;
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 20);
+  er_restore_rest(name);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        acl_rule      target;
+        acl_rule      skip        [$];
+        acl_rule      other;
+        int           other_pos;
+        int           row = 2 + n % 2;
+        int           delay = 4 * n;
+        acl_err_event e;
+        acl_err_event rb;
+        acl_cmd_item  item;
+
+        model.rules_of(ER_PROF_A, all);
+        target = all[rnd_pick(all.size())];
+        er_rule_in_row(ER_PROF_B, row, skip, other, other_pos);
+        if (other == null) continue;
+
+        // a record error that the rebuild of its row finds and writes back
+        er_inject($sformatf("round %0d: record of rule %0d", n, other.rid), ET_SHADOW,
+                  er_shadow_addr(row, other_pos % SLOTS), 4 + n, 4 + n, 1, e);
+        er_inject($sformatf("round %0d: rebuild of row %0d", n, row), ET_ARRAY, er_array_addr(
+                  row, ER_STAGE_ZERO_LO + n % 14, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3),
+                  2, rb);
+        er.reach_word(rb, row, ER_STAGE_ZERO_LO + n % 14, 0);
+        er_inject_prep(24'(target.rid), n % 8, n % 8);
+        er_wait_flag(rb, 2000);
+        env_idle(delay);
+        er_inject_go($sformatf("round %0d: map entry of rule %0d", n, target.rid), ET_RIDMAP,
+                     24'(target.rid), n % 8, n % 8, 1, e);
+        rv_command("READ over the map error", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+        er_wait_clean(rb);
+        er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
+        env_idle(300);
+        er_check_counts($sformatf("round %0d: map entry read %0d cycles into the rebuild", n, delay));
+
+        // reads well after the entry was freed find the entry corrected
+        for (int k = 0; k < 3; k++) begin
+          env_idle(200);
+          rv_command("READ after the write-back", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+        end
+        env_idle(300);
+        er_check_counts($sformatf("round %0d: map entry not found again", n));
+
+        // a second flip is a single-bit error again
+        er_inject($sformatf("round %0d: second flip in the map entry of rule %0d", n, target.rid),
+                  ET_RIDMAP, 24'(target.rid), 8 + n % 5, 8 + n % 5, 1, e);
+        rv_command("READ over the second flip", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+        er_wait_counts($sformatf("round %0d, second flip", n), ER_REPAIR_WAIT);
+        env_idle(300);
+        er_check_counts($sformatf("round %0d: second flip", n));
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name);
+  model.inject_present[ET_RIDMAP] = 1'b0;
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask

@@ -92,7 +92,7 @@ fields that the datasheet leaves to the block:
 | OK INSERT, OK full MODIFY | POS | a position of a pair bound to the profile (the even row for a wide pair). It becomes the rule's known position. |
 | OK INSERT, OK full MODIFY | MOVES | any value |
 | OK action-only MODIFY, OK READ | POS | as above; it refreshes the rule's known position |
-| INSERT, full MODIFY | STATUS | OK or TABLE_FULL while a bound pair of the profile may hold no rule and the profile has more than one pair; OK or LOST_RECORD while a shadow record of the profile's positions is lost (either row of a wide pair); OK or MOVE_NEEDED without moves |
+| INSERT, full MODIFY | STATUS | OK or TABLE_FULL while a bound pair of the profile may hold no rule and the profile has more than one pair; OK or LOST_RECORD while a shadow record of the profile's positions is lost (either row of a wide pair). Status 0x08 (MOVE_NEEDED) is no status of the datasheet any more and is never allowed: a placement that needs moves is made with them |
 | BIND | STATUS | OK or PAIR_NOT_EMPTY unless the pair surely holds a rule (the profile's other pairs cannot take its rules) or surely holds none (the profile has no rule) |
 
 Where a status may go either way, the model takes the one seen and changes
@@ -169,8 +169,8 @@ feature read zero.
   section 2.1. The completion fields of section 9.2: the header RID echoed
   by BIND and FENCE, READ beats with wildcard bits zero (in the proof build
   only the low 12 bits of each half are stored), and PRED, POS and MOVES as
-  in section 2.1. `moves_present` (from `FEATURES.MOVES`) set to 0 allows
-  MOVE_NEEDED.
+  in section 2.1. No status 0x08 is taken (MOVE_NEEDED was removed from
+  the datasheet and the register header).
 - Counters per rule ID (section 2.2), cleared by INSERT and kept by MODIFY
   and moves, snapshots with and without clear, and single and double errors
   injected into counter words (ERR and log of table 6, COUNTER_ERROR and the
@@ -198,20 +198,63 @@ feature read zero.
   ID gives LOST_RECORD to every INSERT, DELETE, MODIFY and READ of it (check
   2). One into a shadow record gives LOST_RECORD to READ and action-only
   MODIFY of its rule (check 5) and to an INSERT or full MODIFY placed on that
-  slot (check 9). DELETE and full MODIFY of the rule are accepted and clear
+  slot (check 8). DELETE and full MODIFY of the rule are accepted and clear
   the loss. Lookups are not changed by either.
+- Shadow record errors (table 3): shadow reports are never dropped between
+  the shadow side and the pending table (datasheet section 11.3), so each
+  error is counted once in ERR[3] and logged once, and a double-bit error
+  sets SHADOW_LOST once. A lost record is marked and reports nothing more
+  until a DELETE or full MODIFY rewrites it, so a further injection into a
+  marked record adds nothing. The model counts and logs the error at the
+  injection; the block does so at the first read. Until the test calls
+  `m.shadow_read()` (every injected shadow word has since been read by a
+  command on the rule, a rebuild of its row or a scrub pass) the SEC, DED,
+  SHADOW_LOST and LOG_OVERFLOW interrupt bits, the log, LOG_STATUS and ERR
+  of tables other than 7 are not compared; after it they are compared
+  exactly.
+- Counter error events that find their queue of four full are counted in
+  ERR[6] and as dropped log entries instead of being logged (section 12.3).
+  Only a run of five consecutive rule IDs with counter errors can fill a
+  queue, so once the injected counter errors form such a run the model
+  keeps ERR[6] exact but compares neither the log count, the head entries
+  nor the dropped count, and leaves LOG_OVERFLOW open (`log_flex`).
 
-`FEATURES.INJECT` is 0, so the model ignores injections into tables other
-than the configuration table and the counters (when `FEATURES.COUNTERS` is
-1). A test sets `inject_present[table]` to 1 to
+The model ignores injections into tables other than the configuration
+table and the counters (when `FEATURES.COUNTERS` is 1) unless the test
+declares them present. A test sets `inject_present[table]` to 1 to
 have injections into the rule ID map (table 4) or the rule shadow (table 3)
-modelled; it survives `reset()`. After a shadow injection the SEC, DED,
-SHADOW_LOST and LOG_OVERFLOW interrupt bits, the log and ERR of tables other
-than 7 are no longer compared, because the datasheet both logs shadow errors
-and says only the configuration table is reported, and a lost record is
-logged again by each later read of it.
+modelled; it survives `reset()`. Shadow injections are counted and logged
+as above.
 
-Array, valid and action errors are not modelled.
+Array, valid and action errors are not modelled by `acl_model`. The error
+tests (dv/top/tests_errors.sv, tests_errfill.sv) model them, and the counts
+and log of every table, in `acl_err_model` (dv/top/acl_err_model.svh):
+
+- `add()` records an injection that must be counted once and logged once.
+- `refused(e, rmin, rmax)`: the word of `e` found the 8-entry pending table
+  full (section 11.3). It is counted at once and as a dropped log entry,
+  and sets LOG_OVERFLOW; a read of the word refused last is not counted
+  again while the table stays full, but a word refused before another one
+  may be counted again by each later read that finds the table full. So the
+  word is counted `1 + k` times with `rmin <= k <= rmax` (the final 1 when a
+  later read finds an entry free and logs it), and the dropped count grows
+  by `k`. A test sets `rmin = rmax = 1` while it is the only refused word,
+  and widens `rmax` with `refused_upto()` to the number of reads that could
+  find the table full once other words are refused.
+- `queue_may_fill(e)`: a counter event that may find its queue full is
+  counted either way and is either logged or counted as dropped.
+- `er_check_counts()` holds every ERR count to its range, every log entry
+  that is not optional to be present, the dropped count since the last
+  check to its range, LOG_OVERFLOW to be set exactly when entries were
+  dropped, and, since every counted error is either logged or dropped
+  (section 13.6), the sum of all ERR counts less the log entries to equal
+  the new dropped entries.
+
+The model takes no time, so a test holds the completion times: after a
+double-bit error that a command's placement reads late (section 11.6), the
+command must complete within the update limit plus one rebuild time (850 +
+850 cycles, section 16), and rule order is checked by the model as for any
+command.
 
 ## 4. Open points of the datasheet (the model's choice)
 
