@@ -1235,6 +1235,71 @@ module tb_acl_model;
     m.inject_present[ET_COUNTER] = FEATURES_VALUE[FT_COUNTERS];
   endtask
 
+  // care mask the model gives for a settled read
+  function automatic bit [31:0] care_of(bit [15:0] addr);
+    bit [31:0] data;
+    bit [31:0] care;
+    bit [ 1:0] resp;
+    m.reg_read_expect(addr, 1'b1, data, care, resp);
+    return care;
+  endfunction
+
+  // Shadow errors are counted and logged once and a lost record sets
+  // SHADOW_LOST once (datasheet 11.3, 11.6); they are compared once the test
+  // says the words were read. Counter events in a run of five consecutive
+  // rule IDs may find their queue full: ERR[6] stays exact, the log is open.
+  task automatic case_error_log();
+    m.features[FT_COUNTERS] = 1'b1;
+    m.inject_present[ET_COUNTER] = 1'b1;
+    m.inject_present[ET_SHADOW] = 1'b1;
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    // two bits in the record of row 0 slot 3, then two more in another word
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 3)});
+    wr(16'h0908, 32'h0005_0001);
+    wr(16'h0900, 32'h8000_0013);
+    checks++;
+    if (care_of(reg_err_ded(3)) != 0 || care_of(16'h0880) != 0) begin
+      errors++;
+      $display("FAIL shadow counts compared before the record was read");
+    end
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 3, 2)});
+    wr(16'h0900, 32'h8000_0013);
+    // one bit in another record
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 4)});
+    wr(16'h0908, 32'h0000_0009);
+    wr(16'h0900, 32'h8000_0003);
+    m.shadow_read();
+    rd(reg_err_ded(3), 32'd1);
+    rd(reg_err_sec(3), 32'd1);
+    rd(16'h0880, 32'h0000_0002);
+    rd(16'h0884, 32'h0000_000B, 32'hF);
+    rd(16'h0888, {8'd0, acl_model::shadow_addr(0, 3)});
+    rd(16'h0020, 32'h0000_0007);
+    wr(16'h088C, 32'd0);
+    wr(16'h088C, 32'd0);
+    rd(16'h0880, 32'h0000_0000);
+
+    // counter errors of rule IDs 10 to 14, byte counters
+    for (int rid = 10; rid < 15; rid++) begin
+      wr(16'h0904, 32'h0000_1000 | 32'(rid));
+      wr(16'h0908, 32'h0000_0003);
+      wr(16'h0900, 32'h8000_0006);
+      if (rid == 13) rd(16'h0880, 32'h0000_0004);
+    end
+    rd(reg_err_sec(6), 32'd5);
+    checks++;
+    if (care_of(16'h0880) != 0 || care_of(16'h0020) & 32'h8) begin
+      errors++;
+      $display("FAIL log count or LOG_OVERFLOW compared after a run of five counter errors");
+    end
+    m.features[FT_COUNTERS] = FEATURES_VALUE[FT_COUNTERS];
+    m.inject_present[ET_COUNTER] = FEATURES_VALUE[FT_COUNTERS];
+    m.inject_present[ET_SHADOW] = 1'b0;
+  endtask
+
   task automatic case_staging();
     lk_beat_t d = v4(0, 0, 0, 0, 0);
 
@@ -1296,6 +1361,7 @@ module tb_acl_model;
     case_lost_wide();
     case_staging();
     case_counters();
+    case_error_log();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin
