@@ -462,8 +462,11 @@ late_ded_placement     36 INSERTs, each with a double-bit error in the
                        cycles after the first beat. Rule order and every
                        lookup are checked by the model, reported positions
                        follow rule order at the end, each error is counted
-                       and logged once, and every completion comes within the
-                       update limit plus one rebuild time (1,700 cycles)
+                       and logged once (an index entry that a move of the
+                       insert or of restoration may have written over before
+                       any read: at most once), and every completion comes
+                       within the update limit plus one rebuild time (1,700
+                       cycles)
 ridmap_sec_writeback   Twelve rounds of a single-bit error in a rule ID map
                        entry read by a READ 0 to 44 cycles into the rebuild
                        of a row whose shadow record also holds a single-bit

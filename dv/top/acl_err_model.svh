@@ -104,6 +104,8 @@ class acl_err_model;
   int unsigned        ded_extra   [8];
   int unsigned        drop_min;
   int unsigned        drop_max;
+  // interrupt events that an error which may vanish unread would set
+  bit           [5:0] irq_maybe;
 
   // a flagged lookup is allowed this long after the repair was seen done
   int                 close_margin     = 64;
@@ -132,6 +134,27 @@ class acl_err_model;
     drop_min   = 0;
     drop_max   = 0;
     irq_events = '0;
+    irq_maybe  = '0;
+  endfunction
+
+  // The word of e may have been written over before any read found the
+  // error (a priority index entry rewritten by a move), so it is counted and
+  // logged once or not at all.
+  function void may_vanish(acl_err_event e);
+    if (e.flips == 1) begin
+      sec[e.table_id]--;
+      sec_extra[e.table_id]++;
+      irq_maybe[IRQ_SEC] = 1'b1;
+    end else begin
+      ded[e.table_id]--;
+      ded_extra[e.table_id]++;
+      irq_maybe[IRQ_DED] = 1'b1;
+    end
+    for (int i = log_q.size() - 1; i >= 0; i--)
+      if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
+        log_q[i].optional = 1'b1;
+        break;
+      end
   endfunction
 
   // The error of e found the pending table (array, valid, action) full at

@@ -448,6 +448,9 @@ task automatic er_late_placement(int rounds);
         acl_cmd_item         item;
         acl_err_event        e;
         string               what;
+        int                  moves = 0;
+        bit           [31:0] restored_before;
+        bit           [31:0] restored_after;
 
         // room for the insert, then a neighbour of its priority
         while (model.free_positions(ER_PROF_A) <= 8) begin
@@ -479,6 +482,7 @@ task automatic er_late_placement(int rounds);
           end
         endcase
         er_restore_rest(name);
+        er_read(REG_STAT_RESTORE, restored_before);
         er_inject_prep(addr, b0, b1);
 
         // an insert of the neighbour's priority or one next to it
@@ -491,10 +495,11 @@ task automatic er_late_placement(int rounds);
                      ET_PRIO, addr, b0, b1, 2, e);
         env_cmd_done(item);
         if (item.cpl_seen) begin
-          took = int'(item.cpl_first_valid - item.first_beat);
-          $display("%s: round %0d, %s injected %0d cycles after the first beat, status %s, completion after %0d cycles",
+          took  = int'(item.cpl_first_valid - item.first_beat);
+          moves = int'(item.cpl_beats[0][CPL_MOVES_LSB+:8]);
+          $display("%s: round %0d, %s injected %0d cycles after the first beat, status %s, %0d moves, completion after %0d cycles",
                    name, n, what, e.from - item.first_beat,
-                   status_name(item.cpl_beats[0][CPL_STATUS_LSB+:8]), took);
+                   status_name(item.cpl_beats[0][CPL_STATUS_LSB+:8]), moves, took);
           if (took > worst) begin
             worst = took;
             worst_round = n;
@@ -508,6 +513,16 @@ task automatic er_late_placement(int rounds);
 
         // the next command on the profile reads the rebuilt word
         er_neighbours(a, 2);
+        // An index entry is read only by commands and the scrubber, so a move
+        // of the insert or of restoration can write over it before any read
+        // finds the error; the row bounds and free bitmaps are checked on
+        // every cycle and always report.
+        er_read(REG_STAT_RESTORE, restored_after);
+        if (kind == 0 && (moves > 0 || restored_after != restored_before)) begin
+          er.may_vanish(e);
+          $display("%s: round %0d, %0d moves and %0d restoration moves may have written over the entry",
+                   name, n, moves, restored_after - restored_before);
+        end
         er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
         env_idle(400);
         er_check_counts($sformatf("round %0d: %s", n, what));

@@ -223,8 +223,8 @@ task automatic er_check_counts(string what);
   expect_eq($sformatf("%s: log entries after popping", what), longint'(data[LS_COUNT_LSB+:8]), 0);
 
   er_read(REG_IRQ_RAW, data);
-  expect_eq($sformatf("%s: IRQ_RAW error events", what), longint'(data[2:0]),
-            longint'(er.irq_events[2:0]));
+  expect_eq($sformatf("%s: IRQ_RAW error events", what), longint'(data[2:0] & ~er.irq_maybe[2:0]),
+            longint'(er.irq_events[2:0] & ~er.irq_maybe[2:0]));
   // a dropped entry sets LOG_OVERFLOW, and nothing else does
   expect_eq($sformatf("%s: IRQ_RAW.LOG_OVERFLOW", what), longint'(data[IRQ_LOG_OVERFLOW]),
             longint'(dropped > 0));
