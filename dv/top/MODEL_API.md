@@ -243,6 +243,10 @@ and log of every table, in `acl_err_model` (dv/top/acl_err_model.svh):
   find the table full once other words are refused.
 - `queue_may_fill(e)`: a counter event that may find its queue full is
   counted either way and is either logged or counted as dropped.
+- `may_vanish(e)`: the word of `e` may have been written over before any
+  read found the error (a priority index entry rewritten by a move), so it
+  is counted and logged once or not at all, and its interrupt event is left
+  open.
 - `er_check_counts()` holds every ERR count to its range, every log entry
   that is not optional to be present, the dropped count since the last
   check to its range, LOG_OVERFLOW to be set exactly when entries were
