@@ -100,8 +100,12 @@ Expected (datasheet 11.6, new paragraph, and 16): the read by placement finds
 the error, the command stops before any token, waits for the rebuild and is
 placed again: status OK, rule order kept, completion within 850 + 850 cycles.
 
-Seen: round 11, a free bitmap error injected 14 cycles after the first beat,
-answers LOST_RECORD after 36 cycles with no lost record in the table. The
-model keeps the rule, so the later completions and lookups differ from it
-(follow-on errors). Rounds 0 to 10, up to 13 cycles after the first beat,
-answer OK within 288 cycles.
+Seen, in two runs: a free bitmap error injected 11 to 14 cycles after the
+first beat (round 8 or 11) answers LOST_RECORD after 36 cycles with no lost
+record in the table. In one run a free bitmap error injected 4 cycles after
+the first beat of an INSERT that made 2 moves (round 2) is followed by an
+INSERT of priority 43335 (rule 65) reported after rule 23 although rule 24 of
+priority 43336 then comes after it. The model keeps its own placement, so the
+later completions, lookups and the final position order differ from it
+(follow-on errors). Every completion came within 307 cycles, and each error
+was counted and logged once.
