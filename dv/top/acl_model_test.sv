@@ -509,12 +509,10 @@ module tb_acl_model;
     end
   endtask
 
-  // the MOVE_NEEDED cases below are those of a build without moves
   task automatic case_refusals();
     cmd_beats_t q;
     int         c0;
 
-    m.moves_present = 1'b0;
     m.reset();
     g = 0;
     c = 0;
@@ -581,22 +579,19 @@ module tb_acl_model;
     rd(16'h0420, 32'h0000_0090, 32'hF3);
     wr(16'h0420, 32'h0000_0000);
 
-    // MOVE_NEEDED: halve the gap above 20 (31) until it closes:
+    // halve the gap above 20 (31) until it closes:
     // 15, 7, 3, 1, 0, then none left above position 0
     void'(send("insert 21", narrow_cmd(OP_INSERT, 21, 1, 20, 64'h21, 0, 0), ST_OK, 15));
     void'(send("insert 22", narrow_cmd(OP_INSERT, 22, 1, 30, 64'h22, 0, 0), ST_OK, 7));
     void'(send("insert 23", narrow_cmd(OP_INSERT, 23, 1, 40, 64'h23, 0, 0), ST_OK, 3));
     void'(send("insert 24", narrow_cmd(OP_INSERT, 24, 1, 50, 64'h24, 0, 0), ST_OK, 1));
     void'(send("insert 25", narrow_cmd(OP_INSERT, 25, 1, 60, 64'h25, 0, 0), ST_OK, 0));
-    // whether a placement needs moves depends on positions, so the model
-    // takes MOVE_NEEDED from the block, and nothing else in its place
+    // an insert above all then needs moves, and the datasheet
+    // gives no refusal for it: MOVE_NEEDED (0x08) is no status any more, so
+    // the model refuses it and places the rule itself, which is deleted again
     q = narrow_cmd(OP_INSERT, 26, 1, 70, 64'h26, 0, 0);
-    void'(answer_one("insert 26 above all", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    q = narrow_cmd(OP_MODIFY, 20, 1, 70, 64'h26, 0, 0);
-    void'(answer_one("full modify into closed gap", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    q = narrow_cmd(OP_INSERT, 26, 1, 60, 64'h26, 0, 0);
-    void'(answer_one("insert 26 tie with top", q, block_cpl(q[0], ST_MOVE_NEEDED)));
-    // a lower one still fits: A = 31 (rule 20), B = 64 -> 47
+    void'(answer_one("insert 26 above all, status 0x08", q, block_cpl(q[0], 8'h08), 1'b0));
+    void'(send("delete 26 placed by the model", one(OP_DELETE, 26), ST_OK));
     void'(send("insert 26 below", narrow_cmd(OP_INSERT, 26, 1, 5, 64'h26, 0, 0), ST_OK, 47));
     look("refusals changed nothing", v4(1, 2, 3, 4, 5), 1, 64, res(64'h25, 25, 1, "hit", 64));
 
@@ -642,12 +637,11 @@ module tb_acl_model;
         "wide action-only modify of full table", one(OP_MODIFY, 100, 2, 0, 0, 1, 64'h99), ST_OK
     ));
     void'(send("fence", one(OP_FENCE, 0), ST_OK));
-    rd(16'h0944, 32'd27);  // refusals in this case
+    rd(16'h0944, 32'd24);  // refusals in this case
     // no lost record, so LOST_RECORD is wrong; the model then inserts 28
     q = narrow_cmd(OP_INSERT, 28, 1, 1, 64'h28, 0, 0);
     void'(answer_one("no record lost", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
     void'(send("delete 28", one(OP_DELETE, 28), ST_OK));
-    m.moves_present = 1'b1;
   endtask
 
   task automatic case_wide();
@@ -1241,6 +1235,71 @@ module tb_acl_model;
     m.inject_present[ET_COUNTER] = FEATURES_VALUE[FT_COUNTERS];
   endtask
 
+  // care mask the model gives for a settled read
+  function automatic bit [31:0] care_of(bit [15:0] addr);
+    bit [31:0] data;
+    bit [31:0] care;
+    bit [ 1:0] resp;
+    m.reg_read_expect(addr, 1'b1, data, care, resp);
+    return care;
+  endfunction
+
+  // Shadow errors are counted and logged once and a lost record sets
+  // SHADOW_LOST once (datasheet 11.3, 11.6); they are compared once the test
+  // says the words were read. Counter events in a run of five consecutive
+  // rule IDs may find their queue full: ERR[6] stays exact, the log is open.
+  task automatic case_error_log();
+    m.features[FT_COUNTERS] = 1'b1;
+    m.inject_present[ET_COUNTER] = 1'b1;
+    m.inject_present[ET_SHADOW] = 1'b1;
+    m.reset();
+    g = 0;
+    c = 0;
+    void'(send("bind", one(OP_BIND, 0, 1, 0), ST_OK));
+    // two bits in the record of row 0 slot 3, then two more in another word
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 3)});
+    wr(16'h0908, 32'h0005_0001);
+    wr(16'h0900, 32'h8000_0013);
+    checks++;
+    if (care_of(reg_err_ded(3)) != 0 || care_of(16'h0880) != 0) begin
+      errors++;
+      $display("FAIL shadow counts compared before the record was read");
+    end
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 3, 2)});
+    wr(16'h0900, 32'h8000_0013);
+    // one bit in another record
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 4)});
+    wr(16'h0908, 32'h0000_0009);
+    wr(16'h0900, 32'h8000_0003);
+    m.shadow_read();
+    rd(reg_err_ded(3), 32'd1);
+    rd(reg_err_sec(3), 32'd1);
+    rd(16'h0880, 32'h0000_0002);
+    rd(16'h0884, 32'h0000_000B, 32'hF);
+    rd(16'h0888, {8'd0, acl_model::shadow_addr(0, 3)});
+    rd(16'h0020, 32'h0000_0007);
+    wr(16'h088C, 32'd0);
+    wr(16'h088C, 32'd0);
+    rd(16'h0880, 32'h0000_0000);
+
+    // counter errors of rule IDs 10 to 14, byte counters
+    for (int rid = 10; rid < 15; rid++) begin
+      wr(16'h0904, 32'h0000_1000 | 32'(rid));
+      wr(16'h0908, 32'h0000_0003);
+      wr(16'h0900, 32'h8000_0006);
+      if (rid == 13) rd(16'h0880, 32'h0000_0004);
+    end
+    rd(reg_err_sec(6), 32'd5);
+    checks++;
+    if (care_of(16'h0880) != 0 || care_of(16'h0020) & 32'h8) begin
+      errors++;
+      $display("FAIL log count or LOG_OVERFLOW compared after a run of five counter errors");
+    end
+    m.features[FT_COUNTERS] = FEATURES_VALUE[FT_COUNTERS];
+    m.inject_present[ET_COUNTER] = FEATURES_VALUE[FT_COUNTERS];
+    m.inject_present[ET_SHADOW] = 1'b0;
+  endtask
+
   task automatic case_staging();
     lk_beat_t d = v4(0, 0, 0, 0, 0);
 
@@ -1302,6 +1361,7 @@ module tb_acl_model;
     case_lost_wide();
     case_staging();
     case_counters();
+    case_error_log();
     $display("acl_model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else begin
