@@ -126,31 +126,60 @@ module dw_sh_prio (
       .check(pi_fx_chk)
   );
 
-  // The engine's write wins over a rebuild or write-back of the same entry,
-  // and an injection flips the bits after either
+  // The next value of each entry is one shared module, so synthesis maps its
+  // logic once rather than 4,096 times in one block
   genvar pos;
   generate
     for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_entry
       localparam [POS_W-1:0] ENTRY_POS = pos;
       wire [PI_W-1:0] next_entry;
-      wire [PI_W-1:0] flip;
 
-      assign next_entry = (pi_wr_en && (pi_wr_pos == ENTRY_POS)) ? {pi_wr_chk, pi_wr_prio} :
-          ((pi_fx_en && (pi_fx_pos == ENTRY_POS)) ? {pi_fx_chk, pi_fx_prio} :
-                                                    pi_mem_q[pos*PI_W+:PI_W]);
-      assign flip = (pi_inj_en && (pi_inj_pos == ENTRY_POS)) ? pi_inj_flip : {PI_W{1'b0}};
+      dw_sh_prio_next u_next (
+          .pn_wr_hit  (pi_wr_en && (pi_wr_pos == ENTRY_POS)),
+          .pn_wr_word ({pi_wr_chk, pi_wr_prio}),
+          .pn_fx_hit  (pi_fx_en && (pi_fx_pos == ENTRY_POS)),
+          .pn_fx_word ({pi_fx_chk, pi_fx_prio}),
+          .pn_inj_hit (pi_inj_en && (pi_inj_pos == ENTRY_POS)),
+          .pn_inj_flip(pi_inj_flip),
+          .pn_word    (pi_mem_q[pos*PI_W+:PI_W]),
+          .pn_next    (next_entry)
+      );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) pi_mem_q[pos*PI_W+:PI_W] <= {PI_W{1'b0}};
-        else pi_mem_q[pos*PI_W+:PI_W] <= next_entry ^ flip;
+        else pi_mem_q[pos*PI_W+:PI_W] <= next_entry;
       end
     end
   endgenerate
 
-  // Scrub read of one entry
+  // Scrub read of one entry, slot within each row and then row
+  wire [ROWS*PI_W-1:0] pi_sc_row_word;
   wire [PI_W-1:0] pi_sc_word;
 
-  assign pi_sc_word = pi_mem_q[pi_sc_pos*PI_W+:PI_W];
+  genvar row_index;
+  generate
+    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_sc_row
+      dw_sh_prio_pick #(
+          .WAYS  (SLOTS),
+          .SEL_W (SLOT_W),
+          .WORD_W(PI_W)
+      ) u_pick (
+          .pk_words(pi_mem_q[row_index*SLOTS*PI_W+:SLOTS*PI_W]),
+          .pk_sel  (pi_sc_pos[SLOT_W-1:0]),
+          .pk_word (pi_sc_row_word[row_index*PI_W+:PI_W])
+      );
+    end
+  endgenerate
+
+  dw_sh_prio_pick #(
+      .WAYS  (ROWS),
+      .SEL_W (ROW_W),
+      .WORD_W(PI_W)
+  ) u_sc_pick (
+      .pk_words(pi_sc_row_word),
+      .pk_sel  (pi_sc_pos[POS_W-1:SLOT_W]),
+      .pk_word (pi_sc_word)
+  );
 
   dw_secded_dec #(
       .DATA_W(PRIO_W)
@@ -167,14 +196,36 @@ module dw_sh_prio (
   // Row load and correction
   // ==========================================================================
 
-  reg [SLOTS*PI_W-1:0] pi_row_q;
+  reg  [SLOTS*PI_W-1:0] pi_row_q;
+  wire [SLOTS*PI_W-1:0] pi_ld_word;
+
+  // One pick per slot across the rows
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_ld_slot
+      wire [ROWS*PI_W-1:0] column;
+
+      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_way
+        assign column[row_index*PI_W+:PI_W] = pi_mem_q[(row_index*SLOTS+slot)*PI_W+:PI_W];
+      end
+
+      dw_sh_prio_pick #(
+          .WAYS  (ROWS),
+          .SEL_W (ROW_W),
+          .WORD_W(PI_W)
+      ) u_pick (
+          .pk_words(column),
+          .pk_sel  (pi_ld_row),
+          .pk_word (pi_ld_word[slot*PI_W+:PI_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pi_row_q <= {(SLOTS * PI_W) {1'b0}};
-    else if (pi_ld_en) pi_row_q <= pi_mem_q[pi_ld_row*(SLOTS*PI_W)+:SLOTS*PI_W];
+    else if (pi_ld_en) pi_row_q <= pi_ld_word;
   end
 
-  genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_row_dec
       dw_secded_dec #(

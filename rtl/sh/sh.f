@@ -2,6 +2,8 @@
 rtl/sh/dw_sh_rec.v
 rtl/sh/dw_sh_port.v
 rtl/sh/dw_sh_map.v
+rtl/sh/dw_sh_prio_next.v
+rtl/sh/dw_sh_prio_pick.v
 rtl/sh/dw_sh_prio.v
 rtl/sh/dw_sh_occ.v
 rtl/sh/dw_sh_fix.v
