@@ -27,8 +27,9 @@ export SDC_FILE             = $(ACL_REPO)/syn/top/constraint.sdc
 # and of a row, so each is mapped once. The slang reader copies them.
 export SYNTH_ARGS             = -noabc
 
-# The speed script ran more than three hours in the cell mapping of the
-# shadow unit, so cells are mapped with the area script.
+# Cells are mapped with the area script. Its one choice pass (dch) takes
+# most of the mapping time of a large module, and the speed script computes
+# choices six times.
 export ABC_AREA               = 1
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ACL_REPO)/syn/top/keep.tcl

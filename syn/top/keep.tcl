@@ -1,10 +1,14 @@
 # ============================================================================
-# keep.tcl: keep every unit, row and stage as its own module
+# keep.tcl: keep every block module as its own hierarchy
 # ============================================================================
 
-# The 16 rows and 768 stages are one module each, mapped once. Flattening
-# stops at every unit boundary so that the timing run can replace the rows
-# by their extracted model.
-setattr -mod -set keep_hierarchy 1 dw_bv_stage dw_bv_row
-setattr -mod -set keep_hierarchy 1 dw_kb dw_re dw_ss dw_bv dw_pr dw_at dw_ro dw_sh dw_ue dw_rg
-setattr -mod -set keep_hierarchy 1 dw_ct* dw_sr*
+# Every module and every parameter set of a shared module is mapped once,
+# in its own ABC run. ABC's choice pass (dch) slows down far faster than the
+# logic grows, most of all on SECDED trees, and a flattened shadow unit
+# never finished mapping. The timing run also needs the rows as modules to
+# replace them by their extracted model.
+setattr -mod -set keep_hierarchy 1 dw_* {$paramod*dw_*}
+
+# RAM wrappers are flattened into their users, so that the write clock
+# inverter and the macros sit in the module that uses the RAM.
+setattr -mod -unset keep_hierarchy dw_ram_* dw_asap7_* {$paramod*dw_ram_*} {$paramod*dw_asap7_*}
