@@ -37,8 +37,7 @@ export SDC_FILE             = $(ROW_REPO)/syn/row/constraint.sdc
 # the slang reader made one copy per instance and mapped each on its own.
 export SYNTH_ARGS             = -noabc
 
-# The speed script ran more than three hours in the cell mapping of the
-# shadow unit, so cells are mapped with the area script.
+# Cells are mapped with the area script, as in the block synthesis.
 export ABC_AREA               = 1
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ROW_REPO)/syn/row/keep.tcl

@@ -35,17 +35,25 @@ for step in row top; do
   }
 done
 
-# Size of the whole block from the synthesis statistics
-awk -v top=dw_acl_top '
+# Size of the whole block from the synthesis statistics. The total line is
+# printed in floating point past ten million, so the cell types of the
+# whole hierarchy are summed instead.
+awk '
   /=== design hierarchy ===/ { hierarchy = 1 }
-  hierarchy && $3 == top && cells == "" { cells = $1 }
-  hierarchy && $3 ~ /^fake(ram7|regfile)_/ { macros += $1 }
+  hierarchy && $3 == "cells" { listing = 1; next }
+  listing && NF == 0 { listing = 0 }
+  listing && NF >= 3 { cells += $1 }
+  listing && $3 ~ /^fake(ram7|regfile)_/ { macros += $1 }
   /Chip area for top module/ { area = $NF }
   END {
-    printf "%-28s %s\n", "cells", cells
+    if (cells == 0 || area == "") exit 1
+    printf "%-28s %d\n", "cells", cells
     printf "%-28s %d\n", "macros", macros
     printf "%-28s %.0f um^2\n", "area", area
-  }' "$reports/synth_stat.txt" > "$summary"
+  }' "$reports/synth_stat.txt" > "$summary" || {
+  echo "synth: no cell count or area in $reports/synth_stat.txt" >&2
+  exit 1
+}
 cat "$reports/row_summary.txt" "$reports/top_summary.txt" >> "$summary"
 
 if ! grep -q "hold slack, BC" "$reports/top_summary.txt"; then
