@@ -120,7 +120,9 @@ the longest tests first.
 The figures below were printed by the tests and flows named in the last
 column. The small-build figures come from the `.ci/run` described above. The
 row figures come from `make synth-row` on the array before this release's
-change to the stage's injection write.
+change to the stage's injection write. The block figures come from one run
+of `make synth` on commit a028e83. Its summary printed the cell total in
+floating point, so the count was summed from the same statistics report.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -139,6 +141,9 @@ change to the stage's injection write.
 | Scrub pass of every table, small build, 70% lookups and updates | 4,248 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,891 cycles | 425,000 cycles | `make test TESTS=sr` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
+| Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
+| Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup) |
+| One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
 | RTL mutants                                     | 27 killed, 6 proved equivalent (2 in a rerun of `make mutants` after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 The full-size figures below come from the top-level tests `reset_only_full`,
@@ -191,14 +196,22 @@ random tests of `make test-full` were not run.
   shadow side no ready signal. A rule ID map single-bit error read while
   another write-back waits is reported but not written back, so a read more
   than 128 cycles later counts it again.
-- `make synth` has not completed on the whole block, so the block's cell
-  count and timing are not known. A run with ABC's area script, on the tree
-  before this release's shadow and update engine changes, took about 2.7
-  hours to reach ABC's cell mapping of the shadow unit (`dw_sh`), after
-  every unit before it in name order had been mapped. It was stopped after
-  3.0 hours, still in that mapping, to make room for the full-size tests. The flow times one row on its own and the
-  block with an extracted timing model of the row in place of the 16 rows,
-  because timing the whole netlist at two corners needs about 30 GB.
+- `make synth` completes on the whole block but fails setup. The run on
+  commit a028e83 took 58 minutes on a shared eight-core machine with a load
+  average of about 45. Yosys took 48 minutes of it (ABC 11) in at most 4.0
+  GB, and the timing runs took at most 10.0 GB. Every module is kept and
+  mapped once on its own, because ABC's choice pass grows far faster than
+  the logic. Flattened, the occupancy bitmaps alone took 9.4 minutes in ABC,
+  and an earlier run of the whole block was stopped after 3.0 hours in the
+  mapping of the shadow unit. The worst setup slack, −75.2 ns, is on writes
+  of the priority index. The write data and check bits reach the 4,096 entry
+  modules on nets of fanout 4,096 without a buffer tree, because ABC buffers
+  only inside one module, and the 200 worst endpoints are all index entries.
+  The netlist is timed before placement, which would add that buffering, so
+  the margin of these paths after buffering is not known. The flow times one
+  row on its own and the block with an extracted timing model of the row in
+  place of the 16 rows, because timing the whole netlist at two corners
+  needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
   been built or run. The only SymbiYosys runs are the mutant equivalence
   proofs.
