@@ -41,6 +41,7 @@ set_output_delay -min $out_delay_min -clock clk [all_outputs]
 set_false_path -from [get_ports rst_n]
 
 # Before placement the synchronized reset drives every register without a
-# buffer tree, so its recovery and removal checks are left to the placed
-# design. Data pins fed by the reset stay timed.
+# buffer tree, so recovery and removal are not checked on this netlist. A
+# placed design needs its own constraint for them. Data pins fed by the
+# reset stay timed.
 set_false_path -to [all_registers -async_pins]
