@@ -203,13 +203,23 @@ random tests of `make test-full` were not run.
   mapped once on its own, because ABC's choice pass grows far faster than
   the logic. Flattened, the occupancy bitmaps alone took 9.4 minutes in ABC,
   and an earlier run of the whole block was stopped after 3.0 hours in the
-  mapping of the shadow unit. The worst setup slack, −75.2 ns, is on writes
-  of the priority index. The write data and check bits reach the 4,096 entry
-  modules on nets of fanout 4,096 without a buffer tree, because ABC buffers
-  only inside one module, and the 200 worst endpoints are all index entries.
-  The netlist is timed before placement, which would add that buffering, so
-  the margin of these paths after buffering is not known. The flow times one
-  row on its own and the block with an extracted timing model of the row in
+  mapping of the shadow unit. A further OpenSTA run of the same netlist, row
+  models and constraints found 119,581 failing endpoints, all in the shadow
+  unit except 167 in the rebuild engine. Most of them, and the worst slack
+  of −75.2 ns, come from nets without a buffer tree. The priority index
+  write data reaches the 4,096 entry modules on nets of fanout 4,096, the
+  maintenance unit's index fix write has the same fanout (−27.9 ns), and
+  nets of fanout 66 to 113 into kept submodules fail in the record banks
+  (−4.7 ns) and the rule ID map (−2.1 ns). ABC buffers only inside one
+  module and sees a submodule pin as one load, and the netlist is timed
+  before placement, which would add that buffering, so the margin of these
+  paths after buffering is not known. The other failures are logic depth
+  that needs pipelining in the RTL. The path from a loaded index row through
+  the maintenance unit into the event queue is 163 cells long (−1.45 ns),
+  and the path from the occupancy bitmaps through the update engine's decode
+  and move logic back into the occupancy words fails by 1.15 ns, and through
+  the shadow port into the rebuild engine by 0.25 ns. The flow times one row
+  on its own and the block with an extracted timing model of the row in
   place of the 16 rows, because timing the whole netlist at two corners
   needs about 30 GB.
 - `make pnr`, coverage and formal proofs of the block's properties have not
