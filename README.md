@@ -148,7 +148,9 @@ top-level test with and without coverage has not been compared.
 The figures below were printed by the tests and flows named in the last
 column. The small-build figures come from the `.ci/run` described above. The
 row figures come from `make synth-row` on the array before this release's
-change to the stage's injection write.
+change to the stage's injection write. The block figures come from one run
+of `make synth` on commit a028e83. Its summary printed the cell total in
+floating point, so the count was summed from the same statistics report.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -167,6 +169,9 @@ change to the stage's injection write.
 | Scrub pass of every table, small build, 70% lookups and updates | 4,248 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,891 cycles | 425,000 cycles | `make test TESTS=sr` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
+| Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
+| Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup) |
+| One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
 | RTL mutants                                     | 27 killed, 6 proved equivalent (2 in a rerun of `make mutants` after CI), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 The full-size figures below come from the top-level tests `reset_only_full`,
@@ -203,40 +208,43 @@ random tests of `make test-full` were not run.
   take 1,055 cycles and four take 1,401, over the 850-cycle limit
   (`make test TESTS=sr_rbd`). The four valid words of a row report errors
   lowest word first.
-- An array or action error that finds all 8 pending-error entries in use,
-  and a counter error that finds its 4-entry queue full, is counted at once
-  in `ERR[t]` and as a dropped entry in `LOG_STATUS` and sets
-  `IRQ_RAW.LOG_OVERFLOW`, but its log entry is lost. The array or action
-  word is logged, counted again and repaired when a later read finds an entry
-  free (unit tests `sr`, `ct`, `rg`). The shadow side now holds a report
-  until the 4-entry shadow queue takes it, so no shadow report is lost there,
-  and a lost record held this way is reported once (`sr`, `sh_port`). The
-  shadow side makes a single-bit write-back or a lost, damaged-bound or
-  damaged-bitmap mark when a report leaves its source for the shadow side's
-  report registers (one per source and one towards the queue), while
-  datasheet section 11.3 has it made only when the queue takes the report.
-  From those registers a report is never dropped. A report whose source still
-  has one waiting is dropped there with neither, and a later read finds the
-  error. The rule ID map holds two corrected entries for write-back, so an
-  error read while another write-back waits is written back (`sh_port`); a
-  third one read while both wait is not reported until a later read. The
-  small top-level tests `err_*`, `lost_record`, `lost_rid_map`,
-  `counter_inject`, `registers` and `every_lookup_upset` pass with this.
-- `make synth` has not completed on the whole block, so the block's cell
-  count and timing are not known. A run with ABC's area script, on the tree
-  before this release's shadow and update engine changes, took about 2.7
-  hours to reach ABC's cell mapping of the shadow unit (`dw_sh`), after
-  every unit before it in name order had been mapped. It was stopped after
-  3.0 hours, still in that mapping, to make room for the full-size tests. The flow times one row on its own and the
-  block with an extracted timing model of the row in place of the 16 rows,
-  because timing the whole netlist at two corners needs about 30 GB.
-- `make pnr` and formal proofs of the block's properties have not been
-  built or run. The only SymbiYosys runs are the mutant equivalence proofs.
-- `make coverage` fails, because no test that was run with it overflowed the
-  error log, so the cover point of the LOG_OVERFLOW interrupt was never hit. Every unit is over 90%
-  of its lines and branches on the tests it was run with, which were not the
-  whole of `make test` (verification plan, section 6.3). `make coverage` is
-  not yet part of `make check`.
+- An error event that finds the 8-entry pending-error table full, or a
+  counter error that finds its 4-entry queue full, is neither counted nor
+  logged until a later read finds the word again. A shadow report that finds
+  the 4-entry shadow queue full is dropped for good when the shadow side has
+  already written the word back or marked it, because the queue gives the
+  shadow side no ready signal. A rule ID map single-bit error read while
+  another write-back waits is reported but not written back, so a read more
+  than 128 cycles later counts it again.
+- `make synth` completes on the whole block but fails setup. The run on
+  commit a028e83 took 58 minutes on a shared eight-core machine with a load
+  average of about 45. Yosys took 48 minutes of it (ABC 11) in at most 4.0
+  GB, and the timing runs took at most 10.0 GB. Every module is kept and
+  mapped once on its own, because ABC's choice pass grows far faster than
+  the logic. Flattened, the occupancy bitmaps alone took 9.4 minutes in ABC,
+  and an earlier run of the whole block was stopped after 3.0 hours in the
+  mapping of the shadow unit. A further OpenSTA run of the same netlist, row
+  models and constraints found 119,581 failing endpoints, all in the shadow
+  unit except 167 in the rebuild engine. Most of them, and the worst slack
+  of −75.2 ns, come from nets without a buffer tree. The priority index
+  write data reaches the 4,096 entry modules on nets of fanout 4,096, the
+  maintenance unit's index fix write has the same fanout (−27.9 ns), and
+  nets of fanout 66 to 113 into kept submodules fail in the record banks
+  (−4.7 ns) and the rule ID map (−2.1 ns). ABC buffers only inside one
+  module and sees a submodule pin as one load, and the netlist is timed
+  before placement, which would add that buffering, so the margin of these
+  paths after buffering is not known. The other failures are logic depth
+  that needs pipelining in the RTL. The path from a loaded index row through
+  the maintenance unit into the event queue is 163 cells long (−1.45 ns),
+  and the path from the occupancy bitmaps through the update engine's decode
+  and move logic back into the occupancy words fails by 1.15 ns, and through
+  the shadow port into the rebuild engine by 0.25 ns. The flow times one row
+  on its own and the block with an extracted timing model of the row in
+  place of the 16 rows, because timing the whole netlist at two corners
+  needs about 30 GB.
+- `make pnr`, coverage and formal proofs of the block's properties have not
+  been built or run. The only SymbiYosys runs are the mutant equivalence
+  proofs.
 - `rtl/sr/dw_sr_rbd.v` holds about 620 lines of logic, over the 600-line
   guide. `rtl/ue/dw_ue_exec.v` holds about 340 lines of logic but 1,254 lines
   in all, most of them ports and connections, because its sequencer was not
