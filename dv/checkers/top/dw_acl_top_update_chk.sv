@@ -178,8 +178,15 @@ module dw_acl_top_update_chk #(
     end
   end
 
+  // A burst of inserts at one priority into one place has no limit in the
+  // datasheet, so the tests that measure it turn the check off.
+  bit limit_on;
+
+  initial limit_on = !$test$plusargs("no_update_limit");
+
   update_in_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) !timed_q || (elapsed_q <= COUNT_W'(LIMIT)))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !limit_on || !timed_q || (elapsed_q <= COUNT_W'(LIMIT)))
   else acl_chk_pkg::fail($sformatf("%m"), $sformatf("update not complete after %0d cycles", LIMIT));
 
 endmodule

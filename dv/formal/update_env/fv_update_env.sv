@@ -300,6 +300,11 @@ module fv_update_env #(
   wire ue_sh_pi_ld_en;
   wire [ROW_W-1:0] ue_sh_pi_ld_row;
   wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
+  wire [SLOTS-1:0] sh_pi_row_err;
+  wire ue_sh_hold_req;
+  wire sh_hold_done;
+  wire [ROWS-1:0] sh_pb_err;
+  wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
   wire ue_sh_pb_wr_en;
   wire [ROW_W-1:0] ue_sh_pb_wr_row;
   wire [PRIO_W-1:0] ue_sh_pb_wr_high;
@@ -381,6 +386,11 @@ module fv_update_env #(
       .ue_sh_pi_ld_en      (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
+      .sh_pi_row_err       (sh_pi_row_err),
+      .ue_sh_hold_req      (ue_sh_hold_req),
+      .sh_hold_done        (sh_hold_done),
+      .sh_pb_err           (sh_pb_err),
+      .sh_occ_err          (sh_occ_err),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
@@ -424,6 +434,11 @@ module fv_update_env #(
       .ue_sh_pi_ld_en    (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row   (ue_sh_pi_ld_row),
       .sh_pi_row_prio    (sh_pi_row_prio),
+      .sh_pi_row_err     (sh_pi_row_err),
+      .ue_sh_hold_req    (ue_sh_hold_req),
+      .sh_hold_done      (sh_hold_done),
+      .sh_pb_err         (sh_pb_err),
+      .sh_occ_err        (sh_occ_err),
       .sh_pi_row_sec     (),
       .sh_pi_row_ded     (),
       .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
@@ -453,6 +468,7 @@ module fv_update_env #(
       .sh_err_table      (),
       .sh_err_syndrome   (),
       .sh_err_addr       (),
+      .sh_err_ready      (1'b1),
       .sh_shadow_lost    (),
       .sr_sh_scrub_go    (1'b0),
       .sh_scrub_done     (),

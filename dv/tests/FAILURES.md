@@ -50,7 +50,7 @@ about 79 moves at about 19 cycles each, and the command queued behind it waits
 for it. The limit is stated for a table 90% full, where `update_rate_small`
 and `update_rate_wide` stay under it.
 
-### pending_table_fill: a word that finds the pending table full is not counted
+### pending_table_fill: dropped entries and counts of refused words differ
 
 Stimulus: small build, line-rate lookups on two profiles. A lost shadow record
 in rows 0 and 1 holds the rebuilds of eight double-bit errors in array words
@@ -59,53 +59,12 @@ error in word 0 of stage 34 of row 2, which every lookup of the other profile
 reads; then a second array word and a single- and a double-bit error in two
 action words.
 
-Expected (datasheet 11.3, 13.6 as changed): the refused word is counted at
-once in ERR[0].SEC and as a dropped log entry in LOG_STATUS, and sets
-IRQ_RAW.LOG_OVERFLOW; it is not counted again while it is the word refused
-last; nothing is logged while the table is full; once an entry is free each
-refused word is logged and counted once more.
+Expected (datasheet 11.3, 13.6): every read that is refused an entry and
+counted in ERR[t] is also counted as a dropped log entry, so while only array
+and action words are refused, ERR[0].SEC, ERR[2].SEC and ERR[2].DED together
+equal the dropped count of LOG_STATUS.
 
-Seen: ERR[0].SEC 0, dropped 0 and LOG_OVERFLOW 0 while the table is full
-(expected 1, 1 and 1), and after the table frees ERR[0].SEC 2, ERR[2].SEC 1,
-ERR[2].DED 1 and 0 dropped (at least 4, 2, 2 and 4). Logging once the table
-is free, the write-backs, the flag and rebuild of the action word and the
-second flips are as expected.
-
-### shadow_queue_fill: shadow reports lost when the queue is full
-
-Stimulus: small build, line-rate lookups. Single-bit errors in 14 shadow
-records of row 2 (meta and key words), then a double-bit error in word 0 of
-stage 38 of row 2, whose rebuild reads every record of the row in one burst
-while READ commands use the shadow port. The scrubber is stopped while the
-errors go in and started after.
-
-Expected (datasheet 11.3 as changed): no shadow report is lost between the
-shadow side and the pending table, so ERR[3].SEC is 14 and each record is
-logged once (15 log entries with the array error), nothing dropped.
-
-Seen: ERR[3].SEC 11 and 12 log entries; the records at log addresses
-0x0001c2, 0x0001f3 and 0x0001d0 are never counted or logged, and later reads
-find no error in them (written back without a report). The first round (three
-lost records, two map and two index errors read by READs while a rebuild of
-row 3 shares the port) is counted and logged exactly.
-
-### late_ded_placement: placement reads a late free bitmap error
-
-Stimulus: small build, line-rate lookups. INSERTs next to a rule's priority,
-each with a double-bit error in that rule's priority entry, the row bound or
-the free bitmap word of its row, injected 0 to 33 cycles after the first
-command beat.
-
-Expected (datasheet 11.6, new paragraph, and 16): the read by placement finds
-the error, the command stops before any token, waits for the rebuild and is
-placed again: status OK, rule order kept, completion within 850 + 850 cycles.
-
-Seen, in two runs: a free bitmap error injected 11 to 14 cycles after the
-first beat (round 8 or 11) answers LOST_RECORD after 36 cycles with no lost
-record in the table. In one run a free bitmap error injected 4 cycles after
-the first beat of an INSERT that made 2 moves (round 2) is followed by an
-INSERT of priority 43335 (rule 65) reported after rule 23 although rule 24 of
-priority 43336 then comes after it. The model keeps its own placement, so the
-later completions, lookups and the final position order differ from it
-(follow-on errors). Every completion came within 307 cycles, and each error
-was counted and logged once.
+Seen: the single refused word is counted once and dropped once, nothing is
+logged and LOG_OVERFLOW is set, as expected. With four words refused, the
+three counts add up to 1,359 while LOG_STATUS holds 1,417 dropped entries.
+The cause has not been analysed.
