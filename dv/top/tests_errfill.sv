@@ -11,6 +11,7 @@ localparam int ER_STAGE_ZERO_HI = 39;
 
 localparam int ER_PENDING_ENTRIES = 8;
 localparam int ER_SHADOW_QUEUE = 4;
+localparam int ER_LOG_DEPTH = 16;
 
 // ============================================================================
 // Helpers
@@ -44,8 +45,8 @@ task automatic er_rule_in_row(int prof, int row, ref acl_rule skip[$], output ac
   r   = null;
   pos = -1;
   foreach (all[i]) begin
-    int  p;
-    bit  used = 1'b0;
+    int p;
+    bit used = 1'b0;
     foreach (skip[k]) if (skip[k] == all[i]) used = 1'b1;
     if (used) continue;
     er_pos_of(all[i].rid, p);
@@ -59,8 +60,8 @@ endtask
 
 // Reads ERR, the log count, the dropped count since the last check and
 // LOG_OVERFLOW without popping or clearing anything
-task automatic er_peek(output int unsigned sec[8], output int unsigned ded[8],
-                       output int entries, output int unsigned dropped, output bit overflow);
+task automatic er_peek(output int unsigned sec[8], output int unsigned ded[8], output int entries,
+                       output int unsigned dropped, output bit overflow);
   bit [31:0] data;
   for (int t = 0; t < 8; t++) begin
     er_read(reg_err_sec(t), data);
@@ -69,8 +70,8 @@ task automatic er_peek(output int unsigned sec[8], output int unsigned ded[8],
     ded[t] = data;
   end
   er_read(REG_LOG_STATUS, data);
-  entries  = data[LS_COUNT_LSB+:8];
-  dropped  = data[LS_DROPPED_LSB+:16] - er_drop_base;
+  entries = data[LS_COUNT_LSB+:8];
+  dropped = data[LS_DROPPED_LSB+:16] - er_drop_base;
   er_read(REG_IRQ_RAW, data);
   overflow = data[IRQ_LOG_OVERFLOW];
 endtask
@@ -113,28 +114,28 @@ endfunction
 //     single-bit error again, and no result changes), the double-bit action
 //     word flagged and rebuilt.
 task automatic er_pending_fill();
-  string               name = "pending_table_fill";
-  acl_rule             skip       [$];
-  acl_rule             lost_rule  [2];
-  int                  lost_pos   [2];
-  acl_rule             b_sec;
-  acl_rule             b_ded;
-  int                  b_sec_pos;
-  int                  b_ded_pos;
-  acl_err_event        held       [$];
-  acl_err_event        refused    [$];
-  acl_err_event        x;
-  acl_err_event        e;
-  acl_err_event        ad;
-  int unsigned         sec        [8];
-  int unsigned         ded        [8];
-  int                  entries;
-  int unsigned         dropped;
-  bit                  overflow;
-  longint              t0;
-  longint              t_end;
-  int                  reads_b;
-  int                  stage = ER_STAGE_ZERO_LO;
+  string        name = "pending_table_fill";
+  acl_rule      skip                        [$];
+  acl_rule      lost_rule                   [2];
+  int           lost_pos                    [2];
+  acl_rule      b_sec;
+  acl_rule      b_ded;
+  int           b_sec_pos;
+  int           b_ded_pos;
+  acl_err_event held                        [$];
+  acl_err_event refused                     [$];
+  acl_err_event x;
+  acl_err_event e;
+  acl_err_event ad;
+  int unsigned  sec                         [8];
+  int unsigned  ded                         [8];
+  int           entries;
+  int unsigned  dropped;
+  bit           overflow;
+  longint       t0;
+  longint       t_end;
+  int           reads_b;
+  int           stage = ER_STAGE_ZERO_LO;
 
   er_begin();
   model.inject_present[ET_SHADOW] = 1'b1;
@@ -185,8 +186,7 @@ task automatic er_pending_fill();
       for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
         int row = n / 4;
         er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
-                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2,
-                  e);
+                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
         er.reach_word(e, row, stage, 0);
         held.push_back(e);
         stage++;
@@ -236,7 +236,11 @@ task automatic er_pending_fill();
       if (sec[ET_ARRAY] < 2 || sec[ET_ACTION] < 1 || ded[ET_ACTION] < 1)
         env_fail($sformatf(
                  "%s: refused words not all counted: ERR[0].SEC %0d, ERR[2].SEC %0d, ERR[2].DED %0d",
-                 name, sec[ET_ARRAY], sec[ET_ACTION], ded[ET_ACTION]));
+                 name,
+                 sec[ET_ARRAY],
+                 sec[ET_ACTION],
+                 ded[ET_ACTION]
+                 ));
       expect_eq($sformatf("%s: log entries while four words are refused", name), longint'(entries),
                 0);
       expect_eq($sformatf("%s: refused counts that are not dropped entries", name),
@@ -245,12 +249,12 @@ task automatic er_pending_fill();
 
       // 3. free the table: the lost rules are deleted, the rebuilds end
       foreach (lost_rule[row])
-        rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
       foreach (held[i]) er_wait_clean(held[i]);
       er_wait_clean(ad);
       er_wait_counts("refused words logged", ER_REPAIR_WAIT);
       env_idle(1000);
-      t_end = sys.cycle;
+      t_end   = sys.cycle;
 
       // a word is counted again only by a read that finds the table full:
       // every lookup of profile B reads each array word once, and a scrub
@@ -297,13 +301,13 @@ endtask
 task automatic er_shadow_queue_fill();
   string               name = "shadow_queue_fill";
   bit           [31:0] ctrl;
-  acl_rule             all        [$];
-  acl_rule             a_rules    [$];
-  int                  a_pos      [$];
-  acl_rule             skip       [$];
+  acl_rule             all                        [$];
+  acl_rule             a_rules                    [$];
+  int                  a_pos                      [$];
+  acl_rule             skip                       [$];
   acl_err_event        e;
   acl_err_event        rb;
-  int                  slots      [$];
+  int                  slots                      [$];
   int                  records;
   bit                  reading;
   int                  lost_answers;
@@ -341,20 +345,20 @@ task automatic er_shadow_queue_fill();
       er_scrub(1'b0);
       // round 1: three lost records, two map entries, two index entries
       for (int i = 0; i < 3; i++)
-        er_inject($sformatf("lost record of rule %0d", a_rules[i].rid), ET_SHADOW, er_shadow_addr(
-                  a_pos[i] / SLOTS, a_pos[i] % SLOTS, (i == 0) ? 7 : i), 1 + i, 60 + i, 2, e);
+      er_inject($sformatf("lost record of rule %0d", a_rules[i].rid), ET_SHADOW, er_shadow_addr(
+                a_pos[i] / SLOTS, a_pos[i] % SLOTS, (i == 0) ? 7 : i), 1 + i, 60 + i, 2, e);
       for (int i = 3; i < 5; i++)
-        er_inject($sformatf("rule ID map entry of rule %0d", a_rules[i].rid), ET_RIDMAP, 24'(
-                  a_rules[i].rid), i - 3, i - 3, 1, e);
+      er_inject($sformatf("rule ID map entry of rule %0d", a_rules[i].rid), ET_RIDMAP,
+                24'(a_rules[i].rid), i - 3, i - 3, 1, e);
       for (int i = 5; i < 7; i++)
-        er_inject($sformatf("priority entry of position %0d", a_pos[i]), ET_PRIO, 24'(a_pos[i]),
-                  2 * i, 2 * i, 1, e);
+      er_inject($sformatf("priority entry of position %0d", a_pos[i]), ET_PRIO, 24'(a_pos[i]),
+                2 * i, 2 * i, 1, e);
       er_inject("rebuild of row 3 sharing the shadow port", ET_ARRAY, er_array_addr(
                 3, ER_STAGE_ALL, 0), er_check_bit(0), er_check_bit(2), 2, rb);
       er.reach_word(rb, 3, ER_STAGE_ALL, 0);
       rnd_cmd_limit = 4;
       for (int k = 0; k < 3; k++)
-        foreach (a_rules[i]) rnd_issue(rnd_simple_cmd(OP_READ, a_rules[i].rid));
+      foreach (a_rules[i]) rnd_issue(rnd_simple_cmd(OP_READ, a_rules[i].rid));
       rnd_wait_commands();
       er_scrub(1'b1);
       er_wait_clean(rb);
@@ -364,18 +368,18 @@ task automatic er_shadow_queue_fill();
 
       // a marked lost record is reported by no later read
       for (int i = 0; i < 3; i++)
-        rv_command("READ of the lost rule again", rnd_simple_cmd(OP_READ, a_rules[i].rid),
-                   ST_LOST_RECORD);
+      rv_command("READ of the lost rule again", rnd_simple_cmd(OP_READ, a_rules[i].rid),
+                 ST_LOST_RECORD);
       env_idle(600);
       er_check_counts("round 1: no lost record reported twice");
 
       // round 2: a burst of single-bit errors in records of row 2
       er_scrub(1'b0);
       foreach (slots[i])
-        er_inject($sformatf("record of row 2 slot %0d", slots[i]), ET_SHADOW, er_shadow_addr(
-                  2, slots[i], (i % 2 == 0) ? 7 : (i / 2) % ER_KEY_WORDS), 3 + i, 3 + i, 1, e);
-      er_inject("rebuild of row 2 reading every record", ET_ARRAY, er_array_addr(
-                2, ER_STAGE_ALL2, 0), er_check_bit(1), er_check_bit(3), 2, rb);
+      er_inject($sformatf("record of row 2 slot %0d", slots[i]), ET_SHADOW, er_shadow_addr(
+                2, slots[i], (i % 2 == 0) ? 7 : (i / 2) % ER_KEY_WORDS), 3 + i, 3 + i, 1, e);
+      er_inject("rebuild of row 2 reading every record", ET_ARRAY, er_array_addr(2, ER_STAGE_ALL2, 0
+                ), er_check_bit(1), er_check_bit(3), 2, rb);
       er.reach_word(rb, 2, ER_STAGE_ALL2, 0);
       model.rules_of(ER_PROF_B, all);
       foreach (all[i]) rnd_issue(rnd_simple_cmd(OP_READ, all[i].rid));
@@ -394,7 +398,7 @@ task automatic er_shadow_queue_fill();
 
       // the lost rules are deleted, which rewrites their records
       for (int i = 0; i < 3; i++)
-        rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, a_rules[i].rid), ST_OK);
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, a_rules[i].rid), ST_OK);
       env_idle(600);
       er_check_counts("lost rules deleted");
       er_stop = 1'b1;
@@ -437,7 +441,7 @@ task automatic er_late_placement(int rounds);
       for (int n = 0; n < rounds; n++) begin
         int                  kind = n % 3;
         int                  delay = 3 * (n / 3);
-        acl_rule             all                    [$];
+        acl_rule             all                 [$];
         acl_rule             a;
         int                  pos;
         int                  row;
@@ -453,7 +457,9 @@ task automatic er_late_placement(int rounds);
         bit           [31:0] restored_after;
 
         // room for the insert, then a neighbour of its priority
-        while (model.free_positions(ER_PROF_A) <= 8) begin
+        while (model.free_positions(
+            ER_PROF_A
+        ) <= 8) begin
           acl_rule victim = rnd_some_rule(ER_PROF_A);
           rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
         end
@@ -486,9 +492,14 @@ task automatic er_late_placement(int rounds);
         er_inject_prep(addr, b0, b1);
 
         // an insert of the neighbour's priority or one next to it
-        env_cmd_start(er_insert_cmd(er_rid_next++, ER_PROF_A,
-                                    int'(a.prio) + $urandom_range(1, 0) - ((n % 2) ? 1 : 0),
-                                    $urandom()), item);
+        env_cmd_start(er_insert_cmd(
+                      er_rid_next++,
+                      ER_PROF_A,
+                      int'(a.prio) + $urandom_range(
+                          1, 0
+                      ) - ((n % 2) ? 1 : 0),
+                      $urandom()
+                      ), item);
         env.cmd_sent(item);
         env_idle(delay);
         er_inject_go($sformatf("round %0d: %s, %0d cycles after the first beat", n, what, delay),
@@ -497,9 +508,10 @@ task automatic er_late_placement(int rounds);
         if (item.cpl_seen) begin
           took  = int'(item.cpl_first_valid - item.first_beat);
           moves = int'(item.cpl_beats[0][CPL_MOVES_LSB+:8]);
-          $display("%s: round %0d, %s injected %0d cycles after the first beat, status %s, %0d moves, completion after %0d cycles",
-                   name, n, what, e.from - item.first_beat,
-                   status_name(item.cpl_beats[0][CPL_STATUS_LSB+:8]), moves, took);
+          $display(
+              "%s: round %0d, %s injected %0d cycles after the first beat, status %s, %0d moves, completion after %0d cycles",
+              name, n, what, e.from - item.first_beat, status_name(
+              item.cpl_beats[0][CPL_STATUS_LSB+:8]), moves, took);
           if (took > worst) begin
             worst = took;
             worst_round = n;
@@ -508,7 +520,11 @@ task automatic er_late_placement(int rounds);
           if (took > UPDATE_LIMIT + ER_RBD_LIMIT)
             env_fail($sformatf(
                      "%s: round %0d completed after %0d cycles, over the update limit plus one rebuild (%0d)",
-                     name, n, took, UPDATE_LIMIT + ER_RBD_LIMIT));
+                     name,
+                     n,
+                     took,
+                     UPDATE_LIMIT + ER_RBD_LIMIT
+                     ));
         end
 
         // the next command on the profile reads the rebuilt word
@@ -520,8 +536,9 @@ task automatic er_late_placement(int rounds);
         er_read(REG_STAT_RESTORE, restored_after);
         if (kind == 0 && (moves > 0 || restored_after != restored_before)) begin
           er.may_vanish(e);
-          $display("%s: round %0d, %0d moves and %0d restoration moves may have written over the entry",
-                   name, n, moves, restored_after - restored_before);
+          $display(
+              "%s: round %0d, %0d moves and %0d restoration moves may have written over the entry",
+              name, n, moves, restored_after - restored_before);
         end
         er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
         env_idle(400);
@@ -542,7 +559,8 @@ task automatic er_late_placement(int rounds);
     er_readback();
     fault = model.position_order_fault(ER_PROF_A);
     checks++;
-    if (fault != "") env_fail($sformatf("%s: reported positions out of rule order: %s", name, fault));
+    if (fault != "")
+      env_fail($sformatf("%s: reported positions out of rule order: %s", name, fault));
   end
   er_finish(name);
 endtask
@@ -577,7 +595,7 @@ task automatic er_ridmap_writeback(int rounds);
     begin
       for (int n = 0; n < rounds; n++) begin
         acl_rule      target;
-        acl_rule      skip        [$];
+        acl_rule      skip            [$];
         acl_rule      other;
         int           other_pos;
         int           row = 2 + n % 2;
@@ -607,7 +625,8 @@ task automatic er_ridmap_writeback(int rounds);
         er_wait_clean(rb);
         er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
         env_idle(300);
-        er_check_counts($sformatf("round %0d: map entry read %0d cycles into the rebuild", n, delay));
+        er_check_counts($sformatf("round %0d: map entry read %0d cycles into the rebuild", n, delay
+                        ));
 
         // reads well after the entry was freed find the entry corrected
         for (int k = 0; k < 3; k++) begin
@@ -635,3 +654,84 @@ task automatic er_ridmap_writeback(int rounds);
   model.inject_present[ET_RIDMAP] = 1'b0;
   model.inject_present[ET_SHADOW] = 1'b0;
 endtask
+
+// ============================================================================
+// A full error log
+// ============================================================================
+
+// Single-bit errors in more action words than the log holds, one at a time,
+// each found by lookups or the scrubber before the next goes in. The first
+// 16 are logged in order, the rest are counted as dropped.
+task automatic er_log_overflow(int words);
+  string              name = "log_overflow";
+  acl_rule            all                   [$];
+  int                 positions             [$];
+  int unsigned        sec                   [8];
+  int unsigned        ded                   [8];
+  int                 entries;
+  int unsigned        dropped;
+  bit                 overflow;
+  bit          [31:0] head0;
+  bit          [31:0] head1;
+  bit          [31:0] data;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, words);
+  er_restore_rest(name);
+  model.rules_of(ER_PROF_A, all);
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < words; n++) begin
+        acl_err_event e;
+        int           pos;
+        er_pos_of(all[n].rid, pos);
+        positions.push_back(pos);
+        er_targets.delete();
+        er_targets.push_back(all[n]);
+        er_inject($sformatf("single-bit error %0d in the action word of rule %0d", n, all[n].rid),
+                  ET_ACTION, 24'(pos), 5 + n % 60, 5 + n % 60, 1, e);
+        er_wait_counts($sformatf("action word %0d", n), ER_REPAIR_WAIT);
+        env_idle(300);
+      end
+
+      // counts, log size, dropped entries and the interrupt
+      er_peek(sec, ded, entries, dropped, overflow);
+      expect_eq({name, ": ERR[2].SEC"}, longint'(sec[ET_ACTION]), longint'(words));
+      expect_eq({name, ": log entries"}, longint'(entries), longint'(ER_LOG_DEPTH));
+      expect_eq({name, ": dropped entries"}, longint'(dropped), longint'(words - ER_LOG_DEPTH));
+      expect_eq({name, ": IRQ_RAW.LOG_OVERFLOW"}, longint'(overflow), 1);
+      er_read(REG_IRQ_PENDING, data);
+      expect_eq({name, ": IRQ_PENDING.LOG_OVERFLOW"}, longint'(data[IRQ_LOG_OVERFLOW]), 1);
+
+      // the oldest 16 errors, in the order they were found
+      for (int n = 0; n < ER_LOG_DEPTH; n++) begin
+        er_read(REG_LOG_HEAD0, head0);
+        er_read(REG_LOG_HEAD1, head1);
+        expect_eq($sformatf("%s: table of log entry %0d", name, n),
+                  longint'(head0[LH0_TABLE_LSB+:3]), longint'(ET_ACTION));
+        expect_eq($sformatf("%s: kind of log entry %0d", name, n), longint'(head0[LH0_KIND]), 0);
+        expect_eq($sformatf("%s: address of log entry %0d", name, n), longint'(head1[23:0]),
+                  longint'(positions[n]));
+        reg_wr(REG_LOG_POP, 32'd1);
+      end
+      er_read(REG_LOG_STATUS, data);
+      expect_eq({name, ": log entries after popping"}, longint'(data[LS_COUNT_LSB+:8]), 0);
+      er_read(REG_LOG_HEAD0, head0);
+      expect_eq({name, ": LOG_HEAD0 of the empty log"}, longint'(head0), 0);
+
+      er_drop_base += dropped;
+      reg_wr(REG_IRQ_RAW, 32'h3F);
+      for (int t = 0; t < 8; t++) reg_wr(reg_err_sec(t), 0);
+      er.clear_counts();
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_finish(name);
+endtask
+

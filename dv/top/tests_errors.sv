@@ -1925,6 +1925,7 @@ task automatic error_test(input string name, output bit known);
     "shadow_queue_fill":     er_shadow_queue_fill();
     "late_ded_placement":    er_late_placement(36);
     "ridmap_sec_writeback":  er_ridmap_writeback(12);
+    "log_overflow":          er_log_overflow(20);
     default:                 known = 1'b0;
   endcase
 endtask
