@@ -114,28 +114,32 @@ endfunction
 //     single-bit error again, and no result changes), the double-bit action
 //     word flagged and rebuilt.
 task automatic er_pending_fill();
-  string        name = "pending_table_fill";
-  acl_rule      skip                        [$];
-  acl_rule      lost_rule                   [2];
-  int           lost_pos                    [2];
-  acl_rule      b_sec;
-  acl_rule      b_ded;
-  int           b_sec_pos;
-  int           b_ded_pos;
-  acl_err_event held                        [$];
-  acl_err_event refused                     [$];
-  acl_err_event x;
-  acl_err_event e;
-  acl_err_event ad;
-  int unsigned  sec                         [8];
-  int unsigned  ded                         [8];
-  int           entries;
-  int unsigned  dropped;
-  bit           overflow;
-  longint       t0;
-  longint       t_end;
-  int           reads_b;
-  int           stage = ER_STAGE_ZERO_LO;
+  string               name = "pending_table_fill";
+  acl_rule             skip                        [$];
+  acl_rule             lost_rule                   [2];
+  int                  lost_pos                    [2];
+  acl_rule             b_sec;
+  acl_rule             b_ded;
+  int                  b_sec_pos;
+  int                  b_ded_pos;
+  acl_err_event        held                        [$];
+  acl_err_event        refused                     [$];
+  acl_err_event        x;
+  acl_err_event        e;
+  acl_err_event        ad;
+  int unsigned         sec                         [8];
+  int unsigned         ded                         [8];
+  int                  entries;
+  int unsigned         dropped;
+  int unsigned         dropped_before;
+  int unsigned         dropped_after;
+  longint              refused_count;
+  bit           [31:0] data;
+  bit                  overflow;
+  longint              t0;
+  longint              t_end;
+  int                  reads_b;
+  int                  stage = ER_STAGE_ZERO_LO;
 
   er_begin();
   model.inject_present[ET_SHADOW] = 1'b1;
@@ -231,6 +235,21 @@ task automatic er_pending_fill();
       refused.push_back(ad);
       er_wait_flag(ad);
       env_idle(1500);
+
+      // Every lookup reads both refused array words, and each takes the
+      // report in turn, so their counts keep rising while they are read. The
+      // counts are read between two reads of the dropped count.
+      er_read(REG_LOG_STATUS, data);
+      dropped_before = data[LS_DROPPED_LSB+:16] - er_drop_base;
+      refused_count  = 0;
+      er_read(reg_err_sec(ET_ARRAY), data);
+      refused_count += data;
+      er_read(reg_err_sec(ET_ACTION), data);
+      refused_count += data;
+      er_read(reg_err_ded(ET_ACTION), data);
+      refused_count += data;
+      er_read(REG_LOG_STATUS, data);
+      dropped_after = data[LS_DROPPED_LSB+:16] - er_drop_base;
       er_peek(sec, ded, entries, dropped, overflow);
       checks++;
       if (sec[ET_ARRAY] < 2 || sec[ET_ACTION] < 1 || ded[ET_ACTION] < 1)
@@ -243,8 +262,8 @@ task automatic er_pending_fill();
                  ));
       expect_eq($sformatf("%s: log entries while four words are refused", name), longint'(entries),
                 0);
-      expect_eq($sformatf("%s: refused counts that are not dropped entries", name),
-                longint'(sec[ET_ARRAY] + sec[ET_ACTION] + ded[ET_ACTION]), longint'(dropped));
+      expect_range($sformatf("%s: refused counts that are not dropped entries", name),
+                   longint'(refused_count), longint'(dropped_before), longint'(dropped_after));
       expect_eq($sformatf("%s: LOG_OVERFLOW with four refused words", name), longint'(overflow), 1);
 
       // 3. free the table: the lost rules are deleted, the rebuilds end

@@ -49,22 +49,3 @@ to 100%. With almost no free position left, an insert needs a chain of up to
 about 79 moves at about 19 cycles each, and the command queued behind it waits
 for it. The limit is stated for a table 90% full, where `update_rate_small`
 and `update_rate_wide` stay under it.
-
-### pending_table_fill: dropped entries and counts of refused words differ
-
-Stimulus: small build, line-rate lookups on two profiles. A lost shadow record
-in rows 0 and 1 holds the rebuilds of eight double-bit errors in array words
-of those rows, so all 8 pending-table entries stay in use. Then a single-bit
-error in word 0 of stage 34 of row 2, which every lookup of the other profile
-reads; then a second array word and a single- and a double-bit error in two
-action words.
-
-Expected (datasheet 11.3, 13.6): every read that is refused an entry and
-counted in ERR[t] is also counted as a dropped log entry, so while only array
-and action words are refused, ERR[0].SEC, ERR[2].SEC and ERR[2].DED together
-equal the dropped count of LOG_STATUS.
-
-Seen: the single refused word is counted once and dropped once, nothing is
-logged and LOG_OVERFLOW is set, as expected. With four words refused, the
-three counts add up to 1,359 while LOG_STATUS holds 1,417 dropped entries.
-The cause has not been analysed.
