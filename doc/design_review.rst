@@ -137,3 +137,36 @@ C5     Place and route at reduced size routes a      Medium    ``make pnr`` also
        266-bit correction. A stage that misses the
        clock once routed passes both runs.
 =====  ============================================  ========  =====================================  ==========================================
+
+4. Review of the repair unit, shadow side and update engine
+===========================================================
+
+The RTL of the repair unit, the shadow side and the update engine was
+reviewed once every unit ran at the top level. The table below lists the
+cases it found.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+E1     A shadow report that finds the queue of 4     High      The queue gives the shadow side a      ``shadow_queue_fill``, ``sr`` and
+       full is dropped after its record was marked             ready. A report waits in the shadow    ``sh_port`` unit tests
+       lost, so no log entry or interrupt tells                side's output register until taken.
+       software to rewrite the rule.
+E2     An error that finds the 8-entry pending       Medium    Every detected error is counted at     ``pending_table_fill``, ``log_overflow``,
+       table or a counter queue full is neither                once. One that gets no entry is        ``sr`` and ``ct`` unit tests
+       counted nor logged.                                     counted as a dropped log entry and
+                                                               sets ``LOG_OVERFLOW``.
+E3     A rule ID map single-bit error read while     Low       The map holds two write-backs, and a   ``ridmap_sec_writeback``
+       another write-back waits is reported but                third error is dropped without a
+       never written back, so it is counted again.             report and found again.
+E4     A double-bit error in a priority index        High      Placement and move chain reads carry   ``late_ded_placement``, ``ue`` unit
+       entry, row bound or free bitmap word that               their own check result. A double-bit   test
+       arises after the placement hold places a                error stops the command before its
+       rule out of order, unflagged.                           first token, and it is placed again
+                                                               after the rebuild.
+E5     The repair unit withdraws or changes a        Medium    Every shown token is held until        Slot scheduler checkers bound in every
+       token that the slot scheduler has not yet               taken. The gap after an array          top-level test, ``err_inject_array``,
+       taken (array injection gap, scrub read                  injection holds the scheduler's        ``rebuild_mid_insert``, ``ded_two_rows``
+       replaced, rebuild token ahead of a shown                ready low instead.
+       write-back).
+=====  ============================================  ========  =====================================  ==========================================
