@@ -120,7 +120,7 @@ C2     Restoration that runs only in idle time       Medium    Restoration has a
        falls behind evenly spaced inserts at one               of engine time. The limit is stated    ``update_rate_full_narrow``,
        priority, and a later insert needs about 40             for random spacing and priorities      ``update_rate_full_wide``,
        moves and 1,120 cycles.                                 and measured at full size. A burst at  ``burst_one_priority_full``
-                                                               one priority is measured and
+                                                               one priority is measured and           (the full-size runs did not finish)
                                                                reported without a limit.
 C3     A rebuild opens in the middle of a            High      A restoration move is a move: the      ``ded_restoration``
        restoration move into a slot whose record               rebuild of its row waits until the
