@@ -31,9 +31,10 @@ check:
 lint:
 	LINT_JOBS=$(JOBS) scripts/lint.sh
 
-# The small and proof top-level builds take up to half an hour each
+# Coverage slows the longest unit test, ue, to about 20 minutes on a loaded
+# machine, so a run may take 40
 test:
-	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --filter '$(TESTS)'
+	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --run-timeout 2400 --filter '$(TESTS)'
 
 # Full-size top-level build: about 10 minutes of Verilator, 27 CPU-minutes
 # of C++ and 6 GB of memory

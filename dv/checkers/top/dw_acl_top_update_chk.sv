@@ -178,8 +178,9 @@ module dw_acl_top_update_chk #(
     end
   end
 
-  // A burst of inserts at one priority into one place has no limit in the
-  // datasheet, so the tests that measure it turn the check off.
+  // The limit holds under the load that the datasheet states. Tests that
+  // go beyond it (a burst at one priority into one place, commands back to
+  // back with completions held) turn the check off.
   bit limit_on;
 
   initial limit_on = !$test$plusargs("no_update_limit");
