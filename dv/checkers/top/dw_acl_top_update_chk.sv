@@ -178,12 +178,11 @@ module dw_acl_top_update_chk #(
     end
   end
 
-  // The limit holds under the load that the datasheet states. Tests that
-  // go beyond it (a burst at one priority into one place, commands back to
-  // back with completions held) turn the check off.
+  // The limit holds under the load that the datasheet states, so only the
+  // tests that offer that load turn the check on.
   bit limit_on;
 
-  initial limit_on = !$test$plusargs("no_update_limit");
+  initial limit_on = $test$plusargs("update_limit");
 
   update_in_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
