@@ -49,3 +49,39 @@ to 100%. With almost no free position left, an insert needs a chain of up to
 about 79 moves at about 19 cycles each, and the command queued behind it waits
 for it. The limit is stated for a table 90% full, where `update_rate_small`
 and `update_rate_wide` stay under it.
+
+### update_rate_small: updates over 850 cycles at the stated load
+
+Stimulus: small build, 1,500 updates at 1 M/s with random spacing, a table
+about 90% full, lookups at the line rate.
+
+Expected: every completion within 850 cycles of the command's first beat
+(datasheet section 16). The previous release measured 809 cycles.
+
+Seen: 2,074 cycles worst from the first beat, 5 of 1,500 over 850, and 4,202
+from the offer, with 8,270 restoration moves. Results and completions match
+the model. The cause has not been found.
+
+### err_random_stress_1: a counter error never counted
+
+Stimulus: small build, random injections into every table under lookups and
+updates. Injections 24 to 29 include a single-bit error in the byte counter of
+rule ID 28 (log address 0x00101c).
+
+Expected: ERR[6].SEC 2 and a log entry for table 6 at 0x00101c.
+
+Seen: ERR[6].SEC 1 and 5 log entries, none for 0x00101c, within 28,000
+cycles. The same RTL passed this test with the testbench from before its
+tests were moved into a class and the error model was changed. Not analysed.
+
+### ded_restoration: no restoration move while the errors go in
+
+Stimulus: small build, double-bit errors injected into rows while
+restoration moves rules through them.
+
+Expected: restoration moves run while each round's errors are injected, so
+the test reaches its case (review case C3).
+
+Seen: rounds 3 to 5 report no restoration move in their injection window,
+and the test fails on that condition. Flag times were within the limit (127
+cycles). The same RTL passed with the earlier testbench. Not analysed.
