@@ -120,7 +120,10 @@ failed only on the new update-limit assertion, which held every command to
 After the run the run limit was raised to 40 minutes, the assertion was
 turned on only in the tests that offer that load, and `update_rate_small`,
 `err_random_stress_1` and `ded_restoration` were listed as known issues.
-«RERUN» The whole of `.ci/run` has not been repeated since.
+After these changes `ue`, `update_stress_1` to `_3`, `move_after_stall`
+and `empty_pair_rebind` were run again and passed, and `pending_table_fill`
+passed with its corrected check. The whole of `.ci/run` has not been
+repeated since.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
