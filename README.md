@@ -252,12 +252,15 @@ synth` on commit a028e83.
 - `update_rate_small` fails in this release: its worst completion is 2,074
   cycles from the first beat (5 of 1,500 commands over 850) and 4,202 from
   the offer, with 8,270 restoration moves, where the previous release
-  measured 809. `err_random_stress_1` finds a counter single-bit error that
+  measured 809. The same test gives 809 cycles on commit 5ff35bc, whose RTL
+  differs from this release's only in the priority index split for
+  synthesis, and whose testbench is the one from before the tests were
+  moved into a class and the error model was changed. `err_random_stress_1` finds a counter single-bit error that
   is never counted or logged, and `ded_restoration` no longer meets a
   restoration move while its errors go in. The last two passed on the same
   RTL with the testbench from before its tests were moved into a class and
   the error model was changed, so their cause may lie in the testbench. None
-  of the three has been analysed.
+  of the three has been analysed further.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
