@@ -252,10 +252,10 @@ synth` on commit a028e83.
 - `update_rate_small` fails in this release: its worst completion is 2,074
   cycles from the first beat (5 of 1,500 commands over 850) and 4,202 from
   the offer, with 8,270 restoration moves, where the previous release
-  measured 809. The same test gives 809 cycles on commit 5ff35bc, whose RTL
-  differs from this release's only in the priority index split for
-  synthesis, and whose testbench is the one from before the tests were
-  moved into a class and the error model was changed. `err_random_stress_1` finds a counter single-bit error that
+  measured 809. This release's RTL also gives 809 cycles under the
+  testbench of commit 5ff35bc, from before the tests were moved into a class
+  and the error model was changed, so the new testbench draws a different
+  random load, and the design misses the limit on it. `err_random_stress_1` finds a counter single-bit error that
   is never counted or logged, and `ded_restoration` no longer meets a
   restoration move while its errors go in. The last two passed on the same
   RTL with the testbench from before its tests were moved into a class and
