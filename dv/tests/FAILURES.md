@@ -60,7 +60,9 @@ Expected: every completion within 850 cycles of the command's first beat
 
 Seen: 2,074 cycles worst from the first beat, 5 of 1,500 over 850, and 4,202
 from the offer, with 8,270 restoration moves. Results and completions match
-the model. The cause has not been found.
+the model. The same RTL under the testbench from before the tests were moved
+into a class gives 809 cycles, so the new testbench draws a different random
+load, and the design misses the limit on it.
 
 ### err_random_stress_1: a counter error never counted
 
