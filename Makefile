@@ -36,8 +36,8 @@ lint:
 test:
 	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --run-timeout 2400 --filter '$(TESTS)'
 
-# Full-size top-level build: about 10 minutes of Verilator, 27 CPU-minutes
-# of C++ and 6 GB of memory
+# Full-size top-level build: about 10 minutes of Verilator at up to 12 GB,
+# then about 30 CPU-minutes of C++
 test-full:
 	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
 	  --build-timeout 5400 --run-timeout 14400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'
