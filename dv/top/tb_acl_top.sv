@@ -271,6 +271,7 @@ module tb_acl_top;
     `include "tests_errfill.sv"
     `include "tests_update.sv"
     `include "tests_counters.sv"
+    `include "tests_netlist.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -280,6 +281,7 @@ module tb_acl_top;
       if (!known) error_test(name, known);
       if (!known) update_test(name, known);
       if (!known) counter_test(name, known);
+      if (!known) netlist_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 
