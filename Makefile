@@ -99,3 +99,40 @@ synth:
 
 synth-row:
 	syn/row/run.sh
+
+# ----------------------------------------------------------------------------
+# Netlist checks of a reduced build
+# ----------------------------------------------------------------------------
+
+# NETLIST_CFG names the reduced config (proof for dw_acl_cfg_proof.vh). The
+# netlist comes from ORFS synthesis with the block's settings, which takes
+# about 6 minutes and 0.5 GB for the 284,000 cells of the proof build. The
+# checks run outside make check because of their build times.
+NETLIST_CFG ?= proof
+NETLIST      = build/netlist/$(NETLIST_CFG)/dw_acl_top.v
+RTL_SOURCES  = $(shell find rtl -path rtl/common/asap7/models -prune -o \
+                 \( -name '*.v' -o -name '*.vh' -o -name '*.f' \) -print)
+
+.PHONY: netlist netlist-sim netlist-x
+
+netlist: $(NETLIST)
+
+$(NETLIST): $(RTL_SOURCES) syn/netlist/config.mk syn/netlist/run.sh syn/top/config.mk \
+            syn/top/constraint.sdc syn/top/keep.tcl
+	NETLIST_CFG=$(NETLIST_CFG) syn/netlist/run.sh
+
+# The top-level tests named netlist_* on the netlist, with the platform's
+# cell models
+netlist-sim: $(NETLIST)
+	python3 scripts/run_tests.py -j 2 --netlist $(NETLIST) --netlist-config $(NETLIST_CFG) \
+	  --build-timeout 3600 --run-timeout 14400 --filter 'netlist_*'
+
+# Reset from X in Icarus: every flop and memory starts X
+netlist-x: $(NETLIST)
+	@mkdir -p build/netlist/$(NETLIST_CFG); rm -f build/netlist/$(NETLIST_CFG)/x.vvp
+	iverilog -g2012 -DDW_X_START -o build/netlist/$(NETLIST_CFG)/x.vvp -c dv/netlist/x.f $(NETLIST) \
+	  2>&1 | grep -v "sorry: ifnone with an edge-sensitive path" || true
+	@test -f build/netlist/$(NETLIST_CFG)/x.vvp
+	vvp -n build/netlist/$(NETLIST_CFG)/x.vvp | tee build/netlist/$(NETLIST_CFG)/x.log
+	@grep -q "^TEST PASSED" build/netlist/$(NETLIST_CFG)/x.log && \
+	  ! grep -qE "^FAIL|TEST FAILED" build/netlist/$(NETLIST_CFG)/x.log

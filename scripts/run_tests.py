@@ -19,6 +19,10 @@ cover-property coverage, and every test writes coverage.dat in its own folder
 for make coverage. Full-size builds leave coverage out, because their tests
 are bound by simulating the array.
 
+With --netlist, the top-level tests of one config are built on a
+synthesized netlist of that config instead of the RTL, from dv/netlist/sim.f,
+and the unit tests are left out.
+
 Tests named in dv/tests/known_issues.txt (`<name> <reason>`) still run. A
 failure there is reported as KNOWN-FAIL and a pass as UNEXPECTED-PASS, and
 neither fails the run.
@@ -84,6 +88,14 @@ UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 SKIPPED_FULL = "full-size top-level test, run by make test-full"
 
+NETLIST_SIM = "dv/netlist/sim.f"
+NETLIST = None
+NETLIST_CONFIG = None
+
+# The cell models' specify blocks are ignored, and only they carry a
+# timescale
+NETLIST_OPTIONS = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"]
+
 FAILURE_TEXT = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 
 
@@ -108,7 +120,7 @@ class Build:
         return self.error
 
     def coverage(self):
-        return [] if self.config == "full" else COVERAGE_OPTIONS
+        return [] if self.config == "full" or NETLIST else COVERAGE_OPTIONS
 
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
@@ -278,6 +290,14 @@ def top_tests(with_full):
             skipped.skipped = SKIPPED_FULL
             tests.append(skipped)
             continue
+        if NETLIST and config != NETLIST_CONFIG:
+            skipped = Test(name, None, [])
+            skipped.skipped = f"{config} build, the netlist is of the {NETLIST_CONFIG} build"
+            tests.append(skipped)
+            continue
+        if config not in builds and NETLIST:
+            arguments = (["-f", NETLIST_SIM, NETLIST] + CONFIG_DEFINES[config] + NETLIST_OPTIONS)
+            builds[config] = Build(TOP_BENCH, config, TOP_BENCH, arguments)
         if config not in builds:
             arguments = (["-f", sim_file] + CONFIG_DEFINES[config] +
                          CONFIG_OPTIONS.get(config, []))
@@ -388,6 +408,9 @@ def main():
     parser.add_argument("--unit-only", action="store_true")
     parser.add_argument("--full", action="store_true",
                         help="also run the full-size top-level tests")
+    parser.add_argument("--netlist", help="top-level tests on this netlist instead of the RTL")
+    parser.add_argument("--netlist-config", default="proof", choices=sorted(CONFIG_DEFINES),
+                        help="config the netlist was synthesized from")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=1200)
     parser.add_argument("--build-jobs", type=int, default=1,
@@ -395,12 +418,20 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=0,
                         help="compiler jobs within one top-level build (default: --jobs)")
     options = parser.parse_args()
-    global BUILD_JOBS, TOP_BUILD_JOBS
+    global BUILD_JOBS, TOP_BUILD_JOBS, NETLIST, NETLIST_CONFIG, BUILD_ROOT
     BUILD_JOBS = options.build_jobs
     TOP_BUILD_JOBS = options.top_build_jobs or max(options.jobs, options.build_jobs)
+    if options.netlist:
+        NETLIST = os.path.abspath(options.netlist)
+        NETLIST_CONFIG = options.netlist_config
+        BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/netlist/sim")
+        if not os.path.isfile(NETLIST):
+            print(f"no netlist at {NETLIST}")
+            print("tests: 0 passed, 1 failed")
+            return 1
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-    tests = unit_tests()
+    tests = [] if NETLIST else unit_tests()
     if not options.unit_only:
         tests += top_tests(options.full)
     tests = [test for test in tests if fnmatch.fnmatch(test.name, options.filter)]

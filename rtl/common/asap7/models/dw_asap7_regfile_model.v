@@ -38,10 +38,14 @@ module dw_asap7_regfile_model (
   reg [ADDR_W-1:0] model_write_addr;
   integer bit_index;
 
+  // Left out of the reset check from X, in which nothing may start known.
+  // An X time matches no edge, so the check starts with the first access.
+`ifndef DW_X_START
   initial begin
     model_read_time  = NEVER;
     model_write_time = NEVER;
   end
+`endif
 
   // The macro data sheet leaves a read and write of one word on coinciding
   // clock edges undefined, so the model stops on one.
