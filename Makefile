@@ -122,12 +122,13 @@ $(NETLIST): $(RTL_SOURCES) syn/netlist/config.mk syn/netlist/run.sh syn/top/conf
 	NETLIST_CFG=$(NETLIST_CFG) syn/netlist/run.sh
 
 # The top-level tests named netlist_* on the netlist, with the platform's
-# cell models
+# combinational cell models and two-state flop models
 netlist-sim: $(NETLIST)
 	python3 scripts/run_tests.py -j 2 --netlist $(NETLIST) --netlist-config $(NETLIST_CFG) \
 	  --build-timeout 3600 --run-timeout 14400 --filter 'netlist_*'
 
-# Reset from X in Icarus: every flop and memory starts X
+# Reset from X in Icarus: every flop and memory starts X. A second run that
+# never asserts the reset must find X, which shows that the checks work.
 netlist-x: $(NETLIST)
 	@mkdir -p build/netlist/$(NETLIST_CFG); rm -f build/netlist/$(NETLIST_CFG)/x.vvp
 	iverilog -g2012 -DDW_X_START -o build/netlist/$(NETLIST_CFG)/x.vvp -c dv/netlist/x.f $(NETLIST) \
@@ -136,3 +137,8 @@ netlist-x: $(NETLIST)
 	vvp -n build/netlist/$(NETLIST_CFG)/x.vvp | tee build/netlist/$(NETLIST_CFG)/x.log
 	@grep -q "^TEST PASSED" build/netlist/$(NETLIST_CFG)/x.log && \
 	  ! grep -qE "^FAIL|TEST FAILED" build/netlist/$(NETLIST_CFG)/x.log
+	vvp -n build/netlist/$(NETLIST_CFG)/x.vvp +no_reset > build/netlist/$(NETLIST_CFG)/x_no_reset.log
+	@grep -q "TEST FAILED" build/netlist/$(NETLIST_CFG)/x_no_reset.log && \
+	  grep -q " is X" build/netlist/$(NETLIST_CFG)/x_no_reset.log || \
+	  { echo "netlist-x: the run without reset found no X"; exit 1; }
+	@echo "netlist-x: passed, and the run without reset found X as it must"

@@ -93,8 +93,11 @@ NETLIST = None
 NETLIST_CONFIG = None
 
 # The cell models' specify blocks are ignored, and only they carry a
-# timescale
-NETLIST_OPTIONS = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD"]
+# timescale. The proof netlist is flattened into about 120 MB of C++, so
+# DFG is left out to save memory in Verilator and the C++ is compiled
+# without optimization, which a test of a few thousand cycles can afford.
+NETLIST_OPTIONS = ["-Wno-SPECIFYIGN", "-Wno-TIMESCALEMOD", "-fno-dfg"]
+NETLIST_MAKE = ["OPT_FAST=-O0", "OPT_SLOW=-O0"]
 
 FAILURE_TEXT = re.compile(r"TEST FAILED|%Error|%Fatal|Assertion failed")
 
@@ -153,6 +156,8 @@ class Build:
             log.write(f"compiled with {LONG_FUNCTION_OPT}: {' '.join(slow_files) or 'none'}\n")
             command = ["make", "-C", self.directory, "-j", str(TOP_BUILD_JOBS), "-f",
                        f"V{self.top}.mk", "-f", "long_functions.mk", "sim"]
+            if NETLIST:
+                command += NETLIST_MAKE
             error = self._step(command, log, max(1, deadline - time.time()))
             return error or self._check_binary()
 

@@ -4,6 +4,7 @@
 +incdir+dv/top
 +incdir+dv/checkers/top
 -f dv/netlist/cells.f
+dv/netlist/dw_asap7_seq_cells.v
 -f rtl/common/asap7/models/models.f
 dv/top/acl_tb_pkg.sv
 dv/top/acl_model.sv

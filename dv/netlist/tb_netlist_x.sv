@@ -24,7 +24,7 @@ module tb_netlist_x;
   // ==========================================================================
 
   reg          clk = 1'b0;
-  reg          rst_n = 1'b0;
+  reg          rst_n;
 
   reg          s_lk_tvalid = 1'b0;
   wire         s_lk_tready;
@@ -324,7 +324,20 @@ module tb_netlist_x;
   reg [31:0] status_first;
 
   initial begin
+    // Self-test of the checks: with +no_reset the reset never comes, so
+    // the outputs stay X and the run must fail.
+    rst_n = $test$plusargs("no_reset") ? 1'b1 : 1'b0;
     build_map;
+
+    if (rst_n) begin
+      in_reset = 1'b0;
+      watching = 1'b1;
+      repeat (RESET_CYCLES + 50) @(negedge clk);
+      $display("no reset: checks %0d, failures %0d", checks, failures);
+      if (failures == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // reset with the clock running
     repeat (2) @(negedge clk);
