@@ -168,6 +168,11 @@ rate_line        yes         Sustained lookup rate at line rate with no lookup
 latency          yes         Fixed lookup latency against the 128-cycle limit
 rid_range        no          Rule IDs at and past the build's count, on the
                              proof build
+netlist_ops      no          On the proof build, line-rate lookups, an insert
+                             into a gap with no free position (at least one
+                             move), a DELETE, then a single-bit and a
+                             double-bit array error. It also runs on the
+                             synthesized netlist (section 9)
 ===============  ==========  ===================================================
 
 4.2 Random tests
@@ -1084,8 +1089,106 @@ whole rule. It also asserts that a command whose first beat is taken while
 no other command is outstanding completes within the update limit (850
 cycles, 392 in the proof build), unless a rebuild opens meanwhile.
 
-9. Open points
-==============
+9. Netlist checks
+=================
+
+9.1 Synthesized netlist
+-----------------------
+
+The netlist checks run on a reduced build, selected by ``NETLIST_CFG`` (the
+proof build by default, ``DW_ACL_CFG_PROOF``). ``make netlist`` synthesizes it
+with the ORFS synthesis step on ASAP7 and the settings of the block synthesis
+(``syn/top/config.mk``, with ``DW_ASAP7_MACROS``), and keeps the hierarchical
+netlist in ``build/netlist/<config>/dw_acl_top.v``. The macro mapping is needed
+in the proof build as well: the result FIFO holds 128 words of 128 bits
+(16,384 bits, over the flow's 4,096-bit limit for inferred memories) and
+takes two ``fakeregfile_128x64``, and every array stage takes a
+``fakeregfile_32x46`` because the stage wrapper asks for a macro at any size.
+Every other RAM of the build becomes flops.
+
+Both checks read the platform's ASAP7 cell models
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of
+``rtl/common/asap7/models`` where they lie, and no file of either is copied.
+The ``specify`` blocks of the cell models are ignored, so the netlist is
+simulated without delays.
+
+9.2 Top-level test on the netlist
+---------------------------------
+
+``make netlist-sim`` builds ``tb_acl_top`` in Verilator on the netlist in
+place of the RTL (``dv/netlist/sim.f``) and runs the tests named
+``netlist_*`` of the test list, which is ``netlist_ops`` (section 4.1). The
+same test runs on the RTL of the proof build in ``make test``. The
+combinational cells use the platform models. The two flop types of the
+netlist (``DFFHQx4`` and ``DFFASRHQNx1``) use the two-state models of
+``dv/netlist/dw_asap7_seq_cells.v``, written from the ff groups of the
+platform liberty. With the platform's UDP flop models the Verilator run
+grew past 7 GB and was stopped by the out-of-memory killer. With these
+models it took 5.0 GB on the netlist alone and 4.9 GB with the testbench,
+where the DFG pass is also turned off. Verilator flattens the netlist into
+about 500 MB of generated files, so the C++ is compiled without
+optimization.
+
+The bound checkers that look inside the RTL hierarchy (the update, fault
+and cover checkers and those of the units) cannot bind to a netlist and are
+left out of this build. The stream, AXI4-Lite and reset checkers see only the
+ports and are bound to the netlist by ``dv/netlist/dw_acl_netlist_bind.sv``.
+Line coverage is not collected.
+
+9.3 Reset from X
+----------------
+
+``make netlist-x`` runs ``dv/netlist/tb_netlist_x.sv`` on the netlist in
+Icarus Verilog with the platform models of every cell, flops included. Every
+flop and memory starts X, because nothing in the netlist, the cell models or
+the macro models has an initial value (the define ``DW_X_START`` removes the
+only initial block, of the collision check in the register file model). The testbench drives every input to an idle
+value (valid low, ready high, data zero) and holds ``rst_n`` low for 16
+cycles with the clock running, then releases it. It checks on every falling
+edge, from the second cycle of reset on, that ``s_lk_tready``,
+``s_cmd_tready``, ``m_rs_tvalid``, ``m_cpl_tvalid``, every AXI4-Lite ready and
+valid output and ``irq`` are neither X nor Z, and that they are low until the
+logic leaves reset. It reads ``STATUS`` in the first cycle after the logic
+leaves reset, waits for both input readies (at most 16,384 cycles), and then
+reads every register of the map and checks that no bit of the data or the
+response is X. ID, VERSION and ``STATUS.INIT_DONE`` are also compared with
+the datasheet, and a write of ``IRQ_ENABLE`` is read back. Every failure
+prints the signal or register. The target then runs the testbench again
+with ``+no_reset``, which never asserts ``rst_n``, and fails unless that run
+reports X on the outputs.
+
+9.4 Results
+-----------
+
+The runs below were made once each on the proof build with the RTL of
+commit 6cff304, on a shared machine.
+
+==================  ==========================================================
+Run                 Result
+==================  ==========================================================
+make netlist        283,932 cells with 14 macros (two ``fakeregfile_128x64``
+                    and twelve ``fakeregfile_32x46``), 38,802 µm², in 6
+                    minutes at 0.5 GB
+make netlist-sim    ``netlist_ops`` passed with 1,645 results and 49
+                    completions checked, an insert with one move and a flag
+                    time of 34 cycles, the same figures as on the RTL. The
+                    build took 14 minutes at 4.9 GB and the run 8 seconds
+make netlist-x      Passed. No control output was X or high from the second
+                    cycle of reset, and none was X up to the end of the run,
+                    950 cycles after the start. Initialization ended 17
+                    cycles after the logic left reset, and 171 register
+                    reads returned no X bit. The run without reset reported
+                    523 failures, all of them X. It took 7.5 minutes at 3.4
+                    GB, most of it in the Icarus compile
+make test (RTL)     ``netlist_ops`` passed with the same figures
+==================  ==========================================================
+
+Because no X was found, no control flop without reset was traced to the
+RTL. The check drives idle inputs only, so it does not show that every
+flop reached by traffic is reset.
+
+10. Open points
+===============
 
 The model's choices where the datasheet is open are listed in
 ``dv/tests/FAILURES.md`` under *Specification questions*. They concern which

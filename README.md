@@ -97,11 +97,22 @@ eight. The targets are:
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
+| `make netlist`   | A reduced build (`NETLIST_CFG`, the proof build by default) through ORFS synthesis on ASAP7 |
+| `make netlist-sim` | The `netlist_*` top-level tests on that netlist with the ASAP7 cell models |
+| `make netlist-x` | Reset of that netlist from X in Icarus, with every control output and register checked for X |
 
 `make test` leaves the full-size top-level tests out for time and prints them
 as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
 failures are reported without failing the run. A failing test writes no
 coverage data.
+
+The netlist targets run outside `make check`, because the netlist test
+takes about 14 minutes and 5 GB to build. They synthesize the reduced build
+first when its netlist is missing or older than the RTL. `NETLIST_CFG=name`
+selects `DW_ACL_CFG_NAME`, which also needs its entry in
+`rtl/include/dw_acl_defs.vh`, `dv/top/acl_tb_pkg.sv` and the configs of
+`scripts/run_tests.py`, and a `netlist_*` line for that config in the test
+list.
 
 One run of `.ci/run` from a fresh clone of commit e661fd5, with an empty home
 folder, on a shared eight-core machine (eight jobs) took 2,694 seconds (45
@@ -144,7 +155,9 @@ bb80d9f, and the full-size scrub pass from `make test-full` on commit
 c33ad18, whose RTL is that of the previous release. The row figures come
 from `make synth-row` on the array before the previous release's change to
 the stage's injection write, and the block figures from one run of `make
-synth` on commit a028e83.
+synth` on commit a028e83. The netlist figures come from one run each of
+`make netlist`, `make netlist-sim` and `make netlist-x` on the proof build,
+with the RTL of commit 6cff304.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -174,6 +187,9 @@ synth` on commit a028e83.
 | Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
 | One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
+| Proof build, ASAP7, after synthesis             | 283,932 cells with 14 macros, 38,802 µm² | none | `make netlist` |
+| `netlist_ops` on the proof-build netlist        | passed, 1,645 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` |
+| Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles | no X | `make netlist-x` |
 | RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
@@ -231,8 +247,10 @@ synth` on commit a028e83.
   the row in place of the 16 rows, because timing the whole netlist at two
   corners needs about 30 GB. Recovery and removal on the asynchronous reset
   pins are not checked.
-- `make pnr` and the netlist checks (a top-level test of the synthesized
-  reduced build and a start from X in Icarus) have not been built.
+- `make pnr` has not been built.
+- The netlist checks run only on the proof build. The netlist test binds
+  only the port checkers, simulates without delays and uses two-state flop
+  models, and the start from X drives idle inputs only.
 - Property 1 (old or new answer during an update) is proved only for one
   fixed program of 10 commands on one narrow profile, bounded at depth 612
   (the whole program), and property 4 only as far as every update token
