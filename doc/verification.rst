@@ -1142,20 +1142,21 @@ Line coverage is not collected.
 Icarus Verilog with the platform models of every cell, flops included. Every
 flop and memory starts X, because nothing in the netlist, the cell models or
 the macro models has an initial value (the define ``DW_X_START`` removes the
-only initial block, of the collision check in the register file model). The testbench drives every input to an idle
-value (valid low, ready high, data zero) and holds ``rst_n`` low for 16
-cycles with the clock running, then releases it. It checks on every falling
-edge, from the second cycle of reset on, that ``s_lk_tready``,
-``s_cmd_tready``, ``m_rs_tvalid``, ``m_cpl_tvalid``, every AXI4-Lite ready and
-valid output and ``irq`` are neither X nor Z, and that they are low until the
-logic leaves reset. It reads ``STATUS`` in the first cycle after the logic
-leaves reset, waits for both input readies (at most 16,384 cycles), and then
-reads every register of the map and checks that no bit of the data or the
-response is X. ID, VERSION and ``STATUS.INIT_DONE`` are also compared with
-the datasheet, and a write of ``IRQ_ENABLE`` is read back. Every failure
-prints the signal or register. The target then runs the testbench again
-with ``+no_reset``, which never asserts ``rst_n``, and fails unless that run
-reports X on the outputs.
+only initial block, of the collision check in the register file model). The
+testbench drives every input to an idle value (valid low, ready high, data
+zero) and holds ``rst_n`` low for 16 cycles with the clock running, then
+releases it. The datasheet gives no shortest reset, so the 16 cycles are the
+testbench's choice. It checks on every falling edge, from the second cycle of
+reset on, that ``s_lk_tready``, ``s_cmd_tready``, ``m_rs_tvalid``,
+``m_cpl_tvalid``, every AXI4-Lite ready and valid output and ``irq`` are
+neither X nor Z, and that they are low until the logic leaves reset. It reads
+``STATUS`` in the first cycle after the logic leaves reset, waits for both
+input readies (at most 16,384 cycles), and then reads every register of the
+map and checks that no bit of the data or the response is X. ID, VERSION and
+``STATUS.INIT_DONE`` are also compared with the datasheet, and a write of
+``IRQ_ENABLE`` is read back. Every failure prints the signal or register. The
+target then runs the testbench again with ``+no_reset``, which never asserts
+``rst_n``, and fails unless that run reports X on the outputs.
 
 9.4 Results
 -----------
@@ -1180,7 +1181,8 @@ make netlist-x      Passed. No control output was X or high from the second
                     reads returned no X bit. The run without reset reported
                     523 failures, all of them X. It took 7.5 minutes at 3.4
                     GB, most of it in the Icarus compile
-make test (RTL)     ``netlist_ops`` passed with the same figures
+RTL                 ``netlist_ops`` passed with the same figures, run alone
+                    with ``scripts/run_tests.py --filter netlist_ops``
 ==================  ==========================================================
 
 Because no X was found, no control flop without reset was traced to the
