@@ -1183,6 +1183,10 @@ make netlist-x      Passed. No control output was X or high from the second
                     GB, most of it in the Icarus compile
 RTL                 ``netlist_ops`` passed with the same figures, run alone
                     with ``scripts/run_tests.py --filter netlist_ops``
+Faulty netlist      A copy of the netlist with one inverter cell added on
+                    bit 64 of the result data (the low bit of the rule ID)
+                    failed ``netlist_ops`` on the first lookup results, run
+                    once by hand with ``--netlist`` on that copy
 ==================  ==========================================================
 
 Because no X was found, no control flop without reset was traced to the
