@@ -146,12 +146,12 @@ endtask
 // came on top of the logged entries must equal the new dropped entries.
 // Then counters, log and events are cleared for the next step.
 task automatic er_check_counts(string what);
-  bit     [31:0] data;
-  bit     [31:0] head0;
-  bit     [31:0] head1;
-  int            entries;
-  int unsigned   dropped;
-  longint        counted = 0;
+  bit          [31:0] data;
+  bit          [31:0] head0;
+  bit          [31:0] head1;
+  int                 entries;
+  int unsigned        dropped;
+  longint             counted = 0;
   for (int t = 0; t < 8; t++) begin
     er_read(reg_err_sec(t), data);
     counted += data;
@@ -179,8 +179,7 @@ task automatic er_check_counts(string what);
     expect_range($sformatf("%s: log entries", what), longint'(entries), longint'(need),
                  longint'(er.log_q.size()));
   end
-  if (er.drop_max == 0)
-    expect_eq($sformatf("%s: log entries dropped", what), longint'(dropped), 0);
+  if (er.drop_max == 0) expect_eq($sformatf("%s: log entries dropped", what), longint'(dropped), 0);
   else
     expect_range($sformatf("%s: log entries dropped", what), longint'(dropped),
                  longint'(er.drop_min), longint'(er.drop_max));
@@ -878,11 +877,152 @@ function automatic int er_check_bit(int index);
   return SLOTS + index;
 endfunction
 
+localparam int ER_BLOCK = 16;
+
+// the rule ID at every position of the profile, -1 where free, from READs
+task automatic er_block_map(int prof, int positions, ref int rid_at[$]);
+  acl_rule all[$];
+  rid_at.delete();
+  repeat (positions) rid_at.push_back(-1);
+  model.rules_of(prof, all);
+  foreach (all[i]) begin
+    int pos;
+    er_pos_of(int'(all[i].rid), pos);
+    checks++;
+    if (pos >= positions)
+      env_fail($sformatf("rule %0d read back at position %0d of %0d", all[i].rid, pos, positions));
+    else rid_at[pos] = int'(all[i].rid);
+  end
+endtask
+
+function automatic int er_block_free(ref int rid_at[$], input int block);
+  int free = 0;
+  for (int p = block * ER_BLOCK; p < (block + 1) * ER_BLOCK; p++) if (rid_at[p] < 0) free++;
+  return free;
+endfunction
+
+// The gap of a priority strictly between the rules around a free position
+// holds exactly the free positions between those rules (datasheet 10.2).
+function automatic void er_gap_of(ref int rid_at[$], input int pos, output int first,
+                                  output int last, output int prio);
+  int hi = 65536;
+  int lo = -1;
+  first = pos;
+  last  = pos;
+  while (first > 0 && rid_at[first-1] < 0) first--;
+  while (last < rid_at.size() - 1 && rid_at[last+1] < 0) last++;
+  if (first > 0) hi = int'(model.rid_rule[rid_at[first-1]].prio);
+  if (last < rid_at.size() - 1) lo = int'(model.rid_rule[rid_at[last+1]].prio);
+  prio = (hi - lo >= 2) ? (hi + lo) / 2 : -1;
+endfunction
+
+// an insert into the gap around a free position, which must take a free
+// position of that gap without moves
+task automatic er_insert_at(string what, ref int rid_at[$], input int pos, input int rid,
+                            output bit placed_ok);
+  acl_cmd_item item;
+  int          first;
+  int          last;
+  int          prio;
+  int          placed;
+  placed_ok = 1'b0;
+  er_gap_of(rid_at, pos, first, last, prio);
+  if (prio < 0) begin
+    env_fail($sformatf("%s: no priority left between the rules around position %0d", what, pos));
+    return;
+  end
+  env_cmd_start(er_insert_cmd(rid, ER_PROF_A, prio, $urandom()), item);
+  rv_status(what, item, ST_OK);
+  if (!item.cpl_seen || item.cpl_beats[0][CPL_STATUS_LSB+:8] != ST_OK) return;
+  placed = int'(item.cpl_beats[0][CPL_POS_LSB+:16]);
+  checks++;
+  if (placed < first || placed > last || item.cpl_beats[0][CPL_MOVES_LSB+:8] != 0)
+    env_fail($sformatf(
+             "%s: placed at position %0d with %0d moves, the gap holds free positions %0d to %0d",
+             what,
+             placed,
+             item.cpl_beats[0][CPL_MOVES_LSB+:8],
+             first,
+             last
+             ));
+  else begin
+    rid_at[placed] = rid;
+    placed_ok = 1'b1;
+  end
+endtask
+
+// Sets up a restoration that runs through both rows of the pair: the end
+// block x and the block b next to it keep one free position each, and block
+// d beyond b holds two or more, so that filling the free position of x (or
+// of b, when the gap reaches into it) makes restoration take a position of
+// d and move every rule of b (datasheet 10.4). Deletes make room in d, and
+// inserts without moves take the spare positions of x and b. Returns the
+// free position of x.
+task automatic er_restore_arrange(string name, int n, int positions, ref int rid_at[$],
+                                  output int target);
+  int blocks = positions / ER_BLOCK;
+  int x = (n % 2 == 0) ? 0 : blocks - 1;
+  int step = (x == 0) ? 1 : -1;
+  int b = x + step;
+  int d = x + 2 * step;
+  int full;
+  bit ok;
+
+  target = -1;
+  for (int tries = 0; tries < 4; tries++) begin
+    er_restore_rest(name);
+    er_block_map(ER_PROF_A, positions, rid_at);
+    while (er_block_free(
+        rid_at, d
+    ) < 2) begin
+      int held[$];
+      int victim;
+      for (int p = d * ER_BLOCK; p < (d + 1) * ER_BLOCK; p++) if (rid_at[p] >= 0) held.push_back(p);
+      victim = held[rnd_pick(held.size())];
+      rv_command($sformatf("round %0d: delete to make room in block %0d", n, d), rnd_simple_cmd(
+                 OP_DELETE, rid_at[victim]), ST_OK);
+      rid_at[victim] = -1;
+    end
+    full = 0;
+    for (int k = 0; k < blocks; k++) if (er_block_free(rid_at, k) == 0) full++;
+    if (full == 0) break;
+  end
+  checks++;
+  if (full != 0) begin
+    env_fail($sformatf("round %0d: %0d blocks still hold no free position", n, full));
+    return;
+  end
+
+  for (int k = x; k != d; k += step) begin
+    while (er_block_free(
+        rid_at, k
+    ) > 1) begin
+      int spare = -1;
+      for (int p = k * ER_BLOCK; p < (k + 1) * ER_BLOCK && spare < 0; p++) begin
+        int first;
+        int last;
+        int prio;
+        if (rid_at[p] >= 0) continue;
+        er_gap_of(rid_at, p, first, last, prio);
+        if (prio >= 0 && first / ER_BLOCK == k && last / ER_BLOCK == k) spare = p;
+      end
+      if (spare < 0) begin
+        env_fail($sformatf("round %0d: no gap inside block %0d to fill", n, k));
+        return;
+      end
+      er_insert_at($sformatf("round %0d: fill block %0d", n, k), rid_at, spare, er_rid_next++, ok);
+      if (!ok) return;
+    end
+  end
+  for (int p = x * ER_BLOCK; p < (x + 1) * ER_BLOCK; p++) if (rid_at[p] < 0) target = p;
+endtask
+
 // Each round makes room, picks a placed rule and inserts a rule of the same
 // priority next to it. With restoration clear, the error goes into the row
 // of that rule while the insert's moves run. With restoration set, the
-// insert completes first and the errors go into both rows of the pair while
-// restoration moves rules, which STAT_RESTORE shows.
+// rounds use er_restore_arrange instead, the insert completes first and the
+// errors go into both rows of the pair while restoration moves rules, which
+// STAT_RESTORE shows.
 task automatic er_move_rounds(string name, bit restoration, int rounds, int spare, int rid_base);
   int positions;
   int busy_rounds = 0;
@@ -908,15 +1048,25 @@ task automatic er_move_rounds(string name, bit restoration, int rounds, int spar
         acl_err_event        e                  [$];
         acl_err_event        x;
 
-        if (model.free_positions(ER_PROF_A) <= 1) begin
-          acl_rule victim = rnd_some_rule(ER_PROF_A);
-          rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        if (restoration) begin
+          int rid_at[$];
+          int first;
+          int last;
+          int prio;
+          er_restore_arrange(name, n, positions, rid_at, pos);
+          if (pos < 0) break;
+          er_gap_of(rid_at, pos, first, last, prio);
+          env_cmd_start(er_insert_cmd(rid, ER_PROF_A, prio, $urandom()), item);
+        end else begin
+          if (model.free_positions(ER_PROF_A) <= 1) begin
+            acl_rule victim = rnd_some_rule(ER_PROF_A);
+            rv_command("delete to make room", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+          end
+          model.rules_of(ER_PROF_A, all);
+          a = all[rnd_pick(all.size())];
+          er_pos_of(a.rid, pos);
+          env_cmd_start(er_insert_cmd(rid, ER_PROF_A, a.prio, $urandom()), item);
         end
-        model.rules_of(ER_PROF_A, all);
-        a = all[rnd_pick(all.size())];
-        er_pos_of(a.rid, pos);
-
-        env_cmd_start(er_insert_cmd(rid, ER_PROF_A, a.prio, $urandom()), item);
         env.cmd_sent(item);
         if (restoration) begin
           rv_status($sformatf("round %0d insert", n), item, ST_OK);
@@ -955,7 +1105,9 @@ task automatic er_move_rounds(string name, bit restoration, int rounds, int spar
   checks++;
   if (restoration) begin
     $display("%s: restoration moved rules during %0d of %0d injections", name, busy_rounds, rounds);
-    if (busy_rounds == 0) env_fail("no restoration move was seen while errors were injected");
+    if (busy_rounds < rounds)
+      env_fail($sformatf(
+               "restoration moved rules during only %0d of %0d injections", busy_rounds, rounds));
   end else begin
     $display("%s: %0d inserts with moves", name, busy_rounds);
     if (busy_rounds < rounds / 2)
