@@ -64,26 +64,30 @@ the model. The same RTL under the testbench from before the tests were moved
 into a class gives 809 cycles, so the new testbench draws a different random
 load, and the design misses the limit on it.
 
-### err_random_stress_1: a counter error never counted
+### err_random_stress_1: a counter single-bit error is lost
 
-Stimulus: small build, random injections into every table under lookups and
-updates. Injections 24 to 29 include a single-bit error in the byte counter of
-rule ID 28 (log address 0x00101c).
+Stimulus: small build, `err_random_stress` with seed 623. Profile A on pair 0
+takes the injections and no command, profile B on pair 1 takes random
+updates, and lookups run at the line rate. Injection 24 flips bit 14 of the
+byte counter of rule ID 28 (log address 0x00101c). Lookups stop aiming at
+rule 28 160 cycles before the injection registers are written, GO is written
+at cycle 19,793 and reads 0 by cycle 19,809. A run with a temporary print of
+the aimed lookups showed none at rule 28 until more than 200 cycles after GO
+read 0. A lookup not aimed at the rule matches it only when its random
+source address equals the rule's 32-bit one. No INSERT of rule ID 28 and no
+snapshot is made before the check, and no other error of the batch is in
+the same word. The other counter injection of the batch, into the byte
+counter of rule ID 19 (0x001013) at cycle 21,214, is counted and logged.
 
-Expected: ERR[6].SEC 2 and a log entry for table 6 at 0x00101c.
+Expected: the error is reported by the first read that uses the stored count,
+a hit or the background counter read, which reads every counter word within
+4,096 cycles without a counted hit (datasheet section 12.3). It is counted
+once in `ERR[6].SEC` and logged once, or counted as dropped (section 13.6).
+Neither exception of section 12.3 applies, because no hit of the rule comes
+within 4 cycles of the injection and no counter queue can fill.
 
-Seen: ERR[6].SEC 1 and 5 log entries, none for 0x00101c, within 28,000
-cycles. The same RTL passed this test with the testbench from before its
-tests were moved into a class and the error model was changed. Not analysed.
-
-### ded_restoration: no restoration move while the errors go in
-
-Stimulus: small build, double-bit errors injected into rows while
-restoration moves rules through them.
-
-Expected: restoration moves run while each round's errors are injected, so
-the test reaches its case (review case C3).
-
-Seen: rounds 3 to 5 report no restoration move in their injection window,
-and the test fails on that condition. Flag times were within the limit (127
-cycles). The same RTL passed with the earlier testbench. Not analysed.
+Seen: at cycle 50,241, about 30,000 cycles after the injection, `ERR[6].SEC`
+reads 1 and the log holds 5 of the 6 entries of the batch, none for
+0x00101c, with no entry dropped. The error is never counted, logged or
+counted as dropped. The same RTL passed this test under the testbench of
+commit 5ff35bc, whose random stream differs.
