@@ -15,9 +15,13 @@ acl_cmd_item upd_items[$];
 int upd_item_op[$];
 int upd_item_rid[$];
 longint upd_item_offer[$];
+int upd_item_rules[$];
 
 // time from the cycle a command was handed to the command master
 longint upd_took_offer[$];
+
+// completion of the command reaped last
+longint upd_last_cpl;
 
 // rules that the lookup thread aims at half of the time
 acl_rule upd_focus[$];
@@ -30,8 +34,10 @@ function automatic void upd_clear();
   upd_item_op.delete();
   upd_item_rid.delete();
   upd_item_offer.delete();
+  upd_item_rules.delete();
   upd_took_offer.delete();
   upd_focus.delete();
+  upd_last_cpl = 0;
 endfunction
 
 function automatic bit upd_idle(int rid);
@@ -68,6 +74,7 @@ function automatic acl_cmd_item upd_start(cmd_beats_t beats, int op, int rid);
   upd_item_op.push_back(op);
   upd_item_rid.push_back(rid);
   upd_item_offer.push_back(sys.cycle);
+  upd_item_rules.push_back(model.rid_rule.size() + upd_inserts_open - upd_deletes_open);
   upd_busy[rid] = upd_busy.exists(rid) ? upd_busy[rid] + 1 : 1;
   if (op == OP_INSERT) upd_inserts_open++;
   if (op == OP_DELETE) upd_deletes_open++;
@@ -81,6 +88,7 @@ function automatic void upd_reap(ref longint took[$]);
     int op = upd_item_op.pop_front();
     int rid = upd_item_rid.pop_front();
     longint offer = upd_item_offer.pop_front();
+    int rules_then = upd_item_rules.pop_front();
     bit [7:0] st = item.cpl_beats[0][CPL_STATUS_LSB+:8];
     int prof = item.beats[0][CMD_PROF_LSB+:4];
     if (st != ST_OK) begin
@@ -98,6 +106,19 @@ function automatic void upd_reap(ref longint took[$]);
             room
         );
     end
+    if (item.cpl_first_valid - item.first_beat > UPDATE_LIMIT)
+      $display(
+          "over the update limit: %s, offered at %0d, first beat %0d, completion %0d, the command ahead completed at %0d, %0d rules held or on their way at the offer",
+          cpl_str(
+              item.cpl_beats[0]
+          ),
+          offer,
+          item.first_beat,
+          item.cpl_first_valid,
+          upd_last_cpl,
+          rules_then
+      );
+    upd_last_cpl = item.cpl_first_valid;
     upd_busy[rid]--;
     if (op == OP_INSERT) upd_inserts_open--;
     if (op == OP_DELETE) upd_deletes_open--;
@@ -399,7 +420,12 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
 
   void'($value$plusargs("updates=%d", updates));
   upd_setup(prof, wide, fill_pct, positions, target);
-  band = (positions / 32 > 2) ? positions / 32 : 2;
+
+  // The limit is stated for a table 90% full, so the rule count is held at
+  // the nearest whole count and one either side. A wider band lets the table
+  // run fuller than that, up to one free position per block of 16.
+  target = (positions * fill_pct + 50) / 100;
+  band = 1;
   fill_min = positions;
   $display("%s: %0d of %0d %s positions filled, %0d updates", name, model.rule_count(prof),
            positions, wide ? "wide" : "narrow", updates);
