@@ -230,7 +230,8 @@ equal_priority_fill   Fills a profile with rules of one priority, then runs
 update_rate_small     INSERT, DELETE and full MODIFY with uniformly random
                       priorities and rule IDs, spaced uniformly from 0 to 850
                       cycles (1 M updates per second), 1,500 of them on a
-                      narrow table kept at 90%, with lookups at line rate.
+                      narrow table kept within one rule of 90% full, with
+                      lookups at line rate.
                       Worst and mean completion times are printed and held
                       to 850 cycles, every lookup must be answered, and the
                       accepted rate must reach 297.6 Mpps
@@ -408,7 +409,11 @@ ded_move_chain         Inserts into a pair filled to its last free positions
                        error in that rule's row while the moves run
 ded_restoration        Double-bit errors in both rows of the pair right after
                        an insert, while restoration moves run
-                       (``STAT_RESTORE`` read around the injection)
+                       (``STAT_RESTORE`` read around the injection, which
+                       must rise in every round). Each insert takes the last
+                       free position of an end block of 16 while the next
+                       block holds one and the block after it two or more, so
+                       restoration moves every rule of the middle block
 lost_record_rewrite    A lost shadow record, then a rebuild of its row. The
                        row stays flagged until a DELETE of the rule, and for a
                        second rule until a full MODIFY, with no command hung
