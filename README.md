@@ -151,8 +151,8 @@ synth` on commit a028e83.
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
 | Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
-| Update completion at 1 M updates/s, 90% full, narrow, small build | 2,074 cycles worst (5 of 1,500 over), 133.7 mean | 850 cycles | `make test TESTS=update_rate_small` (fails, listed) |
-| The same on wide profiles, small build          | 760 cycles worst, 121.6 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
+| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,042 cycles worst (2 of 1,500 over), 119.6 mean | 850 cycles | `make test TESTS=update_rate_small` (fails, listed) |
+| The same on wide profiles, small build          | 689 cycles worst, 121.6 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
 | Update completion, equal-priority run filled to every position, small build | 1,990 cycles worst | 850 cycles | `make test TESTS=equal_priority_fill` (fails, listed) |
 | Five inserts of one priority 425 cycles apart, 88% full, small build | 658 cycles worst | 850 cycles | `make test TESTS=restore_spaced` |
 | 21 inserts at one priority into one place, 80% full, small build | 1,095 cycles worst, 498.3 mean | none | `make test TESTS=burst_one_priority_small` |
@@ -249,18 +249,17 @@ synth` on commit a028e83.
   `initial` blocks, so continuous assignments are not counted and the line
   figures of `make coverage` overstate coverage of units built mostly of
   them (`pr`, `bv`).
-- `update_rate_small` fails in this release: its worst completion is 2,074
-  cycles from the first beat (5 of 1,500 commands over 850) and 4,202 from
-  the offer, with 8,270 restoration moves, where the previous release
-  measured 809. This release's RTL also gives 809 cycles under the
-  testbench of commit 5ff35bc, from before the tests were moved into a class
-  and the error model was changed, so the new testbench draws a different
-  random load, and the design misses the limit on it. `err_random_stress_1` finds a counter single-bit error that
-  is never counted or logged, and `ded_restoration` no longer meets a
-  restoration move while its errors go in. The last two passed on the same
-  RTL with the testbench from before its tests were moved into a class and
-  the error model was changed, so their cause may lie in the testbench. None
-  of the three has been analysed further.
+- `update_rate_small` fails in this release. With the table held within one
+  rule of 90% full, a full MODIFY queued behind another command needs 29
+  moves at 89% fill and completes 1,042 cycles after its first beat (2 of
+  1,500 commands over 850), so restoration does not keep a free position in
+  every block of 16 under the stated load. `update_rate_wide` gives 689
+  cycles worst on the same load. The two update figures above come from
+  runs of both tests on commit e14ddfa.
+- `err_random_stress_1` injects a single-bit error into a byte counter with
+  no hit of its rule around the injection and no write to the word, and the
+  error is never counted, logged or counted as dropped. The cases are
+  written out in `dv/tests/FAILURES.md`.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).

@@ -52,17 +52,38 @@ and `update_rate_wide` stay under it.
 
 ### update_rate_small: updates over 850 cycles at the stated load
 
-Stimulus: small build, 1,500 updates at 1 M/s with random spacing, a table
-about 90% full, lookups at the line rate.
+Stimulus: small build, seed 305. One narrow profile is bound to both pairs
+(128 positions, eight blocks of 16) and filled to 116 rules without moves.
+Then 1,500 INSERT, DELETE and full MODIFY commands with uniformly random
+priorities and rule IDs are offered at spacings drawn uniformly from 0 to 850
+cycles (0.992 M/s over the run), with lookups at 300 Mpps. Commands are
+offered without waiting for the completion of the one ahead. The rule count,
+counting commands on their way, is held from 114 to 116 (89.1% to 90.6%,
+89.8% mean).
 
-Expected: every completion within 850 cycles of the command's first beat
-(datasheet section 16). The previous release measured 809 cycles.
+Expected: every completion within 850 cycles of the command's first beat,
+waits for the command ahead and for restoration moves included (datasheet
+sections 10.4 and 16). Restoration keeps a free position in every block of
+16 as far as the fill allows, so that an insert needs at most about 15 moves
+(section 10.4).
 
-Seen: 2,074 cycles worst from the first beat, 5 of 1,500 over 850, and 4,202
-from the offer, with 8,270 restoration moves. Results and completions match
-the model. The same RTL under the testbench from before the tests were moved
-into a class gives 809 cycles, so the new testbench draws a different random
-load, and the design misses the limit on it.
+Seen: two commands over the limit, with every result and completion matching
+the model and no assertion failing. A full MODIFY of rule ID 2356, offered
+at cycle 59,055 with 114 rules held, is accepted at cycle 59,241, waits until
+the command ahead completes at cycle 59,634, and needs 29 moves to reach
+position 4. It completes at cycle 60,283, 1,042 cycles after its first beat
+(`STAT_UPD_MAX` 1,042). The full MODIFY of rule ID 195 queued behind it
+needs 15 moves and completes 854 cycles after its first beat. The run made
+7,208 restoration moves. At 114 rules the profile has 14 free positions for
+its 8 blocks, yet the chain to position 4 passes a whole block of 16 with no
+free position.
+
+Before the fill was held to 90%, the test let the count range from 112 to
+120 rules. That run gave 2,074 cycles worst, 5 of 1,500 commands over 850,
+in a run of five commands offered within 1,072 cycles at 114 to 118 rules,
+each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
+809 cycles under the testbench of commit 5ff35bc, which offers the same load
+code with a different random stream.
 
 ### err_random_stress_1: a counter single-bit error is lost
 
