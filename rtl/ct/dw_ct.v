@@ -227,6 +227,7 @@ module dw_ct (
   wire ct_byte_sec_s2;
   wire ct_byte_ded_s2;
   wire ct_v_s4;
+  wire ct_store_s4;
   wire ct_cap_s4;
   wire ct_zero_s4;
   wire ct_inj_s4;
@@ -265,6 +266,7 @@ module dw_ct (
       .ct_byte_sec_s2(ct_byte_sec_s2),
       .ct_byte_ded_s2(ct_byte_ded_s2),
       .ct_v_s4       (ct_v_s4),
+      .ct_store_s4   (ct_store_s4),
       .ct_cap_s4     (ct_cap_s4),
       .ct_zero_s4    (ct_zero_s4),
       .ct_inj_s4     (ct_inj_s4),
@@ -312,7 +314,7 @@ module dw_ct (
   wire ct_wr_fresh;
   wire ct_ded_used;
 
-  assign ct_wr_fresh = ct_v_s4 & (ct_cnt_s4 == CLR_CNT_ZERO);
+  assign ct_wr_fresh = ct_v_s4 & ct_store_s4 & (ct_cnt_s4 == CLR_CNT_ZERO);
   assign ct_ded_used = ct_used_s2 & (ct_pkt_ded_s2 | ct_byte_ded_s2);
   assign ct_clr_onehot = ct_clr_q ? (RID_ONE << ct_clr_rid_q) : {RULE_IDS{1'b0}};
   assign ct_wr_onehot = ct_wr_fresh ? (RID_ONE << ct_rid_s4) : {RULE_IDS{1'b0}};

@@ -32,6 +32,7 @@ module dw_ct_pipe (
     ct_byte_sec_s2,
     ct_byte_ded_s2,
     ct_v_s4,
+    ct_store_s4,
     ct_cap_s4,
     ct_zero_s4,
     ct_inj_s4,
@@ -86,6 +87,7 @@ module dw_ct_pipe (
   output reg ct_byte_sec_s2;
   output reg ct_byte_ded_s2;
   output reg ct_v_s4;
+  output reg ct_store_s4;
   output reg ct_cap_s4;
   output reg ct_zero_s4;
   output reg ct_inj_s4;
@@ -243,7 +245,10 @@ module dw_ct_pipe (
   reg [CT_W-1:0] ct_pkt_s2;
   reg [CT_W-1:0] ct_byte_s2;
 
+  wire ct_store_s2;
+
   reg ct_v_s3;
+  reg ct_store_s3;
   reg [RID_W-1:0] ct_rid_s3;
   reg ct_zero_s3;
   reg ct_cap_s3;
@@ -259,6 +264,7 @@ module dw_ct_pipe (
   reg [HALF_W-1:0] ct_byte_hi_base_s3;
 
   reg ct_v_s5;
+  reg ct_store_s5;
   reg [RID_W-1:0] ct_rid_s5;
   reg [CLR_CNT_W-1:0] ct_cnt_s5;
   reg [CT_W-1:0] ct_pkt_s5;
@@ -278,15 +284,21 @@ module dw_ct_pipe (
   assign ct_clr_s3 = ct_clr & (ct_clr_rid == ct_rid_s3);
   assign ct_clr_s4 = ct_clr & (ct_clr_rid == ct_rid_s4);
 
-  // Forwarding choice, nearest older operation first
+  // Forwarding choice, nearest older stored operation first. An operation
+  // that does not store its count is skipped, so a hit behind it reads the
+  // memory word and reports an error injected there.
   wire [FWD-1:0] ct_fwd_match;
   reg [FWD-1:0] ct_fsel_next;
   integer fwd_index;
 
-  assign ct_fwd_match[0] = ct_v_s2 & (ct_rid_s2 == ct_rid_s1) & (ct_cnt_s2 == ct_cnt_s1);
-  assign ct_fwd_match[1] = ct_v_s3 & (ct_rid_s3 == ct_rid_s1) & (ct_cnt_s3 == ct_cnt_s1);
-  assign ct_fwd_match[2] = ct_v_s4 & (ct_rid_s4 == ct_rid_s1) & (ct_cnt_s4 == ct_cnt_s1);
-  assign ct_fwd_match[3] = ct_v_s5 & (ct_rid_s5 == ct_rid_s1) & (ct_cnt_s5 == ct_cnt_s1);
+  assign ct_fwd_match[0] = ct_v_s2 & ct_store_s2 & (ct_rid_s2 == ct_rid_s1) &
+      (ct_cnt_s2 == ct_cnt_s1);
+  assign ct_fwd_match[1] = ct_v_s3 & ct_store_s3 & (ct_rid_s3 == ct_rid_s1) &
+      (ct_cnt_s3 == ct_cnt_s1);
+  assign ct_fwd_match[2] = ct_v_s4 & ct_store_s4 & (ct_rid_s4 == ct_rid_s1) &
+      (ct_cnt_s4 == ct_cnt_s1);
+  assign ct_fwd_match[3] = ct_v_s5 & ct_store_s5 & (ct_rid_s5 == ct_rid_s1) &
+      (ct_cnt_s5 == ct_cnt_s1);
 
   always @(*) begin
     ct_fsel_next = {FWD{1'b0}};
@@ -320,6 +332,13 @@ module dw_ct_pipe (
       ({HALF_W{ct_fsel_s2[3]}} & ct_byte_s6[HALF_W-1:0]);
 
   assign ct_used_s2 = ct_v_s2 & ~ct_pend_s2 & ~|ct_fsel_s2;
+
+  // A background read or a snapshot without clear that takes its count
+  // from an older operation does not store it. That operation stores the
+  // same count, and an injection behind it keeps its flipped word for the
+  // next read to report.
+  assign ct_store_s2 = ct_inc_s2 | ct_zero_s2 | ct_inj_s2 | ~|ct_fsel_s2;
+
   assign ct_pkt_base_s2 = (ct_pend_s2 | ct_pkt_ded_s2) ? {CT_W{1'b0}} : ct_pkt_s2;
   assign ct_byte_base_s2 = (ct_pend_s2 | ct_byte_ded_s2) ? {CT_W{1'b0}} : ct_byte_s2;
 
@@ -358,14 +377,17 @@ module dw_ct_pipe (
       ct_cap_s2 <= 1'b0;
       ct_inj_s2 <= 1'b0;
       ct_v_s3 <= 1'b0;
+      ct_store_s3 <= 1'b0;
       ct_zero_s3 <= 1'b0;
       ct_cap_s3 <= 1'b0;
       ct_inj_s3 <= 1'b0;
       ct_v_s4 <= 1'b0;
+      ct_store_s4 <= 1'b0;
       ct_zero_s4 <= 1'b0;
       ct_cap_s4 <= 1'b0;
       ct_inj_s4 <= 1'b0;
       ct_v_s5 <= 1'b0;
+      ct_store_s5 <= 1'b0;
     end else begin
       ct_v_s2 <= ct_v_s1;
       ct_inc_s2 <= ct_inc_s1;
@@ -373,14 +395,17 @@ module dw_ct_pipe (
       ct_cap_s2 <= ct_cap_s1;
       ct_inj_s2 <= ct_inj_s1;
       ct_v_s3 <= ct_v_s2;
+      ct_store_s3 <= ct_store_s2;
       ct_zero_s3 <= ct_zero_s2;
       ct_cap_s3 <= ct_cap_s2;
       ct_inj_s3 <= ct_inj_s2;
       ct_v_s4 <= ct_v_s3;
+      ct_store_s4 <= ct_store_s3;
       ct_zero_s4 <= ct_zero_s3;
       ct_cap_s4 <= ct_cap_s3;
       ct_inj_s4 <= ct_inj_s3;
       ct_v_s5 <= ct_v_s4;
+      ct_store_s5 <= ct_store_s4;
     end
   end
 
@@ -446,7 +471,7 @@ module dw_ct_pipe (
   );
 
   // Initialization writes zero words, whose check bits are zero
-  assign ct_wr_en = ct_v_s4 | ~ct_init_done;
+  assign ct_wr_en = (ct_v_s4 & ct_store_s4) | ~ct_init_done;
   assign ct_wr_rid = ct_init_done ? ct_rid_s4 : ct_init_rid;
   assign ct_wr_row = ct_init_done ?
       ({ct_byte_chk, ct_byte_wr_s4, ct_pkt_chk, ct_pkt_wr_s4} ^
