@@ -602,6 +602,73 @@ module tb_ct;
     for (int i = 0; i < 6; i++) snap_check(rid + i, 1);
   endtask
 
+  // Section 12.3: an injection just ahead of the background read. The
+  // reads of its rule ID that carry its count from the pipeline must leave
+  // the flipped word in place, so the next read that uses the stored count
+  // reports it. Distances 3 to 6 put a background read of the rule ID
+  // within 4 cycles behind the injection.
+  task automatic inject_ahead(int rid, int distance, int word, int code_bit);
+    int target = (rid - distance + RULE_IDS) % RULE_IDS;
+    int waited = 0;
+    while (int'(u_dut.ct_scrub_rid_q) != target) begin
+      cycle();
+      if (++waited > 2 * RULE_IDS) begin
+        fail("background read pointer not seen");
+        break;
+      end
+    end
+    inject(rid, word, code_bit, 0, 0);
+    exp_events.push_back('{1'b0, flip_syndrome(code_bit, 0, 0), LOG_ADDR_W'((word << 12) | rid)});
+  endtask
+
+  task automatic test_inject_near_reads();
+    int base = 900;
+    for (int distance = 0; distance < 10; distance++) begin
+      for (int n = 0; n < 3; n++) cycle(1, 1, 1, base + distance, 700 + distance);
+    end
+    idle(8);
+    got_events.delete();
+
+    // background reads just behind the injection
+    for (int distance = 0; distance < 10; distance++) begin
+      inject_ahead(base + distance, distance, distance % 2, 5 + 7 * distance);
+      idle(SWEEP_CYCLES);
+      events_check($sformatf("injection %0d rule IDs ahead of the background read", distance));
+      snap_check(base + distance);
+    end
+
+    // a counted hit 7 cycles after the injection, behind background reads
+    // of the rule ID that carried the injected count
+    inject_ahead(base + 20, 4, 1, 40);
+    cycle(1, 1, 1, base + 20, 33);
+    idle(SWEEP_CYCLES);
+    events_check("hit behind background reads of an injected word");
+    snap_check(base + 20);
+
+    // a snapshot without clear issued in the cycle after the injection
+    begin
+      int rid = (int'(u_dut.ct_scrub_rid_q) + RULE_IDS / 2) % RULE_IDS;
+      for (int n = 0; n < 4; n++) cycle(1, 1, 1, rid, 1200);
+      idle(8);
+      @(negedge clk);
+      observe();
+      at_res_valid = 1'b0;
+      at_ctr_clr_valid = 1'b0;
+      rg_inj_go = 1'b1;
+      rg_inj_table = ET_COUNTER;
+      rg_inj_addr = LOG_ADDR_W'(rid);
+      rg_inj_bit0 = 16'd17;
+      rg_inj_two = 1'b0;
+      cycle();
+      snap_start(rid, 0);
+      snap_wait();
+      exp_events.push_back('{1'b0, flip_syndrome(17, 0, 0), LOG_ADDR_W'(rid)});
+      idle(SWEEP_CYCLES);
+      events_check("snapshot in the cycle after an injection");
+      snap_check(rid);
+    end
+  endtask
+
   task automatic test_reset_in_traffic();
     for (int n = 0; n < 100; n++) cycle(1, 1, 1, 3, 200);
     snap_start(3, 0);
@@ -622,6 +689,7 @@ module tb_ct;
     test_random();
     test_errors();
     test_full_queue();
+    test_inject_near_reads();
     test_reset_in_traffic();
     idle(SWEEP_CYCLES);
     events_check("end of test");
