@@ -106,6 +106,11 @@ bv_row     proof                    One row pair with its valid matrix and event
 bv_stage   default, proof, macro    One stage against a bit-level code word
                                     model: column writes, read-first collisions,
                                     injections and their quiet slot
+ct         default                  Counters against a per-rule count model:
+                                    hits at every spacing, clears under hits,
+                                    snapshots, injections at distances 0 to 9
+                                    ahead of the background read, and full
+                                    error queues
 ecc        default, wide            SECDED encoder and decoder against a
                                     reference code, every data value at narrow
                                     widths and random words at wide ones

@@ -273,12 +273,11 @@ with the RTL of commit 6cff304.
   measured 809. This release's RTL also gives 809 cycles under the
   testbench of commit 5ff35bc, from before the tests were moved into a class
   and the error model was changed, so the new testbench draws a different
-  random load, and the design misses the limit on it. `err_random_stress_1` finds a counter single-bit error that
-  is never counted or logged, and `ded_restoration` no longer meets a
-  restoration move while its errors go in. The last two passed on the same
-  RTL with the testbench from before its tests were moved into a class and
-  the error model was changed, so their cause may lie in the testbench. None
-  of the three has been analysed further.
+  random load, and the design misses the limit on it. `ded_restoration` no
+  longer meets a restoration move while its errors go in. It passed on the
+  same RTL with the testbench from before its tests were moved into a class
+  and the error model was changed, so its cause may lie in the testbench.
+  Neither of the two has been analysed further.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).

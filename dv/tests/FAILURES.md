@@ -31,6 +31,12 @@ given with each, and the tests named depend on it.
    rewrite and the write response is held until it clears. `pair_protect`
    requires at least 128 cycles from the later of the address and data
    handshakes to the first cycle of the response.
+6. **Clearing snapshot just after a counter injection.** Section 12.3 names
+   a hit within 4 cycles of the injection as the only read that writes over
+   the flipped word. A snapshot with CLEAR of the same rule ID issued in those
+   4 cycles also restarts the count from zero over the flipped word, so that
+   error is never reported either. Software meets this only when it writes
+   `SNAP_CTRL` before `INJ_CTRL.GO` reads 0. No test does so.
 
 ## Failing tests
 
@@ -66,28 +72,16 @@ load, and the design misses the limit on it.
 
 ### err_random_stress_1: a counter single-bit error is lost
 
-Stimulus: small build, `err_random_stress` with seed 623. Profile A on pair 0
-takes the injections and no command, profile B on pair 1 takes random
-updates, and lookups run at the line rate. Injection 24 flips bit 14 of the
-byte counter of rule ID 28 (log address 0x00101c). Lookups stop aiming at
-rule 28 160 cycles before the injection registers are written, GO is written
-at cycle 19,793 and reads 0 by cycle 19,809. A run with a temporary print of
-the aimed lookups showed none at rule 28 until more than 200 cycles after GO
-read 0. A lookup not aimed at the rule matches it only when its random
-source address equals the rule's 32-bit one. No INSERT of rule ID 28 and no
-snapshot is made before the check, and no other error of the batch is in
-the same word. The other counter injection of the batch, into the byte
-counter of rule ID 19 (0x001013) at cycle 21,214, is counted and logged.
-
-Expected: the error is reported by the first read that uses the stored count,
-a hit or the background counter read, which reads every counter word within
-4,096 cycles without a counted hit (datasheet section 12.3). It is counted
-once in `ERR[6].SEC` and logged once, or counted as dropped (section 13.6).
-Neither exception of section 12.3 applies, because no hit of the rule comes
-within 4 cycles of the injection and no counter queue can fill.
-
-Seen: at cycle 50,241, about 30,000 cycles after the injection, `ERR[6].SEC`
-reads 1 and the log holds 5 of the 6 entries of the batch, none for
-0x00101c, with no entry dropped. The error is never counted, logged or
-counted as dropped. The same RTL passed this test under the testbench of
-commit 5ff35bc, whose random stream differs.
+Fixed in the counter pipeline. A background read or a snapshot without clear
+that took its count from an older operation of the same rule ID still wrote
+that count back. With seed 623 the background read reached rule ID 28 within
+4 cycles after injection 24, took the count in flight from the injection and
+wrote it without the flipped bit over the injected word, so no read ever
+found the error. Such reads now store nothing, and forwarding skips them, so
+a hit behind them reads the memory word (`rtl/ct/dw_ct_pipe.v`). The `ct`
+unit test injects at distances 0 to 9 ahead of the background read, with a
+hit and a snapshot just behind, and four of those distances and both of
+those cases failed before the fix. The counter pipeline checker asserts that
+only a counted hit, a clearing snapshot or an injection writes over an
+injected word in the next 4 cycles, and it fails on the old pipeline at cycle
+19,809 of this test.
