@@ -20,7 +20,6 @@ bind dw_ct_pipe dw_ct_pipe_chk #(
     .fsel_s2     (ct_fsel_s2),
     .v_s4        (ct_v_s4),
     .store_s4    (ct_store_s4),
-    .rid_s4      (ct_rid_s4),
     .v_s5        (ct_v_s5),
     .cnt_s5      (ct_cnt_s5),
     .wr_en       (ct_wr_en),

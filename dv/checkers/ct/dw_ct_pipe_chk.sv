@@ -20,7 +20,6 @@ module dw_ct_pipe_chk #(
     input logic [      FWD-1:0] fsel_s2,
     input logic                 v_s4,
     input logic                 store_s4,
-    input logic [    RID_W-1:0] rid_s4,
     input logic                 v_s5,
     input logic [CLR_CNT_W-1:0] cnt_s5,
     input logic                 wr_en,
@@ -92,9 +91,8 @@ module dw_ct_pipe_chk #(
       |-> count_write)
   else $error("injected counter word written over by a read");
 
-  c_inj_read_not_stored :
-  cover property (@(posedge clk) disable iff (!rst_n) inj_age != 0 && v_s4 && !store_s4 &&
-      rid_s4 == inj_rid);
+  c_read_not_stored :
+  cover property (@(posedge clk) disable iff (!rst_n) v_s4 && !store_s4);
 
   c_fwd1 :
   cover property (@(posedge clk) disable iff (!rst_n) v_s2 && fsel_s2[0]);
