@@ -1151,8 +1151,9 @@ cycles, well within the scrub interval at the line rate.
 
 An injection into a counter rewrites the word with its current count and the
 chosen bits flipped, in a cycle with no counted hit. A hit of the same rule ID
-within the next 4 cycles writes over the flipped word, and the error is then
-never reported.
+or a snapshot with CLEAR of it within the next 4 cycles writes over the
+flipped word, and the error is then never reported. Software avoids the
+snapshot case by writing ``SNAP_CTRL`` only after ``INJ_CTRL.GO`` reads 0.
 
 13. Registers
 =============

@@ -274,10 +274,6 @@ with the RTL of commit 6cff304.
   every block of 16 under the stated load. `update_rate_wide` gives 689
   cycles worst on the same load. The two update figures above come from
   runs of both tests on commit e14ddfa.
-- `err_random_stress_1` injects a single-bit error into a byte counter with
-  no hit of its rule around the injection and no write to the word, and the
-  error is never counted, logged or counted as dropped. The cases are
-  written out in `dv/tests/FAILURES.md`.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
