@@ -1,5 +1,5 @@
 # ============================================================================
-# fault_double_action_reach.sby: cover run of the double-bit action proof
+# fault_single_cfg_reach.sby: cover run of the single-bit configuration proof
 # ============================================================================
 
 [options]
@@ -10,20 +10,21 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF dw_ram_1r1w.v dw_secded_enc.v dw_secded_dec.v dw_at.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_action_miter.sv fault_double_action.sv --top fault_double_action
-prep -flatten -top fault_double_action
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_cfg.sv --top fault_cfg
+prep -flatten -top fault_cfg
 # The faulty copy's decoders give way to the decoder lemma
-cutpoint w:u_miter.g_copy?1?.u_at.u_dec.data_out w:u_miter.g_copy?1?.u_at.u_dec.double_error
+cutpoint w:u_miter.g_copy?1?.u_cfg.*.u_dec.data_out w:u_miter.g_copy?1?.u_cfg.*.u_dec.double_error
 
 [files]
-fault_double_action.sv
-../fault_common/dw_fault_action_miter.sv
-../fault_common/dw_ram_1r1w.v
+fault_cfg.sv
+../fault_common/dw_fault_cfg_miter.sv
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv
 ../../../rtl/common/dw_secded_enc.v
 ../../../rtl/common/dw_secded_dec.v
-../../../rtl/at/dw_at.v
+../../../rtl/rg/dw_rg_first.v
+../../../rtl/rg/dw_rg_cfg_word.v
+../../../rtl/rg/dw_rg_cfg.v
 ../../../rtl/include/dw_acl_defs.vh
 ../../../rtl/include/dw_acl_cfg_proof.vh
 ../../../rtl/include/dw_acl_cfg_small.vh

@@ -1,22 +1,22 @@
 # ============================================================================
-# fault_single_cfg_reach.sby: cover run of the single-bit configuration proof
+# fault_single_cfg.sby: single-bit faults in the configuration registers
 # ============================================================================
 
 [options]
-mode cover
-depth 6
+mode bmc
+depth 4
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_single_cfg.sv --top fault_single_cfg
-prep -flatten -top fault_single_cfg
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_cfg.sv --top fault_cfg
+prep -flatten -top fault_cfg
 # The faulty copy's decoders give way to the decoder lemma
 cutpoint w:u_miter.g_copy?1?.u_cfg.*.u_dec.data_out w:u_miter.g_copy?1?.u_cfg.*.u_dec.double_error
 
 [files]
-fault_single_cfg.sv
+fault_cfg.sv
 ../fault_common/dw_fault_cfg_miter.sv
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv

@@ -1,30 +1,29 @@
 # ============================================================================
-# fault_single_cfg.sby: single-bit faults in the configuration registers
+# fault_single_action.sby: single-bit faults in the action table
 # ============================================================================
 
 [options]
 mode bmc
-depth 4
+depth 6
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_single_cfg.sv --top fault_single_cfg
-prep -flatten -top fault_single_cfg
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_ram_1r1w.v dw_secded_enc.v dw_secded_dec.v dw_at.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_action_miter.sv fault_action.sv --top fault_action
+prep -flatten -top fault_action
 # The faulty copy's decoders give way to the decoder lemma
-cutpoint w:u_miter.g_copy?1?.u_cfg.*.u_dec.data_out w:u_miter.g_copy?1?.u_cfg.*.u_dec.double_error
+cutpoint w:u_miter.g_copy?1?.u_at.u_dec.data_out w:u_miter.g_copy?1?.u_at.u_dec.double_error
 
 [files]
-fault_single_cfg.sv
-../fault_common/dw_fault_cfg_miter.sv
+fault_action.sv
+../fault_common/dw_fault_action_miter.sv
+../fault_common/dw_ram_1r1w.v
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv
 ../../../rtl/common/dw_secded_enc.v
 ../../../rtl/common/dw_secded_dec.v
-../../../rtl/rg/dw_rg_first.v
-../../../rtl/rg/dw_rg_cfg_word.v
-../../../rtl/rg/dw_rg_cfg.v
+../../../rtl/at/dw_at.v
 ../../../rtl/include/dw_acl_defs.vh
 ../../../rtl/include/dw_acl_cfg_proof.vh
 ../../../rtl/include/dw_acl_cfg_small.vh

@@ -10,11 +10,11 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_code_width.sv fault_single_code.sv --top fault_single_code
-prep -flatten -top fault_single_code
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_secded_enc.v dw_secded_dec.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_code_width.sv fault_code.sv --top fault_code
+prep -flatten -top fault_code
 
 [files]
-fault_single_code.sv
+fault_code.sv
 ../fault_common/dw_fault_code_width.sv
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv

@@ -1,22 +1,22 @@
 # ============================================================================
-# fault_double_cfg_reach.sby: cover run of the double-bit configuration proof
+# fault_double_cfg.sby: double-bit faults in the configuration registers
 # ============================================================================
 
 [options]
-mode cover
-depth 6
+mode bmc
+depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_double_cfg.sv --top fault_double_cfg
-prep -flatten -top fault_double_cfg
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=1 dw_secded_enc.v dw_secded_dec.v dw_rg_first.v dw_rg_cfg_word.v dw_rg_cfg.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_cfg_miter.sv fault_cfg.sv --top fault_cfg
+prep -flatten -top fault_cfg
 # The faulty copy's decoders give way to the decoder lemma
 cutpoint w:u_miter.g_copy?1?.u_cfg.*.u_dec.data_out w:u_miter.g_copy?1?.u_cfg.*.u_dec.double_error
 
 [files]
-fault_double_cfg.sv
+fault_cfg.sv
 ../fault_common/dw_fault_cfg_miter.sv
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv
