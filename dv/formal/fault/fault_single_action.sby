@@ -7,7 +7,7 @@ mode bmc
 depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_ram_1r1w.v dw_secded_enc.v dw_secded_dec.v dw_at.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_action_miter.sv fault_action.sv --top fault_action

@@ -2,15 +2,29 @@
 // fv_update_atomic.sv: lookups during updates see old or new table
 // ============================================================================
 
-module fv_update_atomic (
-    input wire        clk,
-    input wire [11:0] lk_key,
-    input wire        lk_watch
+module fv_update_atomic #(
+    parameter integer REACH    = 0,
+    parameter integer RID_BITS = 4,
+    parameter integer PRELOAD  = 0,
+    parameter integer WATCH_FROM = 0,
+    parameter integer LIMIT = 392,
+    parameter integer FREE_CMDS = -1
+) (
+    input wire                clk,
+    input wire [        11:0] lk_key,
+    input wire                lk_watch,
+    input wire [         1:0] cmd_kind,
+    input wire                cmd_actonly,
+    input wire [RID_BITS-1:0] cmd_rid,
+    input wire [         4:0] cmd_prio,
+    input wire [        11:0] cmd_value,
+    input wire [        11:0] cmd_mask,
+    input wire [         3:0] cmd_action
 );
 
-  localparam integer RIDS = 8;
+  localparam integer RIDS = 1 << RID_BITS;
   localparam integer KEY_W = 12;
-  localparam integer ANSWER_W = 1 + 3 + 64;
+  localparam integer ANSWER_W = 1 + RID_BITS + 64;
   localparam integer OUT_W = 8;
   localparam integer AGE_W = 5;
 
@@ -26,17 +40,19 @@ module fv_update_atomic (
 
   always @(posedge clk) rst_done <= 1'b1;
 
+  wire [4:0] pre_count;
+  wire lk_live;
+  wire watch_allowed;
   wire lk_accept;
   wire res_valid;
   wire [127:0] res_data;
-  wire cmd_offer_first;
   wire cmd_first;
   wire cmd_inflight;
   wire cmd_rule;
-  wire program_done;
   wire watch_start;
   wire cpl_fire;
   wire [255:0] cpl_data;
+  wire restore_move;
   wire [RIDS-1:0] model_live;
   wire [RIDS*16-1:0] model_prio;
   wire [RIDS*KEY_W-1:0] model_value;
@@ -49,49 +65,51 @@ module fv_update_atomic (
   wire [RIDS*64-1:0] next_action;
 
   fv_update_env #(
-      .RID_LIMIT(RIDS),
+      .RID_BITS (RID_BITS),
       .CMD_GAP  (EARLY + 1),
       .LK_ALWAYS(1),
       .KEY_W    (KEY_W),
-      .QUIET    (6),
-      .PROGRAM  (10)
+      .TIES     (0),
+      .PRELOAD  (PRELOAD),
+      .FREE_CMDS(FREE_CMDS)
   ) u_env (
-      .clk            (clk),
-      .rst_n          (rst_done),
-      .lk_offer       (1'b1),
-      .lk_key         (watch_start ? lk_key : {KEY_W{1'b0}}),
-      .cmd_go         (1'b0),
-      .cmd_kind       (2'd0),
-      .cmd_actonly    (1'b0),
-      .cmd_rid        (3'd0),
-      .cmd_prio       (16'd0),
-      .cmd_value      (12'd0),
-      .cmd_mask       (12'd0),
-      .cmd_action     (64'd0),
-      .preload_done   (),
-      .program_done   (program_done),
-      .lk_accept      (lk_accept),
-      .res_valid      (res_valid),
-      .res_data       (res_data),
-      .cmd_offer_first(cmd_offer_first),
-      .cmd_first      (cmd_first),
-      .cmd_inflight   (cmd_inflight),
-      .cmd_rule       (cmd_rule),
-      .cpl_fire       (cpl_fire),
-      .cpl_data       (cpl_data),
-      .tok_valid      (),
-      .tok_ready      (),
-      .tok_verify     (),
-      .model_live     (model_live),
-      .model_prio     (model_prio),
-      .model_value    (model_value),
-      .model_mask     (model_mask),
-      .model_action   (model_action),
-      .next_live      (next_live),
-      .next_prio      (next_prio),
-      .next_value     (next_value),
-      .next_mask      (next_mask),
-      .next_action    (next_action)
+      .clk         (clk),
+      .rst_n       (rst_done),
+      .lk_offer    (1'b1),
+      .lk_key      (watch_start ? lk_key : {KEY_W{1'b0}}),
+      .cmd_go      (1'b1),
+      .cmd_kind    (cmd_kind),
+      .cmd_actonly (cmd_actonly),
+      .cmd_rid     (cmd_rid),
+      .cmd_prio    ({11'd0, cmd_prio}),
+      .cmd_value   (cmd_value),
+      .cmd_mask    (cmd_mask),
+      .cmd_action  ({60'd0, cmd_action}),
+      .lk_live     (lk_live),
+      .pre_count   (pre_count),
+      .lk_accept   (lk_accept),
+      .res_valid   (res_valid),
+      .res_data    (res_data),
+      .cmd_first   (cmd_first),
+      .cmd_inflight(cmd_inflight),
+      .cmd_free    (),
+      .cmd_rule    (cmd_rule),
+      .cpl_fire    (cpl_fire),
+      .cpl_data    (cpl_data),
+      .restore_move(restore_move),
+      .tok_valid   (),
+      .tok_ready   (),
+      .tok_verify  (),
+      .model_live  (model_live),
+      .model_prio  (model_prio),
+      .model_value (model_value),
+      .model_mask  (model_mask),
+      .model_action(model_action),
+      .next_live   (next_live),
+      .next_prio   (next_prio),
+      .next_value  (next_value),
+      .next_mask   (next_mask),
+      .next_action (next_action)
   );
 
   // ==========================================================================
@@ -106,19 +124,19 @@ module fv_update_atomic (
     integer rid;
     reg found;
     reg [15:0] best_prio;
-    reg [2:0] best_rid;
+    reg [RID_BITS-1:0] best_rid;
     reg [63:0] best_action;
     begin
       found = 1'b0;
       best_prio = 16'd0;
-      best_rid = 3'd0;
+      best_rid = {RID_BITS{1'b0}};
       best_action = 64'd0;
       for (rid = 0; rid < RIDS; rid = rid + 1) begin
         if (live[rid] && (((key ^ value[rid*KEY_W+:KEY_W]) & mask[rid*KEY_W+:KEY_W]) == 0) &&
             (!found || (prio[rid*16+:16] > best_prio))) begin
           found = 1'b1;
           best_prio = prio[rid*16+:16];
-          best_rid = rid[2:0];
+          best_rid = rid[RID_BITS-1:0];
           best_action = action[rid*64+:64];
         end
       end
@@ -126,12 +144,13 @@ module fv_update_atomic (
     end
   endfunction
 
+  // The miss action of the harness is zero
   function automatic [0:0] agrees(input [127:0] result, input [ANSWER_W-1:0] wanted);
     reg hit;
     begin
       hit = wanted[ANSWER_W-1];
       agrees = (result[80] == hit) && (result[81] == !hit) && !result[82] && !result[83] &&
-          (result[75:64] == (hit ? {9'd0, wanted[66:64]} : 12'd0)) &&
+          (result[75:64] == (hit ? {{(12 - RID_BITS) {1'b0}}, wanted[64+:RID_BITS]} : 12'd0)) &&
           (result[63:0] == (hit ? wanted[63:0] : 64'd0));
     end
   endfunction
@@ -158,10 +177,12 @@ module fv_update_atomic (
   wire [ANSWER_W-1:0] answer_now;
   wire [ANSWER_W-1:0] answer_next;
 
-  // Lookups are offered in every cycle once the quiet inserts are done. One
-  // of them is watched in a trace, and the others carry key 0. Lookups
-  // change no table, so their keys cannot change the watched result.
-  assign watch_start = lk_accept && lk_watch && !watch_used_q;
+  // One lookup at a free cycle, once WATCH_FROM program commands have
+  // started, is watched with a free key, and the others carry key 0. Each
+  // command follows the previous completion by EARLY + 1 cycles, so a
+  // lookup lies in the window of at most one command.
+  assign watch_allowed = lk_live && (pre_count >= WATCH_FROM);
+  assign watch_start = lk_accept && lk_watch && !watch_used_q && watch_allowed;
   assign rule_first = cmd_first && cmd_rule;
   assign rule_inflight = cmd_inflight && cmd_rule;
   assign watch_late = watch_q && !watch_new_q && rule_first && (watch_age_q < EARLY);
@@ -205,31 +226,104 @@ module fv_update_atomic (
   end
 
   // ==========================================================================
-  // Properties
+  // Completion time
   // ==========================================================================
 
-  // old or new table
-  always @(posedge clk) begin
-    if (rst_done && watch_done)
-      assert (agrees(res_data, watch_old_q) || agrees(res_data, watch_next_q));
-  end
+  // Cycles since the first beat of the command in flight, saturating
+  localparam integer ELAPSED_W = 9;
 
-  // one result per lookup, and every legal command is done
+  reg [ELAPSED_W-1:0] elapsed_q;
+  reg waiting_q;
+
   always @(posedge clk) begin
-    if (rst_done) begin
-      assert (!(res_valid && (out_q == {OUT_W{1'b0}})));
-      if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
+    if (!rst_done) begin
+      elapsed_q <= {ELAPSED_W{1'b0}};
+      waiting_q <= 1'b0;
+    end else begin
+      if (cmd_first) begin
+        elapsed_q <= {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
+      end else if (elapsed_q != {ELAPSED_W{1'b1}}) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+      if (cmd_first) waiting_q <= 1'b1;
+      else if (cpl_fire) waiting_q <= 1'b0;
     end
   end
 
-  // The program has ended by this cycle, so the depth covers all of it
-  localparam integer PROGRAM_END = 600;
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
 
-  reg [9:0] cycle_q = 10'd0;
+  // Sticky marks of the cases the bound must contain: an insert with a
+  // chain of two moves, a full modify with a move, a restoration move, a
+  // watched lookup during a command that moves rules, and a watched lookup
+  // whose two tables answer differently.
+  reg seen_chain_q;
+  reg seen_modify_move_q;
+  reg seen_restore_q;
+  reg free_seen_q;
+  reg seen_watch_move_q;
+  reg seen_split_q;
+  reg watch_cmd_q;
+
+  wire cpl_ok;
+  wire [7:0] cpl_moves;
+  wire [7:0] cpl_op;
+
+  assign cpl_ok = cpl_fire && (cpl_data[15:8] == 8'h00);
+  assign cpl_moves = cpl_data[55:48];
+  assign cpl_op = cpl_data[7:0];
 
   always @(posedge clk) begin
-    if (cycle_q != 10'h3ff) cycle_q <= cycle_q + 10'd1;
-    if (cycle_q == PROGRAM_END) assert (program_done);
+    if (!rst_done) begin
+      seen_chain_q       <= 1'b0;
+      seen_modify_move_q <= 1'b0;
+      seen_restore_q     <= 1'b0;
+      free_seen_q        <= 1'b0;
+      seen_watch_move_q  <= 1'b0;
+      seen_split_q       <= 1'b0;
+      watch_cmd_q        <= 1'b0;
+    end else begin
+      if (cpl_ok && watch_allowed && (cpl_op == 8'h01) && (cpl_moves >= 8'd2)) seen_chain_q <= 1'b1;
+      if (cpl_ok && watch_allowed && (cpl_op == 8'h03) && (cpl_moves != 8'd0))
+        seen_modify_move_q <= 1'b1;
+      if (cmd_first && watch_allowed) free_seen_q <= 1'b1;
+      if (restore_move && free_seen_q) seen_restore_q <= 1'b1;
+      if (watch_start && rule_inflight) watch_cmd_q <= 1'b1;
+      else if (cpl_fire) watch_cmd_q <= 1'b0;
+      if (watch_cmd_q && cpl_ok && (cpl_moves != 8'd0)) seen_watch_move_q <= 1'b1;
+      if (watch_done && (watch_old_q != watch_next_q)) seen_split_q <= 1'b1;
+    end
   end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  generate
+    if (REACH == 0) begin : g_prove
+      // old or new table
+      always @(posedge clk) begin
+        if (rst_done && watch_done)
+          assert (agrees(res_data, watch_old_q) || agrees(res_data, watch_next_q));
+      end
+
+      // one result per lookup, and every legal command is done in time
+      always @(posedge clk) begin
+        if (rst_done) begin
+          assert (!(res_valid && (out_q == {OUT_W{1'b0}})));
+          if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
+          if (LIMIT != 0) assert (!(waiting_q && (elapsed_q > LIMIT)));
+        end
+      end
+    end else begin : g_reach
+      // Fails exactly when a trace within the depth holds every case
+      always @(posedge clk) begin
+        if (rst_done)
+          assert (!(seen_chain_q && seen_modify_move_q && seen_restore_q && seen_watch_move_q &&
+                   seen_split_q));
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,22 +1,33 @@
 // ============================================================================
-// fv_update_bound.sv: update token wait under full lookup load
+// fv_update_bound.sv: update completion time under full lookup load
 // ============================================================================
 
-module fv_update_bound (
+module fv_update_bound #(
+    parameter integer REACH     = 0,
+    parameter integer PRELOAD   = 0,
+    parameter integer FREE_CMDS = -1,
+    parameter integer LIMIT     = 392
+) (
     input wire        clk,
-    input wire [11:0] lk_key,
-    input wire        cmd_go,
     input wire [ 1:0] cmd_kind,
     input wire        cmd_actonly,
-    input wire [ 2:0] cmd_rid,
-    input wire [ 2:0] cmd_prio,
+    input wire [ 3:0] cmd_rid,
+    input wire [ 4:0] cmd_prio,
     input wire [11:0] cmd_value,
     input wire [11:0] cmd_mask,
     input wire [ 3:0] cmd_action
 );
 
-  localparam integer RIDS = 8;
+  localparam integer RID_BITS = 4;
   localparam integer KEY_W = 12;
+
+  // LIMIT is the update limit of the proof build (392 cycles from the first
+  // command beat) or a tighter bound that implies it with a shallower
+  // depth. With LIMIT 0 only the token wait is checked.
+  localparam integer ELAPSED_W = 9;
+
+  // Slots an update token may wait for a slot
+  localparam integer TOKEN_WAIT_MAX = 4;
 
   // ==========================================================================
   // Reset and environment
@@ -26,62 +37,89 @@ module fv_update_bound (
 
   always @(posedge clk) rst_done <= 1'b1;
 
+  wire cmd_free;
+  wire cmd_first;
+  wire cmd_inflight;
+  wire cpl_fire;
+  wire [255:0] cpl_data;
+  wire restore_move;
   wire tok_valid;
   wire tok_ready;
   wire tok_verify;
 
   fv_update_env #(
-      .RID_LIMIT(RIDS),
+      .RID_BITS (RID_BITS),
       .CMD_GAP  (0),
       .LK_ALWAYS(1),
-      .KEY_W    (KEY_W)
+      .KEY_W    (KEY_W),
+      .TIES     (1),
+      .PRELOAD  (PRELOAD),
+      .FREE_CMDS(FREE_CMDS)
   ) u_env (
-      .clk            (clk),
-      .rst_n          (rst_done),
-      .lk_offer       (1'b1),
-      .lk_key         (lk_key),
-      .cmd_go         (cmd_go),
-      .cmd_kind       (cmd_kind),
-      .cmd_actonly    (cmd_actonly),
-      .cmd_rid        (cmd_rid),
-      .cmd_prio       ({13'd0, cmd_prio}),
-      .cmd_value      (cmd_value),
-      .cmd_mask       (cmd_mask),
-      .cmd_action     ({60'd0, cmd_action}),
-      .preload_done   (),
-      .program_done   (),
-      .lk_accept      (),
-      .res_valid      (),
-      .res_data       (),
-      .cmd_offer_first(),
-      .cmd_first      (),
-      .cmd_inflight   (),
-      .cmd_rule       (),
-      .cpl_fire       (),
-      .cpl_data       (),
-      .tok_valid      (tok_valid),
-      .tok_ready      (tok_ready),
-      .tok_verify     (tok_verify),
-      .model_live     (),
-      .model_prio     (),
-      .model_value    (),
-      .model_mask     (),
-      .model_action   (),
-      .next_live      (),
-      .next_prio      (),
-      .next_value     (),
-      .next_mask      (),
-      .next_action    ()
+      .clk         (clk),
+      .rst_n       (rst_done),
+      .lk_offer    (1'b1),
+      .lk_key      ({KEY_W{1'b0}}),
+      .cmd_go      (1'b1),
+      .cmd_kind    (cmd_kind),
+      .cmd_actonly (cmd_actonly),
+      .cmd_rid     (cmd_rid),
+      .cmd_prio    ({11'd0, cmd_prio}),
+      .cmd_value   (cmd_value),
+      .cmd_mask    (cmd_mask),
+      .cmd_action  ({60'd0, cmd_action}),
+      .lk_live     (),
+      .pre_count   (),
+      .lk_accept   (),
+      .res_valid   (),
+      .res_data    (),
+      .cmd_first   (cmd_first),
+      .cmd_inflight(cmd_inflight),
+      .cmd_free    (cmd_free),
+      .cmd_rule    (),
+      .cpl_fire    (cpl_fire),
+      .cpl_data    (cpl_data),
+      .restore_move(restore_move),
+      .tok_valid   (tok_valid),
+      .tok_ready   (tok_ready),
+      .tok_verify  (tok_verify),
+      .model_live  (),
+      .model_prio  (),
+      .model_value (),
+      .model_mask  (),
+      .model_action(),
+      .next_live   (),
+      .next_prio   (),
+      .next_value  (),
+      .next_mask   (),
+      .next_action ()
   );
 
   // ==========================================================================
-  // Token wait
+  // Completion time
   // ==========================================================================
+
+  // Cycles since the first beat of the command in flight, saturating
+  reg [ELAPSED_W-1:0] elapsed_q;
+  reg waiting_q;
+
+  always @(posedge clk) begin
+    if (!rst_done) begin
+      elapsed_q <= {ELAPSED_W{1'b0}};
+      waiting_q <= 1'b0;
+    end else begin
+      if (cmd_first) begin
+        elapsed_q <= {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
+      end else if (elapsed_q != {ELAPSED_W{1'b1}}) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+      if (cmd_first) waiting_q <= 1'b1;
+      else if (cpl_fire) waiting_q <= 1'b0;
+    end
+  end
 
   // Slots an update token has waited. A read-verified column write waits
   // for an empty slot instead and is not counted.
-  localparam integer TOKEN_WAIT_MAX = 4;
-
   reg [2:0] token_wait_q;
 
   always @(posedge clk) begin
@@ -93,12 +131,61 @@ module fv_update_bound (
   end
 
   // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  // Sticky marks of an insert with a chain of two moves and of a
+  // restoration move, and the longest completion time seen
+  reg seen_chain_q;
+  reg seen_restore_q;
+  reg free_seen_q;
+  reg [ELAPSED_W-1:0] longest_q;
+
+  wire cpl_ok;
+
+  assign cpl_ok = cpl_fire && (cpl_data[15:8] == 8'h00);
+
+  always @(posedge clk) begin
+    if (!rst_done) begin
+      seen_chain_q   <= 1'b0;
+      seen_restore_q <= 1'b0;
+      free_seen_q    <= 1'b0;
+      longest_q      <= {ELAPSED_W{1'b0}};
+    end else begin
+      if (cpl_ok && cmd_free && (cpl_data[7:0] == 8'h01) && (cpl_data[55:48] >= 8'd2))
+        seen_chain_q <= 1'b1;
+      if (cmd_first && cmd_free) free_seen_q <= 1'b1;
+      if (restore_move && free_seen_q) seen_restore_q <= 1'b1;
+      if (cpl_fire && (elapsed_q > longest_q)) longest_q <= elapsed_q;
+    end
+  end
+
+  // ==========================================================================
   // Properties
   // ==========================================================================
 
-  // token wait under lookups in every cycle
-  always @(posedge clk) begin
-    if (rst_done) assert (token_wait_q <= TOKEN_WAIT_MAX);
-  end
+  generate
+    if (REACH == 0) begin : g_prove
+      // every command completes within the limit, and is done
+      if (LIMIT != 0) begin : g_limit
+        always @(posedge clk) begin
+          if (rst_done) begin
+            assert (!(waiting_q && (elapsed_q > LIMIT)));
+            if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
+          end
+        end
+      end
+
+      // token wait under lookups in every cycle
+      always @(posedge clk) begin
+        if (rst_done) assert (token_wait_q <= TOKEN_WAIT_MAX);
+      end
+    end else begin : g_reach
+      // Fails exactly when a trace within the depth holds both cases
+      always @(posedge clk) begin
+        if (rst_done) assert (!(seen_chain_q && seen_restore_q));
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,64 +1,70 @@
 // ============================================================================
-// fv_update_env.sv: update path with a legal command source
+// fv_update_env.sv: update path with a free, legal command source
 // ============================================================================
 
 module fv_update_env #(
-    parameter integer RID_LIMIT = 8,
+    parameter integer RID_BITS  = 4,
     parameter integer CMD_GAP   = 16,
     parameter integer LK_ALWAYS = 0,
     parameter integer KEY_W     = 12,
-    parameter integer QUIET     = 0,
-    parameter integer PROGRAM   = 0
+    parameter integer TIES      = 0,
+    parameter integer PRELOAD   = 0,
+    parameter integer FREE_CMDS = -1,
+    parameter integer TOK_W_OUT = 128
 ) (
     input wire clk,
     input wire rst_n,
 
     // free choices
-    input wire             lk_offer,
-    input wire [KEY_W-1:0] lk_key,
-    input wire             cmd_go,
-    input wire [      1:0] cmd_kind,
-    input wire             cmd_actonly,
-    input wire [      2:0] cmd_rid,
-    input wire [     15:0] cmd_prio,
-    input wire [KEY_W-1:0] cmd_value,
-    input wire [KEY_W-1:0] cmd_mask,
-    input wire [     63:0] cmd_action,
+    input wire                lk_offer,
+    input wire [   KEY_W-1:0] lk_key,
+    input wire                cmd_go,
+    input wire [         1:0] cmd_kind,
+    input wire                cmd_actonly,
+    input wire [RID_BITS-1:0] cmd_rid,
+    input wire [        15:0] cmd_prio,
+    input wire [   KEY_W-1:0] cmd_value,
+    input wire [   KEY_W-1:0] cmd_mask,
+    input wire [        63:0] cmd_action,
 
     // lookups and results
-    output wire         preload_done,
-    output wire         program_done,
+    output wire         lk_live,
+    output wire [  4:0] pre_count,
     output wire         lk_accept,
     output wire         res_valid,
     output wire [127:0] res_data,
 
     // commands and completions
-    output wire         cmd_offer_first,
     output wire         cmd_first,
     output wire         cmd_inflight,
     output wire         cmd_rule,
+    output wire         cmd_free,
     output wire         cpl_fire,
     output wire [255:0] cpl_data,
+    output wire         restore_move,
 
-    // update tokens at the scheduler
+    // slot stream and update tokens at the scheduler
+    output wire [TOK_W_OUT-1:0] slot_tok,
     output wire tok_valid,
     output wire tok_ready,
     output wire tok_verify,
 
     // rule model, committed and with the command in flight applied
-    output wire [RID_LIMIT-1:0]    model_live,
-    output wire [RID_LIMIT*16-1:0] model_prio,
-    output wire [RID_LIMIT*KEY_W-1:0] model_value,
-    output wire [RID_LIMIT*KEY_W-1:0] model_mask,
-    output wire [RID_LIMIT*64-1:0] model_action,
-    output wire [RID_LIMIT-1:0]    next_live,
-    output wire [RID_LIMIT*16-1:0] next_prio,
-    output wire [RID_LIMIT*KEY_W-1:0] next_value,
-    output wire [RID_LIMIT*KEY_W-1:0] next_mask,
-    output wire [RID_LIMIT*64-1:0] next_action
+    output wire [      (1<<RID_BITS)-1:0] model_live,
+    output wire [   (1<<RID_BITS)*16-1:0] model_prio,
+    output wire [(1<<RID_BITS)*KEY_W-1:0] model_value,
+    output wire [(1<<RID_BITS)*KEY_W-1:0] model_mask,
+    output wire [   (1<<RID_BITS)*64-1:0] model_action,
+    output wire [      (1<<RID_BITS)-1:0] next_live,
+    output wire [   (1<<RID_BITS)*16-1:0] next_prio,
+    output wire [(1<<RID_BITS)*KEY_W-1:0] next_value,
+    output wire [(1<<RID_BITS)*KEY_W-1:0] next_mask,
+    output wire [   (1<<RID_BITS)*64-1:0] next_action
 );
 
   `include "dw_acl_defs.vh"
+
+  localparam integer RID_LIMIT = 1 << RID_BITS;
 
   localparam [1:0] KIND_INSERT = 2'd0;
   localparam [1:0] KIND_DELETE = 2'd1;
@@ -138,7 +144,7 @@ module fv_update_env #(
   wire [KEY_WIDE_W-1:0] re_key;
   integer stage;
 
-  assign lk_accept = (LK_ALWAYS != 0 ? 1'b1 : lk_offer) & preload_done & ss_lk_ready;
+  assign lk_accept = (LK_ALWAYS != 0 ? 1'b1 : lk_offer) & lk_live & ss_lk_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,6 +272,7 @@ module fv_update_env #(
       .at_ctr_clr_rid  ()
   );
 
+  assign slot_tok   = ss_slot_tok;
   assign tok_valid  = ue_tok_valid;
   assign tok_ready  = ue_tok_ready;
   assign tok_verify = (ue_tok_data[0+:TOK_KIND_W] == TK_COLRV);
@@ -354,7 +361,7 @@ module fv_update_env #(
       .ue_cpl_moves        (),
       .ue_cpl_latency      (),
       .ue_busy             (),
-      .ue_cpl_restore      (),
+      .ue_cpl_restore      (restore_move),
       .sr_lock_req         ({ROWS{1'b0}}),
       .ue_lock_ack         (),
       .ue_lost_fixed_valid (),
@@ -493,28 +500,30 @@ module fv_update_env #(
 
   // command held by the source
   reg [1:0] src_state_q;
-  reg src_pre_q;
   reg src_bound_q;
   reg src_bind_q;
   reg [1:0] src_beat_q;
   reg [GAP_W-1:0] src_gap_q;
   reg [1:0] hold_kind_q;
   reg hold_actonly_q;
-  reg [2:0] hold_rid_q;
+  reg [RID_BITS-1:0] hold_rid_q;
   reg [15:0] hold_prio_q;
   reg [KEY_BITS-1:0] hold_value_q;
   reg [KEY_BITS-1:0] hold_mask_q;
   reg [63:0] hold_action_q;
   reg [15:0] src_tag_q;
+  reg hold_free_q;
 
   integer rid;
 
-  // model outputs
   genvar entry;
   generate
     for (entry = 0; entry < RID_LIMIT; entry = entry + 1) begin : g_model
       wire hit_entry;
+      wire rekey_entry;
+
       assign hit_entry = !src_bind_q && (hold_rid_q == entry);
+      assign rekey_entry = hit_entry && !(hold_kind_q == KIND_MODIFY && hold_actonly_q);
 
       assign model_live[entry] = live_q[entry];
       assign model_prio[entry*16+:16] = prio_q[entry];
@@ -523,67 +532,77 @@ module fv_update_env #(
       assign model_action[entry*64+:64] = action_q[entry];
 
       assign next_live[entry] = hit_entry ? (hold_kind_q != KIND_DELETE) : live_q[entry];
-      assign next_prio[entry*16+:16] =
-          (hit_entry && !(hold_kind_q == KIND_MODIFY && hold_actonly_q)) ?
-          hold_prio_q : prio_q[entry];
-      assign next_value[entry*KEY_BITS+:KEY_BITS] =
-          (hit_entry && !(hold_kind_q == KIND_MODIFY && hold_actonly_q)) ?
-          hold_value_q : value_q[entry];
-      assign next_mask[entry*KEY_BITS+:KEY_BITS] =
-          (hit_entry && !(hold_kind_q == KIND_MODIFY && hold_actonly_q)) ?
-          hold_mask_q : mask_q[entry];
+      assign next_prio[entry*16+:16] = rekey_entry ? hold_prio_q : prio_q[entry];
+      assign next_value[entry*KEY_BITS+:KEY_BITS] = rekey_entry ? hold_value_q : value_q[entry];
+      assign next_mask[entry*KEY_BITS+:KEY_BITS] = rekey_entry ? hold_mask_q : mask_q[entry];
       assign next_action[entry*64+:64] = hit_entry ? hold_action_q : action_q[entry];
     end
   endgenerate
 
   // ==========================================================================
-  // Program
+  // Preload
   // ==========================================================================
 
-  // Fixed commands sent after the bind. The first QUIET are inserts sent
-  // back to back with no lookups, to build a table of six rules with those
-  // of priority 3 and 1 in neighbouring positions. The rest run under
-  // lookups: an insert between those two, which moves one rule, a full
-  // modify to the lowest priority, an action-only modify and a delete.
-  localparam integer PROGRAM_W = 4;
+  // The first PRELOAD rule commands come from a fixed program. Rules 0 to
+  // 9 are inserted in falling priority, so each lands below the last and
+  // the later ones need chains of up to seven moves and start restoration.
+  // Each value repeats the rule ID in the nibble chosen by the mask, so a
+  // key can match up to three rules of different priorities. A full modify
+  // then takes rule 0 from the top to the bottom, an action-only modify and
+  // a delete follow, and rule 15 is inserted at the bottom as a rule that
+  // matches every key.
+  localparam integer PRELOAD_W = 5;
 
-  reg [PROGRAM_W-1:0] prog_count_q;
-  reg [1:0] prog_kind;
-  reg prog_actonly;
-  reg [2:0] prog_rid;
-  reg [15:0] prog_prio;
-  reg [KEY_W-1:0] prog_value;
-  reg [KEY_W-1:0] prog_mask;
-  reg [3:0] prog_action;
+  reg [PRELOAD_W-1:0] pre_count_q;
+  reg [1:0] pre_kind;
+  reg pre_actonly;
+  reg [3:0] pre_rid;
+  reg [4:0] pre_prio;
+  reg [KEY_BITS-1:0] pre_mask;
+  wire pre_active;
+  wire [1:0] pick_kind;
+  wire pick_actonly;
+  wire [RID_BITS-1:0] pick_rid;
+  wire [15:0] pick_prio;
+  wire [KEY_BITS-1:0] pick_value;
+  wire [KEY_BITS-1:0] pick_mask;
+  wire [63:0] pick_action;
 
-  // Column-aligned command table
+  // Column-aligned program table
   // verilog_format: off
   always @(*) begin
-    case (prog_count_q)
-      4'd0:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd0, 16'd7, 12'h001, 12'h00f, 4'd1};
-      4'd1:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd1, 16'd5, 12'h002, 12'h00f, 4'd2};
-      4'd2:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd2, 16'd3, 12'h000, 12'h001, 4'd3};
-      4'd3:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd3, 16'd1, 12'h000, 12'h000, 4'd4};
-      4'd4:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd4, 16'd6, 12'h003, 12'h00f, 4'd5};
-      4'd5:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd5, 16'd4, 12'h010, 12'h0f0, 4'd6};
-      4'd6:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_INSERT, 1'b0, 3'd6, 16'd2, 12'h004, 12'h00c, 4'd7};
-      4'd7:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_MODIFY, 1'b0, 3'd1, 16'd0, 12'h002, 12'h00e, 4'd8};
-      4'd8:    {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_MODIFY, 1'b1, 3'd0, 16'd7, 12'h001, 12'h00f, 4'd9};
-      default: {prog_kind, prog_actonly, prog_rid, prog_prio, prog_value, prog_mask, prog_action} = {KIND_DELETE, 1'b0, 3'd2, 16'd3, 12'h000, 12'h001, 4'd3};
+    case (pre_count_q)
+      5'd0:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd0,  5'd30, 12'h00f};
+      5'd1:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd1,  5'd28, 12'h0f0};
+      5'd2:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd2,  5'd26, 12'hf00};
+      5'd3:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd3,  5'd24, 12'h00f};
+      5'd4:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd4,  5'd22, 12'h0f0};
+      5'd5:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd5,  5'd20, 12'hf00};
+      5'd6:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd6,  5'd18, 12'h00f};
+      5'd7:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd7,  5'd16, 12'h0f0};
+      5'd8:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd8,  5'd14, 12'hf00};
+      5'd9:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd9,  5'd12, 12'h00f};
+      5'd10:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b0, 4'd0,  5'd1,  12'h0f0};
+      5'd11:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b1, 4'd5,  5'd20, 12'hf00};
+      5'd12:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd7,  5'd16, 12'h0f0};
+      default: {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd15, 5'd0,  12'h000};
     endcase
   end
   // verilog_format: on
 
-  // lookups start when the quiet inserts are done
-  assign preload_done = src_bound_q && (prog_count_q >= QUIET[PROGRAM_W-1:0]) &&
-      !(src_pre_q && (src_state_q != SRC_IDLE));
+  assign pre_active = src_bound_q && (pre_count_q < PRELOAD[PRELOAD_W-1:0]);
+  assign pick_kind = pre_active ? pre_kind : cmd_kind;
+  assign pick_actonly = pre_active ? pre_actonly : cmd_actonly;
+  assign pick_rid = pre_active ? pre_rid[RID_BITS-1:0] : cmd_rid;
+  assign pick_prio = pre_active ? {11'd0, pre_prio} : cmd_prio;
+  assign pick_value = pre_active ? {3{pre_rid}} : cmd_value;
+  assign pick_mask = pre_active ? pre_mask : cmd_mask;
+  assign pick_action = pre_active ? {59'd0, pre_count_q + 5'd1} : cmd_action;
 
   // ==========================================================================
   // Command source
   // ==========================================================================
 
-  wire src_program;
-  wire src_quiet;
   wire src_start;
   wire src_fire;
   wire src_last;
@@ -592,18 +611,26 @@ module fv_update_env #(
   reg cmd_live_q;
   reg legal;
   reg prio_free;
+  reg [RID_BITS:0] live_count;
 
-  assign src_program = src_bound_q && (prog_count_q != PROGRAM[PROGRAM_W-1:0]);
-  assign src_quiet = src_bound_q && (prog_count_q < QUIET[PROGRAM_W-1:0]);
+  // The bind of pair 0 to profile 0 goes first, then one rule command of
+  // profile 0 at a time, CMD_GAP or more cycles after the last completion.
+  // With FREE_CMDS of 0 or more, the source stops after that many free
+  // commands
+  reg [3:0] free_count_q;
+  wire free_left;
+
+  assign free_left = (FREE_CMDS < 0) || (free_count_q < FREE_CMDS);
   assign src_start = (src_state_q == SRC_IDLE) &&
-      (!src_bound_q || (((src_gap_q >= CMD_GAP) || src_quiet) && (src_program || cmd_go)));
-  assign program_done = src_bound_q && !src_program && (src_state_q == SRC_IDLE);
+      (!src_bound_q || ((src_gap_q >= CMD_GAP) && (pre_active || (cmd_go && free_left))));
   assign src_beats = (!src_bind_q && (hold_kind_q == KIND_INSERT ||
                       (hold_kind_q == KIND_MODIFY && !hold_actonly_q))) ? 2'd3 : 2'd1;
   assign s_cmd_tvalid = (src_state_q == SRC_SEND);
   assign src_fire = s_cmd_tvalid && s_cmd_tready;
   assign src_last = (src_beat_q == src_beats - 2'd1);
   assign s_cmd_tlast = src_last;
+  assign lk_live = src_bound_q;
+  assign pre_count = pre_count_q;
 
   always @(*) begin
     src_header = 256'd0;
@@ -614,7 +641,7 @@ module fv_update_env #(
       src_header[CMD_OP_LSB+:CMD_OP_W] =
           (hold_kind_q == KIND_INSERT) ? OP_INSERT :
           (hold_kind_q == KIND_DELETE) ? OP_DELETE : OP_MODIFY;
-      src_header[CMD_RID_LSB+:3] = hold_rid_q;
+      src_header[CMD_RID_LSB+:RID_BITS] = hold_rid_q;
       src_header[CMD_ACTONLY] = (hold_kind_q == KIND_MODIFY) && hold_actonly_q;
       src_header[CMD_PRIO_LSB+:16] = hold_prio_q;
       src_header[CMD_ACT_LSB+:64] = hold_action_q;
@@ -626,23 +653,33 @@ module fv_update_env #(
       {{(CMD_DATA_W - KEY_BITS) {1'b0}}, hold_mask_q};
 
   // Legal choices: the rule ID is free for an insert and in use otherwise,
-  // and a new priority differs from that of every other rule in use, so the
+  // and an insert or full modify finds a free position. Unless TIES is set,
+  // a new priority also differs from that of every other rule in use, so the
   // answer of a table never depends on the order the block gives to ties.
   always @(*) begin
-    prio_free = 1'b1;
+    prio_free  = 1'b1;
+    live_count = {(RID_BITS + 1) {1'b0}};
     for (rid = 0; rid < RID_LIMIT; rid = rid + 1) begin
-      if (live_q[rid] && (rid != cmd_rid) && (prio_q[rid] == cmd_prio)) prio_free = 1'b0;
+      if (live_q[rid] && (rid != pick_rid) && (prio_q[rid] == pick_prio)) prio_free = 1'b0;
+      live_count = live_count + live_q[rid];
     end
-    case (cmd_kind)
-      KIND_INSERT: legal = !live_q[cmd_rid] && prio_free;
-      KIND_DELETE: legal = live_q[cmd_rid];
-      KIND_MODIFY: legal = live_q[cmd_rid] && (cmd_actonly || prio_free);
-      default:     legal = 1'b0;
+    if (TIES != 0) prio_free = 1'b1;
+    case (pick_kind)
+      KIND_INSERT: legal = !live_q[pick_rid] && (live_count < POSITIONS) && prio_free;
+      KIND_DELETE: legal = live_q[pick_rid];
+      KIND_MODIFY:
+      legal = live_q[pick_rid] && (pick_actonly || ((live_count < POSITIONS) && prio_free));
+      default: legal = 1'b0;
     endcase
   end
 
+  // Free commands are assumed legal, and the preload must be
   always @(*) begin
-    if (src_start && src_bound_q && !src_program) assume (legal);
+    if (src_start && src_bound_q) begin
+      if (pre_active)
+        assert (legal);
+        else assume (legal);
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -653,9 +690,10 @@ module fv_update_env #(
       src_beat_q <= 2'd0;
       src_gap_q <= {GAP_W{1'b0}};
       src_tag_q <= 16'd0;
+      hold_free_q <= 1'b0;
+      free_count_q <= 4'd0;
       cmd_live_q <= 1'b0;
-      src_pre_q <= 1'b0;
-      prog_count_q <= {PROGRAM_W{1'b0}};
+      pre_count_q <= {PRELOAD_W{1'b0}};
     end else begin
       case (src_state_q)
         SRC_IDLE: begin
@@ -665,8 +703,10 @@ module fv_update_env #(
             src_bind_q  <= !src_bound_q;
             src_bound_q <= 1'b1;
             src_beat_q  <= 2'd0;
-            src_pre_q   <= src_quiet;
-            if (src_program) prog_count_q <= prog_count_q + 1'b1;
+            if (pre_active) pre_count_q <= pre_count_q + 1'b1;
+            hold_free_q <= src_bound_q && !pre_active;
+            if (src_bound_q && !pre_active && (free_count_q != 4'hf))
+              free_count_q <= free_count_q + 4'd1;
           end
         end
         SRC_SEND: begin
@@ -676,11 +716,9 @@ module fv_update_env #(
           end
         end
         default: begin
-          // No lookup is taken before the quiet inserts end, so the next
-          // command may follow them at once
           if (cpl_fire) begin
             src_state_q <= SRC_IDLE;
-            src_gap_q   <= (src_bind_q || src_pre_q) ? {GAP_W{1'b1}} : {GAP_W{1'b0}};
+            src_gap_q   <= src_bind_q ? {GAP_W{1'b1}} : {GAP_W{1'b0}};
             src_tag_q   <= src_tag_q + 16'd1;
           end
         end
@@ -692,29 +730,21 @@ module fv_update_env #(
   end
 
   always @(posedge clk) begin
-    if (src_start && src_program) begin
-      hold_kind_q    <= prog_kind;
-      hold_actonly_q <= prog_actonly;
-      hold_rid_q     <= prog_rid;
-      hold_prio_q    <= prog_prio;
-      hold_value_q   <= prog_value;
-      hold_mask_q    <= prog_mask;
-      hold_action_q  <= {60'd0, prog_action};
-    end else if (src_start) begin
-      hold_kind_q    <= cmd_kind;
-      hold_actonly_q <= cmd_actonly;
-      hold_rid_q     <= cmd_rid;
-      hold_prio_q    <= cmd_prio;
-      hold_value_q   <= cmd_value;
-      hold_mask_q    <= cmd_mask;
-      hold_action_q  <= cmd_action;
+    if (src_start) begin
+      hold_kind_q    <= pick_kind;
+      hold_actonly_q <= pick_actonly;
+      hold_rid_q     <= pick_rid;
+      hold_prio_q    <= pick_prio;
+      hold_value_q   <= pick_value;
+      hold_mask_q    <= pick_mask;
+      hold_action_q  <= pick_action;
     end
   end
 
-  assign cmd_offer_first = s_cmd_tvalid && (src_beat_q == 2'd0);
   assign cmd_first = src_fire && (src_beat_q == 2'd0);
   assign cmd_inflight = cmd_first || cmd_live_q;
   assign cmd_rule = !src_bind_q;
+  assign cmd_free = hold_free_q;
   assign cpl_fire = m_cpl_tvalid;
   assign cpl_data = m_cpl_tdata;
 
