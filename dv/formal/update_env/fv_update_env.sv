@@ -9,8 +9,7 @@ module fv_update_env #(
     parameter integer KEY_W     = 12,
     parameter integer TIES      = 0,
     parameter integer PRELOAD   = 0,
-    parameter integer FREE_CMDS = -1,
-    parameter integer TOK_W_OUT = 128
+    parameter integer FREE_CMDS = -1
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,8 +42,7 @@ module fv_update_env #(
     output wire [255:0] cpl_data,
     output wire         restore_move,
 
-    // slot stream and update tokens at the scheduler
-    output wire [TOK_W_OUT-1:0] slot_tok,
+    // update tokens at the scheduler
     output wire tok_valid,
     output wire tok_ready,
     output wire tok_verify,
@@ -271,8 +269,6 @@ module fv_update_env #(
       .at_ctr_clr_valid(),
       .at_ctr_clr_rid  ()
   );
-
-  assign slot_tok   = ss_slot_tok;
   assign tok_valid  = ue_tok_valid;
   assign tok_ready  = ue_tok_ready;
   assign tok_verify = (ue_tok_data[0+:TOK_KIND_W] == TK_COLRV);
