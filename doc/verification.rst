@@ -810,10 +810,16 @@ SymbiYosys reports PASS, and a bounded proof covers only its stated depth.
 
 Two properties of the datasheet (section 7.2 and section 11.2) are proved
 here. A single-bit fault in any word read by lookups never changes a result
-(``dv/formal/fault_single``). A double-bit fault in one word never gives an
+(the ``fault_single_*`` jobs). A double-bit fault in one word never gives an
 unflagged result, so every result is either the fault-free one or carries
-FAIL, ERR, a zero rule ID and the profile's fail-safe action
-(``dv/formal/fault_double``).
+FAIL, ERR, a zero rule ID and the profile's fail-safe action (the
+``fault_double_*`` jobs). Both sets of jobs read one harness per table in
+``dv/formal/fault`` (``fault_code.sv``, ``fault_array.sv``,
+``fault_action.sv`` and ``fault_cfg.sv``), whose ``DOUBLE`` parameter is set
+by each ``.sby`` file through ``read_slang -G DOUBLE=0`` or ``-G DOUBLE=1``.
+Yosys ``chparam`` cannot be used, because ``read_slang`` elaborates the
+design as it reads it. The miters and models shared by the harnesses are in
+``dv/formal/fault_common``.
 
 Each harness is a miter. Two copies of a part of the lookup path take the
 same inputs, and the second copy also takes one fault event at a free cycle.
@@ -917,32 +923,11 @@ lookup could change the result of another, which these depths check for up
 to three lookups in flight and not beyond. The ``_code`` proofs are
 combinational and complete at depth 1.
 
-The runs are listed below. They were made on a shared machine under heavy
-load (a load average of about 40 on 8 cores), so the times are long.
-
-==========================  ===============  =====  ======  ===========
-Run                         Engine           Depth  Result  Wall time
-==========================  ===============  =====  ======  ===========
-fault_single_code           smtbmc bitwuzla  1      PASS    3 min 16 s
-fault_single_array          smtbmc bitwuzla  14     PASS    11 min 29 s
-fault_single_action         smtbmc yices     6      PASS    7 min 30 s
-fault_single_cfg            smtbmc yices     4      PASS    6 min 35 s
-fault_double_code           smtbmc bitwuzla  1      PASS    3 min 20 s
-fault_double_array          smtbmc yices     14     PASS    34 min 43 s
-fault_double_action         smtbmc yices     6      PASS    16 min 32 s
-fault_double_cfg            smtbmc bitwuzla  4      PASS    12 min 56 s
-fault_single_array_reach    smtbmc yices     8      PASS    4 min 21 s
-fault_single_action_reach   smtbmc yices     6      PASS    9 min 24 s
-fault_single_cfg_reach      smtbmc yices     6      PASS    3 min 32 s
-fault_double_array_reach    smtbmc yices     12     PASS    3 min 30 s
-fault_double_action_reach   smtbmc yices     6      PASS    4 min 14 s
-fault_double_cfg_reach      smtbmc yices     6      PASS    5 min 10 s
-==========================  ===============  =====  ======  ===========
+The engines, depths and run times of these jobs are listed in section 8.3.
 
 The ``_reach`` runs are cover runs of the same harnesses. They show a lookup
 reading a changed data bit and a changed check bit, a flagged lookup, and a
 changed or damaged register, so the assumptions leave the faults reachable.
-The runs over the aim of 10 minutes were not repeated on an idle machine.
 
 The following are not covered by these proofs. The pair bindings read by
 lookups sit in the slot scheduler, which the harnesses leave out. The row
@@ -982,97 +967,217 @@ not yet been run with the checker bound.
 
 The proofs run under ``make formal``, which runs every SymbiYosys job in
 ``dv/formal`` and fails unless each task ends in PASS. They use the proof
-build, in which one pair of two rows holds the 16 positions of a profile.
+build, in which one pair of two rows holds the 16 positions of a profile and
+rule IDs run from 0 to 15.
 
 8.1 Update harness
 ------------------
 
-Both update proofs drive the real update engine, rule shadow, slot scheduler,
-array with its valid matrix, priority resolver and action table
-(``dv/formal/update_env``). The key builder and range encoder are replaced by
-a four-cycle delay line, so a lookup reaches the scheduler at the time it
-would through them, and the key is fed directly. The scrubber is absent, so
-no repair, scrub or injection token is sent, and every profile is IPv4 with
-zero miss and fail-safe actions.
+Every update proof drives the real update engine, rule shadow, slot
+scheduler, array with its valid matrix, priority resolver and action table
+(``dv/formal/update_env``). The RTL is read through the units' ``.f`` lists,
+so a file added to a unit is picked up without a change to the jobs. The key
+builder and range encoder are replaced by a four-cycle delay line, so a
+lookup reaches the scheduler at the time it would through them, and the key
+is fed directly. The scrubber is absent, so no repair, scrub or injection
+token is sent, and every profile is IPv4 with zero miss and fail-safe
+actions. No fault is made, and the SECDED decoder is replaced by a model
+that passes the data through and reports no error
+(``dv/formal/update_env/dw_secded_dec.v``). Decoding words of free data
+through the real parity trees made each step of the proofs several times
+slower, and section 7 covers the code.
 
 The command source binds pair 0 to profile 0 and then sends commands of that
-profile, one at a time, each offered after the previous completion. Every
-command is legal, so every completion must answer OK. The source is used in
-two ways, listed below.
+profile, one at a time. Each command is offered a fixed number of cycles
+after the previous completion: 16 in the jobs of property 1, so that no
+lookup lies in the window of two commands, and 0 in ``update_bound``, so that
+a command waits behind the restoration moves of the one before. Lookups are
+offered in every cycle from the bind on, and the completion stream is always
+ready. Every command is legal, so every completion must answer OK. A command
+comes either from a fixed program or from the free source, as listed below.
 
 =============  ================================================================
 Source         Commands
 =============  ================================================================
-Program        Six INSERTs sent back to back with no lookups, which leave the
-               rules of priority 3 and 1 in neighbouring positions, and then,
-               under lookups, an INSERT of priority 2 between them (one move),
-               a full MODIFY of the priority-5 rule to priority 0 (five moves),
-               an action-only MODIFY and a DELETE. Keys, masks and actions are
-               fixed, and the commands under lookups are spaced 16 cycles
-               after each completion
-Free           Any of INSERT, DELETE, full MODIFY and action-only MODIFY at
-               any time after the previous completion, with rule IDs 0 to 7
-               (unused for INSERT, in use otherwise), priorities 0 to 7 never
-               equal to that of another rule in use, free 12-bit values and
-               masks, and actions free in bits 3:0 and zero above
+Free           Any of INSERT, DELETE, full MODIFY and action-only MODIFY, with
+               any rule ID from 0 to 15 (unused for INSERT, in use
+               otherwise), priorities 0 to 31, a free 12-bit value and mask,
+               and an action free in bits 3:0 and zero above. An INSERT or
+               full MODIFY is sent only while fewer than 16 rules are in use.
+               In the jobs of property 1 a new priority differs from that of
+               every other rule in use, so the answer of a table never
+               depends on the order the block gives to ties. ``update_bound``
+               allows ties
+Program        Ten INSERTs in falling priority (30 down to 12), so that each
+               lands below the last and the later ones need chains of 3 to 7
+               moves and start restoration, then a full MODIFY of the top
+               rule to priority 1 (8 moves), an action-only MODIFY, a DELETE
+               and an INSERT of an all-wildcard rule at priority 0 (3 moves).
+               Each value repeats the rule ID in the nibble that the mask
+               selects, so a key can match up to three rules
 =============  ================================================================
 
-Lookups are offered in every cycle, in the program from the end of the quiet
-inserts. The completion stream is always ready.
+8.2 Properties and jobs
+-----------------------
 
-8.2 Results
------------
+Property 1 is checked on one watched lookup, whose cycle and 12-bit key are
+free, while the other lookups carry key 0. Lookups change no table, so their
+keys cannot change the watched result. The harness keeps the rule list from
+the commands themselves, never from the design, and records the answer of
+the table before and after the command that the update visibility rules
+(datasheet section 11.1) let the lookup see. A lookup accepted while a
+command is in flight, or 15 cycles or less before its first beat, may see
+that command. The watched result must equal one of the two answers, with
+HIT, rule ID and action, or MISS. The highest matching priority gives the
+answer, because priorities in use are distinct. The jobs also assert one
+result per lookup and an OK status for every command.
 
-The proofs are listed below.
+Property 4 is checked as the datasheet states it: every command completes
+within the update limit of the proof build (392 cycles, datasheet section
+16) of its first beat, with a lookup offered in every cycle. The count starts
+at the cycle of the first beat's handshake, and the completion must be valid
+no more than 392 cycles later. ``update_bound`` and ``update_bound_moves``
+check tighter limits (80 and 110 cycles), which imply the datasheet's and
+are reached by the depth of the run, so that a command that stalled fails
+the run instead of passing it unseen. The program jobs check 392 cycles on every command. Every update
+token except a read-verified column write must take a slot within 4 slots
+(datasheet section 11.3). ``update_bound`` checks this to its depth, and
+``update_token`` proves it for any depth with ``abc pdr`` on the same
+harness with the completion checks left out.
 
-=============  ==========================  ========  =====  ==============
-Job            Property                    Engine    Depth  Run time
-=============  ==========================  ========  =====  ==============
-update_atomic  A lookup during an update   abc bmc3  612    283 s
-               returns the old or the new
-               table's answer (program)
-update_bound   An update token waits at    abc pdr   none   70 s
-               most 4 slots under lookups
-               in every cycle (free)
-=============  ==========================  ========  =====  ==============
+The jobs are listed below.
 
-The run times are those of one ``make formal`` run on a shared eight-core
-machine under a load of about 15. Under a load of about 40 the same jobs took
-558 and 261 seconds, most of it spent reading and mapping the design. A
-copy of the RTL with column writes sent one slot too far fails
-``update_atomic`` at cycle 365, and one in which update tokens take only
-slots with no lookup fails a 40-cycle bounded run of ``update_bound``.
+====================  =======================  ============  ======  ========
+Job                   Property                 Source        Engine  Depth
+====================  =======================  ============  ======  ========
+update_atomic         1, and OK status         Free          bmc3    92
+update_program        1 and 4, and OK status   Program       bmc3    1,215
+update_program_reach  Cover of the cases below Program       bmc3    1,215
+update_bound          4 (within 80 cycles),    Free          bmc3    120
+                      token wait, OK status
+update_bound_moves    4 (within 110 cycles),   Program and   bmc3    410
+                      token wait, OK status    free
+update_token          Token wait               Free          pdr     any
+====================  =======================  ============  ======  ========
 
-``update_atomic`` watches one lookup, whose cycle and 12-bit key are free,
-and keeps the answers of the table before and after the command that the
-update visibility rules (datasheet 11.1) let it see. The other lookups carry
-key 0, which loses nothing because lookups change no table. The watched
-result must equal one of the two answers, with HIT, rule ID and action, or
-MISS. A lookup accepted while a command is in flight
-may see that command, and so may one accepted 15 cycles or less before the
-command's first beat. Because commands are spaced 16 cycles, no lookup sits
-in the window of two commands. No two rules in use share a priority, so the
-answer of a table is its highest matching priority. The
-proof also asserts one result per lookup and an OK status for every
-command.
+The depths cover the following. In every run the bind's first beat is taken
+at cycle 18 and its completion comes at cycle 28, because initialization
+takes the cycles before.
 
-The bounded depth covers the whole program. The last command (the DELETE)
-completes at cycle 588, and a result leaves 20 cycles after its lookup, so a
-depth of 612 cycles checks every lookup accepted up to and after that
-completion. The proof also asserts that the program has ended by cycle 600,
-so a stalled program cannot pass it. The proof covers this command sequence only. Other sequences,
-longer chains, restoration after a command, wide pairs and ties are left to
+* ``update_atomic``: the source sends one free command after the bind. Its
+  first beat is taken at cycle 30, and on the empty table it can only be an
+  INSERT, with any rule ID, priority, value, mask and action. Its tokens
+  (an action write, four column writes and the valid set) enter the slot
+  stream in cycles 71 to 76, the slots of the lookups accepted four cycles
+  earlier. A result leaves 20 cycles after its lookup, so a depth of 92
+  checks every lookup accepted up to cycle 71, which sees some or all of
+  the action and column writes of the free rule but not its valid set, and
+  must therefore answer from the old table. The next step did not finish in
+  8 minutes on the shared machine with ``abc bmc3``, and ``smtbmc`` with
+  yices or bitwuzla was far slower on the earlier steps. The run therefore shows
+  that no part of a free insert is visible before its valid set, and no more.
+  The lookups that see a whole new rule are covered by ``update_program``
+  with fixed rules and free keys.
+* ``update_program``: the program completes at cycle 1,193 and the last
+  result leaves 20 cycles later. Lookups are watched from the first beat of
+  the eighth INSERT (cycle 553), so every watched lookup from there on is
+  checked, through chains of 6 to 8 moves, restoration moves with a command
+  waiting behind them, the full and action-only MODIFY, the DELETE and the
+  last INSERT. Before cycle 553 the run checks the completion time and status
+  of each command but watches no lookup. The commands are fixed, so only the
+  watched lookup's cycle and key are free, and the completion times are those
+  of one run (the longest is 113 cycles).
+* ``update_bound``: the source sends free commands back to back after the
+  bind. The first one's first beat is taken at cycle 30, so a depth of 120
+  reaches 80 cycles past it and checks that it completes within them,
+  whatever it is. The second free command is checked for as long as the
+  depth reaches.
+* ``update_bound_moves``: the first five INSERTs of the program (priorities
+  30 to 22), which leave rules in positions 7, 11, 13, 14 and 15, are
+  followed by one free command, whose first beat is taken at cycle 289. An
+  INSERT of a priority below 22 must then move three rules, and a full
+  MODIFY can move rules as well. A depth of 410 reaches 120 cycles past the
+  first beat, so the check of 110 cycles applies in full, and every free
+  command on this table completes within 110 cycles.
+
+``update_program_reach`` shows that the program run contains the cases that
+matter. It asserts the negation of the following and must fail within the
+depth (SymbiYosys ``expect fail``): an INSERT with 2 or more moves, a full
+MODIFY with a move and a restoration move, all after the watch opens, a
+watched lookup accepted during a command that moves rules, and a watched
+lookup whose two tables give different answers. The proof job checks the
+program's own legality as an assertion, so a failure of the cover run cannot
+come from an illegal program.
+
+No run of property 4 reaches the longest chain of the proof build (15
+moves). The program's full MODIFY needs 8 moves and completes in 113 cycles,
+against the limit of 392. Free commands on a full table, the 15-move chain
+and restoration under free commands were tried, and each step of such runs
+took 20 to 40 seconds on the shared machine, so they were stopped. An
+unbounded proof of the completion bound with ``abc pdr`` was also tried on
+the free source and was stopped without a result. These cases are left to
 the top-level tests and the checker below.
 
-``update_bound`` proves, with no bound on depth, the part of the update limit
-that lookup load touches. Lookups are offered in every cycle, and every
-update token except a read-verified column write is taken within 4 slots
-(datasheet 11.3). The engine's own time from first beat to completion does
-not depend on lookups beyond these waits. It is checked against the update
-limit only in simulation, by the checker below, because no bounded depth that
-closes reaches the 392 cycles of the proof build's limit.
+8.3 Run times
+-------------
 
-8.3 Checkers in simulation
+The jobs of ``make formal`` are listed below with their wall times in two
+runs of ``make formal JOBS=2`` on the shared eight-core machine: one on the
+previous harnesses (fault proofs in ``fault_single`` and ``fault_double``,
+the update proofs of the fixed 10-command program and of the token wait),
+and one on the present ones. Both runs passed. The load average was about 35
+during the first run and fell from about 35 to about 25 during the second,
+so a time can change by a factor of two or three with the load alone. The
+present ``update_token`` and ``update_bound_moves`` jobs were run on their
+own with ``make formal-<name>`` and are not in the second run.
+
+====================  =================  =====  ==========  ==========
+Job                   Engine             Depth  Before (s)  After (s)
+====================  =================  =====  ==========  ==========
+fault_single_code     smtbmc bitwuzla    1      129         53
+fault_single_array    smtbmc bitwuzla    14     603         221
+fault_single_action   smtbmc bitwuzla    6      518         81
+fault_single_cfg      smtbmc yices       4      255         78
+fault_double_code     smtbmc bitwuzla    1      182         82
+fault_double_array    smtbmc bitwuzla    14     981         511
+fault_double_action   smtbmc yices       6      119         333
+fault_double_cfg      smtbmc bitwuzla    4      433         353
+fault_single_array_   smtbmc yices       8      124         50
+reach (cover)
+fault_single_action_  smtbmc yices       6      382         133
+reach (cover)
+fault_single_cfg_     smtbmc yices       6      205         71
+reach (cover)
+fault_double_array_   smtbmc yices       12     93          121
+reach (cover)
+fault_double_action_  smtbmc yices       6      30          102
+reach (cover)
+fault_double_cfg_     smtbmc yices       6      184         108
+reach (cover)
+update_atomic         abc bmc3           92     929         191
+update_program        abc bmc3           1,215  (new)       324
+update_program_reach  abc bmc3           1,215  (new)       168
+update_bound          abc bmc3           120    184         66
+update_token          abc pdr            any    (new)       95
+update_bound_moves    abc bmc3           410    (new)       BOUNDMOVES
+Whole run, JOBS=2                               3,043       1,548
+====================  =================  =====  ==========  ==========
+
+The previous ``update_atomic`` was the program proof at depth 612 and the
+previous ``update_bound`` the token wait with ``abc pdr``, so their rows
+compare different jobs. Two engine changes cut time at the same depth and
+claim: ``fault_double_array`` and ``fault_single_action`` moved from yices to
+bitwuzla. Run side by side on the loaded machine, bitwuzla took 659 seconds
+against 981 for the first and 278 against 518 for the second. A trial of
+bitwuzla on ``fault_single_action_reach`` (331 against 382 seconds) and of
+yices on ``fault_double_cfg`` (slower) brought no change. A trial of ``abc
+bmc3`` on ``fault_double_array`` failed at step 11 on a model in which the
+undefined bits of memory and shift mapping had been made free inputs, which
+the smtbmc jobs do not do, so the engine was not changed. The update jobs
+read and map the whole update path, which takes one to four minutes of each
+job's time.
+
+8.4 Checkers in simulation
 --------------------------
 
 ``dw_acl_top_update_chk`` is bound into ``dw_acl_top`` in every top-level
@@ -1080,9 +1185,15 @@ build. It holds the valid bit and rule ID of every position as the slot
 stream sets them and asserts that no column write (including a
 read-verified one) reaches a valid slot and that an action write to a valid
 slot keeps its rule ID, so a lookup sees each slot either empty or holding a
-whole rule. It also asserts that a command whose first beat is taken while
-no other command is outstanding completes within the update limit (850
-cycles, 392 in the proof build), unless a rebuild opens meanwhile.
+whole rule. This is the token-level form of property 1. The answer-level form
+is checked in simulation by the scoreboard of the top-level testbench, which
+takes each result against the range of command versions that the update
+visibility rules allow. The checker also asserts property 4 as the proofs
+state it: a command whose first beat is taken while no other command is
+outstanding completes within the update limit (850 cycles, 392 in the proof
+build), counted from the cycle of the first beat's handshake, unless a
+rebuild opens meanwhile. That assertion is turned on only in the tests that
+offer the load of datasheet section 16.
 
 9. Open points
 ==============

@@ -3,7 +3,6 @@
 // ============================================================================
 
 module fv_update_bound #(
-    parameter integer REACH     = 0,
     parameter integer PRELOAD   = 0,
     parameter integer FREE_CMDS = -1,
     parameter integer LIMIT     = 392
@@ -37,12 +36,10 @@ module fv_update_bound #(
 
   always @(posedge clk) rst_done <= 1'b1;
 
-  wire cmd_free;
   wire cmd_first;
   wire cmd_inflight;
   wire cpl_fire;
   wire [255:0] cpl_data;
-  wire restore_move;
   wire tok_valid;
   wire tok_ready;
   wire tok_verify;
@@ -75,11 +72,11 @@ module fv_update_bound #(
       .res_data    (),
       .cmd_first   (cmd_first),
       .cmd_inflight(cmd_inflight),
-      .cmd_free    (cmd_free),
+      .cmd_free    (),
       .cmd_rule    (),
       .cpl_fire    (cpl_fire),
       .cpl_data    (cpl_data),
-      .restore_move(restore_move),
+      .restore_move(),
       .tok_valid   (tok_valid),
       .tok_ready   (tok_ready),
       .tok_verify  (tok_verify),
@@ -131,61 +128,24 @@ module fv_update_bound #(
   end
 
   // ==========================================================================
-  // Reach
-  // ==========================================================================
-
-  // Sticky marks of an insert with a chain of two moves and of a
-  // restoration move, and the longest completion time seen
-  reg seen_chain_q;
-  reg seen_restore_q;
-  reg free_seen_q;
-  reg [ELAPSED_W-1:0] longest_q;
-
-  wire cpl_ok;
-
-  assign cpl_ok = cpl_fire && (cpl_data[15:8] == 8'h00);
-
-  always @(posedge clk) begin
-    if (!rst_done) begin
-      seen_chain_q   <= 1'b0;
-      seen_restore_q <= 1'b0;
-      free_seen_q    <= 1'b0;
-      longest_q      <= {ELAPSED_W{1'b0}};
-    end else begin
-      if (cpl_ok && cmd_free && (cpl_data[7:0] == 8'h01) && (cpl_data[55:48] >= 8'd2))
-        seen_chain_q <= 1'b1;
-      if (cmd_first && cmd_free) free_seen_q <= 1'b1;
-      if (restore_move && free_seen_q) seen_restore_q <= 1'b1;
-      if (cpl_fire && (elapsed_q > longest_q)) longest_q <= elapsed_q;
-    end
-  end
-
-  // ==========================================================================
   // Properties
   // ==========================================================================
 
+  // every command completes within the limit, and is done
   generate
-    if (REACH == 0) begin : g_prove
-      // every command completes within the limit, and is done
-      if (LIMIT != 0) begin : g_limit
-        always @(posedge clk) begin
-          if (rst_done) begin
-            assert (!(waiting_q && (elapsed_q > LIMIT)));
-            if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
-          end
+    if (LIMIT != 0) begin : g_limit
+      always @(posedge clk) begin
+        if (rst_done) begin
+          assert (!(waiting_q && (elapsed_q > LIMIT)));
+          if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
         end
-      end
-
-      // token wait under lookups in every cycle
-      always @(posedge clk) begin
-        if (rst_done) assert (token_wait_q <= TOKEN_WAIT_MAX);
-      end
-    end else begin : g_reach
-      // Fails exactly when a trace within the depth holds both cases
-      always @(posedge clk) begin
-        if (rst_done) assert (!(seen_chain_q && seen_restore_q));
       end
     end
   endgenerate
+
+  // token wait under lookups in every cycle
+  always @(posedge clk) begin
+    if (rst_done) assert (token_wait_q <= TOKEN_WAIT_MAX);
+  end
 
 endmodule

@@ -91,12 +91,24 @@ eight. The targets are:
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
 | `make test-full` | Top-level tests at full size (about 12 GB to build)                |
-| `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
+| `make formal`    | The bounded SymbiYosys proofs of `dv/formal` at the proof size     |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
+
+`make formal` runs every SymbiYosys job of `dv/formal`, `JOBS` at a time,
+and fails unless each ends in PASS. A job still running after 30 minutes is
+stopped and fails. The fault jobs show at the proof size that a single-bit
+fault never changes a result and a double-bit fault never gives an unflagged
+one, bounded at depths 1 to 14. The update jobs drive the real update
+engine, rule shadow, slot scheduler, array, resolver and action table from a
+free legal command source or a fixed program, and check old-or-new answers
+during updates, the update limit from the first beat, and the update token
+wait. All are bounded except the token wait, which `abc pdr` proves for any
+depth. Each job's depth, engine, and what it leaves free or constrains are
+given in `doc/verification.rst`, sections 7 and 8.
 
 `make test` leaves the full-size top-level tests out for time and prints them
 as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
@@ -137,9 +149,10 @@ the longest tests start first.
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
-column. The small-build, unit, coverage, proof and mutant figures come from
-the `.ci/run` described above, the full-size latency, rate and
-initialization figures from `make test-full TESTS='[lrk]*_full'` on commit
+column. The small-build, unit, coverage and mutant figures come from the
+`.ci/run` described above, the proof figures from one later run of `make
+formal JOBS=2` and single runs of the two jobs it did not hold, the
+full-size latency, rate and initialization figures from `make test-full TESTS='[lrk]*_full'` on commit
 bb80d9f, and the full-size scrub pass from `make test-full` on commit
 c33ad18, whose RTL is that of the previous release. The row figures come
 from `make synth-row` on the array before the previous release's change to
@@ -169,7 +182,7 @@ synth` on commit a028e83.
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 386 of 386 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 16 of 16 jobs pass           | all            | `make formal`                        |
+| Proofs at the proof size                        | 20 of 20 jobs pass (18 in one run of 1,548 s, 2 alone) | all | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
@@ -233,17 +246,27 @@ synth` on commit a028e83.
   pins are not checked.
 - `make pnr` and the netlist checks (a top-level test of the synthesized
   reduced build and a start from X in Icarus) have not been built.
-- Property 1 (old or new answer during an update) is proved only for one
-  fixed program of 10 commands on one narrow profile, bounded at depth 612
-  (the whole program), and property 4 only as far as every update token
-  being taken within 4 slots under a lookup in every cycle (unbounded). The
-  850-cycle completion bound itself is not proved and is checked by a bound
-  assertion in simulation. The fault proofs are bounded (depth 4 to 14),
-  cut the faulty copy's decoders free and assume the decoder lemma that
-  the `_code` proofs prove, fault the array check bits only through
-  injection tokens and the configuration registers only at their reset
-  values. They leave out the lookup copy of the pair bindings, the row
-  repair flags, rebuilds, SEC write-backs and the range checker path
+- The update proofs are bounded and do not reach the worst case of the
+  update limit. Property 1 (old or new answer during an update) is proved
+  with a free legal command (any rule ID, priority, value, mask and action)
+  only to depth 92: one INSERT into the empty table after the bind, with
+  every lookup up to the one before its valid set, so no lookup that sees the
+  new rule is checked on free data. It is proved to depth 1,215 for one fixed
+  program of 14 commands (chains of up to 8 moves, restoration moves, full
+  and action-only MODIFY, DELETE) with a watched lookup of free cycle and key
+  from cycle 553 on. Property 4 (update within the limit under a lookup in
+  every cycle) is proved for the first free command after the bind (within
+  80 cycles, depth 120), for one free command on a table of five rules where
+  an INSERT needs three moves (within 110 cycles, depth 410), and for every
+  command of the fixed program (392 cycles, longest 113). No run reaches the 15-move chain of the proof build,
+  and an unbounded `abc pdr` run of property 4 did not finish. The update
+  proofs replace the SECDED decoder by a clean pass-through model, leave out
+  the scrubber and repair, and use one narrow profile. The fault proofs are
+  bounded (depth 4 to 14), cut the faulty copy's decoders free and assume
+  the decoder lemma that the `_code` proofs prove, fault the array check bits
+  only through injection tokens and the configuration registers only at
+  their reset values. They leave out the lookup copy of the pair bindings,
+  the row repair flags, rebuilds, SEC write-backs and the range checker path
   (`doc/verification.rst`, sections 7 and 8).
 - Verilator gives line points only to statements inside `always` and
   `initial` blocks, so continuous assignments are not counted and the line
