@@ -990,8 +990,9 @@ slower, and section 7 covers the code.
 The command source binds pair 0 to profile 0 and then sends commands of that
 profile, one at a time. Each command is offered a fixed number of cycles
 after the previous completion: 16 in the jobs of property 1, so that no
-lookup lies in the window of two commands, and 0 in ``update_bound``, so that
-a command waits behind the restoration moves of the one before. Lookups are
+lookup lies in the window of two commands, and 0 in the ``update_bound``,
+``update_bound_moves`` and ``update_token`` jobs, so that a command waits
+behind the restoration moves of the one before. Lookups are
 offered in every cycle from the bind on, and the completion stream is always
 ready. Every command is legal, so every completion must answer OK. A command
 comes either from a fixed program or from the free source, as listed below.
@@ -1006,8 +1007,8 @@ Free           Any of INSERT, DELETE, full MODIFY and action-only MODIFY, with
                full MODIFY is sent only while fewer than 16 rules are in use.
                In the jobs of property 1 a new priority differs from that of
                every other rule in use, so the answer of a table never
-               depends on the order the block gives to ties. ``update_bound``
-               allows ties
+               depends on the order the block gives to ties. The other jobs
+               allow ties
 Program        Ten INSERTs in falling priority (30 down to 12), so that each
                lands below the last and the later ones need chains of 3 to 7
                moves and start restoration, then a full MODIFY of the top
@@ -1022,7 +1023,8 @@ Program        Ten INSERTs in falling priority (30 down to 12), so that each
 
 Property 1 is checked on one watched lookup, whose cycle and 12-bit key are
 free, while the other lookups carry key 0. Lookups change no table, so their
-keys cannot change the watched result. The harness keeps the rule list from
+keys should not change the watched result, but this is not proved. The
+harness keeps the rule list from
 the commands themselves, never from the design, and records the answer of
 the table before and after the command that the update visibility rules
 (datasheet section 11.1) let the lookup see. A lookup accepted while a
@@ -1039,9 +1041,9 @@ at the cycle of the first beat's handshake, and the completion must be valid
 no more than 392 cycles later. ``update_bound`` and ``update_bound_moves``
 check tighter limits (80 and 110 cycles), which imply the datasheet's and
 are reached by the depth of the run, so that a command that stalled fails
-the run instead of passing it unseen. The program jobs check 392 cycles on every command. Every update
-token except a read-verified column write must take a slot within 4 slots
-(datasheet section 11.3). ``update_bound`` checks this to its depth, and
+the run instead of passing it unseen. The program jobs check 392 cycles on
+every command. Every update token except a read-verified column write must
+take a slot within 4 slots (datasheet section 11.3). ``update_bound`` checks this to its depth, and
 ``update_token`` proves it for any depth with ``abc pdr`` on the same
 harness with the completion checks left out.
 
@@ -1074,8 +1076,9 @@ takes the cycles before.
   the action and column writes of the free rule but not its valid set, and
   must therefore answer from the old table. The next step did not finish in
   8 minutes on the shared machine with ``abc bmc3``, and ``smtbmc`` with
-  yices or bitwuzla was far slower on the earlier steps. The run therefore shows
-  that no part of a free insert is visible before its valid set, and no more.
+  yices or bitwuzla was far slower on the earlier steps. The run therefore
+  shows that no part of a free insert is visible before its valid set, and
+  no more.
   The lookups that see a whole new rule are covered by ``update_program``
   with fixed rules and free keys.
 * ``update_program``: the program completes at cycle 1,193 and the last
@@ -1115,8 +1118,10 @@ against the limit of 392. Free commands on a full table, the 15-move chain
 and restoration under free commands were tried, and each step of such runs
 took 20 to 40 seconds on the shared machine, so they were stopped. An
 unbounded proof of the completion bound with ``abc pdr`` was also tried on
-the free source and was stopped without a result. These cases are left to
-the top-level tests and the checker below.
+the free source and stopped after 8 minutes without a result, as was one of
+the checker's token-level form of property 1 (no column write into a valid
+slot, no action write of another rule into a valid slot) after 30 minutes.
+These cases are left to the top-level tests and the checker below.
 
 8.3 Run times
 -------------
@@ -1159,7 +1164,7 @@ update_program        abc bmc3           1,215  (new)       324
 update_program_reach  abc bmc3           1,215  (new)       168
 update_bound          abc bmc3           120    184         66
 update_token          abc pdr            any    (new)       95
-update_bound_moves    abc bmc3           410    (new)       BOUNDMOVES
+update_bound_moves    abc bmc3           410    (new)       298
 Whole run, JOBS=2                               3,043       1,548
 ====================  =================  =====  ==========  ==========
 

@@ -91,7 +91,7 @@ eight. The targets are:
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
 | `make test-full` | Top-level tests at full size (about 12 GB to build)                |
-| `make formal`    | The bounded SymbiYosys proofs of `dv/formal` at the proof size     |
+| `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
