@@ -67,7 +67,6 @@ module fv_update_atomic #(
   fv_update_env #(
       .RID_BITS (RID_BITS),
       .CMD_GAP  (EARLY + 1),
-      .LK_ALWAYS(1),
       .KEY_W    (KEY_W),
       .TIES     (0),
       .PRELOAD  (PRELOAD),
@@ -75,9 +74,7 @@ module fv_update_atomic #(
   ) u_env (
       .clk         (clk),
       .rst_n       (rst_done),
-      .lk_offer    (1'b1),
       .lk_key      (watch_start ? lk_key : {KEY_W{1'b0}}),
-      .cmd_go      (1'b1),
       .cmd_kind    (cmd_kind),
       .cmd_actonly (cmd_actonly),
       .cmd_rid     (cmd_rid),
@@ -92,7 +89,6 @@ module fv_update_atomic #(
       .res_data    (res_data),
       .cmd_first   (cmd_first),
       .cmd_inflight(cmd_inflight),
-      .cmd_free    (),
       .cmd_rule    (cmd_rule),
       .cpl_fire    (cpl_fire),
       .cpl_data    (cpl_data),
@@ -261,7 +257,7 @@ module fv_update_atomic #(
   reg seen_chain_q;
   reg seen_modify_move_q;
   reg seen_restore_q;
-  reg free_seen_q;
+  reg opened_q;
   reg seen_watch_move_q;
   reg seen_split_q;
   reg watch_cmd_q;
@@ -279,7 +275,7 @@ module fv_update_atomic #(
       seen_chain_q       <= 1'b0;
       seen_modify_move_q <= 1'b0;
       seen_restore_q     <= 1'b0;
-      free_seen_q        <= 1'b0;
+      opened_q           <= 1'b0;
       seen_watch_move_q  <= 1'b0;
       seen_split_q       <= 1'b0;
       watch_cmd_q        <= 1'b0;
@@ -287,8 +283,8 @@ module fv_update_atomic #(
       if (cpl_ok && watch_allowed && (cpl_op == 8'h01) && (cpl_moves >= 8'd2)) seen_chain_q <= 1'b1;
       if (cpl_ok && watch_allowed && (cpl_op == 8'h03) && (cpl_moves != 8'd0))
         seen_modify_move_q <= 1'b1;
-      if (cmd_first && watch_allowed) free_seen_q <= 1'b1;
-      if (restore_move && free_seen_q) seen_restore_q <= 1'b1;
+      if (cmd_first && watch_allowed) opened_q <= 1'b1;
+      if (restore_move && opened_q) seen_restore_q <= 1'b1;
       if (watch_start && rule_inflight) watch_cmd_q <= 1'b1;
       else if (cpl_fire) watch_cmd_q <= 1'b0;
       if (watch_cmd_q && cpl_ok && (cpl_moves != 8'd0)) seen_watch_move_q <= 1'b1;

@@ -47,7 +47,6 @@ module fv_update_bound #(
   fv_update_env #(
       .RID_BITS (RID_BITS),
       .CMD_GAP  (0),
-      .LK_ALWAYS(1),
       .KEY_W    (KEY_W),
       .TIES     (1),
       .PRELOAD  (PRELOAD),
@@ -55,9 +54,7 @@ module fv_update_bound #(
   ) u_env (
       .clk         (clk),
       .rst_n       (rst_done),
-      .lk_offer    (1'b1),
       .lk_key      ({KEY_W{1'b0}}),
-      .cmd_go      (1'b1),
       .cmd_kind    (cmd_kind),
       .cmd_actonly (cmd_actonly),
       .cmd_rid     (cmd_rid),
@@ -72,7 +69,6 @@ module fv_update_bound #(
       .res_data    (),
       .cmd_first   (cmd_first),
       .cmd_inflight(cmd_inflight),
-      .cmd_free    (),
       .cmd_rule    (),
       .cpl_fire    (cpl_fire),
       .cpl_data    (cpl_data),

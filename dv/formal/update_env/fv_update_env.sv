@@ -5,7 +5,6 @@
 module fv_update_env #(
     parameter integer RID_BITS  = 4,
     parameter integer CMD_GAP   = 16,
-    parameter integer LK_ALWAYS = 0,
     parameter integer KEY_W     = 12,
     parameter integer TIES      = 0,
     parameter integer PRELOAD   = 0,
@@ -15,9 +14,7 @@ module fv_update_env #(
     input wire rst_n,
 
     // free choices
-    input wire                lk_offer,
     input wire [   KEY_W-1:0] lk_key,
-    input wire                cmd_go,
     input wire [         1:0] cmd_kind,
     input wire                cmd_actonly,
     input wire [RID_BITS-1:0] cmd_rid,
@@ -37,7 +34,6 @@ module fv_update_env #(
     output wire         cmd_first,
     output wire         cmd_inflight,
     output wire         cmd_rule,
-    output wire         cmd_free,
     output wire         cpl_fire,
     output wire [255:0] cpl_data,
     output wire         restore_move,
@@ -142,7 +138,7 @@ module fv_update_env #(
   wire [KEY_WIDE_W-1:0] re_key;
   integer stage;
 
-  assign lk_accept = (LK_ALWAYS != 0 ? 1'b1 : lk_offer) & lk_live & ss_lk_ready;
+  assign lk_accept = lk_live & ss_lk_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,7 +504,6 @@ module fv_update_env #(
   reg [KEY_BITS-1:0] hold_mask_q;
   reg [63:0] hold_action_q;
   reg [15:0] src_tag_q;
-  reg hold_free_q;
 
   integer rid;
 
@@ -610,7 +605,7 @@ module fv_update_env #(
   reg [RID_BITS:0] live_count;
 
   // The bind of pair 0 to profile 0 goes first, then one rule command of
-  // profile 0 at a time, CMD_GAP or more cycles after the last completion.
+  // profile 0 at a time, CMD_GAP cycles after the last completion.
   // With FREE_CMDS of 0 or more, the source stops after that many free
   // commands
   reg [3:0] free_count_q;
@@ -618,7 +613,7 @@ module fv_update_env #(
 
   assign free_left = (FREE_CMDS < 0) || (free_count_q < FREE_CMDS);
   assign src_start = (src_state_q == SRC_IDLE) &&
-      (!src_bound_q || ((src_gap_q >= CMD_GAP) && (pre_active || (cmd_go && free_left))));
+      (!src_bound_q || ((src_gap_q >= CMD_GAP) && (pre_active || free_left)));
   assign src_beats = (!src_bind_q && (hold_kind_q == KIND_INSERT ||
                       (hold_kind_q == KIND_MODIFY && !hold_actonly_q))) ? 2'd3 : 2'd1;
   assign s_cmd_tvalid = (src_state_q == SRC_SEND);
@@ -686,7 +681,6 @@ module fv_update_env #(
       src_beat_q <= 2'd0;
       src_gap_q <= {GAP_W{1'b0}};
       src_tag_q <= 16'd0;
-      hold_free_q <= 1'b0;
       free_count_q <= 4'd0;
       cmd_live_q <= 1'b0;
       pre_count_q <= {PRELOAD_W{1'b0}};
@@ -700,7 +694,6 @@ module fv_update_env #(
             src_bound_q <= 1'b1;
             src_beat_q  <= 2'd0;
             if (pre_active) pre_count_q <= pre_count_q + 1'b1;
-            hold_free_q <= src_bound_q && !pre_active;
             if (src_bound_q && !pre_active && (free_count_q != 4'hf))
               free_count_q <= free_count_q + 4'd1;
           end
@@ -740,7 +733,6 @@ module fv_update_env #(
   assign cmd_first = src_fire && (src_beat_q == 2'd0);
   assign cmd_inflight = cmd_first || cmd_live_q;
   assign cmd_rule = !src_bind_q;
-  assign cmd_free = hold_free_q;
   assign cpl_fire = m_cpl_tvalid;
   assign cpl_data = m_cpl_tdata;
 
