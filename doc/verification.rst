@@ -1054,7 +1054,7 @@ Job                   Property                 Source        Engine  Depth
 ====================  =======================  ============  ======  ========
 update_atomic         1, and OK status         Free          bmc3    92
 update_program        1 and 4, and OK status   Program       bmc3    1,215
-update_program_reach  Cover of the cases below Program       bmc3    1,215
+update_program_reach  Cover of listed cases    Program       bmc3    1,215
 update_bound          4 (within 80 cycles),    Free          bmc3    120
                       token wait, OK status
 update_bound_moves    4 (within 110 cycles),   Program and   bmc3    410
@@ -1130,43 +1130,35 @@ The jobs of ``make formal`` are listed below with their wall times in two
 runs of ``make formal JOBS=2`` on the shared eight-core machine: one on the
 previous harnesses (fault proofs in ``fault_single`` and ``fault_double``,
 the update proofs of the fixed 10-command program and of the token wait),
-and one on the present ones. Both runs passed. The load average was about 35
-during the first run and fell from about 35 to about 25 during the second,
-so a time can change by a factor of two or three with the load alone. The
-present ``update_token`` and ``update_bound_moves`` jobs were run on their
-own with ``make formal-<name>`` and are not in the second run.
+and one on the present ones. Both runs passed every job. The load average
+was about 30 to 37 during the first run and about 22 to 27 during the
+second, so part of each cut comes from the load alone.
 
-====================  =================  =====  ==========  ==========
-Job                   Engine             Depth  Before (s)  After (s)
-====================  =================  =====  ==========  ==========
-fault_single_code     smtbmc bitwuzla    1      129         53
-fault_single_array    smtbmc bitwuzla    14     603         221
-fault_single_action   smtbmc bitwuzla    6      518         81
-fault_single_cfg      smtbmc yices       4      255         78
-fault_double_code     smtbmc bitwuzla    1      182         82
-fault_double_array    smtbmc bitwuzla    14     981         511
-fault_double_action   smtbmc yices       6      119         333
-fault_double_cfg      smtbmc bitwuzla    4      433         353
-fault_single_array_   smtbmc yices       8      124         50
-reach (cover)
-fault_single_action_  smtbmc yices       6      382         133
-reach (cover)
-fault_single_cfg_     smtbmc yices       6      205         71
-reach (cover)
-fault_double_array_   smtbmc yices       12     93          121
-reach (cover)
-fault_double_action_  smtbmc yices       6      30          102
-reach (cover)
-fault_double_cfg_     smtbmc yices       6      184         108
-reach (cover)
-update_atomic         abc bmc3           92     929         191
-update_program        abc bmc3           1,215  (new)       324
-update_program_reach  abc bmc3           1,215  (new)       168
-update_bound          abc bmc3           120    184         66
-update_token          abc pdr            any    (new)       95
-update_bound_moves    abc bmc3           410    (new)       298
-Whole run, JOBS=2                               3,043       1,548
-====================  =================  =====  ==========  ==========
+=========================  =================  =====  ==========  ==========
+Job                        Engine             Depth  Before (s)  After (s)
+=========================  =================  =====  ==========  ==========
+fault_single_code          smtbmc bitwuzla    1      129         43
+fault_single_array         smtbmc bitwuzla    14     603         193
+fault_single_action        smtbmc bitwuzla    6      518         52
+fault_single_cfg           smtbmc yices       4      255         72
+fault_double_code          smtbmc bitwuzla    1      182         34
+fault_double_array         smtbmc bitwuzla    14     981         228
+fault_double_action        smtbmc yices       6      119         163
+fault_double_cfg           smtbmc bitwuzla    4      433         144
+fault_single_array_reach   smtbmc yices       8      124         49
+fault_single_action_reach  smtbmc yices       6      382         102
+fault_single_cfg_reach     smtbmc yices       6      205         63
+fault_double_array_reach   smtbmc yices       12     93          61
+fault_double_action_reach  smtbmc yices       6      30          62
+fault_double_cfg_reach     smtbmc yices       6      184         60
+update_atomic              abc bmc3           92     929         170
+update_program             abc bmc3           1,215  (new)       259
+update_program_reach       abc bmc3           1,215  (new)       124
+update_bound               abc bmc3           120    184         89
+update_bound_moves         abc bmc3           410    (new)       322
+update_token               abc pdr            any    (new)       45
+Whole run, JOBS=2                                    3,043       1,272
+=========================  =================  =====  ==========  ==========
 
 The previous ``update_atomic`` was the program proof at depth 612 and the
 previous ``update_bound`` the token wait with ``abc pdr``, so their rows
@@ -1178,9 +1170,9 @@ bitwuzla on ``fault_single_action_reach`` (331 against 382 seconds) and of
 yices on ``fault_double_cfg`` (slower) brought no change. A trial of ``abc
 bmc3`` on ``fault_double_array`` failed at step 11 on a model in which the
 undefined bits of memory and shift mapping had been made free inputs, which
-the smtbmc jobs do not do, so the engine was not changed. The update jobs
-read and map the whole update path, which takes one to four minutes of each
-job's time.
+the smtbmc jobs do not do, so the engine was not changed and the failure was
+not analysed further. The update jobs read and map the whole update path,
+which takes one to four minutes of each job's time.
 
 8.4 Checkers in simulation
 --------------------------

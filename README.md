@@ -151,8 +151,7 @@ the longest tests start first.
 The figures below were printed by the tests and flows named in the last
 column. The small-build, unit, coverage and mutant figures come from the
 `.ci/run` described above, the proof figures from one later run of `make
-formal JOBS=2` and single runs of the two jobs it did not hold, the
-full-size latency, rate and initialization figures from `make test-full TESTS='[lrk]*_full'` on commit
+formal JOBS=2`, the full-size latency, rate and initialization figures from `make test-full TESTS='[lrk]*_full'` on commit
 bb80d9f, and the full-size scrub pass from `make test-full` on commit
 c33ad18, whose RTL is that of the previous release. The row figures come
 from `make synth-row` on the array before the previous release's change to
@@ -182,7 +181,7 @@ synth` on commit a028e83.
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 386 of 386 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 20 of 20 jobs pass (18 in one run of 1,548 s, 2 alone) | all | `make formal` |
+| Proofs at the proof size                        | 20 of 20 jobs pass, 1,272 s with `JOBS=2` | all | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
