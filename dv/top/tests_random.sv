@@ -818,15 +818,21 @@ endtask
 // Review case: equal priorities
 // ============================================================================
 
-// Fills a profile with rules of one priority, then runs delete and insert
-// pairs at that priority near 90% of the table. The requirement holds only
-// when no insert with a free position in its profile is refused and every
-// command completes within the update limit.
+// Fills a profile with rules of one priority, refills half of it with a
+// burst of mixed priorities up to a full table, then runs delete and insert
+// pairs at the run's priority near 90% of the table. No insert with a free
+// position in its profile may be refused. The update limit is stated for
+// 90% fill at 1 M updates/s (datasheet section 16), so it holds in the
+// first and last phases, and the burst to a full table is measured only.
 task automatic review_equal_prio();
   int prof = 1;
   int positions;
   int placed = 0;
   int first_refusal = -1;
+  longint held_max;
+  int held_slow;
+  longint burst_max;
+  int burst_slow;
   bit [383:0] value;
   bit [383:0] mask;
 
@@ -860,6 +866,10 @@ task automatic review_equal_prio();
            placed, positions, first_refusal);
 
   // a table mostly of spread priorities with one long equal run
+  held_max = rnd_upd_max;
+  held_slow = rnd_upd_slow;
+  rnd_upd_max = 0;
+  rnd_upd_slow = 0;
   begin
     int rids[$];
     foreach (model.rid_rule[rid]) rids.push_back(rid);
@@ -882,6 +892,10 @@ task automatic review_equal_prio();
     end
     rnd_wait_commands();
   end
+  burst_max = rnd_upd_max;
+  burst_slow = rnd_upd_slow;
+  rnd_upd_max = held_max;
+  rnd_upd_slow = held_slow;
 
   // delete and insert pairs at the run's priority
   rnd_cmd_limit = 1;
@@ -904,6 +918,9 @@ task automatic review_equal_prio();
                 rnd_upd_max <= longint'(UPDATE_LIMIT));
   $display("equal_priority_fill: %0d commands took more than %0d cycles", rnd_upd_slow,
            UPDATE_LIMIT);
+  $display("MEASURE equal_prio_burst_update_max %0d cycles (no limit)", burst_max);
+  $display("equal_priority_fill: %0d commands of the burst to a full table took more than %0d cycles",
+           burst_slow, UPDATE_LIMIT);
 endtask
 
 // ============================================================================
