@@ -103,12 +103,20 @@ module dw_sh_prio (
   output wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
 
   // ==========================================================================
-  // Index entries
+  // Write distribution
   // ==========================================================================
 
-  // Registers at every size: one row is compared against a priority in
-  // parallel, which a RAM port could not supply in one cycle.
-  reg [POSITIONS*PI_W-1:0] pi_mem_q;
+  // Engine writes, rebuild writes and injections reach the entries one cycle
+  // late, through registers copied once per group of entries, because one
+  // register cannot drive every entry module at the clock. The copies are
+  // kept apart in synthesis. Reads forward the write in flight, so the index
+  // reads exactly as if the write had landed at once.
+  localparam integer GROUP_SIZE = (POSITIONS < 64) ? POSITIONS : 64;
+  localparam integer GROUPS = POSITIONS / GROUP_SIZE;
+  localparam integer GROUP_W = $clog2(GROUP_SIZE);
+  localparam integer LOAD_GROUP = (SLOTS < 64) ? SLOTS : 64;
+  localparam integer LOAD_GROUPS = SLOTS / LOAD_GROUP;
+
   wire [PI_CHK_W-1:0] pi_wr_chk;
   wire [PI_CHK_W-1:0] pi_fx_chk;
 
@@ -126,23 +134,124 @@ module dw_sh_prio (
       .check(pi_fx_chk)
   );
 
+  // Group copies
+  reg [GROUPS-1:0] dg_wr_hit_q;
+  reg [GROUPS-1:0] dg_fx_hit_q;
+  reg [GROUPS-1:0] dg_inj_hit_q;
+  reg [GROUPS*GROUP_W-1:0] dg_wr_index_q;
+  reg [GROUPS*GROUP_W-1:0] dg_fx_index_q;
+  reg [GROUPS*GROUP_W-1:0] dg_inj_index_q;
+  reg [GROUPS*PI_W-1:0] dg_wr_word_q;
+  reg [GROUPS*PI_W-1:0] dg_fx_word_q;
+  reg [GROUPS*PI_W-1:0] dg_inj_flip_q;
+
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam [POS_W-1:0] GROUP_INDEX = group;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dg_wr_hit_q[group]  <= 1'b0;
+          dg_fx_hit_q[group]  <= 1'b0;
+          dg_inj_hit_q[group] <= 1'b0;
+        end else begin
+          dg_wr_hit_q[group]  <= pi_wr_en && ((pi_wr_pos >> GROUP_W) == GROUP_INDEX);
+          dg_fx_hit_q[group]  <= pi_fx_en && ((pi_fx_pos >> GROUP_W) == GROUP_INDEX);
+          dg_inj_hit_q[group] <= pi_inj_en && ((pi_inj_pos >> GROUP_W) == GROUP_INDEX);
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        dg_wr_index_q[group*GROUP_W+:GROUP_W] <= pi_wr_pos[GROUP_W-1:0];
+        dg_fx_index_q[group*GROUP_W+:GROUP_W] <= pi_fx_pos[GROUP_W-1:0];
+        dg_inj_index_q[group*GROUP_W+:GROUP_W] <= pi_inj_pos[GROUP_W-1:0];
+        dg_wr_word_q[group*PI_W+:PI_W] <= {pi_wr_chk, pi_wr_prio};
+        dg_fx_word_q[group*PI_W+:PI_W] <= {pi_fx_chk, pi_fx_prio};
+        dg_inj_flip_q[group*PI_W+:PI_W] <= pi_inj_flip;
+      end
+    end
+  endgenerate
+
+  // Forwarding copy for the row load and the scrub read
+  reg fw_wr_en_q;
+  reg fw_fx_en_q;
+  reg fw_inj_en_q;
+  reg [POS_W-1:0] fw_wr_pos_q;
+  reg [POS_W-1:0] fw_fx_pos_q;
+  reg [POS_W-1:0] fw_inj_pos_q;
+  reg [PI_W-1:0] fw_wr_word_q;
+  reg [PI_W-1:0] fw_fx_word_q;
+  reg [PI_W-1:0] fw_inj_flip_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fw_wr_en_q  <= 1'b0;
+      fw_fx_en_q  <= 1'b0;
+      fw_inj_en_q <= 1'b0;
+    end else begin
+      fw_wr_en_q  <= pi_wr_en;
+      fw_fx_en_q  <= pi_fx_en;
+      fw_inj_en_q <= pi_inj_en;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    fw_wr_pos_q   <= pi_wr_pos;
+    fw_fx_pos_q   <= pi_fx_pos;
+    fw_inj_pos_q  <= pi_inj_pos;
+    fw_wr_word_q  <= {pi_wr_chk, pi_wr_prio};
+    fw_fx_word_q  <= {pi_fx_chk, pi_fx_prio};
+    fw_inj_flip_q <= pi_inj_flip;
+  end
+
+  // Entry as it reads with the write in flight applied, in the order of the
+  // entry update below
+  function [PI_W-1:0] pi_forward;
+    input [PI_W-1:0] word;
+    input wr_hit;
+    input fx_hit;
+    input inj_hit;
+    begin
+      pi_forward = wr_hit ? fw_wr_word_q : (fx_hit ? fw_fx_word_q : word);
+      if (inj_hit) pi_forward = pi_forward ^ fw_inj_flip_q;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Index entries
+  // ==========================================================================
+
+  // Registers at every size: one row is compared against a priority in
+  // parallel, which a RAM port could not supply in one cycle.
+  reg [POSITIONS*PI_W-1:0] pi_mem_q;
+
   // The next value of each entry is one shared module, so synthesis maps its
   // logic once rather than 4,096 times in one block
   genvar pos;
   generate
     for (pos = 0; pos < POSITIONS; pos = pos + 1) begin : g_entry
-      localparam [POS_W-1:0] ENTRY_POS = pos;
+      localparam integer ENTRY_GROUP = pos / GROUP_SIZE;
+      localparam integer ENTRY_OFFSET = pos % GROUP_SIZE;
+      localparam [GROUP_W-1:0] ENTRY_INDEX = ENTRY_OFFSET[GROUP_W-1:0];
       wire [PI_W-1:0] next_entry;
 
       dw_sh_prio_next u_next (
-          .pn_wr_hit  (pi_wr_en && (pi_wr_pos == ENTRY_POS)),
-          .pn_wr_word ({pi_wr_chk, pi_wr_prio}),
-          .pn_fx_hit  (pi_fx_en && (pi_fx_pos == ENTRY_POS)),
-          .pn_fx_word ({pi_fx_chk, pi_fx_prio}),
-          .pn_inj_hit (pi_inj_en && (pi_inj_pos == ENTRY_POS)),
-          .pn_inj_flip(pi_inj_flip),
-          .pn_word    (pi_mem_q[pos*PI_W+:PI_W]),
-          .pn_next    (next_entry)
+          .pn_wr_hit(dg_wr_hit_q[ENTRY_GROUP] &&
+                     (dg_wr_index_q[ENTRY_GROUP*GROUP_W+:GROUP_W] == ENTRY_INDEX)),
+          .pn_wr_word(dg_wr_word_q[ENTRY_GROUP*PI_W+:PI_W]),
+          .pn_fx_hit(dg_fx_hit_q[ENTRY_GROUP] &&
+                     (dg_fx_index_q[ENTRY_GROUP*GROUP_W+:GROUP_W] == ENTRY_INDEX)),
+          .pn_fx_word(dg_fx_word_q[ENTRY_GROUP*PI_W+:PI_W]),
+          .pn_inj_hit(dg_inj_hit_q[ENTRY_GROUP] &&
+                      (dg_inj_index_q[ENTRY_GROUP*GROUP_W+:GROUP_W] == ENTRY_INDEX)),
+          .pn_inj_flip(dg_inj_flip_q[ENTRY_GROUP*PI_W+:PI_W]),
+          .pn_word(pi_mem_q[pos*PI_W+:PI_W]),
+          .pn_next(next_entry)
       );
 
       always @(posedge clk or negedge rst_n) begin
@@ -155,6 +264,7 @@ module dw_sh_prio (
   // Scrub read of one entry, slot within each row and then row
   wire [ROWS*PI_W-1:0] pi_sc_row_word;
   wire [PI_W-1:0] pi_sc_word;
+  wire [PI_W-1:0] pi_sc_fwd_word;
 
   genvar row_index;
   generate
@@ -181,11 +291,18 @@ module dw_sh_prio (
       .pk_word (pi_sc_word)
   );
 
+  assign pi_sc_fwd_word = pi_forward(
+      pi_sc_word,
+      fw_wr_en_q && (fw_wr_pos_q == pi_sc_pos),
+      fw_fx_en_q && (fw_fx_pos_q == pi_sc_pos),
+      fw_inj_en_q && (fw_inj_pos_q == pi_sc_pos)
+  );
+
   dw_secded_dec #(
       .DATA_W(PRIO_W)
   ) u_sc_dec (
-      .data_in     (pi_sc_word[PRIO_W-1:0]),
-      .check_in    (pi_sc_word[PRIO_W+:PI_CHK_W]),
+      .data_in     (pi_sc_fwd_word[PRIO_W-1:0]),
+      .check_in    (pi_sc_fwd_word[PRIO_W+:PI_CHK_W]),
       .data_out    (pi_sc_prio),
       .syndrome    (pi_sc_syndrome),
       .single_error(pi_sc_sec),
@@ -196,34 +313,59 @@ module dw_sh_prio (
   // Row load and correction
   // ==========================================================================
 
-  reg  [SLOTS*PI_W-1:0] pi_row_q;
+  reg [SLOTS*PI_W-1:0] pi_row_q;
   wire [SLOTS*PI_W-1:0] pi_ld_word;
+  wire [SLOTS*PI_W-1:0] pi_ld_fwd_word;
+  wire pi_ld_wr_row;
+  wire pi_ld_fx_row;
+  wire pi_ld_inj_row;
 
-  // One pick per slot across the rows
-  genvar slot;
+  // One pick per group of slots across the rows, so the row select reaches
+  // few modules
+  genvar load_group;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_ld_slot
-      wire [ROWS*PI_W-1:0] column;
+    for (load_group = 0; load_group < LOAD_GROUPS; load_group = load_group + 1) begin : g_ld_group
+      wire [ROWS*LOAD_GROUP*PI_W-1:0] column;
 
       for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_way
-        assign column[row_index*PI_W+:PI_W] = pi_mem_q[(row_index*SLOTS+slot)*PI_W+:PI_W];
+        assign column[row_index*LOAD_GROUP*PI_W+:LOAD_GROUP*PI_W] =
+            pi_mem_q[(row_index*SLOTS+load_group*LOAD_GROUP)*PI_W+:LOAD_GROUP*PI_W];
       end
 
       dw_sh_prio_pick #(
           .WAYS  (ROWS),
           .SEL_W (ROW_W),
-          .WORD_W(PI_W)
+          .WORD_W(LOAD_GROUP * PI_W)
       ) u_pick (
           .pk_words(column),
           .pk_sel  (pi_ld_row),
-          .pk_word (pi_ld_word[slot*PI_W+:PI_W])
+          .pk_word (pi_ld_word[load_group*LOAD_GROUP*PI_W+:LOAD_GROUP*PI_W])
+      );
+    end
+  endgenerate
+
+  // Write in flight into the loaded row
+  assign pi_ld_wr_row  = fw_wr_en_q && (fw_wr_pos_q[POS_W-1:SLOT_W] == pi_ld_row);
+  assign pi_ld_fx_row  = fw_fx_en_q && (fw_fx_pos_q[POS_W-1:SLOT_W] == pi_ld_row);
+  assign pi_ld_inj_row = fw_inj_en_q && (fw_inj_pos_q[POS_W-1:SLOT_W] == pi_ld_row);
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_ld_slot
+      localparam [SLOT_W-1:0] LOAD_SLOT = slot;
+
+      assign pi_ld_fwd_word[slot*PI_W+:PI_W] = pi_forward(
+          pi_ld_word[slot*PI_W+:PI_W],
+          pi_ld_wr_row && (fw_wr_pos_q[SLOT_W-1:0] == LOAD_SLOT),
+          pi_ld_fx_row && (fw_fx_pos_q[SLOT_W-1:0] == LOAD_SLOT),
+          pi_ld_inj_row && (fw_inj_pos_q[SLOT_W-1:0] == LOAD_SLOT)
       );
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pi_row_q <= {(SLOTS * PI_W) {1'b0}};
-    else if (pi_ld_en) pi_row_q <= pi_ld_word;
+    else if (pi_ld_en) pi_row_q <= pi_ld_fwd_word;
   end
 
   generate
