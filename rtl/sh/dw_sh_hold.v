@@ -46,7 +46,8 @@ module dw_sh_hold (
   localparam [1:0] HD_DRAIN = 2'd2;
   localparam [1:0] HD_WAIT = 2'd3;
 
-  // Cycles from the last row load until its job is in the fix queue
+  // Cycles after the last row load before the wait looks at the fix queue.
+  // A damaged entry found by that load is in the queue 3 cycles after it.
   localparam [1:0] DRAIN_CYCLES = 2'd2;
 
   // ==========================================================================
@@ -139,6 +140,7 @@ module dw_sh_hold (
   reg [ROW_W-1:0] hd_row_q;
   reg [1:0] hd_drain_q;
   reg hd_sweep_ld_q;
+  reg hd_sweep_err_q;
   reg hd_found_q;
   wire hd_sweep_ld;
   wire hd_open;
@@ -155,6 +157,7 @@ module dw_sh_hold (
       hd_row_q <= {ROW_W{1'b0}};
       hd_drain_q <= 2'd0;
       hd_sweep_ld_q <= 1'b0;
+      hd_sweep_err_q <= 1'b0;
       hd_found_q <= 1'b0;
       hd_ld_mask <= {SLOTS{1'b0}};
       hd_map_q <= 1'b0;
@@ -162,11 +165,12 @@ module dw_sh_hold (
       hd_hold_done <= 1'b0;
     end else begin
       hd_sweep_ld_q <= hd_sweep_ld & ~ue_sh_pi_ld_en;
+      hd_sweep_err_q <= hd_sweep_ld_q;
       hd_ld_mask <= (hd_sweep_ld & ~ue_sh_pi_ld_en) ? pos_lost[hd_row_q*SLOTS+:SLOTS] :
           {SLOTS{1'b0}};
       sh_map_rd_valid <= 1'b0;
       hd_hold_done <= 1'b0;
-      if (hd_sweep_ld_q && ld_ded_found) hd_found_q <= 1'b1;
+      if (hd_sweep_err_q && ld_ded_found) hd_found_q <= 1'b1;
 
       case (hd_state_q)
         HD_IDLE: begin

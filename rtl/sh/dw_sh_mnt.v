@@ -230,7 +230,6 @@ module dw_sh_mnt (
   output reg [PI_CHK_W-1:0] pi_ev_syndrome;
 
   integer b;
-  integer s;
 
   // Scrub walk
   reg sc_on_q;
@@ -263,14 +262,12 @@ module dw_sh_mnt (
   // Priority index row loads and scrub reads
   // ==========================================================================
 
+  localparam integer LD_DATA_W = PI_CHK_W + PRIO_W;
+
   reg pi_wr_d1_q;
   reg [POS_W-1:0] pi_wr_pos_d1_q;
   reg pi_ld_q;
   reg [ROW_W-1:0] pi_ld_row_q;
-  reg ld_sec_any;
-  reg ld_ded_any;
-  reg [SLOT_W-1:0] ld_sec_slot;
-  reg [SLOT_W-1:0] ld_ded_slot;
   reg sc_pi_v_q;
   reg [POS_W-1:0] sc_pi_pos_q;
   reg [PRIO_W-1:0] sc_pi_prio_q;
@@ -278,42 +275,109 @@ module dw_sh_mnt (
   reg sc_pi_ded_q;
   reg [PI_CHK_W-1:0] sc_pi_syn_q;
 
-  always @(*) begin
-    ld_sec_any  = 1'b0;
-    ld_ded_any  = 1'b0;
-    ld_sec_slot = {SLOT_W{1'b0}};
-    ld_ded_slot = {SLOT_W{1'b0}};
-    for (s = SLOTS - 1; s >= 0; s = s - 1) begin
-      if (pi_row_sec[s]) begin
-        ld_sec_any  = 1'b1;
-        ld_sec_slot = s[SLOT_W-1:0];
-      end
-      if (pi_row_ded[s] && !ld_mask[s]) begin
-        ld_ded_any  = 1'b1;
-        ld_ded_slot = s[SLOT_W-1:0];
-      end
+  // Loaded row, first stage: the lowest corrected and the lowest damaged
+  // entry. The choice is registered before it reaches the report queue and
+  // the rebuild queue, because the row decoders and the pick take a cycle.
+  wire [SLOTS*LD_DATA_W-1:0] ld_row_data;
+  wire [SLOTS-1:0] ld_ded_flags;
+  wire ld_sec_hit;
+  wire ld_ded_hit;
+  wire [SLOT_W-1:0] ld_sec_index;
+  wire [SLOT_W-1:0] ld_ded_index;
+  wire [LD_DATA_W-1:0] ld_sec_word;
+  // Only the syndrome of a damaged entry is reported
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LD_DATA_W-1:0] ld_ded_word;
+  /* verilator lint_restore */
+  wire ld_sec_written;
+
+  genvar ld_slot;
+  generate
+    for (ld_slot = 0; ld_slot < SLOTS; ld_slot = ld_slot + 1) begin : g_ld_data
+      assign ld_row_data[ld_slot*LD_DATA_W+:LD_DATA_W] = {
+        pi_row_syndrome[ld_slot*PI_CHK_W+:PI_CHK_W], pi_row_prio[ld_slot*PRIO_W+:PRIO_W]
+      };
     end
-    ld_sec_any = ld_sec_any & pi_ld_q;
-    ld_ded_any = ld_ded_any & pi_ld_q;
+  endgenerate
+
+  assign ld_ded_flags = pi_row_ded & ~ld_mask;
+
+  dw_sh_first #(
+      .WIDTH (SLOTS),
+      .DATA_W(LD_DATA_W)
+  ) u_ld_sec_first (
+      .fs_flags(pi_row_sec),
+      .fs_data (ld_row_data),
+      .fs_any  (ld_sec_hit),
+      .fs_index(ld_sec_index),
+      .fs_word (ld_sec_word)
+  );
+
+  dw_sh_first #(
+      .WIDTH (SLOTS),
+      .DATA_W(LD_DATA_W)
+  ) u_ld_ded_first (
+      .fs_flags(ld_ded_flags),
+      .fs_data (ld_row_data),
+      .fs_any  (ld_ded_hit),
+      .fs_index(ld_ded_index),
+      .fs_word (ld_ded_word)
+  );
+
+  // An engine write of the corrected entry in the load cycle or since
+  // makes its write-back stale
+  assign ld_sec_written = (pi_wr_d1_q && (pi_wr_pos_d1_q == {pi_ld_row_q, ld_sec_index})) ||
+      (ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {pi_ld_row_q, ld_sec_index}));
+
+  // Loaded row, second stage
+  reg ld_sec_any_q;
+  reg ld_ded_any_q;
+  reg ld_sec_stale_q;
+  reg [ROW_W-1:0] ld_row_q;
+  reg [SLOT_W-1:0] ld_sec_slot_q;
+  reg [SLOT_W-1:0] ld_ded_slot_q;
+  reg [PI_CHK_W-1:0] ld_sec_syn_q;
+  reg [PI_CHK_W-1:0] ld_ded_syn_q;
+  reg [PRIO_W-1:0] ld_sec_prio_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ld_sec_any_q   <= 1'b0;
+      ld_ded_any_q   <= 1'b0;
+      ld_sec_stale_q <= 1'b0;
+    end else begin
+      ld_sec_any_q   <= pi_ld_q & ld_sec_hit;
+      ld_ded_any_q   <= pi_ld_q & ld_ded_hit;
+      ld_sec_stale_q <= ld_sec_written;
+    end
   end
 
-  assign ld_ded_found = ld_ded_any;
+  always @(posedge clk) begin
+    ld_row_q <= pi_ld_row_q;
+    ld_sec_slot_q <= ld_sec_index;
+    ld_ded_slot_q <= ld_ded_index;
+    {ld_sec_syn_q, ld_sec_prio_q} <= ld_sec_word;
+    ld_ded_syn_q <= ld_ded_word[PRIO_W+:PI_CHK_W];
+  end
+
+  assign ld_ded_found = ld_ded_any_q;
 
   // A scrub read first, else the first error of a loaded row
   always @(*) begin
-    pi_ev_valid = (sc_pi_v_q & (sc_pi_sec_q | sc_pi_ded_q)) | ld_sec_any | ld_ded_any;
+    pi_ev_valid = (sc_pi_v_q & (sc_pi_sec_q | sc_pi_ded_q)) | ld_sec_any_q | ld_ded_any_q;
     if (sc_pi_v_q && (sc_pi_sec_q || sc_pi_ded_q)) begin
       pi_ev_ded = sc_pi_ded_q;
       pi_ev_pos = sc_pi_pos_q;
       pi_ev_syndrome = sc_pi_syn_q;
-    end else if (ld_ded_any) begin
+    end else if (ld_ded_any_q) begin
       pi_ev_ded = 1'b1;
-      pi_ev_pos = {pi_ld_row_q, ld_ded_slot};
-      pi_ev_syndrome = pi_row_syndrome[ld_ded_slot*PI_CHK_W+:PI_CHK_W];
+      pi_ev_pos = {ld_row_q, ld_ded_slot_q};
+      pi_ev_syndrome = ld_ded_syn_q;
     end else begin
       pi_ev_ded = 1'b0;
-      pi_ev_pos = {pi_ld_row_q, ld_sec_slot};
-      pi_ev_syndrome = pi_row_syndrome[ld_sec_slot*PI_CHK_W+:PI_CHK_W];
+      pi_ev_pos = {ld_row_q, ld_sec_slot_q};
+      pi_ev_syndrome = ld_sec_syn_q;
     end
   end
 
@@ -355,8 +419,8 @@ module dw_sh_mnt (
       .row_lost        (row_lost),
       .occ_lost        (occ_lost),
       .fs_place_busy   (fs_place_busy),
-      .ld_ded_any      (ld_ded_any),
-      .ld_ded_pos      ({pi_ld_row_q, ld_ded_slot}),
+      .ld_ded_any      (ld_ded_any_q),
+      .ld_ded_pos      ({ld_row_q, ld_ded_slot_q}),
       .sc_ded          (sc_pi_v_q & sc_pi_ded_q),
       .sc_ded_pos      (sc_pi_pos_q),
       .map_ev_valid    (map_ev_valid),
@@ -600,7 +664,7 @@ module dw_sh_mnt (
       end
 
       // A rebuilt entry first, then the corrected entry whose report was
-      // taken unless the engine wrote it since the read. A corrected entry
+      // taken unless the engine wrote it in the read cycle or since. A corrected entry
       // that was not reported stays for a later read to find.
       pi_fx_en <= 1'b0;
       if (fs_pi_wr) begin
@@ -608,17 +672,17 @@ module dw_sh_mnt (
         pi_fx_pos  <= fs_pi_pos;
         pi_fx_prio <= fs_pi_prio;
       end else if (sc_pi_v_q && sc_pi_sec_q && !sc_pi_ded_q && pi_ev_take &&
+                   !(pi_wr_d1_q && (pi_wr_pos_d1_q == sc_pi_pos_q)) &&
                    !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == sc_pi_pos_q))) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= sc_pi_pos_q;
         pi_fx_prio <= sc_pi_prio_q;
-      end else if (ld_sec_any && !ld_ded_any && pi_ev_take &&
+      end else if (ld_sec_any_q && !ld_ded_any_q && pi_ev_take && !ld_sec_stale_q &&
                    !(sc_pi_v_q && (sc_pi_sec_q || sc_pi_ded_q)) &&
-                   !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {pi_ld_row_q, ld_sec_slot})) &&
-                   !(pi_wr_d1_q && (pi_wr_pos_d1_q == {pi_ld_row_q, ld_sec_slot}))) begin
+                   !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {ld_row_q, ld_sec_slot_q}))) begin
         pi_fx_en   <= 1'b1;
-        pi_fx_pos  <= {pi_ld_row_q, ld_sec_slot};
-        pi_fx_prio <= pi_row_prio[ld_sec_slot*PRIO_W+:PRIO_W];
+        pi_fx_pos  <= {ld_row_q, ld_sec_slot_q};
+        pi_fx_prio <= ld_sec_prio_q;
       end
     end
   end
