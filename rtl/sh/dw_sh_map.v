@@ -35,6 +35,12 @@ module dw_sh_map (
 
   localparam integer MAP_W = RM_DATA_W + RM_CHK_W;
 
+  // RAM parts, each with its own copy of the request
+  localparam integer PART_DEPTH = (RULE_IDS > 512) ? 512 : RULE_IDS;
+  localparam integer PARTS = RULE_IDS / PART_DEPTH;
+  localparam integer PART_W = $clog2(PART_DEPTH);
+  localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -97,6 +103,7 @@ module dw_sh_map (
   wire mt_rd;
   wire map_wr_en;
   wire [RID_W-1:0] map_addr;
+  wire [RID_W-1:0] map_req_addr;
   reg [RM_DATA_W-1:0] map_wr_entry;
   wire [RM_CHK_W-1:0] map_wr_chk;
   wire [MAP_W-1:0] map_wr_word;
@@ -116,7 +123,8 @@ module dw_sh_map (
   assign eng_rd = eng_go & ~map_we;
   assign mt_rd = mt_go & ~mt_map_we & ~mt_map_raw_we;
   assign map_wr_en = init_en | (eng_go & map_we) | wb_go | (mt_go & (mt_map_we | mt_map_raw_we));
-  assign map_addr = init_en ? init_rid : (eng_go ? map_rid : (wb_go ? wb_rid_q[wb_sel] : mt_map_rid));
+  assign map_req_addr = eng_go ? map_rid : (wb_go ? wb_rid_q[wb_sel] : mt_map_rid);
+  assign map_addr = init_en ? init_rid : map_req_addr;
 
   always @(*) begin
     if (init_en) map_wr_entry = {RM_DATA_W{1'b0}};
@@ -134,18 +142,99 @@ module dw_sh_map (
 
   assign map_wr_word = (mt_go & mt_map_raw_we) ? mt_map_raw : {map_wr_chk, map_wr_entry};
 
+  // The macros are split into parts of at most 512 entries, and each part
+  // takes the request from its own copy, so that no net reaches every
+  // macro. Part 0 keeps the instance path of an unsplit RAM.
+  wire map_rd_en;
+  wire [PARTS*MAP_W-1:0] map_part_rd_word;
+  wire [PARTS-1:0] map_part_hit;
+  wire [PART_W-1:0] map_part0_addr;
+  wire map_part0_rd_en;
+  wire map_part0_wr_en;
+
+  assign map_rd_en = eng_rd | mt_rd;
+
+  dw_sh_ram_copy #(
+      .ADDR_W(PART_W)
+  ) u_copy (
+      .rc_init     (init_en),
+      .rc_init_addr(init_rid[PART_W-1:0]),
+      .rc_addr     (map_req_addr[PART_W-1:0]),
+      .rc_hit      (map_part_hit[0]),
+      .rc_rd_en    (map_rd_en),
+      .rc_wr_en    (map_wr_en),
+      .rc_ram_addr (map_part0_addr),
+      .rc_ram_rd_en(map_part0_rd_en),
+      .rc_ram_wr_en(map_part0_wr_en)
+  );
+
   dw_ram_1p #(
-      .DEPTH(RULE_IDS),
+      .DEPTH(PART_DEPTH),
       .WIDTH(MAP_W)
   ) u_ram (
       .clk    (clk),
       .rst_n  (rst_n),
-      .rd_en  (eng_rd | mt_rd),
-      .wr_en  (map_wr_en),
-      .addr   (map_addr),
+      .rd_en  (map_part0_rd_en),
+      .wr_en  (map_part0_wr_en),
+      .addr   (map_part0_addr),
       .wr_data(map_wr_word),
-      .rd_data(map_rd_word)
+      .rd_data(map_part_rd_word[0+:MAP_W])
   );
+
+  genvar part;
+  generate
+    if (PARTS > 1) begin : g_split
+      reg [PART_SEL_W-1:0] map_part_q;
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_hit
+        localparam [PART_SEL_W-1:0] PART_INDEX = part;
+        assign map_part_hit[part] = (map_addr[RID_W-1:PART_W] == PART_INDEX);
+      end
+
+      for (part = 1; part < PARTS; part = part + 1) begin : g_part
+        wire [PART_W-1:0] part_addr;
+        wire part_rd_en;
+        wire part_wr_en;
+
+        dw_sh_ram_copy #(
+            .ADDR_W(PART_W)
+        ) u_copy (
+            .rc_init     (init_en),
+            .rc_init_addr(init_rid[PART_W-1:0]),
+            .rc_addr     (map_req_addr[PART_W-1:0]),
+            .rc_hit      (map_part_hit[part]),
+            .rc_rd_en    (map_rd_en),
+            .rc_wr_en    (map_wr_en),
+            .rc_ram_addr (part_addr),
+            .rc_ram_rd_en(part_rd_en),
+            .rc_ram_wr_en(part_wr_en)
+        );
+
+        dw_ram_1p #(
+            .DEPTH(PART_DEPTH),
+            .WIDTH(MAP_W)
+        ) u_ram (
+            .clk    (clk),
+            .rst_n  (rst_n),
+            .rd_en  (part_rd_en),
+            .wr_en  (part_wr_en),
+            .addr   (part_addr),
+            .wr_data(map_wr_word),
+            .rd_data(map_part_rd_word[part*MAP_W+:MAP_W])
+        );
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) map_part_q <= {PART_SEL_W{1'b0}};
+        else if (map_rd_en) map_part_q <= map_addr[RID_W-1:PART_W];
+      end
+
+      assign map_rd_word = map_part_rd_word[map_part_q*MAP_W+:MAP_W];
+    end else begin : g_whole
+      assign map_part_hit = 1'b1;
+      assign map_rd_word  = map_part_rd_word;
+    end
+  endgenerate
 
   dw_secded_dec #(
       .DATA_W(RM_DATA_W)

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/sh/dw_sh_ram_copy.v
 rtl/sh/dw_sh_rec.v
 rtl/sh/dw_sh_port.v
 rtl/sh/dw_sh_map.v
@@ -8,6 +9,7 @@ rtl/sh/dw_sh_prio.v
 rtl/sh/dw_sh_occ.v
 rtl/sh/dw_sh_fix.v
 rtl/sh/dw_sh_inj.v
+rtl/sh/dw_sh_first.v
 rtl/sh/dw_sh_mnt.v
 rtl/sh/dw_sh_evt.v
 rtl/sh/dw_sh_hold.v

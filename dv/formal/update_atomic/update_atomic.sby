@@ -10,7 +10,7 @@ depth 612
 abc bmc3
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF -I . fv_update_env.sv fv_update_atomic.sv dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_secded_pick.v dw_ram_1p.v dw_ram_1r1w.v dw_fifo_sync.v dw_ss.v dw_bv_stage.v dw_bv_valid.v dw_bv_row.v dw_bv.v dw_pr_tree.v dw_pr.v dw_at.v dw_sh_rec.v dw_sh_port.v dw_sh_map.v dw_sh_prio_next.v dw_sh_prio_pick.v dw_sh_prio.v dw_sh_occ.v dw_sh_fix.v dw_sh_inj.v dw_sh_mnt.v dw_sh_evt.v dw_sh_hold.v dw_sh.v dw_ue_penc.v dw_ue_cmd.v dw_ue_bind.v dw_ue_dec.v dw_ue_place.v dw_ue_pred.v dw_ue_move.v dw_ue_chain.v dw_ue_rst.v dw_ue_tok.v dw_ue_cpl.v dw_ue_shio.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_seq.v dw_ue_exec.v dw_ue.v --top fv_update_atomic
+read_slang -DDW_ACL_CFG_PROOF -I . fv_update_env.sv fv_update_atomic.sv dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_secded_pick.v dw_ram_1p.v dw_ram_1r1w.v dw_fifo_sync.v dw_ss.v dw_bv_stage.v dw_bv_valid.v dw_bv_row.v dw_bv.v dw_pr_tree.v dw_pr.v dw_at.v dw_sh_ram_copy.v dw_sh_rec.v dw_sh_port.v dw_sh_map.v dw_sh_prio_next.v dw_sh_prio_pick.v dw_sh_prio.v dw_sh_occ.v dw_sh_fix.v dw_sh_inj.v dw_sh_first.v dw_sh_mnt.v dw_sh_evt.v dw_sh_hold.v dw_sh.v dw_ue_penc.v dw_ue_cmd.v dw_ue_bind.v dw_ue_dec.v dw_ue_place.v dw_ue_pred.v dw_ue_move.v dw_ue_chain.v dw_ue_rst.v dw_ue_tok.v dw_ue_cpl.v dw_ue_shio.v dw_ue_rewrite.v dw_ue_issue.v dw_ue_seq.v dw_ue_exec.v dw_ue.v --top fv_update_atomic
 prep -flatten -top fv_update_atomic
 # The AIGER writer takes no x, so the undefined bits left by memory and
 # shift mapping become free inputs
@@ -44,6 +44,7 @@ fv_update_atomic.sv
 ../../../rtl/pr/dw_pr_tree.v
 ../../../rtl/pr/dw_pr.v
 ../../../rtl/at/dw_at.v
+../../../rtl/sh/dw_sh_ram_copy.v
 ../../../rtl/sh/dw_sh_rec.v
 ../../../rtl/sh/dw_sh_port.v
 ../../../rtl/sh/dw_sh_map.v
@@ -53,6 +54,7 @@ fv_update_atomic.sv
 ../../../rtl/sh/dw_sh_occ.v
 ../../../rtl/sh/dw_sh_fix.v
 ../../../rtl/sh/dw_sh_inj.v
+../../../rtl/sh/dw_sh_first.v
 ../../../rtl/sh/dw_sh_mnt.v
 ../../../rtl/sh/dw_sh_evt.v
 ../../../rtl/sh/dw_sh_hold.v
