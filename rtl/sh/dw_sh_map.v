@@ -149,21 +149,25 @@ module dw_sh_map (
   wire [PARTS*MAP_W-1:0] map_part_rd_word;
   wire [PARTS-1:0] map_part_hit;
   wire [PART_W-1:0] map_part0_addr;
+  wire [MAP_W-1:0] map_part0_data;
   wire map_part0_rd_en;
   wire map_part0_wr_en;
 
   assign map_rd_en = eng_rd | mt_rd;
 
   dw_sh_ram_copy #(
-      .ADDR_W(PART_W)
+      .ADDR_W(PART_W),
+      .DATA_W(MAP_W)
   ) u_copy (
       .rc_init     (init_en),
       .rc_init_addr(init_rid[PART_W-1:0]),
       .rc_addr     (map_req_addr[PART_W-1:0]),
+      .rc_data     (map_wr_word),
       .rc_hit      (map_part_hit[0]),
       .rc_rd_en    (map_rd_en),
       .rc_wr_en    (map_wr_en),
       .rc_ram_addr (map_part0_addr),
+      .rc_ram_data (map_part0_data),
       .rc_ram_rd_en(map_part0_rd_en),
       .rc_ram_wr_en(map_part0_wr_en)
   );
@@ -177,7 +181,7 @@ module dw_sh_map (
       .rd_en  (map_part0_rd_en),
       .wr_en  (map_part0_wr_en),
       .addr   (map_part0_addr),
-      .wr_data(map_wr_word),
+      .wr_data(map_part0_data),
       .rd_data(map_part_rd_word[0+:MAP_W])
   );
 
@@ -193,19 +197,23 @@ module dw_sh_map (
 
       for (part = 1; part < PARTS; part = part + 1) begin : g_part
         wire [PART_W-1:0] part_addr;
+        wire [MAP_W-1:0] part_data;
         wire part_rd_en;
         wire part_wr_en;
 
         dw_sh_ram_copy #(
-            .ADDR_W(PART_W)
+            .ADDR_W(PART_W),
+            .DATA_W(MAP_W)
         ) u_copy (
             .rc_init     (init_en),
             .rc_init_addr(init_rid[PART_W-1:0]),
             .rc_addr     (map_req_addr[PART_W-1:0]),
+            .rc_data     (map_wr_word),
             .rc_hit      (map_part_hit[part]),
             .rc_rd_en    (map_rd_en),
             .rc_wr_en    (map_wr_en),
             .rc_ram_addr (part_addr),
+            .rc_ram_data (part_data),
             .rc_ram_rd_en(part_rd_en),
             .rc_ram_wr_en(part_wr_en)
         );
@@ -219,7 +227,7 @@ module dw_sh_map (
             .rd_en  (part_rd_en),
             .wr_en  (part_wr_en),
             .addr   (part_addr),
-            .wr_data(map_wr_word),
+            .wr_data(part_data),
             .rd_data(map_part_rd_word[part*MAP_W+:MAP_W])
         );
       end

@@ -186,19 +186,23 @@ module dw_sh_rec (
       wire [KEY_PARTS*SH_KEY_W-1:0] key_part_rd_word;
       wire [KEY_PARTS-1:0] key_part_hit;
       wire [KEY_PART_W-1:0] key_part0_addr;
+      wire [SH_KEY_W-1:0] key_part0_data;
       wire key_part0_rd_en;
       wire key_part0_wr_en;
 
       dw_sh_ram_copy #(
-          .ADDR_W(KEY_PART_W)
+          .ADDR_W(KEY_PART_W),
+          .DATA_W(SH_KEY_W)
       ) u_key_copy (
           .rc_init     (init_en),
           .rc_init_addr(init_addr[KEY_PART_W-1:0]),
           .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
+          .rc_data     (key_wr_word),
           .rc_hit      (key_part_hit[0]),
           .rc_rd_en    (rd_en),
           .rc_wr_en    (key_wr_en),
           .rc_ram_addr (key_part0_addr),
+          .rc_ram_data (key_part0_data),
           .rc_ram_rd_en(key_part0_rd_en),
           .rc_ram_wr_en(key_part0_wr_en)
       );
@@ -212,7 +216,7 @@ module dw_sh_rec (
           .rd_en  (key_part0_rd_en),
           .wr_en  (key_part0_wr_en),
           .addr   (key_part0_addr),
-          .wr_data(key_wr_word),
+          .wr_data(key_part0_data),
           .rd_data(key_part_rd_word[0+:SH_KEY_W])
       );
 
@@ -227,19 +231,23 @@ module dw_sh_rec (
 
         for (part = 1; part < KEY_PARTS; part = part + 1) begin : g_part
           wire [KEY_PART_W-1:0] part_addr;
+          wire [SH_KEY_W-1:0] part_data;
           wire part_rd_en;
           wire part_wr_en;
 
           dw_sh_ram_copy #(
-              .ADDR_W(KEY_PART_W)
+              .ADDR_W(KEY_PART_W),
+              .DATA_W(SH_KEY_W)
           ) u_key_copy (
               .rc_init     (init_en),
               .rc_init_addr(init_addr[KEY_PART_W-1:0]),
               .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
+              .rc_data     (key_wr_word),
               .rc_hit      (key_part_hit[part]),
               .rc_rd_en    (rd_en),
               .rc_wr_en    (key_wr_en),
               .rc_ram_addr (part_addr),
+              .rc_ram_data (part_data),
               .rc_ram_rd_en(part_rd_en),
               .rc_ram_wr_en(part_wr_en)
           );
@@ -253,7 +261,7 @@ module dw_sh_rec (
               .rd_en  (part_rd_en),
               .wr_en  (part_wr_en),
               .addr   (part_addr),
-              .wr_data(key_wr_word),
+              .wr_data(part_data),
               .rd_data(key_part_rd_word[part*SH_KEY_W+:SH_KEY_W])
           );
         end
