@@ -114,6 +114,8 @@ module dw_sh_prio (
   localparam integer GROUP_SIZE = (POSITIONS < 64) ? POSITIONS : 64;
   localparam integer GROUPS = POSITIONS / GROUP_SIZE;
   localparam integer GROUP_W = $clog2(GROUP_SIZE);
+  localparam integer GROUP_MASK_VALUE = POSITIONS - GROUP_SIZE;
+  localparam [POS_W-1:0] GROUP_MASK = GROUP_MASK_VALUE[POS_W-1:0];
   localparam integer LOAD_GROUP = (SLOTS < 64) ? SLOTS : 64;
   localparam integer LOAD_GROUPS = SLOTS / LOAD_GROUP;
 
@@ -148,7 +150,8 @@ module dw_sh_prio (
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
-      localparam [POS_W-1:0] GROUP_INDEX = group;
+      localparam integer GROUP_BASE_VALUE = group * GROUP_SIZE;
+      localparam [POS_W-1:0] GROUP_BASE = GROUP_BASE_VALUE[POS_W-1:0];
 
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
@@ -157,9 +160,9 @@ module dw_sh_prio (
           dg_fx_hit_q[group]  <= 1'b0;
           dg_inj_hit_q[group] <= 1'b0;
         end else begin
-          dg_wr_hit_q[group]  <= pi_wr_en && ((pi_wr_pos >> GROUP_W) == GROUP_INDEX);
-          dg_fx_hit_q[group]  <= pi_fx_en && ((pi_fx_pos >> GROUP_W) == GROUP_INDEX);
-          dg_inj_hit_q[group] <= pi_inj_en && ((pi_inj_pos >> GROUP_W) == GROUP_INDEX);
+          dg_wr_hit_q[group]  <= pi_wr_en && ((pi_wr_pos & GROUP_MASK) == GROUP_BASE);
+          dg_fx_hit_q[group]  <= pi_fx_en && ((pi_fx_pos & GROUP_MASK) == GROUP_BASE);
+          dg_inj_hit_q[group] <= pi_inj_en && ((pi_inj_pos & GROUP_MASK) == GROUP_BASE);
         end
       end
 
