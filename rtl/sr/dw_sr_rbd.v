@@ -59,7 +59,9 @@ module dw_sr_rbd (
   localparam integer STAT_W = 16;
   localparam [STAT_W-1:0] STAT_MAX = {STAT_W{1'b1}};
 
-  localparam integer RET_W = SLOT_W + TARGETS;
+  localparam integer RET_W = SLOT_W + ALL_TGTS;
+  localparam integer VAL_SPAN = VAL_DATA_W;
+  localparam [CNT_W-1:0] CNT_VALID = VAL_SPAN[CNT_W-1:0];
 
   // Target kinds
   localparam [1:0] TG_ARRAY = 2'd0;
@@ -131,7 +133,6 @@ module dw_sr_rbd (
   reg [ROW_W-1:0] jrow_q[0:JOBS-1];
   reg [JOBS-1:0] jflag_q;
   reg [JOBS-1:0] jfixed_q;
-  reg [SLOT_W-1:0] jcur_q[0:JOBS-1];
   reg [JOBS*JOBS-1:0] older_q;
 
   reg [ALL_TGTS-1:0] tv_q;
@@ -148,6 +149,7 @@ module dw_sr_rbd (
   reg [STAT_W-1:0] tcyc_q[0:ALL_TGTS-1];
 
   reg [ROWS-1:0] lock_req_q;
+  reg [ALL_TGTS-1:0] cnt_inc_q;
 
   // ==========================================================================
   // Job summaries
@@ -161,8 +163,33 @@ module dw_sr_rbd (
   reg [JOBS-1:0] j_lost;
   reg [JOBS-1:0] j_has_tgt;
   reg [ROWS-1:0] lock_want;
+  reg [ALL_TGTS-1:0] t_need;
+  reg [CNT_W-1:0] t_span;
   integer jx;
   integer kx;
+
+  // Reads a word needs: every slot for an array word, the slots of its valid
+  // word, and its own slot for an action word
+  function automatic [CNT_W-1:0] span_of;
+    input [1:0] kind;
+    begin
+      case (kind)
+        TG_ARRAY: span_of = CNT_FULL;
+        TG_VALID: span_of = CNT_VALID;
+        default:  span_of = CNT_ONE;
+      endcase
+    end
+  endfunction
+
+  // A count lags its reads by one cycle, so a read issued in the last cycle
+  // is counted here already
+  always @(*) begin
+    for (kx = 0; kx < ALL_TGTS; kx = kx + 1) begin
+      t_span = span_of(tkind_q[kx]);
+      t_need[kx] = tv_q[kx] & (tcnt_q[kx] != t_span) &
+          ~(cnt_inc_q[kx] & (tcnt_q[kx] == t_span - CNT_ONE));
+    end
+  end
 
   always @(*) begin
     lock_want = {ROWS{1'b0}};
@@ -176,7 +203,7 @@ module dw_sr_rbd (
       j_lost[jx] = 1'b0;
       j_has_tgt[jx] = 1'b0;
       for (kx = 0; kx < TARGETS; kx = kx + 1) begin
-        if (tv_q[jx*TARGETS+kx] && (tcnt_q[jx*TARGETS+kx] != CNT_FULL)) j_need_read[jx] = 1'b1;
+        if (t_need[jx*TARGETS+kx]) j_need_read[jx] = 1'b1;
         if (tv_q[jx*TARGETS+kx] && tlost_q[jx*TARGETS+kx]) j_lost[jx] = 1'b1;
         if (tv_q[jx*TARGETS+kx]) j_has_tgt[jx] = 1'b1;
       end
@@ -317,68 +344,148 @@ module dw_sr_rbd (
   // Shadow readers, one per bank
   // ==========================================================================
 
+  // Read return register. The shadow port's read data and valid are taken
+  // into a register here before the word select and compare, because the
+  // path from the shadow port through the capture logic did not meet the
+  // clock in one cycle.
+  integer bx;
+  integer ox;
+  integer obank;
+  reg [BANKS-1:0] ret_valid_q;
+  reg [BANKS*KEY_BITS-1:0] rd_value_q;
+  reg [BANKS*KEY_BITS-1:0] rd_mask_q;
+  reg [BANKS*SH_META_W-1:0] rd_meta_q;
+  reg [BANKS-1:0] rd_ded_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ret_valid_q <= {BANKS{1'b0}};
+    else ret_valid_q <= sh_rb_rd_valid;
+  end
+
+  always @(posedge clk) begin
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      if (sh_rb_rd_valid[bx]) begin
+        rd_value_q[bx*KEY_BITS+:KEY_BITS] <= sh_rb_rd_value[bx*KEY_BITS+:KEY_BITS];
+        rd_mask_q[bx*KEY_BITS+:KEY_BITS] <= sh_rb_rd_mask[bx*KEY_BITS+:KEY_BITS];
+        rd_meta_q[bx*SH_META_W+:SH_META_W] <= sh_rb_rd_meta[bx*SH_META_W+:SH_META_W];
+        rd_ded_q[bx] <= sh_rb_rd_ded[bx];
+      end
+    end
+  end
+
+  // Every reading job of the row under a bank's pointer shares its reads, so
+  // one record read serves every open word of that row
   reg [JOBS-1:0] bank_set;
   reg [BANKS-1:0] rd_any;
-  reg [BANKS*JOB_W-1:0] rd_pick;
+  reg [BANKS*ROW_W-1:0] rd_row;
   wire [BANKS-1:0] own_v;
-  wire [BANKS*JOB_W-1:0] own_job;
-  reg [JOB_W-1:0] own_q[0:BANKS-1];
-  reg [BANKS*ROW_W-1:0] own_row;
-  reg [BANKS*SLOT_W-1:0] own_cur;
-  reg [BANKS-1:0] own_need;
-  reg [BANKS*TARGETS-1:0] own_mask;
+  wire [BANKS*ROW_W-1:0] own_row;
+  wire [BANKS*SLOT_W-1:0] own_cur;
+  reg [BANKS-1:0] row_need;
+  reg [BANKS-1:0] want_any;
+  reg [BANKS*SLOT_W-1:0] jump_slot;
+  reg [BANKS-1:0] jump_found;
   reg [BANKS-1:0] own_join;
+  reg [BANKS*ALL_TGTS-1:0] take_mask;
   wire [BANKS-1:0] issue;
-  wire [BANKS-1:0] own_done;
   wire [BANKS-1:0] ret_pop;
   wire [BANKS*RET_W-1:0] ret_head_all;
+  wire [ALL_TGTS-1:0] ret_busy;
   reg [RET_W-1:0] ret_head[0:BANKS-1];
-  reg [TARGETS-1:0] issue_mask[0:BANKS-1];
-  integer bx;
+  reg [ALL_TGTS-1:0] t_on;
+  reg [ALL_TGTS-1:0] t_want;
+  reg [SLOT_W-1:0] t_start[0:ALL_TGTS-1];
+  reg [SLOT_W-1:0] t_cur;
+  reg [JOB_W-1:0] oj;
+  reg [ALL_TGTS-1:0] cnt_inc_d;
 
-  // Fields of the job that owns each reader
+  // Targets on each bank's row and the slots they take
   always @(*) begin
+    for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
+      oj = ox[TGT_W+JOB_W-1:TGT_W];
+      obank = {31'd0, jrow_q[oj][0]};
+      t_cur = own_cur[obank*SLOT_W+:SLOT_W];
+      t_on[ox] = own_v[obank] & j_reading[oj] & (jrow_q[oj] == own_row[obank*ROW_W+:ROW_W]);
+      case (tkind_q[ox])
+        TG_ARRAY: begin
+          t_want[ox]  = 1'b1;
+          t_start[ox] = t_cur;
+        end
+        TG_VALID: begin
+          t_want[ox] = (VWORDS == 1) | (t_vword(t_cur) == tword_q[ox][VWORD_W-1:0]);
+          t_start[ox] = (VWORDS == 1) ? {SLOT_W{1'b0}} :
+              {tword_q[ox][VWORD_W-1:0], {(SLOT_W - VWORD_W) {1'b0}}};
+        end
+        default: begin
+          t_want[ox]  = (t_cur == tpos_q[ox][SLOT_W-1:0]);
+          t_start[ox] = tpos_q[ox][SLOT_W-1:0];
+        end
+      endcase
+    end
+
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        bank_set[jx] = j_reading[jx] & (jrow_q[jx][0] == bx[0]);
+        bank_set[jx] = j_reading[jx] & j_need_read[jx] & (jrow_q[jx][0] == bx[0]);
       end
       rd_any[bx] = |bank_set;
-      rd_pick[bx*JOB_W+:JOB_W] = index_of(oldest_of(bank_set, older_q));
-      own_q[bx] = own_job[bx*JOB_W+:JOB_W];
+      rd_row[bx*ROW_W+:ROW_W] = jrow_q[index_of(oldest_of(bank_set, older_q))];
       ret_head[bx] = ret_head_all[bx*RET_W+:RET_W];
-      own_row[bx*ROW_W+:ROW_W] = jrow_q[own_q[bx]];
-      own_cur[bx*SLOT_W+:SLOT_W] = jcur_q[own_q[bx]];
-      own_need[bx] = j_need_read[own_q[bx]];
-      own_join[bx] = in_join & (in_join_job == own_q[bx]);
-      for (kx = 0; kx < TARGETS; kx = kx + 1) begin
-        issue_mask[bx][kx] = tv_q[own_q[bx]*TARGETS+kx] &
-            (tcnt_q[own_q[bx]*TARGETS+kx] != CNT_FULL);
+      own_join[bx] = in_join & (jrow_q[in_join_job] == own_row[bx*ROW_W+:ROW_W]);
+      row_need[bx] = 1'b0;
+      want_any[bx] = 1'b0;
+      jump_found[bx] = 1'b0;
+      jump_slot[bx*SLOT_W+:SLOT_W] = {SLOT_W{1'b0}};
+      for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
+        oj = ox[TGT_W+JOB_W-1:TGT_W];
+        take_mask[bx*ALL_TGTS+ox] = 1'b0;
+        if (t_on[ox] && t_need[ox] && (jrow_q[oj][0] == bx[0])) begin
+          row_need[bx] = 1'b1;
+          take_mask[bx*ALL_TGTS+ox] = t_want[ox];
+          if (t_want[ox]) want_any[bx] = 1'b1;
+          if (!jump_found[bx]) begin
+            jump_found[bx] = 1'b1;
+            jump_slot[bx*SLOT_W+:SLOT_W] = t_start[ox];
+          end
+        end
       end
-      own_mask[bx*TARGETS+:TARGETS] = issue_mask[bx];
     end
   end
 
   dw_sr_rbd_rd u_rd (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .rd_any        (rd_any),
-      .rd_pick       (rd_pick),
-      .own_v         (own_v),
-      .own_job       (own_job),
-      .own_row       (own_row),
-      .own_cur       (own_cur),
-      .own_need      (own_need),
-      .own_mask      (own_mask),
-      .own_join      (own_join),
-      .rb_sh_rd_req  (rb_sh_rd_req),
-      .rb_sh_rd_addr (rb_sh_rd_addr),
-      .sh_rb_rd_gnt  (sh_rb_rd_gnt),
-      .sh_rb_rd_valid(sh_rb_rd_valid),
-      .issue         (issue),
-      .own_done      (own_done),
-      .ret_pop       (ret_pop),
-      .ret_head      (ret_head_all)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_any       (rd_any),
+      .rd_row       (rd_row),
+      .own_v        (own_v),
+      .own_row      (own_row),
+      .own_cur      (own_cur),
+      .row_need     (row_need),
+      .want_any     (want_any),
+      .jump_slot    (jump_slot),
+      .own_join     (own_join),
+      .take_mask    (take_mask),
+      .rb_sh_rd_req (rb_sh_rd_req),
+      .rb_sh_rd_addr(rb_sh_rd_addr),
+      .sh_rb_rd_gnt (sh_rb_rd_gnt),
+      .ret_valid    (ret_valid_q),
+      .issue        (issue),
+      .ret_pop      (ret_pop),
+      .ret_head     (ret_head_all),
+      .ret_busy     (ret_busy)
   );
+
+  // Counts follow the reads one cycle late, off the grant path
+  always @(*) begin
+    cnt_inc_d = {ALL_TGTS{1'b0}};
+    for (bx = 0; bx < BANKS; bx = bx + 1) begin
+      if (issue[bx]) cnt_inc_d = cnt_inc_d | take_mask[bx*ALL_TGTS+:ALL_TGTS];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cnt_inc_q <= {ALL_TGTS{1'b0}};
+    else cnt_inc_q <= cnt_inc_d;
+  end
 
   // ==========================================================================
   // Sender
@@ -455,23 +562,13 @@ module dw_sr_rbd (
     end
   endgenerate
 
+  // A pass ends once every word of the job has seen its slots and no read
+  // for them is in flight. A word joining in this cycle keeps it open.
   always @(*) begin
     for (jx = 0; jx < JOBS; jx = jx + 1) begin
-      job_read_end[jx] = 1'b0;
-      for (bx = 0; bx < BANKS; bx = bx + 1) begin
-        if (own_done[bx] && (own_q[bx] == jx[JOB_W-1:0])) job_read_end[jx] = 1'b1;
-      end
+      job_read_end[jx] = j_reading[jx] & ~j_need_read[jx] &
+          ~|ret_busy[jx*TARGETS+:TARGETS] & ~(in_join & (in_join_job == jx[JOB_W-1:0]));
       fixed_now[jx] = ue_lost_fixed_valid & (ue_lost_fixed_row == jrow_q[jx]);
-    end
-  end
-
-  // Jobs whose slot pointer a read issued this cycle advances
-  reg [JOBS-1:0] jcur_inc;
-
-  always @(*) begin
-    jcur_inc = {JOBS{1'b0}};
-    for (bx = 0; bx < BANKS; bx = bx + 1) begin
-      if (issue[bx]) jcur_inc[own_q[bx]] = 1'b1;
     end
   end
 
@@ -483,12 +580,9 @@ module dw_sr_rbd (
         for (kx = 0; kx < JOBS; kx = kx + 1) older_q[jx*JOBS+kx] <= 1'b0;
         js_q[jx]   <= JS_FREE;
         jrow_q[jx] <= {ROW_W{1'b0}};
-        jcur_q[jx] <= {SLOT_W{1'b0}};
       end
     end else begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        if (jcur_inc[jx]) jcur_q[jx] <= jcur_q[jx] + 1'b1;
-
         if ((js_q[jx] == JS_SEND) || (js_q[jx] == JS_PARK)) begin
           if (fixed_now[jx]) jfixed_q[jx] <= 1'b1;
         end
@@ -553,7 +647,7 @@ module dw_sr_rbd (
   integer tx;
   integer tb;
   reg [JOB_W-1:0] tj;
-  reg [TARGETS-1:0] ret_mask;
+  reg [ALL_TGTS-1:0] ret_mask;
   reg [TGT_W-1:0] tk;
   reg [STRIDE-1:0] nib_value;
   reg [STRIDE-1:0] nib_mask;
@@ -566,15 +660,15 @@ module dw_sr_rbd (
   reg valid_b;
 
   always @(*) begin
-    rd_value = sh_rb_rd_value;
-    rd_mask  = sh_rb_rd_mask;
-    rd_meta  = sh_rb_rd_meta;
+    rd_value = rd_value_q;
+    rd_mask  = rd_mask_q;
+    rd_meta  = rd_meta_q;
     for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
       tj = tx[TGT_W+JOB_W-1:TGT_W];
       tk = tx[TGT_W-1:0];
       tb = {31'd0, jrow_q[tj][0]};
-      ret_mask = ret_head[tb][SLOT_W+:TARGETS];
-      t_capture[tx] = ret_pop[tb] & own_v[tb] & (own_q[tb] == tj) & ret_mask[tk] & tv_q[tx];
+      ret_mask = ret_head[tb][SLOT_W+:ALL_TGTS];
+      t_capture[tx] = ret_pop[tb] & ret_mask[tx] & tv_q[tx];
       t_slot[tx] = ret_head[tb][SLOT_W-1:0];
       nib_value = rd_value[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];
       nib_mask = rd_mask[tb*KEY_BITS+tstage_q[tx]*STRIDE+:STRIDE];
@@ -587,19 +681,19 @@ module dw_sr_rbd (
       t_lost_hit[tx] = 1'b0;
       case (tkind_q[tx])
         TG_ARRAY: begin
-          t_bit[tx] = live_b & ~|((tword_q[tx] ^ nib_value) & nib_mask) & ~sh_rb_rd_ded[tb];
-          t_lost_hit[tx] = sh_rb_rd_ded[tb];
+          t_bit[tx] = live_b & ~|((tword_q[tx] ^ nib_value) & nib_mask) & ~rd_ded_q[tb];
+          t_lost_hit[tx] = rd_ded_q[tb];
         end
         TG_VALID: begin
-          t_bit[tx] = valid_b & ~sh_rb_rd_ded[tb];
-          t_lost_hit[tx] = sh_rb_rd_ded[tb] &
+          t_bit[tx] = valid_b & ~rd_ded_q[tb];
+          t_lost_hit[tx] = rd_ded_q[tb] &
               ((VWORDS == 1) | (t_vword(t_slot[tx]) == tword_q[tx][VWORD_W-1:0]));
         end
         default: begin
-          t_lost_hit[tx] = sh_rb_rd_ded[tb] & (t_slot[tx] == tpos_q[tx][SLOT_W-1:0]);
+          t_lost_hit[tx] = rd_ded_q[tb] & (t_slot[tx] == tpos_q[tx][SLOT_W-1:0]);
         end
       endcase
-      t_issue[tx] = issue[tb] & (own_q[tb] == tj) & issue_mask[tb][tk];
+      t_issue[tx] = cnt_inc_q[tx];
       t_retry[tx] = (js_q[tj] == JS_PARK) & tlost_q[tx] & (jfixed_q[tj] | fixed_now[tj]);
       t_open[tx] = (in_join & (in_join_job == tj) & (in_join_tgt == tk)) |
           (in_open & (in_open_job == tj) & (tk == {TGT_W{1'b0}}));

@@ -199,12 +199,15 @@ module tb_sr_rbd;
     return (r.state != SH_EMPTY) && (((STRIDE'(word) ^ v) & m) == '0);
   endfunction
 
-  // Port grants: the engine is assumed to ask in every fourth cycle
+  // Port grants: the engine is assumed to ask in every fourth cycle, or in
+  // none while port_free is set
   logic [BANKS-1:0] rd_pipe_valid[READ_LATENCY];
   record_t rd_pipe_rec[READ_LATENCY][BANKS];
+  bit port_free = 1'b0;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && ((cycle % 4) != 3);
+    for (int b = 0; b < BANKS; b++)
+    sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && (port_free || ((cycle % 4) != 3));
   end
 
   always @(posedge clk) begin
@@ -408,6 +411,7 @@ module tb_sr_rbd;
   ded_t open_list[$];
   int done_count = 0;
   int worst_cycles = 0;
+  int scene_worst = 0;
   int worst_stat = 0;
   int worst_queued = 0;
   int measured = 0;
@@ -476,6 +480,7 @@ module tb_sr_rbd;
           if (!open_list[hit].lost_wait && measure_limit) begin
             measured++;
             if (took > worst_cycles) worst_cycles = took;
+            if (took > scene_worst) scene_worst = took;
             if (took > 8 * SLOTS)
               $display(
                   "slow rebuild: table %0d row %0d took %0d cycles (found %0d)",
@@ -598,6 +603,7 @@ module tb_sr_rbd;
     reset_all();
 
     // One array word
+    scene_worst = 0;
     to_send.push_back(array_ded(0, STAGES - 1, 3 % WORDS));
     wait_idle(5000, "single");
     check_quiet("single");
@@ -612,7 +618,7 @@ module tb_sr_rbd;
     end
     wait_idle(20000, "concurrent");
     check_quiet("concurrent");
-    $display("concurrent array rebuilds: worst %0d cycles so far", worst_cycles);
+    $display("two rows of each bank and two words of one row: worst %0d cycles", scene_worst);
 
     // More than two rows of one bank found together. The rows past the
     // second are read in arrival order once a reader is free.
@@ -636,9 +642,56 @@ module tb_sr_rbd;
                REBUILD_LIMIT + (n - 2) * ROW_EXTRA
                ));
       end
-      worst_queued  = 0;
+      worst_queued = 0;
       measure_limit = 1'b1;
+
+      // The same rows with the engine leaving the port free. Three rows fit
+      // the limit then; four are only reported.
+      port_free = 1'b1;
+      scene_worst = 0;
+      for (int n = 3; n <= bank_rows.size(); n++) begin
+        measure_limit = (n == 3);
+        worst_queued  = 0;
+        for (int i = 0; i < n; i++)
+        to_send.push_back(array_ded(bank_rows[i], i + 2, (i + 7) % WORDS));
+        wait_idle(20000, "one bank, port free");
+        check_quiet("one bank, port free");
+        if (n > 3)
+          $display(
+              "%0d rows of one bank, port free: last rebuilt after %0d cycles", n, worst_queued
+          );
+      end
+      if (bank_rows.size() >= 3)
+        $display("3 rows of one bank, port free: worst %0d cycles", scene_worst);
+      port_free = 1'b0;
+      measure_limit = 1'b1;
+      worst_queued = 0;
+
+      // Array words of two rows of a bank and a valid word and an action word
+      // of two more. The valid and action words read only their own slots.
+      if (bank_rows.size() >= 4) begin
+        scene_worst = 0;
+        to_send.push_back(array_ded(bank_rows[0], STAGES - 1, 4 % WORDS));
+        to_send.push_back(array_ded(bank_rows[1], 0, 6 % WORDS));
+        to_send.push_back(valid_ded(bank_rows[2], VWORDS - 1));
+        to_send.push_back(action_ded(bank_rows[3] * SLOTS + SLOTS / 2 + 1));
+        wait_idle(20000, "mixed bank");
+        check_quiet("mixed bank");
+        $display("array, valid and action words of four rows of one bank: worst %0d cycles",
+                 scene_worst);
+      end
     end
+
+    // More words of one row than one rebuild holds, and an action word that
+    // opens its own rebuild of the row: every rebuild of the row shares the
+    // reads of the row
+    scene_worst = 0;
+    for (int i = 0; i < 6; i++)
+    to_send.push_back(array_ded(1 % ROWS, (3 * i + 1) % STAGES, i % WORDS));
+    to_send.push_back(action_ded((1 % ROWS) * SLOTS + 2));
+    wait_idle(20000, "one row");
+    check_quiet("one row");
+    $display("six array words and an action word of one row: worst %0d cycles", scene_worst);
 
     // Valid and action words beside array words
     to_send.push_back(valid_ded(ROWS - 1, VWORDS - 1));
