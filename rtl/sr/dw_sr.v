@@ -48,7 +48,6 @@ module dw_sr (
     at_err_syndrome,
     at_err_bit,
     at_err_value,
-    kb_valid,
     ss_slot_tok,
     sr_lock_req,
     ue_lock_ack,
@@ -140,7 +139,6 @@ module dw_sr (
   input wire [WB_BIT_W-1:0] at_err_bit;
   input wire at_err_value;
 
-  input wire kb_valid;
   input wire [TOK_W-1:0] ss_slot_tok;
 
   output wire [ROWS-1:0] sr_lock_req;
@@ -244,7 +242,6 @@ module dw_sr (
       .sh_err_syndrome (sh_err_syndrome),
       .sh_err_addr     (sh_err_addr),
       .sh_err_ready    (sh_err_ready),
-      .kb_valid        (kb_valid),
       .ss_slot_tok     (ss_slot_tok),
       .sr_sh_scrub_go  (sr_sh_scrub_go),
       .sh_scrub_done   (sh_scrub_done),

@@ -49,7 +49,6 @@ module dw_sr_core (
     sh_err_syndrome,
     sh_err_addr,
     sh_err_ready,
-    kb_valid,
     ss_slot_tok,
     sr_sh_scrub_go,
     sh_scrub_done,
@@ -139,7 +138,6 @@ module dw_sr_core (
   input wire [LOG_ADDR_W-1:0] sh_err_addr;
   output wire sh_err_ready;
 
-  input wire kb_valid;
   input wire [TOK_W-1:0] ss_slot_tok;
 
   output wire sr_sh_scrub_go;
@@ -276,7 +274,6 @@ module dw_sr_core (
   // flag is read by the bound checker only
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
-  wire in_tok_gap;
   /* verilator lint_restore */
 
   dw_sr_inj u_inj (
@@ -289,11 +286,9 @@ module dw_sr_core (
       .rg_inj_bit0    (rg_inj_bit0),
       .rg_inj_bit1    (rg_inj_bit1),
       .rg_inj_two     (rg_inj_two),
-      .kb_valid       (kb_valid),
       .in_tok_valid   (in_tok_valid),
       .in_tok_ready   (in_tok_ready),
       .in_tok_data    (in_tok_data),
-      .in_tok_gap     (in_tok_gap),
       .sr_sh_inj_go   (sr_sh_inj_go),
       .sr_sh_inj_table(sr_sh_inj_table),
       .sr_sh_inj_addr (sr_sh_inj_addr),

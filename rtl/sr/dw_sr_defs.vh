@@ -49,11 +49,6 @@ localparam [2:0] PS_HOLD          = 3'd6;
 
 localparam integer INJ_BIT_IN_W   = 16;
 
-// An array injection waits this long for an empty slot after its own
-// before it takes any empty slot.
-localparam integer INJ_WAIT_MAX   = 64;
-localparam integer INJ_WAIT_W     = $clog2(INJ_WAIT_MAX + 1);
-
 // verilog_format: on
 
 /* verilator lint_on UNUSEDPARAM */

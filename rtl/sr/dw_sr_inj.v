@@ -12,11 +12,9 @@ module dw_sr_inj (
     rg_inj_bit0,
     rg_inj_bit1,
     rg_inj_two,
-    kb_valid,
     in_tok_valid,
     in_tok_ready,
     in_tok_data,
-    in_tok_gap,
     sr_sh_inj_go,
     sr_sh_inj_table,
     sr_sh_inj_addr,
@@ -30,7 +28,6 @@ module dw_sr_inj (
   `include "dw_acl_defs.vh"
   `include "dw_sr_defs.vh"
 
-  localparam [INJ_WAIT_W-1:0] WAIT_LAST = INJ_WAIT_MAX[INJ_WAIT_W-1:0];
   localparam integer STAGE_LAST_INDEX = STAGES - 1;
   localparam [STAGE_W-1:0] STAGE_LAST = STAGE_LAST_INDEX[STAGE_W-1:0];
 
@@ -49,12 +46,9 @@ module dw_sr_inj (
   input wire [INJ_BIT_IN_W-1:0] rg_inj_bit1;
   input wire rg_inj_two;
 
-  input wire kb_valid;
-
   output wire in_tok_valid;
   input wire in_tok_ready;
   output reg [TOK_W-1:0] in_tok_data;
-  output reg in_tok_gap;
 
   output reg sr_sh_inj_go;
   output reg [ERR_TABLE_W-1:0] sr_sh_inj_table;
@@ -118,45 +112,26 @@ module dw_sr_inj (
   // Injection token
   // ==========================================================================
 
-  // An array injection writes its flipped bits in the next slot's cycle, so
-  // it waits for an empty slot whose successor holds no lookup either. A
-  // lookup taken by the range encoder in cycle t is on its output in cycle
-  // t + 2, so kb_valid registered once tells the next slot. After
-  // INJ_WAIT_MAX cycles without such a pair the token takes any empty slot.
-  // A token shown and not taken stays shown until it is taken, and the
-  // scheduler keeps the pair rule from then on.
-  reg in_busy_q;
-  reg in_shown_q;
-  reg in_lk_next_q;
-  reg [INJ_WAIT_W-1:0] in_wait_q;
+  // The token is shown to the scheduler as soon as it is made. The
+  // scheduler alone finds or forces the pair of empty slots that an array
+  // injection needs, so its count of slots waited starts here.
+  reg  in_busy_q;
   wire in_accept;
 
-  assign in_tok_valid = in_busy_q & acl_init_done &
-      (in_shown_q | ~in_tok_gap | ~in_lk_next_q | (in_wait_q == WAIT_LAST));
+  assign in_tok_valid = in_busy_q & acl_init_done;
   assign in_accept = in_tok_valid & in_tok_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_busy_q    <= 1'b0;
-      in_shown_q   <= 1'b0;
-      in_lk_next_q <= 1'b0;
-      in_wait_q    <= {INJ_WAIT_W{1'b0}};
       sr_sh_inj_go <= 1'b0;
       sr_inj_done  <= 1'b0;
     end else begin
-      in_lk_next_q <= kb_valid;
-      in_shown_q   <= in_tok_valid & ~in_tok_ready;
       sr_sh_inj_go <= rg_inj_go & in_table_sh;
       sr_inj_done  <= in_accept | sh_inj_done | (rg_inj_go & in_table_tok & ~in_addr_ok);
 
-      if (rg_inj_go && in_table_tok && in_addr_ok && !in_busy_q) begin
-        in_busy_q <= 1'b1;
-        in_wait_q <= {INJ_WAIT_W{1'b0}};
-      end else if (in_accept) begin
-        in_busy_q <= 1'b0;
-      end else if (in_busy_q && in_wait_q != WAIT_LAST) begin
-        in_wait_q <= in_wait_q + 1'b1;
-      end
+      if (rg_inj_go && in_table_tok && in_addr_ok && !in_busy_q) in_busy_q <= 1'b1;
+      else if (in_accept) in_busy_q <= 1'b0;
     end
   end
 
@@ -172,7 +147,6 @@ module dw_sr_inj (
 
   always @(posedge clk) begin
     if (rg_inj_go && in_table_tok && !in_busy_q) begin
-      in_tok_gap <= (rg_inj_table == ET_ARRAY);
       in_tok_data <= {TOK_W{1'b0}};
       in_tok_data[TOK_KIND_W-1:0] <= TK_INJ;
       in_tok_data[TI_TABLE+:ERR_TABLE_W] <= rg_inj_table;

@@ -780,7 +780,6 @@ module dw_acl_top (
       .at_err_syndrome    (at_err_syndrome),
       .at_err_bit         (at_err_bit),
       .at_err_value       (at_err_value),
-      .kb_valid           (kb_valid),
       .ss_slot_tok        (ss_slot_tok),
       .sr_lock_req        (sr_lock_req),
       .ue_lock_ack        (ue_lock_ack),

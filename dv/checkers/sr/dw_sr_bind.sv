@@ -6,7 +6,6 @@ bind dw_sr_core dw_sr_chk u_sr_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .acl_init_done   (acl_init_done),
-    .kb_valid        (kb_valid),
     .pd_entry_state  (pd_entry_state),
     .pd_entry_key    (pd_entry_key),
     .pd_wb_valid     (pd_wb_valid),
@@ -30,8 +29,7 @@ bind dw_sr_core dw_sr_chk u_sr_chk (
     .in_tok_valid    (in_tok_valid),
     .in_tok_ready    (in_tok_ready),
     .in_tok_data     (in_tok_data),
-    .in_tok_gap      (in_tok_gap),
-    .in_wait_q       (u_inj.in_wait_q)
+    .in_busy_q       (u_inj.in_busy_q)
 );
 
 bind dw_sr_pend dw_sr_pend_chk #(

@@ -6,7 +6,6 @@ module dw_sr_chk (
     clk,
     rst_n,
     acl_init_done,
-    kb_valid,
     pd_entry_state,
     pd_entry_key,
     pd_wb_valid,
@@ -30,8 +29,7 @@ module dw_sr_chk (
     in_tok_valid,
     in_tok_ready,
     in_tok_data,
-    in_tok_gap,
-    in_wait_q
+    in_busy_q
 );
 
   `include "dw_acl_defs.vh"
@@ -40,7 +38,6 @@ module dw_sr_chk (
   input logic clk;
   input logic rst_n;
   input logic acl_init_done;
-  input logic kb_valid;
   input logic [PEND_ENTRIES*PS_W-1:0] pd_entry_state;
   input logic [PEND_ENTRIES*PEND_KEY_W-1:0] pd_entry_key;
   input logic pd_wb_valid;
@@ -64,8 +61,7 @@ module dw_sr_chk (
   input logic in_tok_valid;
   input logic in_tok_ready;
   input logic [TOK_W-1:0] in_tok_data;
-  input logic in_tok_gap;
-  input logic [INJ_WAIT_W-1:0] in_wait_q;
+  input logic in_busy_q;
 
   // ==========================================================================
   // Entry summaries
@@ -79,8 +75,7 @@ module dw_sr_chk (
   logic keys_unique;
   logic [TOK_KIND_W-1:0] pri_kind;
   logic [TOK_KIND_W-1:0] bub_kind;
-  logic kb_valid_q;
-  logic in_shown_q;
+  logic in_tok_gap;
 
   always_comb begin
     wb_out_count  = 0;
@@ -103,15 +98,8 @@ module dw_sr_chk (
   assign pri_kind = sr_tok_pri_data[TOK_KIND_W-1:0];
   assign bub_kind = sr_tok_bub_data[TOK_KIND_W-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kb_valid_q <= 1'b0;
-      in_shown_q <= 1'b0;
-    end else begin
-      kb_valid_q <= kb_valid;
-      in_shown_q <= in_tok_valid && !in_tok_ready;
-    end
-  end
+  assign in_tok_gap = (in_tok_data[TOK_KIND_W-1:0] == TK_INJ) &&
+      (in_tok_data[TI_TABLE+:ERR_TABLE_W] == ET_ARRAY);
 
   // ==========================================================================
   // Pending table
@@ -211,12 +199,11 @@ module dw_sr_chk (
       !(sr_tok_pri_valid && sr_tok_pri_ready) && !(sr_tok_bub_valid && sr_tok_bub_ready))
   else $error("token taken in the slot after an array injection");
 
-  // An array injection is first shown with no lookup in the next slot, or
-  // at the wait limit. Once shown it stays, and the scheduler keeps the rule.
-  a_gap_lookahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_tok_valid && in_tok_gap && !in_shown_q |-> !kb_valid_q || in_wait_q == INJ_WAIT_W'(INJ_WAIT_MAX))
-  else $error("array injection shown with a lookup in the next slot before the wait limit");
+  // A made injection is shown to the scheduler at once after
+  // initialization, so only the scheduler's own wait applies to it
+  a_inj_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) in_busy_q && acl_init_done |-> in_tok_valid)
+  else $error("injection held back from the scheduler");
 
   // A token shown on a port to the slot scheduler stays, unchanged, until
   // the scheduler takes it

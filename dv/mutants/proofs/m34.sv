@@ -12,7 +12,6 @@ module m34 (
     rg_inj_bit0,
     rg_inj_bit1,
     rg_inj_two,
-    kb_valid,
     in_tok_ready,
     sh_inj_done
 );
@@ -29,14 +28,12 @@ module m34 (
   input wire [INJ_BIT_IN_W-1:0] rg_inj_bit0;
   input wire [INJ_BIT_IN_W-1:0] rg_inj_bit1;
   input wire rg_inj_two;
-  input wire kb_valid;
   input wire in_tok_ready;
   input wire sh_inj_done;
 
   // Outputs of both copies, gold first
   wire in_tok_valid_copy[0:1];
   wire [TOK_W-1:0] in_tok_data_copy[0:1];
-  wire in_tok_gap_copy[0:1];
   wire sr_sh_inj_go_copy[0:1];
   wire [ERR_TABLE_W-1:0] sr_sh_inj_table_copy[0:1];
   wire [LOG_ADDR_W-1:0] sr_sh_inj_addr_copy[0:1];
@@ -55,11 +52,9 @@ module m34 (
       .rg_inj_bit0    (rg_inj_bit0),
       .rg_inj_bit1    (rg_inj_bit1),
       .rg_inj_two     (rg_inj_two),
-      .kb_valid       (kb_valid),
       .in_tok_valid   (in_tok_valid_copy[0]),
       .in_tok_ready   (in_tok_ready),
       .in_tok_data    (in_tok_data_copy[0]),
-      .in_tok_gap     (in_tok_gap_copy[0]),
       .sr_sh_inj_go   (sr_sh_inj_go_copy[0]),
       .sr_sh_inj_table(sr_sh_inj_table_copy[0]),
       .sr_sh_inj_addr (sr_sh_inj_addr_copy[0]),
@@ -80,11 +75,9 @@ module m34 (
       .rg_inj_bit0    (rg_inj_bit0),
       .rg_inj_bit1    (rg_inj_bit1),
       .rg_inj_two     (rg_inj_two),
-      .kb_valid       (kb_valid),
       .in_tok_valid   (in_tok_valid_copy[1]),
       .in_tok_ready   (in_tok_ready),
       .in_tok_data    (in_tok_data_copy[1]),
-      .in_tok_gap     (in_tok_gap_copy[1]),
       .sr_sh_inj_go   (sr_sh_inj_go_copy[1]),
       .sr_sh_inj_table(sr_sh_inj_table_copy[1]),
       .sr_sh_inj_addr (sr_sh_inj_addr_copy[1]),
@@ -103,7 +96,6 @@ module m34 (
   always @(*) begin
     if (first) begin
       assume (!rst_n);
-      assume (u_mutant.in_tok_gap == u_gold.in_tok_gap);
       assume (u_mutant.in_tok_data == u_gold.in_tok_data);
       assume (u_mutant.sr_sh_inj_table == u_gold.sr_sh_inj_table);
       assume (u_mutant.sr_sh_inj_addr == u_gold.sr_sh_inj_addr);
@@ -117,7 +109,6 @@ module m34 (
   always @(*) begin
     assert (in_tok_valid_copy[0] == in_tok_valid_copy[1]);
     assert (in_tok_data_copy[0] == in_tok_data_copy[1]);
-    assert (in_tok_gap_copy[0] == in_tok_gap_copy[1]);
     assert (sr_sh_inj_go_copy[0] == sr_sh_inj_go_copy[1]);
     assert (sr_sh_inj_table_copy[0] == sr_sh_inj_table_copy[1]);
     assert (sr_sh_inj_addr_copy[0] == sr_sh_inj_addr_copy[1]);

@@ -16,7 +16,6 @@ module tb_sr;
   // figures of the specification
   localparam int HOLD = LATENCY_MAX;
   localparam int ENTRIES = 8;
-  localparam int INJ_WAIT = 64;
   localparam int ROW_LSB = 18;
   localparam int STAGE_LSB = 4;
 
@@ -100,7 +99,6 @@ module tb_sr;
   logic [LOG_SYN_W-1:0] sh_err_syndrome;
   logic [LOG_ADDR_W-1:0] sh_err_addr;
   logic sh_err_ready;
-  logic kb_valid;
   tok_t ss_slot_tok;
   logic sr_sh_scrub_go;
   logic sh_scrub_done;
@@ -176,7 +174,6 @@ module tb_sr;
       .sh_err_syndrome(sh_err_syndrome),
       .sh_err_addr(sh_err_addr),
       .sh_err_ready(sh_err_ready),
-      .kb_valid(kb_valid),
       .ss_slot_tok(ss_slot_tok),
       .sr_sh_scrub_go(sr_sh_scrub_go),
       .sh_scrub_done(sh_scrub_done),
@@ -275,13 +272,12 @@ module tb_sr;
   int pass_cycles[$];
   int inj_done_cycles[$];
   int sh_inj_cycles[$];
-  logic kb_history[int];
+  int inj_shown_cycle = -1;
   int last_gap_accept;
   int pri_after_gap;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    kb_history[cycle] = kb_valid;
     sh_taken <= rst_n && sh_err_valid && sh_err_ready;
     if (rst_n) begin
       if (sh_err_valid && sh_err_ready) sh_taken_count <= sh_taken_count + 1;
@@ -319,6 +315,8 @@ module tb_sr;
           last_gap_accept = cycle;
       end
       if (sr_tok_pri_valid && sr_tok_pri_ready && cycle == last_gap_accept + 1) pri_after_gap++;
+      if (sr_tok_bub_valid && sr_tok_bub_data[TOK_KIND_W-1:0] == TK_INJ && inj_shown_cycle < 0)
+        inj_shown_cycle = cycle;
       if (pd_ded_valid && pd_ded_ready) begin
         handoff_t h;
         h.cycle = cycle;
@@ -1196,20 +1194,27 @@ module tb_sr;
     bub_mode = 1;
     pri_mode = 1;
 
-    // Array: waits for an empty slot followed by another. A write-back is
-    // kept waiting on the priority port to see that the slot after the
-    // injection carries no token of this unit.
+    // Array: shown to the scheduler in the cycle after GO and held there,
+    // unchanged, while the scheduler finds no pair of empty slots. A
+    // write-back is kept waiting on the priority port to see that the slot
+    // after the injection carries no token of this unit.
     pri_mode = 0;
     pulse_bv(ET_ARRAY, 0, 0, 0, 1, 1'b1, 3, 1'b0);
     tick(4);
-    kb_valid = 1'b1;
+    bub_mode = 0;
+    inj_shown_cycle = -1;
     go_cycle = cycle;
     inject(ET_ARRAY, array_addr(ROWS - 1, STAGES - 1, WORDS - 2), 5, 700, 1'b1);
     tick(20);
-    expect_count("array injection with lookups in every next slot", bub_tokens.size(), 0);
-    kb_valid = 1'b0;
-    tick();
-    kb_valid = 1'b1;
+    expect_count("array injection tokens before the scheduler is ready", bub_tokens.size(), 0);
+    checks++;
+    if (inj_shown_cycle < 0) fail("array injection not shown to the scheduler");
+    else if (inj_shown_cycle - go_cycle > 1)
+      fail($sformatf("array injection shown %0d cycles after GO", inj_shown_cycle - go_cycle));
+    checks++;
+    if (!sr_tok_bub_valid || sr_tok_bub_data[TOK_KIND_W-1:0] != TK_INJ)
+      fail("array injection withdrawn before it was taken");
+    bub_mode = 1;
     tick(6);
     expect_count("array injection tokens", bub_tokens.size(), 1);
     if (bub_tokens.size() == 1) begin
@@ -1218,9 +1223,6 @@ module tb_sr;
               ET_ARRAY, ROWS - 1, STAGES - 1, WORDS - 2, 0, 5, (1 << WB_BIT_W) - 1, 1'b1
           ))
         fail($sformatf("array injection token %h", bub_tokens[0].data));
-      checks++;
-      if (kb_history[bub_tokens[0].cycle-1] !== 1'b0)
-        fail("array injection taken with a lookup in the next slot");
       expect_count("injection done", inj_done_cycles.size(), 1);
       if (inj_done_cycles.size() == 1) begin
         checks++;
@@ -1232,16 +1234,17 @@ module tb_sr;
     pri_mode = 1;
     tick(HOLD + 8);
 
-    // Array with no pair of empty slots: taken after the wait limit
+    // Array with a ready scheduler: taken in the cycle after GO, with no
+    // wait of this unit's own
     flush_monitors();
     go_cycle = cycle;
     inject(ET_ARRAY, array_addr(0, 1, 1), 2, 3, 1'b0);
-    tick(INJ_WAIT + 10);
-    expect_count("array injection after the wait limit", bub_tokens.size(), 1);
+    tick(4);
+    expect_count("array injection with the scheduler ready", bub_tokens.size(), 1);
     if (bub_tokens.size() == 1) begin
       wait_cycles = bub_tokens[0].cycle - go_cycle;
       checks++;
-      if (wait_cycles < INJ_WAIT) fail($sformatf("taken after %0d cycles", wait_cycles));
+      if (wait_cycles > 1) fail($sformatf("taken %0d cycles after GO", wait_cycles));
     end
 
     // Valid and action words take any empty slot
@@ -1292,7 +1295,6 @@ module tb_sr;
     expect_count("tokens of other tables", bub_tokens.size(), 0);
     expect_count("done of other tables", inj_done_cycles.size(), 0);
     bub_mode = 0;
-    kb_valid = 1'b0;
   endtask
 
   // Random events on a few hot words. A word is reported again only after
@@ -1409,7 +1411,6 @@ module tb_sr;
     pd_mode = 1;
     rg_scrub_en = 1'b0;
     rg_scrub_ivl = 32'd1000;
-    kb_valid = 1'b0;
     rg_inj_table = '0;
     rg_inj_addr = '0;
     rg_inj_bit0 = '0;
