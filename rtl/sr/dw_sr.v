@@ -53,6 +53,8 @@ module dw_sr (
     ue_lock_ack,
     ue_lost_fixed_valid,
     ue_lost_fixed_row,
+    ss_bind_copy_ok,
+    ue_bind_lost,
     sr_sh_rd_req,
     sr_sh_rd_addr,
     sh_sr_rd_gnt,
@@ -145,6 +147,8 @@ module dw_sr (
   input wire [ROWS-1:0] ue_lock_ack;
   input wire ue_lost_fixed_valid;
   input wire [ROW_W-1:0] ue_lost_fixed_row;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ue_bind_lost;
 
   output wire [BANKS-1:0] sr_sh_rd_req;
   output wire [BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr;
@@ -300,6 +304,8 @@ module dw_sr (
       .ue_lock_ack        (ue_lock_ack),
       .ue_lost_fixed_valid(ue_lost_fixed_valid),
       .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_copy_ok    (ss_bind_copy_ok),
+      .ue_bind_lost       (ue_bind_lost),
       .rb_sh_rd_req       (sr_sh_rd_req),
       .rb_sh_rd_addr      (sr_sh_rd_addr),
       .sh_rb_rd_gnt       (sh_sr_rd_gnt),

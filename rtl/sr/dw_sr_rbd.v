@@ -27,6 +27,8 @@ module dw_sr_rbd (
     ue_lock_ack,
     ue_lost_fixed_valid,
     ue_lost_fixed_row,
+    ss_bind_copy_ok,
+    ue_bind_lost,
     rb_sh_rd_req,
     rb_sh_rd_addr,
     sh_rb_rd_gnt,
@@ -109,6 +111,8 @@ module dw_sr_rbd (
   input wire [ROWS-1:0] ue_lock_ack;
   input wire ue_lost_fixed_valid;
   input wire [ROW_W-1:0] ue_lost_fixed_row;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ue_bind_lost;
 
   output reg [BANKS-1:0] rb_sh_rd_req;
   output reg [BANKS*SH_ADDR_W-1:0] rb_sh_rd_addr;
@@ -163,6 +167,7 @@ module dw_sr_rbd (
   reg [JOBS-1:0] j_lost;
   reg [JOBS-1:0] j_has_tgt;
   reg [ROWS-1:0] lock_want;
+  wire [ROWS-1:0] bs_lock_want;
   reg [ALL_TGTS-1:0] t_need;
   reg [CNT_W-1:0] t_span;
   integer jx;
@@ -213,7 +218,7 @@ module dw_sr_rbd (
 
   // A request is raised only while the acknowledge is low, so an acknowledge
   // left over from a request that has just fallen is never taken as fresh
-  assign sr_lock_req = lock_want & (lock_req_q | ~ue_lock_ack);
+  assign sr_lock_req = (lock_want | bs_lock_want) & (lock_req_q | ~ue_lock_ack);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) lock_req_q <= {ROWS{1'b0}};
@@ -338,7 +343,7 @@ module dw_sr_rbd (
       .rb_shadow_lost(rb_shadow_lost)
   );
 
-  assign rb_open = (|j_busy) | byp_v;
+  assign rb_open = (|j_busy) | byp_v | bs_busy;
 
   // ==========================================================================
   // Shadow readers, one per bank
@@ -451,6 +456,38 @@ module dw_sr_rbd (
     end
   end
 
+  // Binding scan
+  wire [BANKS-1:0] bs_rd_want;
+  wire [BANKS*SH_ADDR_W-1:0] bs_rd_addr;
+  wire [BANKS-1:0] bs_issue;
+  wire [BANKS-1:0] bs_ret;
+  wire bs_tok_valid;
+  wire [TOK_W-1:0] bs_tok_data;
+  wire bs_tok_sent;
+  wire bs_tok_taken;
+  wire bs_busy;
+
+  dw_sr_rbd_bind u_bind (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ss_bind_copy_ok(ss_bind_copy_ok),
+      .ue_bind_lost   (ue_bind_lost),
+      .bs_lock_want   (bs_lock_want),
+      .sr_lock_req    (sr_lock_req),
+      .ue_lock_ack    (ue_lock_ack),
+      .bs_rd_want     (bs_rd_want),
+      .bs_rd_addr     (bs_rd_addr),
+      .bs_issue       (bs_issue),
+      .bs_ret         (bs_ret),
+      .rd_meta        (rd_meta_q),
+      .rd_ded         (rd_ded_q),
+      .bs_tok_valid   (bs_tok_valid),
+      .bs_tok_data    (bs_tok_data),
+      .bs_tok_sent    (bs_tok_sent),
+      .bs_tok_taken   (bs_tok_taken),
+      .bs_busy        (bs_busy)
+  );
+
   dw_sr_rbd_rd u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -464,6 +501,10 @@ module dw_sr_rbd (
       .jump_slot    (jump_slot),
       .own_join     (own_join),
       .take_mask    (take_mask),
+      .bs_rd_want   (bs_rd_want),
+      .bs_rd_addr   (bs_rd_addr),
+      .bs_issue     (bs_issue),
+      .bs_ret       (bs_ret),
       .rb_sh_rd_req (rb_sh_rd_req),
       .rb_sh_rd_addr(rb_sh_rd_addr),
       .sh_rb_rd_gnt (sh_rb_rd_gnt),
@@ -525,6 +566,10 @@ module dw_sr_rbd (
       .fset_job    (flagset_job),
       .fset_row    (jrow_q[flagset_job]),
       .fset_sent   (flagset_sent),
+      .bind_any    (bs_tok_valid),
+      .bind_tok    (bs_tok_data),
+      .bind_sent   (bs_tok_sent),
+      .bind_taken  (bs_tok_taken),
       .sd_job      (sd_job),
       .sd_sel      (sd_t),
       .sd_end      (sd_end),

@@ -15,6 +15,10 @@ module dw_sr_rbd_rd (
     jump_slot,
     own_join,
     take_mask,
+    bs_rd_want,
+    bs_rd_addr,
+    bs_issue,
+    bs_ret,
     rb_sh_rd_req,
     rb_sh_rd_addr,
     sh_rb_rd_gnt,
@@ -36,6 +40,7 @@ module dw_sr_rbd_rd (
   localparam integer RET_DEPTH = 4;
   localparam integer RET_PTR_W = 2;
   localparam integer RET_W = SLOT_W + ALL_TGTS;
+  localparam integer RET_SCAN = RET_W;
   localparam [RET_PTR_W:0] RET_FULL = RET_DEPTH[RET_PTR_W:0];
   localparam [RET_PTR_W:0] RET_EMPTY = {(RET_PTR_W + 1) {1'b0}};
 
@@ -56,6 +61,10 @@ module dw_sr_rbd_rd (
   input wire [BANKS*SLOT_W-1:0] jump_slot;
   input wire [BANKS-1:0] own_join;
   input wire [BANKS*ALL_TGTS-1:0] take_mask;
+  input wire [BANKS-1:0] bs_rd_want;
+  input wire [BANKS*SH_ADDR_W-1:0] bs_rd_addr;
+  output wire [BANKS-1:0] bs_issue;
+  output reg [BANKS-1:0] bs_ret;
 
   output reg [BANKS-1:0] rb_sh_rd_req;
   output reg [BANKS*SH_ADDR_W-1:0] rb_sh_rd_addr;
@@ -71,13 +80,16 @@ module dw_sr_rbd_rd (
   // Requests
   // ==========================================================================
 
-  reg [RET_W-1:0] ret_q[0:BANKS-1][0:RET_DEPTH-1];
+  // Each entry also marks a read of the binding scan
+  reg [RET_W:0] ret_q[0:BANKS-1][0:RET_DEPTH-1];
   reg [RET_DEPTH-1:0] ret_live_q[0:BANKS-1];
   reg [RET_PTR_W-1:0] ret_wr_q[0:BANKS-1];
   reg [RET_PTR_W-1:0] ret_rd_q[0:BANKS-1];
   reg [RET_PTR_W:0] ret_cnt_q[0:BANKS-1];
   reg [SLOT_W-1:0] cur_q[0:BANKS-1];
   reg [BANKS-1:0] own_take;
+  reg [BANKS-1:0] row_req;
+  reg [BANKS-1:0] scan_req;
   reg [BANKS-1:0] own_done;
   reg [BANKS-1:0] own_jump;
   // The base is formed wide and cut to the address
@@ -101,13 +113,20 @@ module dw_sr_rbd_rd (
     ret_busy = {ALL_TGTS{1'b0}};
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       own_take[bx] = ~own_v[bx] & rd_any[bx];
-      ret_head[bx*RET_W+:RET_W] = ret_q[bx][ret_rd_q[bx]];
+      ret_head[bx*RET_W+:RET_W] = ret_q[bx][ret_rd_q[bx]][RET_W-1:0];
       ret_pop[bx] = ret_valid[bx] & (ret_cnt_q[bx] != RET_EMPTY);
+      bs_ret[bx] = ret_pop[bx] & ret_q[bx][ret_rd_q[bx]][RET_SCAN];
 
+      // Rebuilds of rows go ahead of the binding scan
+      row_req[bx] = own_v[bx] & want_any[bx] & (ret_cnt_q[bx] != RET_FULL);
+      scan_req[bx] = ~row_req[bx] & bs_rd_want[bx] & (ret_cnt_q[bx] != RET_FULL);
       own_base = ({{SH_ADDR_W{1'b0}}, own_row[bx*ROW_W+:ROW_W]} >> 1) << SLOT_W;
-      rb_sh_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W] = own_base[SH_ADDR_W-1:0] |
-          {{(SH_ADDR_W - SLOT_W) {1'b0}}, cur_q[bx]};
-      rb_sh_rd_req[bx] = own_v[bx] & want_any[bx] & (ret_cnt_q[bx] != RET_FULL);
+      if (scan_req[bx])
+        rb_sh_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W] = bs_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W];
+      else
+        rb_sh_rd_addr[bx*SH_ADDR_W+:SH_ADDR_W] = own_base[SH_ADDR_W-1:0] |
+            {{(SH_ADDR_W - SLOT_W) {1'b0}}, cur_q[bx]};
+      rb_sh_rd_req[bx] = row_req[bx] | scan_req[bx];
 
       // No word of the row wants the slot under the pointer, so the pointer
       // moves to the first slot that one does, in a cycle without a read
@@ -123,7 +142,8 @@ module dw_sr_rbd_rd (
     end
   end
 
-  assign issue = rb_sh_rd_req & sh_rb_rd_gnt;
+  assign issue = row_req & sh_rb_rd_gnt;
+  assign bs_issue = scan_req & sh_rb_rd_gnt;
 
   // ==========================================================================
   // Owner row, slot pointer and read order
@@ -152,7 +172,7 @@ module dw_sr_rbd_rd (
         if (issue[bx]) cur_q[bx] <= cur_q[bx] + 1'b1;
         else if (own_jump[bx]) cur_q[bx] <= jump_slot[bx*SLOT_W+:SLOT_W];
 
-        if (issue[bx]) begin
+        if (issue[bx] || bs_issue[bx]) begin
           ret_wr_q[bx] <= ret_wr_q[bx] + 1'b1;
           ret_live_q[bx][ret_wr_q[bx]] <= 1'b1;
         end
@@ -160,8 +180,10 @@ module dw_sr_rbd_rd (
           ret_rd_q[bx] <= ret_rd_q[bx] + 1'b1;
           ret_live_q[bx][ret_rd_q[bx]] <= 1'b0;
         end
-        if (issue[bx] && !ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] + 1'b1;
-        else if (!issue[bx] && ret_pop[bx]) ret_cnt_q[bx] <= ret_cnt_q[bx] - 1'b1;
+        if (rb_sh_rd_req[bx] && sh_rb_rd_gnt[bx] && !ret_pop[bx])
+          ret_cnt_q[bx] <= ret_cnt_q[bx] + 1'b1;
+        else if (!(rb_sh_rd_req[bx] && sh_rb_rd_gnt[bx]) && ret_pop[bx])
+          ret_cnt_q[bx] <= ret_cnt_q[bx] - 1'b1;
       end
     end
   end
@@ -169,7 +191,8 @@ module dw_sr_rbd_rd (
   // Slot and words of every read in flight
   always @(posedge clk) begin
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
-      if (issue[bx]) ret_q[bx][ret_wr_q[bx]] <= {take_mask[bx*ALL_TGTS+:ALL_TGTS], cur_q[bx]};
+      if (issue[bx]) ret_q[bx][ret_wr_q[bx]] <= {1'b0, take_mask[bx*ALL_TGTS+:ALL_TGTS], cur_q[bx]};
+      else if (bs_issue[bx]) ret_q[bx][ret_wr_q[bx]] <= {1'b1, {ALL_TGTS{1'b0}}, cur_q[bx]};
     end
   end
 

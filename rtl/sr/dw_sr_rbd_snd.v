@@ -11,6 +11,10 @@ module dw_sr_rbd_snd (
     fset_job,
     fset_row,
     fset_sent,
+    bind_any,
+    bind_tok,
+    bind_sent,
+    bind_taken,
     sd_job,
     sd_sel,
     sd_end,
@@ -71,6 +75,10 @@ module dw_sr_rbd_snd (
   input wire [JOB_W-1:0] fset_job;
   input wire [ROW_W-1:0] fset_row;
   output wire fset_sent;
+  input wire bind_any;
+  input wire [TOK_W-1:0] bind_tok;
+  output wire bind_sent;
+  output wire bind_taken;
 
   output reg [JOB_W-1:0] sd_job;
   output wire [JOB_W+TGT_W-1:0] sd_sel;
@@ -125,12 +133,15 @@ module dw_sr_rbd_snd (
   assign sd_take = ~sd_v_q & snd_any;
   assign sd_sel = {sd_job, sd_tgt_q};
   assign fset_sent = tok_free & fset_any;
+  assign bind_sent = tok_free & bind_any & ~fset_any;
+  assign bind_taken = rb_tok_valid & rb_tok_ready & (rb_tok_data[TOK_KIND_W-1:0] == TK_BIND);
   assign sd_end = sd_v_q & (sd_st_q == SD_DRAIN) & ~rb_tok_valid;
 
   // Action words of lost records keep their error until the retry
   assign sd_skip = ~sel_valid | sel_rep | ((sel_kind == TG_ACTION) & sel_lost);
 
-  // The flag set of a newly opened job goes out ahead of the sender
+  // The flag set of a newly opened job goes out ahead of the sender, and a
+  // rebuilt pair binding next
   always @(*) begin
     sd_load = 1'b0;
     sd_clear_load = 1'b0;
@@ -142,6 +153,9 @@ module dw_sr_rbd_snd (
       tok_next[TF_ROW+:ROW_W] = fset_row;
       tok_next[TF_SET] = 1'b1;
       tok_next[TF_REASON+:FLAG_REASON_W] = {{(FLAG_REASON_W - JOB_W) {1'b0}}, fset_job};
+    end else if (tok_free && bind_any) begin
+      tok_load = 1'b1;
+      tok_next = bind_tok;
     end else if (tok_free && sd_v_q && (sd_st_q == SD_EMIT) &&
                  !((sd_kind_q == TG_ARRAY) && rep_busy)) begin
       tok_load = 1'b1;

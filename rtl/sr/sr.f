@@ -8,5 +8,6 @@ rtl/sr/dw_sr_core.v
 rtl/sr/dw_sr_rbd_rd.v
 rtl/sr/dw_sr_rbd_snd.v
 rtl/sr/dw_sr_rbd_pd.v
+rtl/sr/dw_sr_rbd_bind.v
 rtl/sr/dw_sr_rbd.v
 rtl/sr/dw_sr.v

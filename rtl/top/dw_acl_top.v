@@ -785,6 +785,8 @@ module dw_acl_top (
       .ue_lock_ack        (ue_lock_ack),
       .ue_lost_fixed_valid(ue_lost_fixed_valid),
       .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_copy_ok    (ss_bind_copy_ok),
+      .ue_bind_lost       (ue_bind_lost),
       .sr_sh_rd_req       (sr_sh_rd_req),
       .sr_sh_rd_addr      (sr_sh_rd_addr),
       .sh_sr_rd_gnt       (sh_sr_rd_gnt),

@@ -9,6 +9,7 @@ module dw_sr_rbd_rd_chk (
     sh_rb_rd_gnt,
     ret_valid,
     ret_pop,
+    bs_ret,
     own_cur,
     ret_head
 );
@@ -25,6 +26,7 @@ module dw_sr_rbd_rd_chk (
   input logic [1:0] sh_rb_rd_gnt;
   input logic [1:0] ret_valid;
   input logic [1:0] ret_pop;
+  input logic [1:0] bs_ret;
   input logic [2*SLOT_W-1:0] own_cur;
   input logic [2*RET_W-1:0] ret_head;
 
@@ -63,9 +65,9 @@ module dw_sr_rbd_rd_chk (
     assert property (@(posedge clk) disable iff (!rst_n) ret_valid[b] |-> in_flight[b] > 0)
     else $error("bank %0d read data with no read in flight", b);
 
-    // Every read is taken by at least one word
+    // Every read but one of the binding scan is taken by at least one word
     assert property (@(posedge clk) disable iff (!rst_n)
-        ret_pop[b] |-> ret_head[b*RET_W+SLOT_W+:ALL_TGTS] != '0)
+        ret_pop[b] && !bs_ret[b] |-> ret_head[b*RET_W+SLOT_W+:ALL_TGTS] != '0)
     else $error("bank %0d read returned for no word", b);
   end
 

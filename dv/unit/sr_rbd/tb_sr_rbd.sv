@@ -48,6 +48,8 @@ module tb_sr_rbd;
   logic [ROWS-1:0] ue_lock_ack = '0;
   logic ue_lost_fixed_valid = 1'b0;
   logic [ROW_W-1:0] ue_lost_fixed_row = '0;
+  logic [PAIRS-1:0] ss_bind_copy_ok = '1;
+  logic [PAIRS-1:0] ue_bind_lost = '0;
   logic [BANKS-1:0] rb_sh_rd_req;
   logic [BANKS*SH_ADDR_W-1:0] rb_sh_rd_addr;
   logic [BANKS-1:0] sh_rb_rd_gnt;
@@ -89,6 +91,8 @@ module tb_sr_rbd;
       .ue_lock_ack        (ue_lock_ack),
       .ue_lost_fixed_valid(ue_lost_fixed_valid),
       .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_copy_ok    (ss_bind_copy_ok),
+      .ue_bind_lost       (ue_bind_lost),
       .rb_sh_rd_req       (rb_sh_rd_req),
       .rb_sh_rd_addr      (rb_sh_rd_addr),
       .sh_rb_rd_gnt       (sh_rb_rd_gnt),
@@ -144,6 +148,8 @@ module tb_sr_rbd;
     logic [ACT_W-1:0] action;
     logic [RID_W-1:0] rid;
     logic [PRIO_W-1:0] prio;
+    logic [PROF_W-1:0] prof;
+    bit wide;
     bit lost;
   } record_t;
 
@@ -169,6 +175,8 @@ module tb_sr_rbd;
     r.action = {$urandom(), $urandom()};
     r.rid = RID_W'($urandom());
     r.prio = PRIO_W'($urandom());
+    r.prof = PROF_W'($urandom());
+    r.wide = 1'($urandom());
     r.lost = 1'b0;
     if (r.state == SH_EMPTY) begin
       r.value = '0;
@@ -184,6 +192,8 @@ module tb_sr_rbd;
     logic [SH_META_W-1:0] m;
     m = '0;
     m[SH_STATE_LSB+:SH_STATE_W] = r.state;
+    m[SH_WIDE] = r.wide;
+    m[SH_PROF_LSB+:PROF_W] = r.prof;
     m[SH_PRIO_LSB+:PRIO_W] = r.prio;
     m[SH_RID_LSB+:RID_W] = r.rid;
     m[SH_ACT_LSB+:ACT_W] = r.action;
@@ -284,6 +294,7 @@ module tb_sr_rbd;
   int repair_tokens = 0;
   int vrepair_tokens = 0;
   int action_tokens = 0;
+  int bind_tokens[$];
   int lost_bits_masked = 0;
   logic [ARR_CW_W-1:0] rep_seen;
   int rep_watch = 0;
@@ -378,6 +389,49 @@ module tb_sr_rbd;
         if (tok[TA_ACT+:ACT_W] != r.action || tok[TA_RID+:RID_W] != r.rid)
           fail($sformatf("action word of position %0d differs from its record", pos));
         action_tokens++;
+      end
+      TK_BIND: begin
+        int pair;
+        int found;
+        bit conflict;
+        logic [PROF_W-1:0] prof;
+        bit wide;
+        pair = int'(tok[TB_PAIR+:PAIR_W]);
+        found = 0;
+        conflict = 1'b0;
+        for (int r = 2 * pair; r <= 2 * pair + 1; r++) begin
+          if (!(sr_lock_req[r] && ue_lock_ack[r]))
+            fail($sformatf("binding of pair %0d sent outside the lock of row %0d", pair, r));
+          for (int sl = 0; sl < SLOTS; sl++) begin
+            if (rec[r][sl].state == SH_VALID && !rec[r][sl].lost) begin
+              if (found == 0) begin
+                prof = rec[r][sl].prof;
+                wide = rec[r][sl].wide;
+              end else if (rec[r][sl].prof != prof || rec[r][sl].wide != wide) begin
+                conflict = 1'b1;
+              end
+              found++;
+            end
+          end
+        end
+        if (!(ue_bind_lost[pair] && !ss_bind_copy_ok[pair]))
+          fail($sformatf("binding of pair %0d sent while a copy is good", pair));
+        if (found == 0 || conflict)
+          fail(
+              $sformatf(
+              "binding of pair %0d sent with %0d valid records, conflict %0d", pair, found, conflict
+              ));
+        else if (!tok[TB_BOUND] || tok[TB_PROF+:PROF_W] != prof || tok[TB_WIDE] != wide)
+          fail($sformatf(
+               "binding of pair %0d: bound %0d profile %0d wide %0d, want profile %0d wide %0d",
+               pair,
+               tok[TB_BOUND],
+               tok[TB_PROF+:PROF_W],
+               tok[TB_WIDE],
+               prof,
+               wide
+               ));
+        bind_tokens.push_back(pair);
       end
       default: fail($sformatf("unexpected token kind %0d", tok[TOK_KIND_W-1:0]));
     endcase
@@ -742,6 +796,83 @@ module tb_sr_rbd;
     fix_record(lost_row, lost_slot);
     wait_idle(20000, "lost record");
     check_quiet("lost record");
+
+    // Both copies of a pair binding damaged. The pair's valid records give
+    // the binding, and stale, empty and lost records are passed over. A
+    // rebuild of another row of the pair's bank runs at the same time.
+    begin
+      int pair;
+      int started;
+      pair = PAIRS - 1;
+      for (int r = 2 * pair; r <= 2 * pair + 1; r++) begin
+        for (int sl = 0; sl < SLOTS; sl++) begin
+          rec[r][sl] = random_record();
+          if (rec[r][sl].state == SH_VALID) begin
+            rec[r][sl].prof = PROF_W'(5);
+            rec[r][sl].wide = 1'b1;
+          end else begin
+            rec[r][sl].prof = PROF_W'(9);
+            rec[r][sl].wide = 1'b0;
+          end
+        end
+      end
+      rec[2*pair][SLOTS-1].state = SH_VALID;
+      rec[2*pair][SLOTS-1].prof = PROF_W'(9);
+      rec[2*pair][SLOTS-1].wide = 1'b0;
+      rec[2*pair][SLOTS-1].lost = 1'b1;
+      rec[2*pair+1][1].state = SH_VALID;
+      rec[2*pair+1][1].prof = PROF_W'(5);
+      rec[2*pair+1][1].wide = 1'b1;
+      bind_tokens.delete();
+      started = cycle;
+      @(negedge clk);
+      ss_bind_copy_ok[pair] = 1'b0;
+      ue_bind_lost[pair] = 1'b1;
+      if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
+      while (bind_tokens.size() == 0 && cycle - started < 8 * SLOTS + 2000) @(posedge clk);
+      if (bind_tokens.size() != 1 || bind_tokens[0] != pair)
+        fail($sformatf("pair %0d binding: %0d tokens", pair, bind_tokens.size()));
+      $display("pair binding rebuilt from the shadow after %0d cycles", cycle - started);
+      // The lookup copy takes the token and the engine copy follows it
+      repeat (10) @(posedge clk);
+      @(negedge clk);
+      ss_bind_copy_ok[pair] = 1'b1;
+      ue_bind_lost[pair] = 1'b0;
+      wait_idle(20000, "binding");
+      check_quiet("binding");
+
+      // No valid record, then two that disagree: nothing can be rebuilt, no
+      // token is sent and the rows are released
+      for (int sl = 0; sl < SLOTS; sl++) begin
+        rec[0][sl] = random_record();
+        rec[1][sl] = random_record();
+        if (rec[0][sl].state == SH_VALID) rec[0][sl].state = SH_STALE;
+        if (rec[1][sl].state == SH_VALID) rec[1][sl].state = SH_EMPTY;
+      end
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        if (attempt == 1) begin
+          rec[0][2].state = SH_VALID;
+          rec[0][2].prof = PROF_W'(3);
+          rec[1][SLOTS-2].state = SH_VALID;
+          rec[1][SLOTS-2].prof = PROF_W'(4);
+          rec[1][SLOTS-2].wide = rec[0][2].wide;
+        end
+        bind_tokens.delete();
+        @(negedge clk);
+        ss_bind_copy_ok[0] = 1'b0;
+        ue_bind_lost[0] = 1'b1;
+        repeat (8 * SLOTS + 200) @(posedge clk);
+        if (bind_tokens.size() != 0) fail("binding sent for a pair with no single binding");
+        if (rb_open) fail("binding scan still open with nothing to rebuild");
+        if (sr_lock_req[0] || sr_lock_req[1%ROWS])
+          fail("rows of an unrebuilt binding still locked");
+        @(negedge clk);
+        ss_bind_copy_ok[0] = 1'b1;
+        ue_bind_lost[0] = 1'b0;
+        check_quiet("no binding");
+      end
+      load_records();
+    end
 
     // Random errors, record rewrites, lost records and backpressure. The
     // first rounds keep to two rows per bank at a time, within the limit; the
