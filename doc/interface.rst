@@ -840,16 +840,18 @@ written in the same slot is applied after the write.
 An injection into the array, the valid matrix or the action table is sent as
 a token in a slot with no lookup. An array injection is sent only in an empty
 slot whose next slot holds no lookup either, and that next slot carries no
-token. When it has waited 8 slots without such a pair, the block forces two
-adjacent empty slots for it (section 11.3). The array stage reads the word in the
-injection's slot and writes the flipped data bits in the first cycle in
-which no write of a later slot holds its write port. Every read of the word
-from the next slot on sees the flipped bits, so the injection takes effect in
-its own slot whatever tokens or lookups follow it. While flipped bits wait
-for the port, a second injection into the same stage loses its data bits, so
-injections into one stage are made at least 64 cycles apart. An injection
-into the rule shadow, the rule ID map or the priority index, including the
-row bounds and free bitmaps, is made by the shadow side.
+token. The injection starts to wait in the cycle after the write of
+``GO``, or when a scrub read that was already waiting for an empty slot has
+taken one. When it has waited 8 slots without such a pair, the block forces
+two adjacent empty slots for it (section 11.3). The array stage reads the
+word in the injection's slot and writes the flipped data bits in the first
+cycle in which no write of a later slot holds its write port. Every read of
+the word from the next slot on sees the flipped bits, so the injection takes
+effect in its own slot whatever tokens or lookups follow it. While flipped
+bits wait for the port, a second injection into the same stage loses its
+data bits, so injections into one stage are made at least 64 cycles apart.
+An injection into the rule shadow, the rule ID map or the priority index,
+including the row bounds and free bitmaps, is made by the shadow side.
 
 An injection into a pair binding flips bits of the chosen copy (section 13.7)
 in the cycle after the write of ``GO``. In the lookup copy it takes effect in
@@ -896,10 +898,26 @@ waits until the token has been applied. Both copies report under the
 configuration table, the lookup copy first when both report in one cycle,
 and an error that waits is reported in a later cycle.
 
-A double-bit error in both copies of one pair at once cannot be rebuilt. The
-lookup copy keeps every profile damaged and the engine does not resend the
-pair, until a BIND command rewrites both copies, which the engine accepts
-only while the pair holds no valid rule, or until the block is reset.
+A double-bit error in both copies of one pair at once is rebuilt from the
+rule shadow by the rebuild engine. It holds both rows of the pair as a
+rebuild holds its row (section 11.6) and reads the shadow record of every
+slot of both rows. The valid records give the profile and the width of the
+pair, and stale, empty and lost records are passed over. A bind token with
+that binding then rewrites the lookup copy, and the engine copy is rebuilt
+from the lookup copy as above. The rows are released once the scheduler has
+taken the token. ``STATUS.REPAIR`` is set while the records are read. The
+reads take the cycles of each bank that rebuilds of rows leave free. At full
+size, with a rebuild of another row of one of the banks running and the
+update engine asking for the shadow port in every fourth cycle, the token
+was sent 696 cycles after both copies were damaged (``make test
+TESTS=sr_rbd``).
+
+A pair with no valid record, or whose valid records disagree, is not
+rebuilt, because its binding is then not held anywhere in the block. Each
+loss is read once. The lookup copy keeps every profile damaged and the
+engine does not resend the pair, until a BIND command rewrites both copies,
+which the engine accepts only while the pair holds no valid rule, or until
+the block is reset.
 
 11.6 Rebuild
 ------------
@@ -921,12 +939,15 @@ A rebuild runs in the following order:
    its shadow record. The engine then starts no write in the row until the
    rebuild releases it, so a command on a rule of that row waits for the
    rebuild.
-3. The shadow record of every slot of the row is read, one read per cycle
-   except the cycles in which the shadow port serves the update engine or
-   writes back a corrected record. A record holds all 48 strides of its slot,
-   so one pass rebuilds every open word of the row, in any stage. A word of
-   the row found after the pass has started joins it, and the pass runs on
-   until that word has seen every slot.
+3. The shadow records of the row are read, one read per cycle except the
+   cycles in which the shadow port serves the update engine or writes back a
+   corrected record. An array word needs the record of every slot of the row,
+   a valid word the records of its 64 slots and an action word the record of
+   its own position, and slots that no open word needs are skipped. A record
+   holds all 48 strides of its slot, so each read serves every open word of
+   the row that needs it, in any stage and in every rebuild of that row. A
+   word of the row found after the reads have started joins them and is
+   served until it has seen each slot it needs.
 4. Each word is written with one token: a repair write for an array word,
    whose 256 bits and check bits are held beside the slot stream until the
    token has passed its stage, a valid repair for a valid word, and an action
@@ -953,22 +974,34 @@ every 3 slots, and each shadow access of the update engine waits at most 4
 cycles longer than it would without the rebuild.
 
 A rebuild ends within 850 cycles of the first read that found its error while
-at most two rows of each bank are under rebuild. The rows of one bank share
-its read port, so each further row of a bank under rebuild at the same time
-adds one pass of at most 4 cycles for every 3 slots plus 32 cycles (373
-cycles at full size), and such a row can miss the 850-cycle limit. The time
-from the first read that found an error to the clearing of its reason was
-measured at full size with the update engine asking for the shadow port in
-every fourth cycle and every error handed to the rebuild engine in one cycle.
-The results are listed below.
+at most two rows of each bank hold array words under rebuild. A record holds
+one slot of one row, so rows of one bank cannot share a read. The array
+words of a third row of one bank need another 256 reads, and the 768 reads
+of three rows take at least 1,024 cycles while the update engine takes its
+cycle in four, so such a row can miss the 850-cycle limit. Each further row
+of array words adds at most 4 cycles for every 3 slots plus 32 cycles (373
+cycles at full size). A valid word or an action word of a further row needs
+only 64 reads or one, so the case below with one of each beside the array
+words of two rows meets the limit.
 
-=============================================  ===========================
-Errors found together                          Longest time (cycles)
-=============================================  ===========================
-Two rows of each bank, two words in one row    733
-Three rows of one bank                         1,055
-Four rows of one bank                          1,401
-=============================================  ===========================
+The time from the first read that found an error to the clearing of its
+reason was measured at full size with every error handed to the rebuild
+engine in one cycle (``make test TESTS=sr_rbd``). The update engine asked for
+the shadow port in every fourth cycle, except in the cases marked as a free
+port, where it asked in none. The results are listed below.
+
+================================================  ==========================
+Errors found together                             Longest time (cycles)
+================================================  ==========================
+Two rows of each bank, two words in one row       732
+Array words of two rows of one bank, a valid      804
+word and an action word of two more of its rows
+Seven words of one row, in two rebuilds           454
+Three rows of one bank, free port                 800
+Three rows of one bank                            1,054
+Four rows of one bank, free port                  1,053
+Four rows of one bank                             1,399
+================================================  ==========================
 
 ``STAT_RBD_MAX`` holds the longest time from the first read that found an
 error to the end of its rebuild.

@@ -159,8 +159,10 @@ synth` on commit a028e83.
 | Update with a late index error, worst, small build | 312 cycles                | 1,700 cycles (update and rebuild) | `make test TESTS=late_ded_placement` |
 | First flagged lookup to flag clear, two rows at once, small build | 144 cycles | 850 cycles | `make test TESTS=ded_two_rows` |
 | First flagged lookup to flag clear, worst of the error tests, small build | 151 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
-| Rebuild, two rows per shadow bank and two words of one row, full-size unit | 733 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, three and four rows of one shadow bank, full-size unit | 1,055 and 1,401 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
+| Rebuild, two rows per shadow bank and two words of one row, full-size unit | 732 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, array words of two rows and a valid and an action word of two more rows of one bank, full-size unit | 804 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three rows of one shadow bank with the shadow port left free by the update engine, full-size unit | 800 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three and four rows of one shadow bank, full-size unit | 1,054 and 1,399 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
 | Scrub pass of every table, full size, 70% lookups and updates | 37,804 cycles | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
@@ -203,16 +205,21 @@ synth` on commit a028e83.
   output register, and it waits there for the queue of 4. A source whose
   previous report still waits drops a new one without a write-back or a
   mark, so a later read finds that error again.
-- Under continuous lookups an array injection is offered to the slot
-  scheduler only after the repair unit's own 64-cycle wait, and the
-  scheduler's count of 8 slots starts then.
-- A double-bit error in both copies of one pair binding at once cannot be
-  rebuilt. Lookups stay flagged until a `BIND` of the empty pair or a reset.
-- Rows of one shadow bank share its read port during rebuild. At full size
-  two rows per bank are rebuilt within 733 cycles, but three rows of one bank
-  take 1,055 cycles and four take 1,401, over the 850-cycle limit
-  (`make test TESTS=sr_rbd`). The four valid words of a row report errors
-  lowest word first.
+- A double-bit error in both copies of one pair binding at once is rebuilt
+  from the valid shadow records of the pair. A pair with no valid record
+  keeps every lookup flagged until a `BIND` of the empty pair or a reset,
+  because nothing in the block holds its binding. This rebuild is checked by
+  the `sr_rbd` unit test only, because no top-level test damages both
+  copies at once.
+- Rows of one shadow bank share its read port during rebuild, and a record
+  read holds one slot of one row, so rows of one bank cannot share reads.
+  With the update engine taking its cycle in four, the array words of three
+  rows of one bank need 768 reads, at least 1,024 cycles. At full size
+  three such rows take 1,054 cycles and four take 1,399, over the 850-cycle
+  limit, while three rows take 800 cycles when the engine leaves the port
+  free (`make test TESTS=sr_rbd`). Valid and action words read only their
+  own slots and stay within the limit. The four valid words of a row report
+  errors lowest word first.
 - `make synth` completes on the whole block but fails setup by 75.2 ns. The
   worst paths are nets without a buffer tree into kept submodules: the
   priority index write data reaches its 4,096 entry modules on nets of
@@ -225,8 +232,11 @@ synth` on commit a028e83.
   maintenance unit into the event queue (163 cells, −1.45 ns), from the
   occupancy bitmaps through the update engine's decode and move logic back
   into the occupancy words (−1.15 ns), and through the shadow port into the
-  rebuild engine (−0.25 ns). Every module is kept and mapped once on its
-  own, because ABC's choice pass grows far faster than the logic. The flow
+  rebuild engine (−0.25 ns). The rebuild engine has since registered the
+  shadow read data and counts its reads one cycle after the grant, and
+  `make synth` has not been run again to time it. Every module is kept and
+  mapped once on its own, because ABC's choice pass grows far faster than
+  the logic. The flow
   times one row on its own and the block with an extracted timing model of
   the row in place of the 16 rows, because timing the whole netlist at two
   corners needs about 30 GB. Recovery and removal on the asynchronous reset
