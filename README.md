@@ -271,6 +271,11 @@ synth` on commit a028e83.
   RTL with the testbench from before its tests were moved into a class and
   the error model was changed, so their cause may lie in the testbench. None
   of the three has been analysed further.
+- `err_random_stress_3` fails since the rebuild and injection timing
+  changed. A configuration error is reported in the same cycle as a rule
+  shadow error and is counted as a dropped log entry, as the datasheet
+  states for reports of several tables in one cycle, while the test expects
+  every injection to be logged.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
