@@ -168,6 +168,15 @@ module dw_sr_rbd (
   reg [JOBS-1:0] j_has_tgt;
   reg [ROWS-1:0] lock_want;
   wire [ROWS-1:0] bs_lock_want;
+  wire [BANKS-1:0] bs_rd_want;
+  wire [BANKS*SH_ADDR_W-1:0] bs_rd_addr;
+  wire [BANKS-1:0] bs_issue;
+  wire [BANKS-1:0] bs_ret;
+  wire bs_tok_valid;
+  wire [TOK_W-1:0] bs_tok_data;
+  wire bs_tok_sent;
+  wire bs_tok_taken;
+  wire bs_busy;
   reg [ALL_TGTS-1:0] t_need;
   reg [CNT_W-1:0] t_span;
   integer jx;
@@ -457,16 +466,6 @@ module dw_sr_rbd (
   end
 
   // Binding scan
-  wire [BANKS-1:0] bs_rd_want;
-  wire [BANKS*SH_ADDR_W-1:0] bs_rd_addr;
-  wire [BANKS-1:0] bs_issue;
-  wire [BANKS-1:0] bs_ret;
-  wire bs_tok_valid;
-  wire [TOK_W-1:0] bs_tok_data;
-  wire bs_tok_sent;
-  wire bs_tok_taken;
-  wire bs_busy;
-
   dw_sr_rbd_bind u_bind (
       .clk            (clk),
       .rst_n          (rst_n),
