@@ -144,7 +144,9 @@ bb80d9f, and the full-size scrub pass from `make test-full` on commit
 c33ad18, whose RTL is that of the previous release. The row figures come
 from `make synth-row` on the array before the previous release's change to
 the stage's injection write, and the block figures from one run of `make
-synth` on commit a028e83.
+synth` on commit a028e83. The rebuild figures of the small build and of the
+`sr_rbd` unit test were measured again on commit f4f201e, after the rebuild
+engine and the injection unit were changed.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -157,8 +159,8 @@ synth` on commit a028e83.
 | Five inserts of one priority 425 cycles apart, 88% full, small build | 658 cycles worst | 850 cycles | `make test TESTS=restore_spaced` |
 | 21 inserts at one priority into one place, 80% full, small build | 1,095 cycles worst, 498.3 mean | none | `make test TESTS=burst_one_priority_small` |
 | Update with a late index error, worst, small build | 312 cycles                | 1,700 cycles (update and rebuild) | `make test TESTS=late_ded_placement` |
-| First flagged lookup to flag clear, two rows at once, small build | 144 cycles | 850 cycles | `make test TESTS=ded_two_rows` |
-| First flagged lookup to flag clear, worst of the error tests, small build | 151 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
+| First flagged lookup to flag clear, two rows at once, small build | 239 cycles (the two errors of row 0 now overlap, longest rebuild 83 cycles) | 850 cycles | `make test TESTS=ded_two_rows` |
+| First flagged lookup to flag clear, every lookup upset, small build | 129 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
 | Rebuild, two rows per shadow bank and two words of one row, full-size unit | 732 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
 | Rebuild, array words of two rows and a valid and an action word of two more rows of one bank, full-size unit | 804 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
 | Rebuild, three rows of one shadow bank with the shadow port left free by the update engine, full-size unit | 800 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
