@@ -48,12 +48,13 @@ module dw_sr (
     at_err_syndrome,
     at_err_bit,
     at_err_value,
-    kb_valid,
     ss_slot_tok,
     sr_lock_req,
     ue_lock_ack,
     ue_lost_fixed_valid,
     ue_lost_fixed_row,
+    ss_bind_copy_ok,
+    ue_bind_lost,
     sr_sh_rd_req,
     sr_sh_rd_addr,
     sh_sr_rd_gnt,
@@ -140,13 +141,14 @@ module dw_sr (
   input wire [WB_BIT_W-1:0] at_err_bit;
   input wire at_err_value;
 
-  input wire kb_valid;
   input wire [TOK_W-1:0] ss_slot_tok;
 
   output wire [ROWS-1:0] sr_lock_req;
   input wire [ROWS-1:0] ue_lock_ack;
   input wire ue_lost_fixed_valid;
   input wire [ROW_W-1:0] ue_lost_fixed_row;
+  input wire [PAIRS-1:0] ss_bind_copy_ok;
+  input wire [PAIRS-1:0] ue_bind_lost;
 
   output wire [BANKS-1:0] sr_sh_rd_req;
   output wire [BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr;
@@ -244,7 +246,6 @@ module dw_sr (
       .sh_err_syndrome (sh_err_syndrome),
       .sh_err_addr     (sh_err_addr),
       .sh_err_ready    (sh_err_ready),
-      .kb_valid        (kb_valid),
       .ss_slot_tok     (ss_slot_tok),
       .sr_sh_scrub_go  (sr_sh_scrub_go),
       .sh_scrub_done   (sh_scrub_done),
@@ -303,6 +304,8 @@ module dw_sr (
       .ue_lock_ack        (ue_lock_ack),
       .ue_lost_fixed_valid(ue_lost_fixed_valid),
       .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_copy_ok    (ss_bind_copy_ok),
+      .ue_bind_lost       (ue_bind_lost),
       .rb_sh_rd_req       (sr_sh_rd_req),
       .rb_sh_rd_addr      (sr_sh_rd_addr),
       .sh_rb_rd_gnt       (sh_sr_rd_gnt),

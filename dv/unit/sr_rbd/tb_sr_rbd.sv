@@ -48,6 +48,8 @@ module tb_sr_rbd;
   logic [ROWS-1:0] ue_lock_ack = '0;
   logic ue_lost_fixed_valid = 1'b0;
   logic [ROW_W-1:0] ue_lost_fixed_row = '0;
+  logic [PAIRS-1:0] ss_bind_copy_ok = '1;
+  logic [PAIRS-1:0] ue_bind_lost = '0;
   logic [BANKS-1:0] rb_sh_rd_req;
   logic [BANKS*SH_ADDR_W-1:0] rb_sh_rd_addr;
   logic [BANKS-1:0] sh_rb_rd_gnt;
@@ -89,6 +91,8 @@ module tb_sr_rbd;
       .ue_lock_ack        (ue_lock_ack),
       .ue_lost_fixed_valid(ue_lost_fixed_valid),
       .ue_lost_fixed_row  (ue_lost_fixed_row),
+      .ss_bind_copy_ok    (ss_bind_copy_ok),
+      .ue_bind_lost       (ue_bind_lost),
       .rb_sh_rd_req       (rb_sh_rd_req),
       .rb_sh_rd_addr      (rb_sh_rd_addr),
       .sh_rb_rd_gnt       (sh_rb_rd_gnt),
@@ -144,6 +148,8 @@ module tb_sr_rbd;
     logic [ACT_W-1:0] action;
     logic [RID_W-1:0] rid;
     logic [PRIO_W-1:0] prio;
+    logic [PROF_W-1:0] prof;
+    bit wide;
     bit lost;
   } record_t;
 
@@ -169,6 +175,8 @@ module tb_sr_rbd;
     r.action = {$urandom(), $urandom()};
     r.rid = RID_W'($urandom());
     r.prio = PRIO_W'($urandom());
+    r.prof = PROF_W'($urandom());
+    r.wide = 1'($urandom());
     r.lost = 1'b0;
     if (r.state == SH_EMPTY) begin
       r.value = '0;
@@ -184,6 +192,8 @@ module tb_sr_rbd;
     logic [SH_META_W-1:0] m;
     m = '0;
     m[SH_STATE_LSB+:SH_STATE_W] = r.state;
+    m[SH_WIDE] = r.wide;
+    m[SH_PROF_LSB+:PROF_W] = r.prof;
     m[SH_PRIO_LSB+:PRIO_W] = r.prio;
     m[SH_RID_LSB+:RID_W] = r.rid;
     m[SH_ACT_LSB+:ACT_W] = r.action;
@@ -199,12 +209,15 @@ module tb_sr_rbd;
     return (r.state != SH_EMPTY) && (((STRIDE'(word) ^ v) & m) == '0);
   endfunction
 
-  // Port grants: the engine is assumed to ask in every fourth cycle
+  // Port grants: the engine is assumed to ask in every fourth cycle, or in
+  // none while port_free is set
   logic [BANKS-1:0] rd_pipe_valid[READ_LATENCY];
   record_t rd_pipe_rec[READ_LATENCY][BANKS];
+  bit port_free = 1'b0;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && ((cycle % 4) != 3);
+    for (int b = 0; b < BANKS; b++)
+    sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && (port_free || ((cycle % 4) != 3));
   end
 
   always @(posedge clk) begin
@@ -281,6 +294,7 @@ module tb_sr_rbd;
   int repair_tokens = 0;
   int vrepair_tokens = 0;
   int action_tokens = 0;
+  int bind_tokens[$];
   int lost_bits_masked = 0;
   logic [ARR_CW_W-1:0] rep_seen;
   int rep_watch = 0;
@@ -376,6 +390,49 @@ module tb_sr_rbd;
           fail($sformatf("action word of position %0d differs from its record", pos));
         action_tokens++;
       end
+      TK_BIND: begin
+        int pair;
+        int found;
+        bit conflict;
+        logic [PROF_W-1:0] prof;
+        bit wide;
+        pair = int'(tok[TB_PAIR+:PAIR_W]);
+        found = 0;
+        conflict = 1'b0;
+        for (int r = 2 * pair; r <= 2 * pair + 1; r++) begin
+          if (!(sr_lock_req[r] && ue_lock_ack[r]))
+            fail($sformatf("binding of pair %0d sent outside the lock of row %0d", pair, r));
+          for (int sl = 0; sl < SLOTS; sl++) begin
+            if (rec[r][sl].state == SH_VALID && !rec[r][sl].lost) begin
+              if (found == 0) begin
+                prof = rec[r][sl].prof;
+                wide = rec[r][sl].wide;
+              end else if (rec[r][sl].prof != prof || rec[r][sl].wide != wide) begin
+                conflict = 1'b1;
+              end
+              found++;
+            end
+          end
+        end
+        if (!(ue_bind_lost[pair] && !ss_bind_copy_ok[pair]))
+          fail($sformatf("binding of pair %0d sent while a copy is good", pair));
+        if (found == 0 || conflict)
+          fail(
+              $sformatf(
+              "binding of pair %0d sent with %0d valid records, conflict %0d", pair, found, conflict
+              ));
+        else if (!tok[TB_BOUND] || tok[TB_PROF+:PROF_W] != prof || tok[TB_WIDE] != wide)
+          fail($sformatf(
+               "binding of pair %0d: bound %0d profile %0d wide %0d, want profile %0d wide %0d",
+               pair,
+               tok[TB_BOUND],
+               tok[TB_PROF+:PROF_W],
+               tok[TB_WIDE],
+               prof,
+               wide
+               ));
+        bind_tokens.push_back(pair);
+      end
       default: fail($sformatf("unexpected token kind %0d", tok[TOK_KIND_W-1:0]));
     endcase
   endtask
@@ -408,6 +465,7 @@ module tb_sr_rbd;
   ded_t open_list[$];
   int done_count = 0;
   int worst_cycles = 0;
+  int scene_worst = 0;
   int worst_stat = 0;
   int worst_queued = 0;
   int measured = 0;
@@ -476,6 +534,7 @@ module tb_sr_rbd;
           if (!open_list[hit].lost_wait && measure_limit) begin
             measured++;
             if (took > worst_cycles) worst_cycles = took;
+            if (took > scene_worst) scene_worst = took;
             if (took > 8 * SLOTS)
               $display(
                   "slow rebuild: table %0d row %0d took %0d cycles (found %0d)",
@@ -598,6 +657,7 @@ module tb_sr_rbd;
     reset_all();
 
     // One array word
+    scene_worst = 0;
     to_send.push_back(array_ded(0, STAGES - 1, 3 % WORDS));
     wait_idle(5000, "single");
     check_quiet("single");
@@ -612,7 +672,7 @@ module tb_sr_rbd;
     end
     wait_idle(20000, "concurrent");
     check_quiet("concurrent");
-    $display("concurrent array rebuilds: worst %0d cycles so far", worst_cycles);
+    $display("two rows of each bank and two words of one row: worst %0d cycles", scene_worst);
 
     // More than two rows of one bank found together. The rows past the
     // second are read in arrival order once a reader is free.
@@ -636,9 +696,56 @@ module tb_sr_rbd;
                REBUILD_LIMIT + (n - 2) * ROW_EXTRA
                ));
       end
-      worst_queued  = 0;
+      worst_queued = 0;
       measure_limit = 1'b1;
+
+      // The same rows with the engine leaving the port free. Three rows fit
+      // the limit then; four are only reported.
+      port_free = 1'b1;
+      scene_worst = 0;
+      for (int n = 3; n <= bank_rows.size(); n++) begin
+        measure_limit = (n == 3);
+        worst_queued  = 0;
+        for (int i = 0; i < n; i++)
+        to_send.push_back(array_ded(bank_rows[i], i + 2, (i + 7) % WORDS));
+        wait_idle(20000, "one bank, port free");
+        check_quiet("one bank, port free");
+        if (n > 3)
+          $display(
+              "%0d rows of one bank, port free: last rebuilt after %0d cycles", n, worst_queued
+          );
+      end
+      if (bank_rows.size() >= 3)
+        $display("3 rows of one bank, port free: worst %0d cycles", scene_worst);
+      port_free = 1'b0;
+      measure_limit = 1'b1;
+      worst_queued = 0;
+
+      // Array words of two rows of a bank and a valid word and an action word
+      // of two more. The valid and action words read only their own slots.
+      if (bank_rows.size() >= 4) begin
+        scene_worst = 0;
+        to_send.push_back(array_ded(bank_rows[0], STAGES - 1, 4 % WORDS));
+        to_send.push_back(array_ded(bank_rows[1], 0, 6 % WORDS));
+        to_send.push_back(valid_ded(bank_rows[2], VWORDS - 1));
+        to_send.push_back(action_ded(bank_rows[3] * SLOTS + SLOTS / 2 + 1));
+        wait_idle(20000, "mixed bank");
+        check_quiet("mixed bank");
+        $display("array, valid and action words of four rows of one bank: worst %0d cycles",
+                 scene_worst);
+      end
     end
+
+    // More words of one row than one rebuild holds, and an action word that
+    // opens its own rebuild of the row: every rebuild of the row shares the
+    // reads of the row
+    scene_worst = 0;
+    for (int i = 0; i < 6; i++)
+    to_send.push_back(array_ded(1 % ROWS, (3 * i + 1) % STAGES, i % WORDS));
+    to_send.push_back(action_ded((1 % ROWS) * SLOTS + 2));
+    wait_idle(20000, "one row");
+    check_quiet("one row");
+    $display("six array words and an action word of one row: worst %0d cycles", scene_worst);
 
     // Valid and action words beside array words
     to_send.push_back(valid_ded(ROWS - 1, VWORDS - 1));
@@ -689,6 +796,83 @@ module tb_sr_rbd;
     fix_record(lost_row, lost_slot);
     wait_idle(20000, "lost record");
     check_quiet("lost record");
+
+    // Both copies of a pair binding damaged. The pair's valid records give
+    // the binding, and stale, empty and lost records are passed over. A
+    // rebuild of another row of the pair's bank runs at the same time.
+    begin
+      int pair;
+      int started;
+      pair = PAIRS - 1;
+      for (int r = 2 * pair; r <= 2 * pair + 1; r++) begin
+        for (int sl = 0; sl < SLOTS; sl++) begin
+          rec[r][sl] = random_record();
+          if (rec[r][sl].state == SH_VALID) begin
+            rec[r][sl].prof = PROF_W'(5);
+            rec[r][sl].wide = 1'b1;
+          end else begin
+            rec[r][sl].prof = PROF_W'(9);
+            rec[r][sl].wide = 1'b0;
+          end
+        end
+      end
+      rec[2*pair][SLOTS-1].state = SH_VALID;
+      rec[2*pair][SLOTS-1].prof = PROF_W'(9);
+      rec[2*pair][SLOTS-1].wide = 1'b0;
+      rec[2*pair][SLOTS-1].lost = 1'b1;
+      rec[2*pair+1][1].state = SH_VALID;
+      rec[2*pair+1][1].prof = PROF_W'(5);
+      rec[2*pair+1][1].wide = 1'b1;
+      bind_tokens.delete();
+      started = cycle;
+      @(negedge clk);
+      ss_bind_copy_ok[pair] = 1'b0;
+      ue_bind_lost[pair] = 1'b1;
+      if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
+      while (bind_tokens.size() == 0 && cycle - started < 8 * SLOTS + 2000) @(posedge clk);
+      if (bind_tokens.size() != 1 || bind_tokens[0] != pair)
+        fail($sformatf("pair %0d binding: %0d tokens", pair, bind_tokens.size()));
+      $display("pair binding rebuilt from the shadow after %0d cycles", cycle - started);
+      // The lookup copy takes the token and the engine copy follows it
+      repeat (10) @(posedge clk);
+      @(negedge clk);
+      ss_bind_copy_ok[pair] = 1'b1;
+      ue_bind_lost[pair] = 1'b0;
+      wait_idle(20000, "binding");
+      check_quiet("binding");
+
+      // No valid record, then two that disagree: nothing can be rebuilt, no
+      // token is sent and the rows are released
+      for (int sl = 0; sl < SLOTS; sl++) begin
+        rec[0][sl] = random_record();
+        rec[1][sl] = random_record();
+        if (rec[0][sl].state == SH_VALID) rec[0][sl].state = SH_STALE;
+        if (rec[1][sl].state == SH_VALID) rec[1][sl].state = SH_EMPTY;
+      end
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        if (attempt == 1) begin
+          rec[0][2].state = SH_VALID;
+          rec[0][2].prof = PROF_W'(3);
+          rec[1][SLOTS-2].state = SH_VALID;
+          rec[1][SLOTS-2].prof = PROF_W'(4);
+          rec[1][SLOTS-2].wide = rec[0][2].wide;
+        end
+        bind_tokens.delete();
+        @(negedge clk);
+        ss_bind_copy_ok[0] = 1'b0;
+        ue_bind_lost[0] = 1'b1;
+        repeat (8 * SLOTS + 200) @(posedge clk);
+        if (bind_tokens.size() != 0) fail("binding sent for a pair with no single binding");
+        if (rb_open) fail("binding scan still open with nothing to rebuild");
+        if (sr_lock_req[0] || sr_lock_req[1%ROWS])
+          fail("rows of an unrebuilt binding still locked");
+        @(negedge clk);
+        ss_bind_copy_ok[0] = 1'b1;
+        ue_bind_lost[0] = 1'b0;
+        check_quiet("no binding");
+      end
+      load_records();
+    end
 
     // Random errors, record rewrites, lost records and backpressure. The
     // first rounds keep to two rows per bank at a time, within the limit; the
