@@ -147,6 +147,13 @@ module dw_ue_chain (
   reg [ROW_W-1:0] mv_rs_row_q;
   wire mv_rd_live;
   reg [SLOT_W-1:0] mv_rs_slot_q;
+  reg [ROW_W-1:0] mv_step_row_q;
+  reg [SLOT_W-1:0] mv_step_slot_q;
+  reg [ROW_W-1:0] mv_vac_row_q;
+  reg [SLOT_W-1:0] mv_vac_slot_q;
+  wire [ROW_W+SLOT_W-1:0] mv_cur_step;
+  wire [ROW_W+SLOT_W-1:0] mv_src_step;
+  wire [ROW_W+SLOT_W-1:0] mv_vac_step;
   wire [ROW_W-1:0] sc_next_row;
   wire [SLOT_W-1:0] sc_next_slot;
 
@@ -159,6 +166,10 @@ module dw_ue_chain (
       .mv_cur_slot_q (mv_cur_slot_q),
       .mv_rs_row_q   (mv_rs_row_q),
       .mv_rs_slot_q  (mv_rs_slot_q),
+      .mv_step_row_q (mv_step_row_q),
+      .mv_step_slot_q(mv_step_slot_q),
+      .mv_vac_row_q  (mv_vac_row_q),
+      .mv_vac_slot_q (mv_vac_slot_q),
       .sc_row_q      (sc_row_q),
       .sc_slot_q     (sc_slot_q),
       .mv_value_q    (mv_value_q),
@@ -169,6 +180,9 @@ module dw_ue_chain (
       .sh_rec_rd_ded (sh_rec_rd_ded),
       .mv_src_row    (mv_src_row),
       .mv_src_slot   (mv_src_slot),
+      .mv_cur_step   (mv_cur_step),
+      .mv_src_step   (mv_src_step),
+      .mv_vac_step   (mv_vac_step),
       .sc_next_row   (sc_next_row),
       .sc_next_slot  (sc_next_slot),
       .mv_cur_banks  (mv_cur_banks),
@@ -190,8 +204,6 @@ module dw_ue_chain (
 
   // Side 0 has its vacancy before the boundary in position order and walks
   // its chain toward higher positions. Side 1 walks the other way.
-  reg [ROW_W-1:0] mv_vac_row_q;
-  reg [SLOT_W-1:0] mv_vac_slot_q;
   reg [POS_W-1:0] mv_moves_q;
   reg [ROW_W-1:0] mv_alt_row_q;
   reg [SLOT_W-1:0] mv_alt_slot_q;
@@ -242,6 +254,8 @@ module dw_ue_chain (
       mv_mask_q <= {(2 * KEY_BITS) {1'b0}};
       mv_meta_q <= {(2 * SH_META_W) {1'b0}};
       mv_rs_row_q <= {ROW_W{1'b0}};
+      mv_step_row_q <= {ROW_W{1'b0}};
+      mv_step_slot_q <= {SLOT_W{1'b0}};
       mv_rs_slot_q <= {SLOT_W{1'b0}};
       sc_row_q <= {ROW_W{1'b0}};
       sc_slot_q <= {SLOT_W{1'b0}};
@@ -250,6 +264,15 @@ module dw_ue_chain (
       sc_drop_q <= 1'b0;
     end else begin
       sc_out_q <= sc_out_q + {1'b0, sc_issue} - {1'b0, sc_ret};
+
+      // Chain source: the step from the position the chain stands on, taken
+      // with the new position wherever the next cycle can use it. After a
+      // new start or a side change it is ready a cycle later, before the
+      // first scan read returns.
+      if ((sc_check && !sc_bad && !sc_end) || (ex_state_q == EX_MV_OLD))
+        {mv_step_row_q, mv_step_slot_q} <= mv_src_step;
+      else if (sc_check && !sc_bad) {mv_step_row_q, mv_step_slot_q} <= mv_vac_step;
+      else {mv_step_row_q, mv_step_slot_q} <= mv_cur_step;
 
       // A restoration move is a one-move chain with its own source
       if (rs_take) begin

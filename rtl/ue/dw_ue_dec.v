@@ -316,12 +316,22 @@ module dw_ue_dec (
     end
   end
 
-  // Move chains pass over the rows of pairs that hold no valid rule
+  // Move chains pass over the rows of pairs that hold no valid rule. The
+  // rows are registered to keep the free bitmap reduction out of the chain
+  // step, which feeds the free bitmap write. A pair changes from live to
+  // empty only by a move out of it, and the chain was scanned over the rows
+  // from before that move, so the lag of one cycle is harmless.
+  reg [ROWS-1:0] ex_live_rows;
   integer live_row;
 
   always @(*) begin
     for (live_row = 0; live_row < ROWS; live_row = live_row + 1)
-    ex_step_rows[live_row] = ex_rows[live_row] & (|sh_occ_bits[(live_row>>1)*2*SLOTS+:2*SLOTS]);
+    ex_live_rows[live_row] = ex_rows[live_row] & (|sh_occ_bits[(live_row>>1)*2*SLOTS+:2*SLOTS]);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_step_rows <= {ROWS{1'b0}};
+    else ex_step_rows <= ex_live_rows;
   end
 
 endmodule

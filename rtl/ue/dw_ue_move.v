@@ -11,6 +11,10 @@ module dw_ue_move (
     mv_cur_slot_q,
     mv_rs_row_q,
     mv_rs_slot_q,
+    mv_step_row_q,
+    mv_step_slot_q,
+    mv_vac_row_q,
+    mv_vac_slot_q,
     sc_row_q,
     sc_slot_q,
     mv_value_q,
@@ -21,6 +25,9 @@ module dw_ue_move (
     sh_rec_rd_ded,
     mv_src_row,
     mv_src_slot,
+    mv_cur_step,
+    mv_src_step,
+    mv_vac_step,
     sc_next_row,
     sc_next_slot,
     mv_cur_banks,
@@ -53,6 +60,10 @@ module dw_ue_move (
   input wire [SLOT_W-1:0] mv_cur_slot_q;
   input wire [ROW_W-1:0] mv_rs_row_q;
   input wire [SLOT_W-1:0] mv_rs_slot_q;
+  input wire [ROW_W-1:0] mv_step_row_q;
+  input wire [SLOT_W-1:0] mv_step_slot_q;
+  input wire [ROW_W-1:0] mv_vac_row_q;
+  input wire [SLOT_W-1:0] mv_vac_slot_q;
   input wire [ROW_W-1:0] sc_row_q;
   input wire [SLOT_W-1:0] sc_slot_q;
   input wire [2*KEY_BITS-1:0] mv_value_q;
@@ -64,6 +75,9 @@ module dw_ue_move (
 
   output wire [ROW_W-1:0] mv_src_row;
   output wire [SLOT_W-1:0] mv_src_slot;
+  output wire [ROW_W+SLOT_W-1:0] mv_cur_step;
+  output wire [ROW_W+SLOT_W-1:0] mv_src_step;
+  output wire [ROW_W+SLOT_W-1:0] mv_vac_step;
   output wire [ROW_W-1:0] sc_next_row;
   output wire [SLOT_W-1:0] sc_next_slot;
   output wire [1:0] mv_cur_banks;
@@ -119,13 +133,13 @@ module dw_ue_move (
     end
   endfunction
 
-  wire [ ROW_W-1:0] mv_step_row;
-  wire [SLOT_W-1:0] mv_step_slot;
-
-  // A restoration move names its own source
-  assign {mv_step_row, mv_step_slot} = step_of(mv_side_q, mv_cur_row_q, mv_cur_slot_q);
-  assign mv_src_row = ex_restore_q ? mv_rs_row_q : mv_step_row;
-  assign mv_src_slot = ex_restore_q ? mv_rs_slot_q : mv_step_slot;
+  // The source is registered with the position it steps from, so it never
+  // waits on the chain step. A restoration move names its own source.
+  assign mv_cur_step = step_of(mv_side_q, mv_cur_row_q, mv_cur_slot_q);
+  assign mv_src_step = step_of(mv_side_q, mv_step_row_q, mv_step_slot_q);
+  assign mv_vac_step = step_of(mv_side_q, mv_vac_row_q, mv_vac_slot_q);
+  assign mv_src_row = ex_restore_q ? mv_rs_row_q : mv_step_row_q;
+  assign mv_src_slot = ex_restore_q ? mv_rs_slot_q : mv_step_slot_q;
 
   // The scan reads run ahead of the checks on the same walk
   assign {sc_next_row, sc_next_slot} = step_of(mv_side_q, sc_row_q, sc_slot_q);
