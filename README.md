@@ -178,12 +178,12 @@ synth` on commit a028e83.
 
 ## Known issues
 
-- The 850-cycle update limit is missed when a run of equal priorities fills
-  every position of its profile (`equal_priority_fill`, 1,990 cycles worst
-  in the last run that measured it). An insert then needs a chain of up to
-  about 79 moves at about 19 cycles each. The load tests at 90% fill stay
-  under the limit in the small build. The move cost and the restoration share
-  were reworked more than twice without closing this case.
+- The 850-cycle update limit is missed when inserts of random priority are
+  sent back to back until a profile is full (`equal_priority_fill`, 1,990
+  cycles worst). At 126 of 128 rules an insert whose gap has no free
+  position near it makes 96 moves and takes 1,865 cycles, and the insert
+  behind it waits. This is beyond the fill and rate for which the limit is
+  stated. The phases of that test at 90% fill stay under 300 cycles.
 - No full-size update figure exists. The full-size top-level testbench
   simulates about 80 cycles per CPU-second, almost all of it in the array
   rows (`perf` on a running test), so `update_rate_full_narrow`,
@@ -225,7 +225,14 @@ synth` on commit a028e83.
   maintenance unit into the event queue (163 cells, −1.45 ns), from the
   occupancy bitmaps through the update engine's decode and move logic back
   into the occupancy words (−1.15 ns), and through the shadow port into the
-  rebuild engine (−0.25 ns). Every module is kept and mapped once on its
+  rebuild engine (−0.25 ns). The update engine now registers the live rows
+  and the source of a move chain, so that path ends at engine registers.
+  A Yosys synthesis of `dw_ue_exec` alone at full size, mapped to the ASAP7
+  slow-corner cells and timed in OpenSTA without placement, shows no path
+  from `sh_occ_bits` to the occupancy write ports (before the change, one
+  of 24 cells and 1,198 ps inside the engine alone). The longest path from
+  `sh_occ_bits` now ends at an engine register after 16 cells and 787 ps.
+  `make synth` has not been run again since the change. Every module is kept and mapped once on its
   own, because ABC's choice pass grows far faster than the logic. The flow
   times one row on its own and the block with an extracted timing model of
   the row in place of the 16 rows, because timing the whole netlist at two
@@ -251,16 +258,19 @@ synth` on commit a028e83.
   them (`pr`, `bv`).
 - `update_rate_small` fails in this release: its worst completion is 2,074
   cycles from the first beat (5 of 1,500 commands over 850) and 4,202 from
-  the offer, with 8,270 restoration moves, where the previous release
-  measured 809. This release's RTL also gives 809 cycles under the
-  testbench of commit 5ff35bc, from before the tests were moved into a class
-  and the error model was changed, so the new testbench draws a different
-  random load, and the design misses the limit on it. `err_random_stress_1` finds a counter single-bit error that
+  the offer, with 8,270 restoration moves. Six inserts and full modifies of
+  random priority land within the first 28 positions faster than
+  restoration brings free positions back, so their chains grow to 56 moves
+  at about 19 cycles each and each command waits for the one before
+  (`dv/tests/FAILURES.md`). The engine's unit test misses the limit on the
+  same load too, 912 cycles narrow and 1,379 wide over 1,500 commands (its
+  binary run with `+load_only +load_updates=1500 +seed=305`).
+  `err_random_stress_1` finds a counter single-bit error that
   is never counted or logged, and `ded_restoration` no longer meets a
   restoration move while its errors go in. The last two passed on the same
   RTL with the testbench from before its tests were moved into a class and
-  the error model was changed, so their cause may lie in the testbench. None
-  of the three has been analysed further.
+  the error model was changed, so their cause may lie in the testbench.
+  Neither of the two has been analysed further.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).

@@ -37,18 +37,26 @@ given with each, and the tests named depend on it.
 ### equal_priority_fill: updates with moves over 850 cycles
 
 Stimulus: small build. `equal_priority_fill` binds both pairs to one IPv4
-profile, fills it with rules of one priority, runs delete and insert pairs at
-that priority, and then fills the run to every position of the profile.
+profile and fills its 128 positions with rules of one priority. It deletes
+every other rule, then sends 128 inserts with four commands in flight, half
+at the run's priority and half at random priorities, until the profile is
+full. Last, it runs delete and insert pairs at the run's priority near 90%.
 
 Expected: every completion within 850 cycles of the command's first beat
 (datasheet section 16).
 
 Seen: every completion and result matches the model, but the longest update
-takes 1,990 cycles. Both slow commands come in the phase that fills the table
-to 100%. With almost no free position left, an insert needs a chain of up to
-about 79 moves at about 19 cycles each, and the command queued behind it waits
-for it. The limit is stated for a table 90% full, where `update_rate_small`
-and `update_rate_wide` stay under it.
+takes 1,990 cycles, and two commands are over 850. Both come in the second
+phase. The slower is an insert of random priority placed as the 127th rule:
+its gap lies ahead of the run, no free position is left before the gap, and
+the nearest one after it is 96 positions away, so the insert makes 96 moves
+and takes 1,865 cycles from being started. The insert sent behind it waits
+for it. The gap search is not at fault, since a rule of another priority
+cannot take a free position inside the run without breaking the order, and
+restoration cannot keep one free position in every block with two free
+positions left. This phase offers back-to-back inserts up to a full table,
+beyond the 90% fill and 1 M updates/s for which the limit is stated. The
+first and third phases stay under the limit.
 
 ### update_rate_small: updates over 850 cycles at the stated load
 
@@ -60,9 +68,25 @@ Expected: every completion within 850 cycles of the command's first beat
 
 Seen: 2,074 cycles worst from the first beat, 5 of 1,500 over 850, and 4,202
 from the offer, with 8,270 restoration moves. Results and completions match
-the model. The same RTL under the testbench from before the tests were moved
-into a class gives 809 cycles, so the new testbench draws a different random
-load, and the design misses the limit on it.
+the model. A trace of the engine shows that the slow commands are one burst.
+Six inserts and full modifies of random priority land within the first 28
+positions, where restoration has not yet brought back the free positions
+that the earlier ones took, so their chains grow to 31, 31, 39, 54, 45 and 56
+moves. Each move costs its 18 tokens and one record read, about 19 cycles,
+so each of these commands takes 600 to 1,100 cycles, and each waits for the
+one before. The update engine's unit test, offered the same load with the
+slot stream always ready, gives 912 cycles (narrow) and 1,379 cycles (wide)
+worst over 1,500 commands with the seed of this test, from chains of up to
+45 moves.
+
+Two changes of the engine were measured against it and not kept. Taking no
+restoration move ahead of a command that has waited 64 cycles, together with
+a chain side choice that counts a side whose free position is the last of
+its block as 8 moves longer, gave 794 and 1,359 cycles in the unit test with
+this seed, but 940 and 1,004 cycles on the unit test's 400-command load,
+where the engine without them gives 479 and 796. Neither result shows a
+reliable gain. Moves cannot be made shorter in the engine alone, because a
+column token writes one word address of one slot.
 
 ### err_random_stress_1: a counter error never counted
 
