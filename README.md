@@ -122,8 +122,14 @@ turned on only in the tests that offer that load, and `update_rate_small`,
 `err_random_stress_1` and `ded_restoration` were listed as known issues.
 After these changes `ue`, `update_stress_1` to `_3`, `move_after_stall`
 and `empty_pair_rebind` were run again and passed, and `pending_table_fill`
-passed with its corrected check. The whole of `.ci/run` has not been
-repeated since.
+passed with its corrected check. After the update engine's chain source
+and live rows were registered, `ue`, `ue_proof`, `update_rate_wide`,
+`update_stress_1` to `_3`, `restore_spaced`, `burst_one_priority_small`,
+`move_after_stall`, `empty_pair_rebind`, `late_ded_placement`,
+`ded_move_chain` and `rebuild_mid_insert` passed with the figures of the
+table below, `update_rate_small` and `equal_priority_fill` gave the same
+figures as before, and the proofs `update_atomic` and `update_bound`
+passed. The whole of `.ci/run` has not been repeated since.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
