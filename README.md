@@ -145,8 +145,14 @@ turned on only in the tests that offer that load, and `update_rate_small`,
 `err_random_stress_1` and `ded_restoration` were listed as known issues.
 After these changes `ue`, `update_stress_1` to `_3`, `move_after_stall`
 and `empty_pair_rebind` were run again and passed, and `pending_table_fill`
-passed with its corrected check. The whole of `.ci/run` has not been
-repeated since.
+passed with its corrected check. After the update engine's chain source
+and live rows were registered, `ue`, `ue_proof`, `update_rate_wide`,
+`update_stress_1` to `_3`, `restore_spaced`, `burst_one_priority_small`,
+`move_after_stall`, `empty_pair_rebind`, `late_ded_placement`,
+`ded_move_chain` and `rebuild_mid_insert` passed with the figures of the
+table below, `update_rate_small` and `equal_priority_fill` gave the same
+figures as before, and the proofs `update_atomic` and `update_bound`
+passed. The whole of `.ci/run` has not been repeated since.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -210,12 +216,12 @@ engine and the injection unit were changed.
 
 ## Known issues
 
-- The 850-cycle update limit is missed when a run of equal priorities fills
-  every position of its profile (`equal_priority_fill`, 1,990 cycles worst
-  in the last run that measured it). An insert then needs a chain of up to
-  about 79 moves at about 19 cycles each. The load tests at 90% fill stay
-  under the limit in the small build. The move cost and the restoration share
-  were reworked more than twice without closing this case.
+- The 850-cycle update limit is missed when inserts of random priority are
+  sent back to back until a profile is full (`equal_priority_fill`, 1,990
+  cycles worst). At 126 of 128 rules an insert whose gap has no free
+  position near it makes 96 moves and takes 1,865 cycles, and the insert
+  behind it waits. This is beyond the fill and rate for which the limit is
+  stated. The phases of that test at 90% fill stay under 300 cycles.
 - No full-size update figure exists. The full-size top-level testbench
   simulates about 80 cycles per CPU-second, almost all of it in the array
   rows (`perf` on a running test), so `update_rate_full_narrow`,
@@ -264,7 +270,12 @@ engine and the injection unit were changed.
   into the occupancy words (−1.15 ns), and through the shadow port into the
   rebuild engine (−0.25 ns). The rebuild engine has since registered the
   shadow read data and counts its reads one cycle after the grant, and
-  `make synth` has not been run again to time it. Every module is kept and
+  the update engine now registers the live rows and the source of a move
+  chain, so the occupancy path ends at engine registers (a Yosys synthesis
+  of `dw_ue_exec` alone at full size, timed in OpenSTA without placement,
+  shows 787 ps from `sh_occ_bits` to its registers, against 1,198 ps to the
+  occupancy write ports before). `make synth` has not been run again to
+  time these changes. Every module is kept and
   mapped once on its own, because ABC's choice pass grows far faster than
   the logic. The flow
   times one row on its own and the block with an extracted timing model of
@@ -312,6 +323,15 @@ engine and the injection unit were changed.
   every block of 16 under the stated load. `update_rate_wide` gives 689
   cycles worst on the same load. The two update figures above come from
   runs of both tests on commit e14ddfa.
+- On the testbench before the fill was held, `update_rate_small` gave 2,074
+  cycles worst from the first beat and 4,202 from the offer, with 8,270
+  restoration moves. Six inserts and full modifies of
+  random priority land within the first 28 positions faster than
+  restoration brings free positions back, so their chains grow to 56 moves
+  at about 19 cycles each and each command waits for the one before
+  (`dv/tests/FAILURES.md`). The engine's unit test misses the limit on the
+  same load too, 912 cycles narrow and 1,379 wide over 1,500 commands (its
+  binary run with `+load_only +load_updates=1500 +seed=305`).
 - `err_random_stress_3` fails since the rebuild and injection timing
   changed. A configuration error is reported in the same cycle as a rule
   shadow error and is counted as a dropped log entry, as the datasheet
