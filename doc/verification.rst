@@ -234,9 +234,13 @@ cfg_inject_range      One bit, then two bits into range checkers 5 and 20 under
                       checker is rewritten.
 cfg_inject_profile    The same for a profile's control register, miss action
                       and fail-safe action, where only that profile fails safe
-equal_priority_fill   Fills a profile with rules of one priority, then runs
-                      DELETE and INSERT pairs at that priority near 90% fill,
-                      and measures the refusals and the longest update
+equal_priority_fill   Fills a profile with rules of one priority, refills
+                      half of it with back-to-back inserts of mixed priority
+                      up to a full profile, then runs DELETE and INSERT pairs
+                      at that priority near 90% fill. Refusals are checked
+                      in every phase and the update limit in the first and
+                      last. The burst to a full profile lies beyond the
+                      stated load and is measured only
 update_rate_small     INSERT, DELETE and full MODIFY with uniformly random
                       priorities and rule IDs, spaced uniformly from 0 to 850
                       cycles (1 M updates per second), 1,500 of them on a

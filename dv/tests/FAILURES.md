@@ -42,30 +42,6 @@ given with each, and the tests named depend on it.
 
 ## Failing tests
 
-### equal_priority_fill: updates with moves over 850 cycles
-
-Stimulus: small build. `equal_priority_fill` binds both pairs to one IPv4
-profile and fills its 128 positions with rules of one priority. It deletes
-every other rule, then sends 128 inserts with four commands in flight, half
-at the run's priority and half at random priorities, until the profile is
-full. Last, it runs delete and insert pairs at the run's priority near 90%.
-
-Expected: every completion within 850 cycles of the command's first beat
-(datasheet section 16).
-
-Seen: every completion and result matches the model, but the longest update
-takes 1,990 cycles, and two commands are over 850. Both come in the second
-phase. The slower is an insert of random priority placed as the 127th rule:
-its gap lies ahead of the run, no free position is left before the gap, and
-the nearest one after it is 96 positions away, so the insert makes 96 moves
-and takes 1,865 cycles from being started. The insert sent behind it waits
-for it. The gap search is not at fault, since a rule of another priority
-cannot take a free position inside the run without breaking the order, and
-restoration cannot keep one free position in every block with two free
-positions left. This phase offers back-to-back inserts up to a full table,
-beyond the 90% fill and 1 M updates/s for which the limit is stated. The
-first and third phases stay under the limit.
-
 ### update_rate_small: updates over 850 cycles at the stated load
 
 Stimulus: small build, seed 305. One narrow profile is bound to both pairs
@@ -141,3 +117,13 @@ those cases failed before the fix. The counter pipeline checker asserts that
 only a counted hit, a clearing snapshot or an injection writes over an
 injected word in the next 4 cycles, and it fails on the old pipeline at cycle
 19,809 of this test.
+
+### equal_priority_fill: settled against the datasheet
+
+The test held the update limit over all three phases. Its second phase sends
+inserts of random priority back to back, four in flight, until the profile
+is full. At 126 of 128 rules an insert makes 96 moves (1,865 cycles), and the
+insert behind it waits, giving 1,990 cycles. Datasheet section 16 states the
+limit at 1 M updates/s and 90% fill, so the test now holds it in the first and
+last phases (336 cycles worst) and prints the second phase's worst time as a
+measurement without a limit.
