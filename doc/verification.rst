@@ -499,6 +499,18 @@ a word once, and a scrub read needs a slot of its own). Every check also holds
 the sum of all ERR counts less the log entries to the new dropped entries, and
 LOG_OVERFLOW to be set exactly when entries were dropped.
 
+The pending-error table, the counter queues and the configuration registers
+can each report a new error in the same cycle. The log then takes the
+lowest-numbered table and counts the others as dropped (datasheet 13.6). The
+pending-error table passes on one new word per cycle (datasheet 11.3), so
+only a counter or configuration error can be lost this way. The testbench
+does not know the cycle of each report, so a counter or configuration entry
+may be missing from the log when a lower-numbered table counted an error in
+the same step. Each entry missing for this reason must raise the dropped
+count once on top of the refusals. Every other check stays exact: each error
+raises its table's count once, every other entry must be logged, and the ERR
+counts must equal the log entries plus the new dropped entries.
+
 The rebuild tests use word 0 of stages 30 and 38 of a narrow profile with no
 optional fields, whose key bits are always zero there, so that every lookup of
 the profile reads the damaged word and every move or insert writes it. The

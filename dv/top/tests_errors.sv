@@ -139,12 +139,25 @@ task automatic er_wait_counts(string what, int limit);
   if (!done) env_fail($sformatf("%s: errors not counted within %0d cycles", what, limit));
 endtask
 
+// A counter or configuration error reported in the same cycle as an error
+// of a lower-numbered table is dropped from the log (section 13.6). The
+// cycle cannot be predicted, so such an entry may be missing when a
+// lower-numbered table counted an error in the step. Tables 0 to 5 reach
+// the log through the pending-error table one word per cycle (section
+// 11.3), so their entries never lose this way.
+function automatic bit er_may_collide(er_log_t l, longint table_counted[8]);
+  if (l.table_id != ET_COUNTER && l.table_id != ET_CONFIG) return 1'b0;
+  for (int t = 0; t < int'(l.table_id); t++) if (table_counted[t] > 0) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Every counter within its allowed range (exactly, unless words found the
 // pending table full), every log entry in any order, the dropped count and
 // the interrupt events, LOG_OVERFLOW included. Every counted error is
 // either logged or counted as dropped (section 13.6), so the counts that
-// came on top of the logged entries must equal the new dropped entries.
-// Then counters, log and events are cleared for the next step.
+// came on top of the logged entries must equal the new dropped entries, and
+// each entry lost to a lower-numbered table must raise the dropped count
+// once. Then counters, log and events are cleared for the next step.
 task automatic er_check_counts(string what);
   bit          [31:0] data;
   bit          [31:0] head0;
@@ -152,9 +165,12 @@ task automatic er_check_counts(string what);
   int                 entries;
   int unsigned        dropped;
   longint             counted = 0;
+  longint             table_counted[8];
+  int                 collided = 0;
   for (int t = 0; t < 8; t++) begin
     er_read(reg_err_sec(t), data);
     counted += data;
+    table_counted[t] = data;
     if (er.sec_extra[t] == 0)
       expect_eq($sformatf("%s: ERR[%0d].SEC", what, t), longint'(data), longint'(er.sec[t]));
     else
@@ -162,6 +178,7 @@ task automatic er_check_counts(string what);
                    longint'(er.sec[t] + er.sec_extra[t]));
     er_read(reg_err_ded(t), data);
     counted += data;
+    table_counted[t] += data;
     if (er.ded_extra[t] == 0)
       expect_eq($sformatf("%s: ERR[%0d].DED", what, t), longint'(data), longint'(er.ded[t]));
     else
@@ -175,26 +192,28 @@ task automatic er_check_counts(string what);
   er_drop_base = data[LS_DROPPED_LSB+:16];
   begin
     int need = 0;
-    foreach (er.log_q[i]) if (!er.log_q[i].optional) need++;
+    foreach (er.log_q[i]) begin
+      if (!er.log_q[i].optional && !er_may_collide(er.log_q[i], table_counted)) need++;
+    end
     expect_range($sformatf("%s: log entries", what), longint'(entries), longint'(need),
                  longint'(er.log_q.size()));
   end
-  if (er.drop_max == 0) expect_eq($sformatf("%s: log entries dropped", what), longint'(dropped), 0);
-  else
-    expect_range($sformatf("%s: log entries dropped", what), longint'(dropped),
-                 longint'(er.drop_min), longint'(er.drop_max));
   expect_eq($sformatf("%s: errors counted but neither logged nor counted as dropped", what),
             counted - longint'(entries), longint'(dropped));
+
+  // required entries are matched ahead of optional ones
   for (int n = 0; n < entries; n++) begin
     int found = -1;
     er_read(REG_LOG_HEAD0, head0);
     er_read(REG_LOG_HEAD1, head1);
-    foreach (er.log_q[i]) begin
-      er_log_t l = er.log_q[i];
-      if (found < 0 && head0[LH0_TABLE_LSB+:3] == l.table_id && head0[LH0_KIND] == l.kind &&
-          head1[23:0] == l.addr &&
-          ((head0[LH0_SYNDROME_LSB+:12] ^ l.syndrome) & l.syndrome_care) == '0)
-        found = i;
+    for (int pass = 0; pass < 2 && found < 0; pass++) begin
+      foreach (er.log_q[i]) begin
+        er_log_t l = er.log_q[i];
+        if (found < 0 && l.optional == (pass == 1) && head0[LH0_TABLE_LSB+:3] == l.table_id &&
+            head0[LH0_KIND] == l.kind && head1[23:0] == l.addr &&
+            ((head0[LH0_SYNDROME_LSB+:12] ^ l.syndrome) & l.syndrome_care) == '0)
+          found = i;
+      end
     end
     checks++;
     if (found < 0)
@@ -209,15 +228,26 @@ task automatic er_check_counts(string what);
     else er.log_q.delete(found);
     reg_wr(REG_LOG_POP, 0);
   end
-  foreach (er.log_q[i])
-    if (!er.log_q[i].optional)
-      env_fail($sformatf(
-               "%s: no log entry for table %0d kind %0d address %06h",
-               what,
-               er.log_q[i].table_id,
-               er.log_q[i].kind,
-               er.log_q[i].addr
-               ));
+
+  // entries lost to a report of a lower-numbered table in the same cycle
+  foreach (er.log_q[i]) begin
+    er_log_t l = er.log_q[i];
+    if (l.optional) continue;
+    if (er_may_collide(l, table_counted)) begin
+      $display("%s: no log entry for table %0d kind %0d address %06h, taken as dropped", what,
+               l.table_id, l.kind, l.addr);
+      collided++;
+    end else
+      env_fail(
+          $sformatf(
+          "%s: no log entry for table %0d kind %0d address %06h", what, l.table_id, l.kind, l.addr
+          ));
+  end
+  if (er.drop_max + collided == 0)
+    expect_eq($sformatf("%s: log entries dropped", what), longint'(dropped), 0);
+  else
+    expect_range($sformatf("%s: log entries dropped", what), longint'(dropped),
+                 longint'(er.drop_min + collided), longint'(er.drop_max + collided));
   er_read(REG_LOG_STATUS, data);
   expect_eq($sformatf("%s: log entries after popping", what), longint'(data[LS_COUNT_LSB+:8]), 0);
 
