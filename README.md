@@ -312,11 +312,6 @@ engine and the injection unit were changed.
   every block of 16 under the stated load. `update_rate_wide` gives 689
   cycles worst on the same load. The two update figures above come from
   runs of both tests on commit e14ddfa.
-- `err_random_stress_3` fails since the rebuild and injection timing
-  changed. A configuration error is reported in the same cycle as a rule
-  shadow error and is counted as a dropped log entry, as the datasheet
-  states for reports of several tables in one cycle, while the test expects
-  every injection to be logged.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
