@@ -527,9 +527,10 @@ rule, because a hit within 4 cycles writes over the flipped word.
 The tables of the datasheet's error protection are covered as listed below.
 Every test runs lookups at the line rate. Every result is checked by the
 scoreboard, so a single-bit error that changes a result fails the test. Count
-and log are checked exactly after each step, a missing write-back shows as a
-double-bit error when the second flip lands, and a double-bit error read by a
-lookup is judged from its first read until a lookup reads the word clean.
+and log are checked after each step as described above, a missing write-back
+shows as a double-bit error when the second flip lands, and a double-bit error
+read by a lookup is judged from its first read until a lookup reads the word
+clean.
 
 ===================  ========================  ========================  ==========
 Table                One bit                   Two bits                  Updates
