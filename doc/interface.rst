@@ -1388,7 +1388,7 @@ read 0 while the log is empty. A write to ``LOG_POP`` removes the oldest
 entry. The syndrome holds the Hamming syndrome in its low bits and the overall
 parity syndrome above it. When several tables report a new error in one
 cycle, the lowest-numbered table is logged and the others are counted as
-dropped. A new error is logged once, however often it is read, except the
+dropped, which sets ``IRQ_RAW.LOG_OVERFLOW``. A new error is logged once, however often it is read, except the
 index and rule ID map entries that section 11.6 names. When the log is
 full, new entries are dropped and counted and ``IRQ_RAW.LOG_OVERFLOW`` is set.
 An error that is counted but cannot get a pending entry or a queue place

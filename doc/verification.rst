@@ -503,6 +503,18 @@ a word once, and a scrub read needs a slot of its own). Every check also holds
 the sum of all ERR counts less the log entries to the new dropped entries, and
 LOG_OVERFLOW to be set exactly when entries were dropped.
 
+The pending-error table, the counter queues and the configuration registers
+can each report a new error in the same cycle. The log then takes the
+lowest-numbered table and counts the others as dropped (datasheet 13.6). The
+pending-error table passes on one new word per cycle (datasheet 11.3), so
+only a counter or configuration error can be lost this way. The testbench
+does not know the cycle of each report, so a counter or configuration entry
+may be missing from the log when a lower-numbered table counted an error in
+the same step. Each entry missing for this reason must raise the dropped
+count once on top of the refusals. Every other check stays exact: each error
+raises its table's count once, every other entry must be logged, and the ERR
+counts must equal the log entries plus the new dropped entries.
+
 The rebuild tests use word 0 of stages 30 and 38 of a narrow profile with no
 optional fields, whose key bits are always zero there, so that every lookup of
 the profile reads the damaged word and every move or insert writes it. The
@@ -519,9 +531,10 @@ rule, because a hit within 4 cycles writes over the flipped word.
 The tables of the datasheet's error protection are covered as listed below.
 Every test runs lookups at the line rate. Every result is checked by the
 scoreboard, so a single-bit error that changes a result fails the test. Count
-and log are checked exactly after each step, a missing write-back shows as a
-double-bit error when the second flip lands, and a double-bit error read by a
-lookup is judged from its first read until a lookup reads the word clean.
+and log are checked after each step as described above, a missing write-back
+shows as a double-bit error when the second flip lands, and a double-bit error
+read by a lookup is judged from its first read until a lookup reads the word
+clean.
 
 ===================  ========================  ========================  ==========
 Table                One bit                   Two bits                  Updates

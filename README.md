@@ -335,11 +335,6 @@ engine and the injection unit were changed.
   (`dv/tests/FAILURES.md`). The engine's unit test misses the limit on the
   same load too, 912 cycles narrow and 1,379 wide over 1,500 commands (its
   binary run with `+load_only +load_updates=1500 +seed=305`).
-- `err_random_stress_3` fails since the rebuild and injection timing
-  changed. A configuration error is reported in the same cycle as a rule
-  shadow error and is counted as a dropped log entry, as the datasheet
-  states for reports of several tables in one cycle, while the test expects
-  every injection to be logged.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
