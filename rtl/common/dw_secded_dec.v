@@ -61,33 +61,40 @@ module dw_secded_dec (
   assign single_error = ecc_parity_syn & ecc_position_valid;
   assign double_error = ecc_parity_syn ? !ecc_position_valid : (ecc_hamming_syn != {HAMMING_W{1'b0}});
 
-  // Syndrome predecode
-  wire [ LOW_N-1:0] ecc_low_hot;
+  // Syndrome predecode, one line pair per code position
+  localparam [LOW_N-1:0] LOW_ONE = 1;
+  localparam [HIGH_N-1:0] HIGH_ONE = 1;
+
+  wire [LOW_N-1:0] ecc_low_hot;
   wire [HIGH_N-1:0] ecc_high_hot;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HIGH_N*LOW_N-1:0] ecc_position_hot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ecc_low_hot  = {LOW_N{ecc_parity_syn}} & (LOW_ONE << ecc_hamming_syn[LOW_W-1:0]);
+  assign ecc_high_hot = HIGH_ONE << ecc_hamming_syn[HAMMING_W-1:LOW_W];
 
   genvar line;
   generate
-    for (line = 0; line < LOW_N; line = line + 1) begin : g_low
-      localparam [LOW_W-1:0] LOW_VALUE = line;
-      assign ecc_low_hot[line] = ecc_parity_syn & (ecc_hamming_syn[LOW_W-1:0] == LOW_VALUE);
-    end
-
-    for (line = 0; line < HIGH_N; line = line + 1) begin : g_high
-      localparam [HIGH_W-1:0] HIGH_VALUE = line;
-      assign ecc_high_hot[line] = (ecc_hamming_syn[HAMMING_W-1:LOW_W] == HIGH_VALUE);
+    for (line = 0; line < HIGH_N; line = line + 1) begin : g_position
+      assign ecc_position_hot[line*LOW_N+:LOW_N] = ecc_low_hot & {LOW_N{ecc_high_hot[line]}};
     end
   endgenerate
 
-  // Correction
-  genvar position;
+  // Data bits sit between the check positions 2**k, so the data bits of
+  // positions 2**k + 1 up to 2**(k + 1) - 1 form one run.
+  genvar run;
   generate
-    for (position = 3; position <= LAST_INDEX; position = position + 1) begin : g_correct
-      if ((position & (position - 1)) != 0) begin : g_data
-        localparam integer DATA_INDEX = position - 1 - $clog2(position + 1);
-        localparam integer LOW_LINE = position % LOW_N;
-        localparam integer HIGH_LINE = position / LOW_N;
-        assign data_out[DATA_INDEX] = data_in[DATA_INDEX] ^
-            (ecc_low_hot[LOW_LINE] & ecc_high_hot[HIGH_LINE]);
+    for (run = 1; run < HAMMING_W; run = run + 1) begin : g_correct
+      localparam integer FIRST_POSITION = (1 << run) + 1;
+      localparam integer RUN_END = (1 << (run + 1)) - 1;
+      localparam integer LAST_POSITION_RUN = (RUN_END < LAST_INDEX) ? RUN_END : LAST_INDEX;
+      localparam integer RUN_W = LAST_POSITION_RUN - FIRST_POSITION + 1;
+      localparam integer FIRST_DATA = FIRST_POSITION - run - 2;
+
+      if (RUN_W > 0) begin : g_run
+        assign data_out[FIRST_DATA+:RUN_W] = data_in[FIRST_DATA+:RUN_W] ^
+            ecc_position_hot[FIRST_POSITION+:RUN_W];
       end
     end
   endgenerate
