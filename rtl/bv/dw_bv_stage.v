@@ -348,17 +348,20 @@ module dw_bv_stage (
   assign bv_high1_hot = {BV_HIGH_N{bv_wr_en1_q}} &
       (BV_HIGH_ONE << bv_wr_index1_q[SLOT_W-1:BV_LOW_W]);
 
-  genvar slot;
+  // One group of low lines per high line. Slot s sits on low line s % BV_LOW_N
+  // and high line s / BV_LOW_N.
+  genvar high;
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_wr_bit
-      wire bv_hit0;
-      wire bv_hit1;
+    for (high = 0; high < BV_HIGH_N; high = high + 1) begin : g_wr_group
+      wire [BV_LOW_N-1:0] bv_hit0;
+      wire [BV_LOW_N-1:0] bv_hit1;
 
-      assign bv_hit0 = bv_low0_hot[slot%BV_LOW_N] & bv_high0_hot[slot/BV_LOW_N];
-      assign bv_hit1 = bv_low1_hot[slot%BV_LOW_N] & bv_high1_hot[slot/BV_LOW_N];
-      assign bv_wr_mask[slot] = bv_wr_all_q | bv_hit0 | bv_hit1;
-      assign bv_wr_data[slot] = (bv_wr_rep_q & bv_rep_data[slot]) |
-          (bv_hit0 & bv_wr_value0_q) | (bv_hit1 & bv_wr_value1_q);
+      assign bv_hit0 = bv_low0_hot & {BV_LOW_N{bv_high0_hot[high]}};
+      assign bv_hit1 = bv_low1_hot & {BV_LOW_N{bv_high1_hot[high]}};
+      assign bv_wr_mask[high*BV_LOW_N+:BV_LOW_N] = {BV_LOW_N{bv_wr_all_q}} | bv_hit0 | bv_hit1;
+      assign bv_wr_data[high*BV_LOW_N+:BV_LOW_N] =
+          ({BV_LOW_N{bv_wr_rep_q}} & bv_rep_data[high*BV_LOW_N+:BV_LOW_N]) |
+          (bv_hit0 & {BV_LOW_N{bv_wr_value0_q}}) | (bv_hit1 & {BV_LOW_N{bv_wr_value1_q}});
     end
   endgenerate
 
@@ -395,14 +398,16 @@ module dw_bv_stage (
       (BV_HIGH_ONE << bv_patch_slot1_s1[SLOT_W-1:BV_LOW_W]);
 
   generate
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_patch_bit
-      wire bv_hit0;
-      wire bv_hit1;
+    for (high = 0; high < BV_HIGH_N; high = high + 1) begin : g_patch_group
+      wire [BV_LOW_N-1:0] bv_hit0;
+      wire [BV_LOW_N-1:0] bv_hit1;
+      wire [BV_LOW_N-1:0] bv_raw;
 
-      assign bv_hit0 = bv_patch_low0_hot[slot%BV_LOW_N] & bv_patch_high0_hot[slot/BV_LOW_N];
-      assign bv_hit1 = bv_patch_low1_hot[slot%BV_LOW_N] & bv_patch_high1_hot[slot/BV_LOW_N];
-      assign bv_read_s1[slot] = bv_hit0 ? bv_patch_value0_s1 :
-          (bv_hit1 ? bv_patch_value1_s1 : bv_raw_s1[slot]);
+      assign bv_hit0 = bv_patch_low0_hot & {BV_LOW_N{bv_patch_high0_hot[high]}};
+      assign bv_hit1 = bv_patch_low1_hot & {BV_LOW_N{bv_patch_high1_hot[high]}};
+      assign bv_raw = bv_raw_s1[high*BV_LOW_N+:BV_LOW_N];
+      assign bv_read_s1[high*BV_LOW_N+:BV_LOW_N] = (bv_hit0 & {BV_LOW_N{bv_patch_value0_s1}}) |
+          (~bv_hit0 & bv_hit1 & {BV_LOW_N{bv_patch_value1_s1}}) | (~bv_hit0 & ~bv_hit1 & bv_raw);
     end
   endgenerate
 
