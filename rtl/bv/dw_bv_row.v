@@ -260,7 +260,7 @@ module dw_bv_row (
   wire [BV_CANDIDATES-1:0] bv_cand;
   wire [BV_CANDIDATES-1:0] bv_first;
   wire [BV_CANDIDATES*BV_REC_W-1:0] bv_rec;
-  wire [BV_REC_W-1:0] bv_pick;
+  reg [BV_REC_W-1:0] bv_pick;
 
   // Round robin: the search starts after the candidate taken last, so a
   // word that every lookup reads cannot hide the errors of other stages.
@@ -301,7 +301,6 @@ module dw_bv_row (
     1'b1, {STAGE_W{1'b0}}, bv_vev_ded, bv_vev_word_wide, bv_vev_syn_wide, bv_vev_value
   };
 
-  genvar field;
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_rec
       localparam [STAGE_W-1:0] STAGE_INDEX = stage;
@@ -314,16 +313,17 @@ module dw_bv_row (
         bv_ev_value[stage]
       };
     end
-
-    // one-hot select as an OR over the candidates of each record bit
-    for (field = 0; field < BV_REC_W; field = field + 1) begin : g_pick
-      wire [BV_CANDIDATES-1:0] bv_column_bits;
-      for (stage = 0; stage < BV_CANDIDATES; stage = stage + 1) begin : g_bit
-        assign bv_column_bits[stage] = bv_rec[stage*BV_REC_W+field];
-      end
-      assign bv_pick[field] = |(bv_column_bits & bv_first);
-    end
   endgenerate
+
+  // one-hot select as an OR over the candidate records
+  integer candidate;
+
+  always @(*) begin
+    bv_pick = {BV_REC_W{1'b0}};
+    for (candidate = 0; candidate < BV_CANDIDATES; candidate = candidate + 1) begin
+      bv_pick = bv_pick | (bv_rec[candidate*BV_REC_W+:BV_REC_W] & {BV_REC_W{bv_first[candidate]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) bv_row_ev_valid_q <= 1'b0;
