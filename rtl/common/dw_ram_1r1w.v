@@ -62,7 +62,6 @@ module dw_ram_1r1w (
       reg [WIDTH-1:0] ram_mem[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rd_data_q;
       reg [WIDTH-1:0] ram_rd_word;
-      integer bit_index;
 
       // A registered write is forwarded to a same-address read
       always @(*) begin
@@ -75,11 +74,7 @@ module dw_ram_1r1w (
       // same-address hit
       always @(posedge clk) begin
         if (rd_en) ram_rd_data_q <= ram_rd_word;
-        if (wr_en) begin
-          for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin
-            if (wr_mask[bit_index]) ram_mem[wr_addr][bit_index] <= wr_data[bit_index];
-          end
-        end
+        if (wr_en) ram_mem[wr_addr] <= (ram_mem[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
       end
 
       assign rd_data = ram_rd_data_q;
