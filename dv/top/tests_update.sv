@@ -360,6 +360,41 @@ endtask
 // Update rate
 // ============================================================================
 
+// Running figures every UPD_PROGRESS_STEP completions, so that a run that is
+// stopped early still leaves a partial result in its log
+localparam int UPD_PROGRESS_STEP = 1000;
+
+function automatic void upd_progress(string name, int updates, longint took[$], longint start_cycle,
+                                     longint start_accepted, longint sent_before,
+                                     longint results_before);
+  longint worst;
+  longint worst_offer;
+  real    mean;
+  real    mean_offer;
+  int     slow;
+  int     slow_offer;
+  int     refused = 0;
+  int     overdue = 0;
+  real    mpps;
+
+  upd_times(took, worst, mean, slow);
+  upd_times(upd_took_offer, worst_offer, mean_offer, slow_offer);
+  foreach (rnd_status_count[s]) if (s != ST_OK) refused += rnd_status_count[s];
+  foreach (sb.waiting[i]) if (sys.cycle - sb.waiting[i].accept > longint'(LATENCY_LIMIT)) overdue++;
+  mpps = (sys.cycle > start_cycle) ?
+      real'(lk.count_accepted - start_accepted) / real'(sys.cycle - start_cycle) * CLK_MHZ : 0.0;
+  $display("%s: PARTIAL at cycle %0d, %0d of %0d updates completed", name, sys.cycle - start_cycle,
+           took.size(), updates);
+  $display(
+      "%s: PARTIAL completion from first beat worst %0d cycles, mean %0.1f cycles, %0d over %0d",
+      name, worst, mean, slow, UPDATE_LIMIT);
+  $display("%s: PARTIAL completion from offer worst %0d cycles, mean %0.1f cycles, %0d over %0d",
+           name, worst_offer, mean_offer, slow_offer, UPDATE_LIMIT);
+  $display("%s: PARTIAL %0d refused, %0.1f Mpps, lookups sent %0d, answered %0d, %0d late over %0d",
+           name, refused, mpps, lk.seq - sent_before, sb.results_since_reset - results_before,
+           overdue, LATENCY_LIMIT);
+endfunction
+
 // INSERT, DELETE and full MODIFY with uniformly random priorities and rule
 // IDs, spaced uniformly from 0 to 850 cycles (1 M updates per second on
 // average), on a table kept at fill_pct, with lookups offered at line rate.
@@ -378,6 +413,7 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
   longint         start_accepted;
   longint         sent_before;
   longint         results_before;
+  int             report_at;
   longint         fill_sum = 0;
   int             fill_min;
   int             fill_max = 0;
@@ -418,6 +454,7 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
   sent_before = lk.seq;
   results_before = sb.results_since_reset;
   next_at = sys.cycle;
+  report_at = UPD_PROGRESS_STEP;
   fork
     begin
       for (int n = 0; n < updates; n++) begin
@@ -431,6 +468,11 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
         next_at += longint'($urandom_range(2 * UPDATE_PERIOD, 0));
         while (sys.cycle < next_at) @(posedge clk);
         upd_reap(took);
+        if (took.size() >= report_at) begin
+          upd_progress(name, updates, took, start_cycle, start_accepted, sent_before,
+                       results_before);
+          report_at += UPD_PROGRESS_STEP;
+        end
         rules    = upd_rule_count(prof);
         insert_w = (rules < target) ? 50 : (rules > target) ? 17 : 34;
         delete_w = (rules > target) ? 50 : (rules < target) ? 17 : 33;
@@ -646,6 +688,10 @@ task automatic update_burst(string name);
             burst.push_back(rid);
           end
         end
+        upd_times(took, worst, mean, slow);
+        $display(
+            "%s: PARTIAL round %0d of %0d, %0d inserts, %0d placed, worst %0d, mean %0.1f cycles",
+            name, round + 1, rounds, took.size(), placed, worst, mean);
         if (round % 8 == 0 || round == rounds - 1) upd_check_rest(prof, name);
         if (round == rounds - 1) break;
 
