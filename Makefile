@@ -36,8 +36,8 @@ lint:
 test:
 	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --run-timeout 2400 --filter '$(TESTS)'
 
-# Full-size top-level build: about 10 minutes of Verilator at up to 12 GB,
-# then about 30 CPU-minutes of C++
+# Full-size top-level build: about 12 minutes of Verilator at about 3.2 GB,
+# then 293 MB of C++, which took 54 minutes with two jobs on a loaded machine
 test-full:
 	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
 	  --build-timeout 5400 --run-timeout 14400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'

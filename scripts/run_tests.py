@@ -56,9 +56,9 @@ CONFIG_DEFINES = {
 # which then exists once per stage instance (768 copies at full size, about
 # 400 MB of C++). Without them one copy of the stage code serves every row,
 # and the small build's C++ shrinks from 63 MB to 38 MB. The full build also
-# keeps the stage out of its row (dv/top/full.vlt). Inlined, each row held
-# 48 copies of it, and verilation took 11.8 GB for 413 MB of C++. Kept apart,
-# it took 3.2 GB for 293 MB.
+# keeps the stage out of its row (dv/top/full.vlt), because inlined, each row
+# held 48 copies of it. Verilation then took 11.8 GB for 413 MB of C++, and
+# with the stage kept apart 3.2 GB for 293 MB.
 CONFIG_OPTIONS = {
     "full": ["-fno-dfg", "-fno-gate", "dv/top/full.vlt"],
     "small": ["-fno-dfg", "-fno-gate"],

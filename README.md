@@ -90,7 +90,7 @@ eight. The targets are:
 | `make check`     | Lint and proofs beside the tests, then coverage, elaboration and mutants (the test command) |
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
-| `make test-full` | Top-level tests at full size (about 12 GB to build)                |
+| `make test-full` | Top-level tests at full size (about 3.2 GB to build)               |
 | `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
