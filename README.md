@@ -184,14 +184,25 @@ synth` on commit a028e83.
   about 79 moves at about 19 cycles each. The load tests at 90% fill stay
   under the limit in the small build. The move cost and the restoration share
   were reworked more than twice without closing this case.
-- No full-size update figure exists. The full-size top-level testbench
-  simulates about 80 cycles per CPU-second, almost all of it in the array
-  rows (`perf` on a running test), so `update_rate_full_narrow`,
-  `update_rate_full_wide` (10,000 updates after a fill of 3,686 rules, about
-  4.3 million cycles) and `burst_one_priority_full` need about 15 CPU-hours
-  each. They were started from a `make test-full` build and stopped
-  unfinished, and runs of the two update-rate tests with `+updates=1000` were
-  stopped after about 28 CPU-minutes, also unfinished.
+- No full-size update figure exists yet. The full-size testbench now
+  simulates about 690 cycles per CPU-second (`latency_full` on commit
+  0406308 passed in 19,000 cycles and 27.6 CPU-seconds), against about 80
+  before the array stage was kept out of its row and its per-bit logic was
+  written as vectors. A `perf` sample of `update_rate_full_narrow` early in
+  its fill put 37% of the time in the array stages, 31% in the rest of the
+  design (mostly the shadow unit's 4,096-entry priority index, the priority
+  resolver and the update engine), 14% in Verilator's scheduler and under 2%
+  in the testbench. Two later samples, deeper into the fill, put 57% and 61%
+  of the time in the testbench. The scoreboard's `windows` scans every
+  command since reset for each lookup, and the model's checks and
+  `rules_of` walk every rule, all through reference-counted class handles.
+  That cost grows with every command, so it will slow the 10,000-update load
+  further. `update_rate_full_narrow`, `update_rate_full_wide` (10,000
+  updates after a fill of 3,686 rules, about 4.3 million cycles) and
+  `burst_one_priority_full` with `+updates=200` were started on commit
+  0406308. After about 2,100 CPU-seconds each, none had left its fill or
+  printed a figure. The update-load tests print PARTIAL figures every 1,000
+  completed updates, and the burst test after every round.
 - While the pending-error table is full, every refused word starts another
   extra walk of the 16 array word addresses, and array walks go ahead of the
   action table's, so the action table part of a scrub pass waits until an
