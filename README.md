@@ -200,8 +200,8 @@ synth` on commit a028e83.
   further. `update_rate_full_narrow`, `update_rate_full_wide` (10,000
   updates after a fill of 3,686 rules, about 4.3 million cycles) and
   `burst_one_priority_full` with `+updates=200` were started on commit
-  0406308, the wide run held while the burst runs so that two simulations
-  run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst) and 90
+  0406308, the wide run held while the burst runs so that at most two
+  simulations run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst) and 90
   (wide), none had left its fill or printed a figure. The update-load tests print PARTIAL figures every 1,000
   completed updates, and the burst test after every round.
 - While the pending-error table is full, every refused word starts another
