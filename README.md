@@ -194,16 +194,17 @@ synth` on commit a028e83.
   resolver and the update engine), 14% in Verilator's scheduler and under 2%
   in the testbench. Two later samples, deeper into the fill, put 57% and 61%
   of the time in the testbench. The scoreboard's `windows` scans every
-  command since reset for each lookup, and the model's checks and
-  `rules_of` walk every rule, all through reference-counted class handles.
-  That cost grows with every command, so it will slow the 10,000-update load
-  further. `update_rate_full_narrow`, `update_rate_full_wide` (10,000
-  updates after a fill of 3,686 rules, about 4.3 million cycles) and
+  command since reset for each lookup, and the model's checks and `rules_of`
+  walk every rule, all through reference-counted class handles. That cost
+  grows with every command, so it will slow the 10,000-update load further.
+  `update_rate_full_narrow`, `update_rate_full_wide` (10,000 updates after a
+  fill of 3,686 rules, about 4.3 million cycles) and
   `burst_one_priority_full` with `+updates=200` were started on commit
   0406308, the wide run held while the burst runs so that at most two
-  simulations run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst) and 90
-  (wide), none had left its fill or printed a figure. The update-load tests print PARTIAL figures every 1,000
-  completed updates, and the burst test after every round.
+  simulations run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst)
+  and 90 (wide), none had left its fill or printed a figure. The update-load
+  tests print PARTIAL figures every 1,000 completed updates, and the burst
+  test after every round.
 - While the pending-error table is full, every refused word starts another
   extra walk of the 16 array word addresses, and array walks go ahead of the
   action table's, so the action table part of a scrub pass waits until an
