@@ -90,7 +90,7 @@ eight. The targets are:
 | `make check`     | Lint and proofs beside the tests, then coverage, elaboration and mutants (the test command) |
 | `make lint`      | Verilator `-Wall` and slang on the full, small, proof and macro-mapped builds |
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
-| `make test-full` | Top-level tests at full size (about 12 GB to build)                |
+| `make test-full` | Top-level tests at full size (about 3.2 GB to build)               |
 | `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
@@ -225,14 +225,27 @@ engine and the injection unit were changed.
   fill and rate for which the limit is stated, so the test measures that
   phase without a limit and holds the limit in its other phases (336
   cycles worst).
-- No full-size update figure exists. The full-size top-level testbench
-  simulates about 80 cycles per CPU-second, almost all of it in the array
-  rows (`perf` on a running test), so `update_rate_full_narrow`,
-  `update_rate_full_wide` (10,000 updates after a fill of 3,686 rules, about
-  4.3 million cycles) and `burst_one_priority_full` need about 15 CPU-hours
-  each. They were started from a `make test-full` build and stopped
-  unfinished, and runs of the two update-rate tests with `+updates=1000` were
-  stopped after about 28 CPU-minutes, also unfinished.
+- No full-size update figure exists yet. The full-size testbench now
+  simulates about 690 cycles per CPU-second (`latency_full` on commit
+  0406308 passed in 19,000 cycles and 27.6 CPU-seconds), against about 80
+  before the array stage was kept out of its row and its per-bit logic was
+  written as vectors. A `perf` sample of `update_rate_full_narrow` early in
+  its fill put 37% of the time in the array stages, 31% in the rest of the
+  design (mostly the shadow unit's 4,096-entry priority index, the priority
+  resolver and the update engine), 14% in Verilator's scheduler and under 2%
+  in the testbench. Two later samples, deeper into the fill, put 57% and 61%
+  of the time in the testbench. The scoreboard's `windows` scans every
+  command since reset for each lookup, and the model's checks and `rules_of`
+  walk every rule, all through reference-counted class handles. That cost
+  grows with every command, so it will slow the 10,000-update load further.
+  `update_rate_full_narrow`, `update_rate_full_wide` (10,000 updates after a
+  fill of 3,686 rules, about 4.3 million cycles) and
+  `burst_one_priority_full` with `+updates=200` were started on commit
+  0406308, the wide run held while the burst runs so that at most two
+  simulations run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst)
+  and 90 (wide), none had left its fill or printed a figure. The update-load
+  tests print PARTIAL figures every 1,000 completed updates, and the burst
+  test after every round.
 - While the pending-error table is full, every refused word starts another
   extra walk of the 16 array word addresses, and array walks go ahead of the
   action table's, so the action table part of a scrub pass waits until an
