@@ -911,6 +911,12 @@ The harnesses constrain the following and leave everything else free.
   lemma of ``dw_fault_dec_pair`` as an assumption. The ``_code`` proof shows
   that lemma for the real decoder at every width used, so each system proof
   needs no parity reasoning.
+* In ``fault_double_array`` every uninitialized register takes a free
+  initial value before the model is optimized, and every undefined bit left
+  by mapping the shifts (Yosys ``setundef -anyseq``) and every undriven net
+  is a free input at each step. The proof therefore does not depend on the
+  value Yosys picks for an undefined bit. The other jobs leave undefined
+  bits to Yosys.
 
 The parts join as follows. A single fault in the array gives both copies the
 same resolver output, and the action table then gives the same result. For a
@@ -1157,7 +1163,7 @@ fault_single_array         smtbmc bitwuzla    14     603         193
 fault_single_action        smtbmc bitwuzla    6      518         52
 fault_single_cfg           smtbmc yices       4      255         72
 fault_double_code          smtbmc bitwuzla    1      182         34
-fault_double_array         smtbmc bitwuzla    14     981         228
+fault_double_array         abc bmc3           14     981         527
 fault_double_action        smtbmc yices       6      119         163
 fault_double_cfg           smtbmc bitwuzla    4      433         144
 fault_single_array_reach   smtbmc yices       8      124         49
@@ -1182,12 +1188,26 @@ claim: ``fault_double_array`` and ``fault_single_action`` moved from yices to
 bitwuzla. Run side by side on the loaded machine, bitwuzla took 659 seconds
 against 981 for the first and 278 against 518 for the second. A trial of
 bitwuzla on ``fault_single_action_reach`` (331 against 382 seconds) and of
-yices on ``fault_double_cfg`` (slower) brought no change. A trial of ``abc
-bmc3`` on ``fault_double_array`` failed at step 11 on a model in which the
-undefined bits of memory and shift mapping had been made free inputs, which
-the smtbmc jobs do not do, so the engine was not changed and the failure was
-not analysed further. The update jobs read and map the whole update path,
-which takes one to four minutes of each job's time.
+yices on ``fault_double_cfg`` (slower) brought no change. The update jobs
+read and map the whole update path, which takes one to four minutes of each
+job's time.
+
+``fault_double_array`` now runs ``abc bmc3`` on a model whose undefined bits
+are free inputs (section 7.1). Its row gives the time of one run of that job
+alone, at a load average of about 9, and the whole-run figure still holds the
+228 seconds of the earlier ``smtbmc bitwuzla`` job. An earlier trial of ``abc
+bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
+uninitialized registers were given free initial values. ``opt_dff`` then
+folded every valid word of the fault-free copy, which takes no token and so
+never changes, to the constant x, and ``setundef -anyseq`` turned each use
+of it into a separate input that changes every cycle. In the trace the
+fault-free copy's valid matrix read all zero while the faulty copy's read
+held slots set, and the assumption that the fault-free valid decoder finds
+no error had lost its condition to one such input. A lookup of step 0 was
+then answered with HIT by the faulty copy and MISS by the fault-free one,
+flagged by neither, after a single flipped array bit in row 1, stage 3. A
+register of the block holds one value for every reader and changes only
+when written, so the failure came from the model and not from the block.
 
 8.4 Checkers in simulation
 --------------------------

@@ -285,10 +285,14 @@ with the RTL of commit 6cff304.
   their reset values. They leave out the lookup copy of the pair bindings,
   the row repair flags, rebuilds, SEC write-backs and the range checker path
   (`doc/verification.rst`, sections 7 and 8).
-- `fault_double_array` passes with `smtbmc`, but with the model's undefined
-  bits made free inputs `abc bmc3` fails it at step 11. The trace has not
-  been analysed, so it may be a real double-bit case the `smtbmc` run does
-  not reach.
+- `fault_double_array` runs `abc bmc3` with the model's undefined bits and
+  undriven nets as free inputs, and uninitialized registers given free
+  initial values before any optimization, and passes to depth 14 (527 s
+  alone on the shared machine). The step-11 failure of an earlier trial came
+  from its script, which ran `opt -fast` first, so the fault-free copy's
+  valid words were folded to x and then read as a new free value at each use
+  and cycle. No double-bit case of the block was found. The other fault jobs
+  still leave undefined bits to Yosys.
 - Verilator gives line points only to statements inside `always` and
   `initial` blocks, so continuous assignments are not counted and the line
   figures of `make coverage` overstate coverage of units built mostly of
