@@ -1197,7 +1197,7 @@ are free inputs (section 7.1). Its row gives the time of one run of that job
 alone, at a load average of about 9, and the whole-run figure still holds the
 228 seconds of the earlier ``smtbmc bitwuzla`` job. An earlier trial of ``abc
 bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
-uninitialized registers were given free initial values. ``opt_dff`` then
+uninitialized registers were given free initial values. The optimizer then
 folded every valid word of the fault-free copy, which takes no token and so
 never changes, to the constant x, and ``setundef -anyseq`` turned each use
 of it into a separate input that changes every cycle. In the trace the

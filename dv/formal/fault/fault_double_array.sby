@@ -15,7 +15,7 @@ prep -flatten -top fault_array
 # The faulty copy's decoders give way to the decoder lemma
 cutpoint w:u_miter.g_copy?1?.u_bv.*.u_dec.data_out w:u_miter.g_copy?1?.u_bv.*.u_dec.double_error
 # Uninitialized registers take a free initial value before any
-# optimization. opt_dff folds a register that never changes to x, and
+# optimization. opt folds a register that never changes to x, and
 # setundef would then give it a new value at each use and cycle.
 async2sync
 formalff -clk2ff -ff2anyinit
