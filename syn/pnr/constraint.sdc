@@ -1,0 +1,53 @@
+# ============================================================================
+# constraint.sdc: layout runs at 425 MHz
+# ============================================================================
+
+# Clock and port delays are those of the full-size synthesis constraints.
+set clk_period      2353
+set in_delay_max    [expr {$clk_period * 0.20}]
+set in_delay_min    [expr {$clk_period * 0.05}]
+set out_delay_max   [expr {$clk_period * 0.20}]
+set out_delay_min   [expr {$clk_period * 0.05}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# ----------------------------------------------------------------------------
+# Register-file write clock
+# ----------------------------------------------------------------------------
+
+# Each 1R1W RAM wrapper writes its macros on the inverted clock, so the path
+# from its write registers to the macro pins has half a cycle. The clock is
+# declared on the inverter outputs so that the path group clk_wr shows it.
+# The encoder has no register file and skips it.
+set wr_clk_pins [get_pins -quiet -hierarchical */wclk]
+if { [llength $wr_clk_pins] > 0 } {
+  set wr_clk_nets    [get_nets -of_objects $wr_clk_pins]
+  set wr_clk_drivers [get_pins -of_objects $wr_clk_nets -filter "direction == output"]
+  create_generated_clock -name clk_wr -source [get_ports clk] -divide_by 1 -invert \
+    $wr_clk_drivers
+}
+
+# ----------------------------------------------------------------------------
+# Ports
+# ----------------------------------------------------------------------------
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $in_delay_max  -clock clk $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk $data_inputs
+set_output_delay -max $out_delay_max -clock clk [all_outputs]
+set_output_delay -min $out_delay_min -clock clk [all_outputs]
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+
+# In the block the reset input only reaches the asynchronous pins of the
+# reset synchronizer, which exists because that input is not timed. The
+# synchronized reset keeps its recovery and removal checks. The stage and
+# encoder wrappers have no synchronizer, and there the reset input stands
+# in for the synchronized reset and stays timed.
+set reset_sync_cells [get_cells -quiet -hierarchical *rst_sync*]
+if { [llength $reset_sync_cells] > 0 } {
+  set_false_path -from [get_ports rst_n]
+}

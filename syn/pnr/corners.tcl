@@ -1,0 +1,70 @@
+# ============================================================================
+# corners.tcl: per-corner timing and routing summary of a layout
+# ============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no extracted parasitics at $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set summary_file $::env(REPORTS_DIR)/pnr_corners.txt
+
+# ============================================================================
+# Timing
+# ============================================================================
+
+proc slack_pair {corner delay} {
+  set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    error "no constrained $delay path at corner $corner"
+  }
+  set worst [sta::worst_slack -corner $corner -$delay]
+  set total [sta::total_negative_slack -corner $corner -$delay]
+  return [list $worst $total]
+}
+
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -group_path_count 3 \
+    -format full_clock_expanded -fields {slew cap fanout} -digits 1 \
+    > $::env(REPORTS_DIR)/pnr_setup_[string tolower $corner].rpt
+  report_checks -path_delay min -corner $corner -group_path_count 3 \
+    -format full_clock_expanded -fields {slew cap fanout} -digits 1 \
+    > $::env(REPORTS_DIR)/pnr_hold_[string tolower $corner].rpt
+}
+
+# ============================================================================
+# Routing
+# ============================================================================
+
+# A signal net with two or more pins and no wire is unrouted
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net isSpecial] || [lsearch {POWER GROUND} [$net getSigType]] >= 0 } {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+
+# ============================================================================
+# Summary
+# ============================================================================
+
+set summary [open $summary_file w]
+puts $summary [format "%-24s %s" "design" $::env(DESIGN_NAME)]
+puts $summary [format "%-24s %.1f" "clock period" [get_property [get_clocks clk] period]]
+foreach corner {WC BC} {
+  lassign [slack_pair $corner max] worst total
+  puts $summary [format "%-24s %.1f %.1f" "setup $corner" $worst $total]
+  lassign [slack_pair $corner min] worst total
+  puts $summary [format "%-24s %.1f %.1f" "hold $corner" $worst $total]
+}
+puts $summary [format "%-24s %d" "unrouted nets" $unrouted]
+close $summary
