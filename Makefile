@@ -92,10 +92,26 @@ formal-%:
 	echo "$*: $$(cat build/formal/$*.result) ($$(( $$(date +%s) - start )) s)"; \
 	[ $$result -eq 0 ] || { grep -h "summary\|DONE" build/formal/$*.log | tail -5; exit 1; }
 
-.PHONY: synth synth-row
+.PHONY: synth synth-row pnr
 
 synth:
 	syn/top/run.sh
 
 synth-row:
 	syn/row/run.sh
+
+# Layouts of the proof-size block, one full-width stage and one full-width
+# row encoder, one after another, then the summary. Not part of check: the
+# block takes about an hour and its 2 GB, the stage about 40 minutes.
+PNR_RUNS = block:acl_pnr stage:stage_pnr encoder:encoder_pnr
+
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  design=$${run%%:*}; \
+	  mkdir -p build/pnr/$$design; \
+	  echo "pnr: $$design (log: build/pnr/$$design/flow.log)"; \
+	  syn/pnr/run.sh $$design > build/pnr/$$design/flow.log 2>&1 || { echo "pnr: $$design layout failed"; status=1; }; \
+	done; \
+	python3 scripts/pnr_report.py $(foreach run,$(PNR_RUNS),--run $(word 1,$(subst :, ,$(run))) build/pnr/$(word 1,$(subst :, ,$(run))) $(word 2,$(subst :, ,$(run)))) || status=1; \
+	exit $$status
