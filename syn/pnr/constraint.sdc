@@ -16,16 +16,12 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # ----------------------------------------------------------------------------
 
 # Each 1R1W RAM wrapper writes its macros on the inverted clock, so the path
-# from its write registers to the macro pins has half a cycle. The clock is
-# declared on the inverter outputs so that the path group clk_wr shows it.
-# The encoder has no register file and skips it.
-set wr_clk_pins [get_pins -quiet -hierarchical */wclk]
-if { [llength $wr_clk_pins] > 0 } {
-  set wr_clk_nets    [get_nets -of_objects $wr_clk_pins]
-  set wr_clk_drivers [get_pins -of_objects $wr_clk_nets -filter "direction == output"]
-  create_generated_clock -name clk_wr -source [get_ports clk] -divide_by 1 -invert \
-    $wr_clk_drivers
-}
+# from its write registers to the macro pins has half a cycle. The synthesis
+# constraints declare a generated clock on the inverter output for its own
+# path group. It is left out here, because clock tree synthesis first clones
+# that inverter next to its loads and deletes the pin the clock is declared
+# on, which crashes the clock tree step. The half-cycle paths are timed
+# without it, against the falling edge of clk through the inverter.
 
 # ----------------------------------------------------------------------------
 # Ports

@@ -37,6 +37,25 @@ foreach corner {WC BC} {
     > $::env(REPORTS_DIR)/pnr_hold_[string tolower $corner].rpt
 }
 
+# Write pins of the register-file macros, timed on the inverted clock
+set write_pins {}
+set macro_cells [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile_*" *]
+foreach pin [get_pins -quiet -of_objects $macro_cells -filter "direction == input"] {
+  if { [regexp {/w(en|addr|data|mask)_in(\[[0-9]+\])?$} [get_full_name $pin]] } {
+    lappend write_pins $pin
+  }
+}
+
+proc write_slack {corner} {
+  global write_pins
+  set paths [find_timing_paths -path_delay max -corner $corner -group_path_count 1 \
+    -to $write_pins]
+  if { [llength $paths] == 0 } {
+    error "no constrained path to the register-file write pins at corner $corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+
 # ============================================================================
 # Routing
 # ============================================================================
@@ -65,6 +84,10 @@ foreach corner {WC BC} {
   puts $summary [format "%-24s %.1f %.1f" "setup $corner" $worst $total]
   lassign [slack_pair $corner min] worst total
   puts $summary [format "%-24s %.1f %.1f" "hold $corner" $worst $total]
+}
+if { [llength $write_pins] > 0 } {
+  puts $summary [format "%-24s %d" "register-file macros" [llength $macro_cells]]
+  puts $summary [format "%-24s %.1f" "write half-cycle WC" [write_slack WC]]
 }
 puts $summary [format "%-24s %d" "unrouted nets" $unrouted]
 close $summary
