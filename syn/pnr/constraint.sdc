@@ -27,12 +27,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Ports
 # ----------------------------------------------------------------------------
 
-set data_inputs [all_inputs -no_clocks]
+# The logic that drives and takes these ports sits on a clock tree like the
+# layout's own, so port delays count from the clock at one register's clock
+# pin, not from the ideal clock at the port. Counted from the port, the
+# tree's insertion delay (about 150 ps in the stage) falls on the hold check
+# of every input, and hold repair of the stage ran out of buffers.
+set data_inputs   [all_inputs -no_clocks]
+set reference_pin [lindex [all_registers -rise_clock clk -edge_triggered -clock_pins] 0]
 
-set_input_delay  -max $in_delay_max  -clock clk $data_inputs
-set_input_delay  -min $in_delay_min  -clock clk $data_inputs
-set_output_delay -max $out_delay_max -clock clk [all_outputs]
-set_output_delay -min $out_delay_min -clock clk [all_outputs]
+set_input_delay  -max $in_delay_max  -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay  -min $in_delay_min  -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $out_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $out_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
 
 # ----------------------------------------------------------------------------
 # Exceptions

@@ -2,8 +2,13 @@
 # corners.tcl: per-corner timing and routing summary of a layout
 # ============================================================================
 
+# The routed design is timed with the constraint file itself, not with the
+# copy that the flow wrote at its last step.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+read_db $::env(RESULTS_DIR)/6_final.odb
+read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if { ![file exists $spef] } {
