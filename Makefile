@@ -100,10 +100,11 @@ synth:
 synth-row:
 	syn/row/run.sh
 
-# Layouts of the proof-size block, one full-width stage and one full-width
+# Layouts of the proof-size array, one full-width stage and one full-width
 # row encoder, one after another, then the summary. Not part of check: the
-# block takes about an hour and its 2 GB, the stage about 40 minutes.
-PNR_RUNS = block:acl_pnr stage:stage_pnr encoder:encoder_pnr
+# encoder takes about 20 minutes, and detailed routing of the array and the
+# stage takes over an hour each at up to 5.5 GB.
+PNR_RUNS = bv:bv_pnr stage:stage_pnr encoder:encoder_pnr
 
 pnr:
 	@status=0; \

@@ -131,7 +131,7 @@ C4     Software empties one pair of a live           Medium    Neither restorati
        two-pair profile to rebind it, and                      moves a rule into a pair that holds
        restoration moves a rule into the empty                 none of the profile's rules.
        pair, so the bind is refused.
-C5     Place and route at reduced size routes a      Medium    ``make pnr`` also places and routes    Not run (``make pnr`` is not built)
+C5     Place and route at reduced size routes a      Medium    ``make pnr`` also places and routes    ``make pnr`` (``stage``, ``encoder``)
        stage of one narrow macro, while the real               one full-width stage and one 256-bit
        stage feeds six register files into a                   row encoder on their own.
        266-bit correction. A stage that misses the

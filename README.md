@@ -97,6 +97,7 @@ eight. The targets are:
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
+| `make pnr`       | Place and route of the layouts of the next section through ORFS on ASAP7, outside `make check` |
 
 `make test` leaves the full-size top-level tests out for time and prints them
 as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
@@ -133,6 +134,49 @@ few minutes. Every build but the full-size ones carries line and
 cover-property coverage, so `make coverage` only merges the data of `make
 test`. `dv/tests/test_times.txt` holds the run times of an earlier run, so
 the longest tests start first.
+
+## Place and route
+
+`make pnr` takes each layout through the stock OpenROAD flow (ORFS in
+`$FLOW_HOME`, ASAP7) from one configuration, `syn/pnr/config.mk`, and one
+constraint file, `syn/pnr/constraint.sdc`, one layout after another. The
+constraints use the clock and port delays of `make synth`: a 2,353 ps
+clock, and on every port a maximum delay of 20% and a minimum delay of 5%
+of the period. In layout the port delays count from the clock at a
+register's clock pin, because the logic on the other side of a port sits on
+a clock tree as well. The register-file write edge is timed through the
+clock inverter, without the generated clock of `make synth`, which the
+flow's clock tree step cannot keep. After the flow, `syn/pnr/corners.tcl`
+times the routed design with its extracted parasitics and the committed
+constraints at the slow (WC) and fast (BC) corners and counts unrouted
+nets. `scripts/pnr_report.py` then prints the figures of every layout. It
+fails when a report, or a line of one, is missing or cannot be read, when
+the clock is not 2,353 ps, on any negative setup or hold slack at either
+corner, on an unrouted net and on a router DRC violation.
+
+The whole block is too large to lay out on a shared build machine, even at
+the proof size (2 rows of 8 slots, 2-bit strides, 12-bit key). The flow's
+synthesis step (`PNR_DESIGN=block`) gives it 196,908 cells and 14
+register-file macros in 28,498 µm², because the registers, counters,
+shadow, repair and update units do not shrink with the array. About 30,000
+cells route in an hour, and 60,000 cells need about 18 GB, so the block is
+laid out unit by unit at the proof size, with `PNR_DESIGN` naming the unit.
+The proof-size array row is 8 slots wide where the real one has 256, so one
+array stage and one row encoder are also laid out at full width on their
+own. Their wrappers (`syn/pnr/dw_pnr_stage.v`, `syn/pnr/dw_pnr_encoder.v`)
+register every input, so that each path into the stage or encoder starts
+at a flop as it does in the row. The layouts of `make pnr` are listed in
+the following table.
+
+| `PNR_DESIGN` | Top              | Size                                               | Reason |
+|--------------|------------------|----------------------------------------------------|--------|
+| `bv`         | `dw_bv`          | Proof size, 12 stage register files as macros      | The array with its valid matrix and repair |
+| `stage`      | `dw_pnr_stage`   | Full size, 16 words of 256 bits in 6 register files | The real stage: six register files feed the 266-bit correction and the 256-bit AND |
+| `encoder`    | `dw_pnr_encoder` | Full size, one row of 256 slots                    | The real row encoder: 16 groups of 16 slots and the group select |
+
+Register files are macros as in `make synth`. The flow maps cells with its
+default (speed) script, where `make synth` uses the area script to save run
+time on the full-size block.
 
 ## Measured results
 
@@ -174,6 +218,9 @@ synth` on commit a028e83.
 | Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
 | One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
+| Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
+| Full-width array stage, ASAP7, placed and routed at 2,353 ps | STAGE_RESULT | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
+| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing was stopped in its second pass with 3,218 DRC violations left | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
 | RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
@@ -231,8 +278,20 @@ synth` on commit a028e83.
   the row in place of the 16 rows, because timing the whole netlist at two
   corners needs about 30 GB. Recovery and removal on the asynchronous reset
   pins are not checked.
-- `make pnr` and the netlist checks (a top-level test of the synthesized
-  reduced build and a start from X in Icarus) have not been built.
+- The netlist checks (a top-level test of the synthesized reduced build and
+  a start from X in Icarus) have not been built.
+- `make pnr` covers only part of the block. The whole block has 196,908
+  cells at the proof size and cannot be laid out within the memory of a
+  shared machine, so it is laid out unit by unit. Only the array (`bv`) is
+  in `make pnr` so far, besides the full-width stage and encoder, and its
+  detailed routing did not finish: it was stopped after 54 minutes at
+  5.5 GB, in its second pass with 3,218 DRC violations left, to keep the
+  stage's routing within the machine's memory. The action table (`at`,
+  15,228 cells) was placed and had met timing after clock tree synthesis
+  (+1,029 ps setup, +0.001 ps hold) but was stopped in detailed routing at
+  4.8 GB for the same reason, with earlier constraints, and is not in
+  `make pnr`. The other units have not been laid out, and their own cell
+  counts have not been measured.
 - Property 1 (old or new answer during an update) is proved only for one
   fixed program of 10 commands on one narrow profile, bounded at depth 612
   (the whole program), and property 4 only as far as every update token
