@@ -284,7 +284,7 @@ synth` on commit a028e83.
   cells at the proof size and cannot be laid out within the memory of a
   shared machine, so it is laid out unit by unit. Only the array (`bv`) is
   in `make pnr` so far, besides the full-width stage and encoder, and its
-  detailed routing did not finish: it was stopped after 54 minutes at
+  detailed routing did not finish: it was stopped after about 43 minutes at
   5.5 GB, in its second pass with 3,218 DRC violations left, to keep the
   stage's routing within the machine's memory. The action table (`at`,
   15,228 cells) was placed and had met timing after clock tree synthesis
