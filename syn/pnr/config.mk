@@ -4,8 +4,9 @@
 
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-# block is the whole block at the proof size, stage and encoder are one
-# full-width array stage and one full-width row encoder
+# block is the whole block at the proof size, which is synthesized but is
+# too large to lay out on a shared machine. stage and encoder are one
+# full-width array stage and one full-width row encoder.
 PNR_DESIGN ?= block
 
 export PLATFORM = asap7
@@ -15,28 +16,28 @@ export PLATFORM = asap7
 # ----------------------------------------------------------------------------
 
 ifeq ($(PNR_DESIGN),block)
-export DESIGN_NAME     = dw_acl_top
-export DESIGN_NICKNAME = acl_pnr
-PNR_LISTS              = rtl/dw_acl.f rtl/common/asap7/asap7.f
-export VERILOG_DEFINES = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
+export DESIGN_NAME      = dw_acl_top
+export DESIGN_NICKNAME  = acl_pnr
+PNR_LISTS               = rtl/dw_acl.f rtl/common/asap7/asap7.f
+export VERILOG_DEFINES  = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
 export CORE_UTILIZATION = 40
 endif
 
 ifeq ($(PNR_DESIGN),stage)
-export DESIGN_NAME     = dw_pnr_stage
-export DESIGN_NICKNAME = stage_pnr
-PNR_LISTS              = rtl/common/common.f rtl/common/asap7/asap7.f rtl/bv/bv.f
-export VERILOG_DEFINES = -DDW_ASAP7_MACROS
-PNR_WRAPPER            = syn/pnr/dw_pnr_stage.v
+export DESIGN_NAME      = dw_pnr_stage
+export DESIGN_NICKNAME  = stage_pnr
+PNR_LISTS               = rtl/common/common.f rtl/common/asap7/asap7.f rtl/bv/bv.f
+export VERILOG_DEFINES  = -DDW_ASAP7_MACROS
+PNR_WRAPPER             = syn/pnr/dw_pnr_stage.v
 export CORE_UTILIZATION = 40
 endif
 
 ifeq ($(PNR_DESIGN),encoder)
-export DESIGN_NAME     = dw_pnr_encoder
-export DESIGN_NICKNAME = encoder_pnr
-PNR_LISTS              = rtl/pr/pr.f
-export VERILOG_DEFINES =
-PNR_WRAPPER            = syn/pnr/dw_pnr_encoder.v
+export DESIGN_NAME      = dw_pnr_encoder
+export DESIGN_NICKNAME  = encoder_pnr
+PNR_LISTS               = rtl/pr/pr.f
+export VERILOG_DEFINES  =
+PNR_WRAPPER             = syn/pnr/dw_pnr_encoder.v
 export CORE_UTILIZATION = 30
 endif
 
@@ -46,10 +47,10 @@ ifeq ($(DESIGN_NAME),)
 ifeq ($(wildcard $(PNR_REPO)/rtl/$(PNR_DESIGN)/$(PNR_DESIGN).f),)
 $(error PNR_DESIGN must be block, stage, encoder or a unit folder of rtl)
 endif
-export DESIGN_NAME     = dw_$(PNR_DESIGN)
-export DESIGN_NICKNAME = $(PNR_DESIGN)_pnr
-PNR_LISTS              = rtl/dw_acl.f rtl/common/asap7/asap7.f
-export VERILOG_DEFINES = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
+export DESIGN_NAME      = dw_$(PNR_DESIGN)
+export DESIGN_NICKNAME  = $(PNR_DESIGN)_pnr
+PNR_LISTS               = rtl/dw_acl.f rtl/common/asap7/asap7.f
+export VERILOG_DEFINES  = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
 export CORE_UTILIZATION = 40
 endif
 
