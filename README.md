@@ -220,7 +220,7 @@ synth` on commit a028e83.
 | One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | Not finished: +140.1 ps setup and +20.5 ps hold after clock tree synthesis, 12,074 cells with 6 register-file macros; detailed routing had 5,280 DRC violations after its first pass and was still running | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`, not finished, listed) |
-| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing was stopped in its second pass with 3,218 DRC violations left | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
+| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing was stopped in its second pass with 3,218 DRC violations left (port delays counted from the ideal clock) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
 | RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
@@ -286,7 +286,9 @@ synth` on commit a028e83.
   in `make pnr` so far, besides the full-width stage and encoder, and its
   detailed routing did not finish: it was stopped after about 43 minutes at
   5.5 GB, in its second pass with 3,218 DRC violations left, to keep the
-  stage's routing within the machine's memory. The action table (`at`,
+  stage's routing within the machine's memory. That run still counted port
+  delays from the ideal clock at the ports, and a new run with the
+  committed constraints was started after it. The action table (`at`,
   15,228 cells) was placed and had met timing after clock tree synthesis
   (+1,029 ps setup, +0.001 ps hold) but was stopped in detailed routing at
   4.8 GB for the same reason, with earlier constraints, and is not in
