@@ -219,7 +219,7 @@ synth` on commit a028e83.
 | Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
 | One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
-| Full-width array stage, ASAP7, placed and routed at 2,353 ps | Not finished: +140.1 ps setup and +20.5 ps hold after clock tree synthesis, 12,074 cells with 6 register-file macros; detailed routing had 5,280 DRC violations after its first pass and was still running | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`, not finished, listed) |
+| Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
 | Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing was stopped in its second pass with 3,218 DRC violations left (port delays counted from the ideal clock) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
 | RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
