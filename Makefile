@@ -92,7 +92,7 @@ formal-%:
 	echo "$*: $$(cat build/formal/$*.result) ($$(( $$(date +%s) - start )) s)"; \
 	[ $$result -eq 0 ] || { grep -h "summary\|DONE" build/formal/$*.log | tail -5; exit 1; }
 
-.PHONY: synth synth-row
+.PHONY: synth synth-row pnr
 
 synth:
 	syn/top/run.sh
@@ -142,3 +142,20 @@ netlist-x: $(NETLIST)
 	  grep -q " is X" build/netlist/$(NETLIST_CFG)/x_no_reset.log || \
 	  { echo "netlist-x: the run without reset found no X"; exit 1; }
 	@echo "netlist-x: passed, and the run without reset found X as it must"
+
+# Layouts of the proof-size array, one full-width stage and one full-width
+# row encoder, one after another, then the summary. Not part of check: the
+# encoder takes about 20 minutes, and detailed routing of the array and the
+# stage takes over an hour each at up to 5.5 GB.
+PNR_RUNS = bv:bv_pnr stage:stage_pnr encoder:encoder_pnr
+
+pnr:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  design=$${run%%:*}; \
+	  mkdir -p build/pnr/$$design; \
+	  echo "pnr: $$design (log: build/pnr/$$design/flow.log)"; \
+	  syn/pnr/run.sh $$design > build/pnr/$$design/flow.log 2>&1 || { echo "pnr: $$design layout failed"; status=1; }; \
+	done; \
+	python3 scripts/pnr_report.py $(foreach run,$(PNR_RUNS),--run $(word 1,$(subst :, ,$(run))) build/pnr/$(word 1,$(subst :, ,$(run))) $(word 2,$(subst :, ,$(run)))) || status=1; \
+	exit $$status
