@@ -108,3 +108,43 @@ those cases failed before the fix. The counter pipeline checker asserts that
 only a counted hit, a clearing snapshot or an injection writes over an
 injected word in the next 4 cycles, and it fails on the old pipeline at cycle
 19,809 of this test.
+
+### rebuild_updates: flagged results after an unflagged read of the damaged word
+
+Seen once on commit 30a21e8 and passing since. It is a fault of the test, not
+of the design, and it can recur on the present commit with other timing.
+
+Stimulus: small build, seed 615. Row 1 holds word 0 of stage 30, which every
+lookup of the profile reads and every move or insert writes with a 1.
+Injection 5 flips data bits 5 and 25 of that word while a move chain writes
+the columns of the row. The flips reached the stage at cycle 14,608, and
+lookups accepted from cycle 14,573 on read the damaged word.
+
+Seen: lookups accepted from 14,573 to 14,607 were flagged by the stage's own
+double-bit detection, as the datasheet requires (section 11.2). At cycle
+14,644 the move chain's column write of slot 5 wrote a 1 into bit 5, which
+the engine held as 1, so the check bits stayed and the word was left with bit
+25 as its only error (section 11.4, a write in a later slot replaces the bits
+it writes). The five lookups accepted from 14,609 to 14,615 read the word as
+a single-bit error, were corrected and returned the fault-free answers,
+which the scoreboard accepted. From 14,616 on every lookup of the row was
+flagged by the reason that the rebuild's flag token had set (section 11.6,
+step 1), until the rebuild ended. The stage's read, check bits and write
+port were traced cycle by cycle around the injection and both writes, and
+no result that read a word with two errors went unflagged.
+
+Cause: the error model of the testbench (`acl_err_model.svh`, `judge`) takes
+the first unflagged read after flagged ones as the end of the repair, and
+then rejects the later results flagged by the open rebuild. The test
+injects into two data bits of slots that the update load moves rules into,
+which the test plan rules out for the other rebuild tests because a column
+write turns the double-bit error into a single-bit one. A move that writes
+one of the flipped bits before the first flagged read fails the same test
+as an unflagged read of the word instead.
+
+Fix, in the testbench: inject into two Hamming check bits (`er_check_bit`),
+as `ded_move_chain` and `ded_restoration` do, or let the error model close an
+event only once no rebuild of its row can be open. The RTL of the array and
+of the repair unit is the same on the present commit, so only the timing of
+the update load keeps the test passing there.
+
