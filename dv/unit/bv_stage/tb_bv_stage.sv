@@ -134,6 +134,7 @@ module tb_bv_stage;
   int ded_events = 0;
   int corrected_lookups = 0;
   int same_cycle_writes = 0;
+  int healed_moves = 0;
   int cycles = 0;
 
   function automatic int error_count(int w);
@@ -434,6 +435,36 @@ module tb_bv_stage;
     end
   endtask
 
+  // A move writes one of two flipped data bits. The lookup in the write's own
+  // slot still reads two errors, and later lookups read one, corrected.
+  task automatic move_over_double_case(int distance);
+    int w = $urandom_range(WORDS - 1);
+    int a = $urandom_range(SLOTS - 1);
+    int b = (a + 1 + $urandom_range(SLOTS - 2)) % SLOTS;
+    bit value = $urandom_range(1);
+    expect_t first_read;
+    expect_t own_slot;
+    expect_t later_read;
+    inject(w, a, b, 1);
+    repeat (distance) drive_slot(lookup_slot(w));
+    drive_slot(lookup_slot(w));
+    first_read = inflight[inflight.size()-1];
+    drive_slot(col_slot(lookup_slot(w), w, a, value));
+    own_slot = inflight[inflight.size()-1];
+    drive_slot(lookup_slot(w));
+    later_read = inflight[inflight.size()-1];
+    if (!first_read.ded || !own_slot.ded || later_read.ded || error_count(w) != 1) begin
+      $display("ERROR move over bits %0d %0d of word %0d: ded %0b %0b %0b, %0d errors left", a, b,
+               w, first_read.ded, own_slot.ded, later_read.ded, error_count(w));
+      errors++;
+    end
+    repeat (2) drive_slot(lookup_slot(w));
+    drain();
+    healed_moves++;
+    drive_slot(repair_slot(empty_slot(), w, golden[w]));
+    drain();
+  endtask
+
   // Read-verified column write over a word with a single error
   task automatic colrv_case();
     int w = $urandom_range(WORDS - 1);
@@ -582,15 +613,17 @@ module tb_bv_stage;
       double_error_case(a, b);
     end
     for (int n = 0; n < 16; n++) colrv_case();
+    for (int n = 0; n < 16; n++) move_over_double_case(n % 4);
     compare_contents();
     random_traffic(RANDOM_SLOTS);
     compare_contents();
 
     $display("slots %0d lookups %0d sec events %0d ded events %0d corrected lookups %0d",
              checked_slots, checked_lookups, sec_events, ded_events, corrected_lookups);
-    $display("same-slot column writes %0d", same_cycle_writes);
+    $display("same-slot column writes %0d moves over a double error %0d", same_cycle_writes,
+             healed_moves);
     if (errors == 0 && checked_lookups > 1000 && sec_events > 100 && ded_events > 20 &&
-        corrected_lookups > 100 && same_cycle_writes > 50)
+        corrected_lookups > 100 && same_cycle_writes > 50 && healed_moves == 16)
       $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
