@@ -148,3 +148,8 @@ event only once no rebuild of its row can be open. The RTL of the array and
 of the repair unit is the same on the present commit, so only the timing of
 the update load keeps the test passing there.
 
+The `bv_stage` unit test now moves a rule over one of two flipped data bits
+at 0 to 3 slots after the injection. It checks that the lookup in the
+write's own slot is flagged and that the next lookup reads one corrected
+error, and it passes in all three builds.
+
