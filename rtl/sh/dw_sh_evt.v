@@ -128,14 +128,39 @@ module dw_sh_evt (
   reg [2:0] ev_pick;
   reg pb_wb_any;
   reg [ROW_W-1:0] pb_wb_row;
-  reg occ_wb_any;
-  reg [OCC_WORD_W-1:0] occ_wb_word;
+  wire occ_wb_any;
+  wire [OCC_WORD_W-1:0] occ_wb_word;
+  wire [VAL_CHK_W:0] occ_wb_data;
   reg [LOG_ADDR_W-1:0] addr_tmp;
   // Word indexes are shifted whole and cut to the row
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
   reg [OCC_WORD_W-1:0] occ_wb_shift;
   /* verilator lint_restore */
+
+  // Lowest free bitmap word to report, as a tree because its take feeds the
+  // bitmap write-back in the same cycle
+  wire [OCC_WORDS*(VAL_CHK_W+1)-1:0] occ_wb_flat;
+
+  genvar occ_index;
+  generate
+    for (occ_index = 0; occ_index < OCC_WORDS; occ_index = occ_index + 1) begin : g_occ_flat
+      assign occ_wb_flat[occ_index*(VAL_CHK_W+1)+:VAL_CHK_W+1] = {
+        occ_new[occ_index], occ_syndrome[occ_index*VAL_CHK_W+:VAL_CHK_W]
+      };
+    end
+  endgenerate
+
+  dw_sh_first #(
+      .WIDTH (OCC_WORDS),
+      .DATA_W(VAL_CHK_W + 1)
+  ) u_occ_first (
+      .fs_flags(occ_wb | occ_new),
+      .fs_data (occ_wb_flat),
+      .fs_any  (occ_wb_any),
+      .fs_index(occ_wb_word),
+      .fs_word (occ_wb_data)
+  );
 
   always @(*) begin
     pb_wb_any = 1'b0;
@@ -146,15 +171,6 @@ module dw_sh_evt (
         pb_wb_row = i[ROW_W-1:0];
       end
     end
-    occ_wb_any  = 1'b0;
-    occ_wb_word = {OCC_WORD_W{1'b0}};
-    for (i = OCC_WORDS - 1; i >= 0; i = i - 1) begin
-      if (occ_wb[i] || occ_new[i]) begin
-        occ_wb_any  = 1'b1;
-        occ_wb_word = i[OCC_WORD_W-1:0];
-      end
-    end
-
     for (i = 0; i < EV_SOURCES; i = i + 1) ev_in_data[i] = {EV_W{1'b0}};
 
     // Record banks
@@ -210,9 +226,9 @@ module dw_sh_evt (
     addr_tmp[LA_ROW_BIT+:ROW_W] = occ_wb_shift[ROW_W-1:0];
     if (VWORDS > 1) addr_tmp[VWORD_W-1:0] = occ_wb_word[VWORD_W-1:0];
     ev_in_data[5] = {
-      occ_new[occ_wb_word],
+      occ_wb_data[VAL_CHK_W],
       ET_PRIO,
-      {{(LOG_SYN_W - VAL_CHK_W) {1'b0}}, occ_syndrome[occ_wb_word*VAL_CHK_W+:VAL_CHK_W]},
+      {{(LOG_SYN_W - VAL_CHK_W) {1'b0}}, occ_wb_data[VAL_CHK_W-1:0]},
       addr_tmp
     };
 
