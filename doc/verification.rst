@@ -435,7 +435,8 @@ shadow_ded_rebuild     A double-bit error in a shadow record while a rebuild
                        of its row reads the shadow, then READ (LOST_RECORD)
                        and DELETE of the rule
 rebuild_updates        Eight rebuilds under random updates of the same rows at
-                       one per 425 cycles. Updates must finish within the
+                       one per 425 cycles, each opened by two flipped check
+                       bits of word 0. Updates must finish within the
                        update limit plus the rebuild limit
 ded_two_rows           Double-bit errors injected back to back into every row
                        of both banks and a second stage of one row

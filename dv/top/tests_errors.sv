@@ -1299,9 +1299,11 @@ task automatic er_rebuild_updates(int errors);
         acl_err_event e;
         int           row = n % 2;
         env_idle($urandom_range(1500, 500));
+        // Two check bits, because a move that writes one of two flipped data
+        // bits leaves a single-bit error (datasheet 11.4), which the error
+        // model would take for the end of the repair
         er_inject($sformatf("error %0d in row %0d", n, row), ET_ARRAY, er_array_addr(
-                  row, ER_STAGE_ALL, 0), $urandom_range(SLOTS / 2 - 1, 0), $urandom_range(
-                  SLOTS - 1, SLOTS / 2), 2, e);
+                  row, ER_STAGE_ALL, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
         er.reach_word(e, row, ER_STAGE_ALL, 0);
         er_wait_flag(e);
         er_wait_clean(e);

@@ -10,6 +10,11 @@ stages per row. Every table carries a SECDED code.
 The block is written in Verilog-2005. Bound checkers and testbenches are
 SystemVerilog. The interface is specified in `doc/interface.rst`.
 
+This is release 1.0. Every feature below is built, wired into
+`dw_acl_top` and tested at the top level. The measured results and the
+known issues at the end of this file give each figure with the make target
+that measured it, including the figures that miss their limits.
+
 ## Block diagram
 
 ```
@@ -127,34 +132,7 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit e661fd5, with an empty home
-folder, on a shared eight-core machine (eight jobs) took 2,694 seconds (45
-minutes) against an aim of 30, and failed in `make test`. Lint passed on the
-small, proof, full and macro-mapped builds (the two full-size builds took
-1,344 and 1,293 seconds one after the other), the 16 proof jobs of `make
-formal` passed, `make coverage` passed, `make elab` found no latch, loop,
-undriven or multiply driven net, and `make mutants` gave 27 killed, 6
-proved equivalent, 1 waived and none surviving. `make test` gave 113
-passes, the 2 listed known issues and 10 full-size tests skipped, and 8
-failures. The `ue` unit test ran past the 20-minute run limit with coverage
-on. Five top-level tests (`move_after_stall`, `empty_pair_rebind`,
-`update_stress_1`, `update_stress_3` and, at full size, `refusals_full`)
-failed only on the new update-limit assertion, which held every command to
-850 cycles although the datasheet states the limit for its load alone.
-After the run the run limit was raised to 40 minutes, the assertion was
-turned on only in the tests that offer that load, and `update_rate_small`,
-`err_random_stress_1` and `ded_restoration` were listed as known issues.
-After these changes `ue`, `update_stress_1` to `_3`, `move_after_stall`
-and `empty_pair_rebind` were run again and passed, and `pending_table_fill`
-passed with its corrected check. After the update engine's chain source
-and live rows were registered, `ue`, `ue_proof`, `update_rate_wide`,
-`update_stress_1` to `_3`, `restore_spaced`, `burst_one_priority_small`,
-`move_after_stall`, `empty_pair_rebind`, `late_ded_placement`,
-`ded_move_chain` and `rebuild_mid_insert` passed with the figures of the
-table below, `update_rate_small` and `equal_priority_fill` gave the same
-figures as before (the latter has since been changed to hold the limit only
-in its phases at the stated load), and the proofs `update_atomic` and `update_bound`
-passed. The whole of `.ci/run` has not been repeated since.
+@@CI@@
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -211,18 +189,19 @@ time on the full-size block.
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
-column. The small-build, unit, coverage and mutant figures come from the
-`.ci/run` described above, the proof figures from one later run of `make
-formal JOBS=2`, the full-size latency, rate and initialization figures from `make test-full TESTS='[lrk]*_full'` on commit
-bb80d9f, and the full-size scrub pass from `make test-full` on commit
-c33ad18, whose RTL is that of the previous release. The row figures come
+column. The small-build, unit, coverage, proof and mutant figures come from
+the `.ci/run` described above, unless a row says otherwise. The full-size
+latency, rate, initialization and scrub figures come from `make test-full
+TESTS='[lrkf]*_full'` on commit 62a5947, and the block synthesis figures
+from one run of `make synth` on commit 8dac7a9, whose RTL differs from this
+release only in the equivalent recodings of the array stage, row and SECDED
+decoder and in the tree pick of the free bitmap report. The row figures come
 from `make synth-row` on the array before the previous release's change to
-the stage's injection write, and the block figures from one run of `make
-synth` on commit a028e83. The netlist figures come from one run each of
-`make netlist`, `make netlist-sim` and `make netlist-x` on the proof build,
-with the RTL of commit 6cff304. The rebuild figures of the small build and of the
-`sr_rbd` unit test were measured again on commit f4f201e, after the rebuild
-engine and the injection unit were changed.
+the stage's injection write. The netlist figures come from one run each of
+`make netlist`, `make netlist-sim` and `make netlist-x` on the proof build
+with the RTL of commit 6cff304, the layout figures from the runs of
+`syn/pnr/run.sh` that `make pnr` makes, and the rebuild figures of the small
+build and of the `sr_rbd` unit test from commit f4f201e.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -244,7 +223,7 @@ engine and the injection unit were changed.
 | Rebuild, three and four rows of one shadow bank, full-size unit | 1,054 and 1,399 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
-| Scrub pass of every table, full size, 70% lookups and updates | 37,804 cycles | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
+| Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
 | Lookup latency, accept to result, full size     | 63 cycles, fixed             | 128 cycles     | `make test-full TESTS=latency_full`  |
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
@@ -252,15 +231,15 @@ engine and the injection unit were changed.
 | Cover points of the test plan                   | 386 of 386 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 20 of 20 jobs pass, 1,272 s with `JOBS=2` | all | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
-| Full-size block, ASAP7, after synthesis | 10,821,945 cells with 5,048 macros, 1,829,647 µm² | none | `make synth` |
-| Full-size block at 2,353 ps, rows as their extracted model | −75,211.8 ps setup (slow corner), +15.1 ps hold (fast corner), +252.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
+| Full-size block, ASAP7, after synthesis | 10,920,017 cells with 5,048 macros, 1,842,129 µm² | none | `make synth` |
+| Full-size block at 2,353 ps, rows as their extracted model | −115.3 ps setup (slow corner, 3,973 endpoints, all in the free bitmap words), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
 | One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
 | Proof build, ASAP7, after synthesis             | 283,932 cells with 14 macros, 38,802 µm² | none | `make netlist` |
 | `netlist_ops` on the proof-build netlist        | passed, 1,645 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` |
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles | no X | `make netlist-x` |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
-| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing was stopped in its second pass with 3,218 DRC violations left (port delays counted from the ideal clock) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
+| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing did not finish (stopped with 3,218 DRC violations left in one run, and at 30% of its first pass with 858 left in a second) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
 | RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
@@ -289,8 +268,10 @@ engine and the injection unit were changed.
   fill of 3,686 rules, about 4.3 million cycles) and
   `burst_one_priority_full` with `+updates=200` were started on commit
   0406308, the wide run held while the burst runs so that at most two
-  simulations run at once. After 2,650 CPU-seconds (narrow), 2,550 (burst)
-  and 90 (wide), none had left its fill or printed a figure. The update-load
+  simulations run at once. They ended unfinished after 2,650 CPU-seconds
+  (narrow), 2,550 (burst) and 90 (wide), none of them past its fill or with
+  a figure printed. The narrow run and the 200-insert burst were started
+  again from the `make test-full` build of commit 62a5947. The update-load
   tests print PARTIAL figures every 1,000 completed updates, and the burst
   test after every round.
 - While the pending-error table is full, every refused word starts another
@@ -319,32 +300,25 @@ engine and the injection unit were changed.
   free (`make test TESTS=sr_rbd`). Valid and action words read only their
   own slots and stay within the limit. The four valid words of a row report
   errors lowest word first.
-- `make synth` completes on the whole block but fails setup by 75.2 ns. The
-  worst paths are nets without a buffer tree into kept submodules: the
-  priority index write data reaches its 4,096 entry modules on nets of
-  fanout 4,096, the maintenance unit's index fix write has the same fanout
-  (−27.9 ns), and nets of fanout 66 to 113 fail in the record banks
-  (−4.7 ns) and the rule ID map (−2.1 ns). ABC buffers only inside one
-  module and the netlist is timed before placement, so the margin of these
-  paths after buffering is not known. The other failures are logic depth
-  that needs pipelining in the RTL: from a loaded index row through the
-  maintenance unit into the event queue (163 cells, −1.45 ns), from the
-  occupancy bitmaps through the update engine's decode and move logic back
-  into the occupancy words (−1.15 ns), and through the shadow port into the
-  rebuild engine (−0.25 ns). The rebuild engine has since registered the
-  shadow read data and counts its reads one cycle after the grant, and
-  the update engine now registers the live rows and the source of a move
-  chain, so the occupancy path ends at engine registers (a Yosys synthesis
-  of `dw_ue_exec` alone at full size, timed in OpenSTA without placement,
-  shows 787 ps from `sh_occ_bits` to its registers, against 1,198 ps to the
-  occupancy write ports before). `make synth` has not been run again to
-  time these changes. Every module is kept and
-  mapped once on its own, because ABC's choice pass grows far faster than
-  the logic. The flow
-  times one row on its own and the block with an extracted timing model of
-  the row in place of the 16 rows, because timing the whole netlist at two
-  corners needs about 30 GB. Recovery and removal on the asynchronous reset
-  pins are not checked.
+- `make synth` completes on the whole block (30 minutes, 10.4 GB) but fails
+  setup by 115.3 ps at the slow corner. Every failing endpoint is a free
+  bitmap word of the shadow unit: a word's check result passed through the
+  shadow side's event pick, whose report take selects the word's write-back
+  in the same cycle. That pick was a priority chain over the 64 words and is
+  now a balanced tree (`dw_sh_first`), proved equivalent to the chain with
+  Yosys `equiv_induct` in the small, proof and full builds, but `make synth`
+  has not been run on it. The earlier failures of the shadow unit and the
+  engine (index write fanout of 4,096, −69.7 ns, the maintenance fix write,
+  the record banks and rule ID map, the loaded index row into the event
+  queue, the occupancy path through the update engine and the shadow port
+  into the rebuild engine) were fixed by registered copies per group of 64
+  entries, split RAM requests, and registers in the event pick, the chain
+  source and the rebuild read return. Every module is kept and mapped once
+  on its own, because ABC's choice pass grows far faster than the logic.
+  The flow times one row on its own and the block with an extracted timing
+  model of the row in place of the 16 rows, because timing the whole netlist
+  at two corners needs about 30 GB. Recovery and removal on the asynchronous
+  reset pins are not checked.
 - `make pnr` covers only part of the block. The whole block has 196,908
   cells at the proof size and cannot be laid out within the memory of a
   shared machine, so it is laid out unit by unit. Only the array (`bv`) is
@@ -352,8 +326,9 @@ engine and the injection unit were changed.
   detailed routing did not finish: it was stopped after about 43 minutes at
   5.5 GB, in its second pass with 3,218 DRC violations left, to keep the
   stage's routing within the machine's memory. That run still counted port
-  delays from the ideal clock at the ports, and a new run with the
-  committed constraints was started after it. The action table (`at`,
+  delays from the ideal clock at the ports. A second run with the committed
+  constraints ended unfinished at 30% of its first routing pass, with 858
+  violations left, so `make pnr` has not passed. The action table (`at`,
   15,228 cells) was placed and had met timing after clock tree synthesis
   (+1,029 ps setup, +0.001 ps hold) but was stopped in detailed routing at
   4.8 GB for the same reason, with earlier constraints, and is not in

@@ -165,7 +165,8 @@ Fix, in the testbench: inject into two Hamming check bits (`er_check_bit`),
 as `ded_move_chain` and `ded_restoration` do, or let the error model close an
 event only once no rebuild of its row can be open. The RTL of the array and
 of the repair unit is the same on the present commit, so only the timing of
-the update load keeps the test passing there.
+the update load kept the test passing there. The test now injects into two
+check bits.
 
 The `bv_stage` unit test now moves a rule over one of two flipped data bits
 at 0 to 3 slots after the injection. It checks that the lookup in the
