@@ -132,7 +132,19 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-@@CI@@
+One run of `.ci/run` from a fresh clone of commit 344154c, with an empty
+home folder, on a shared eight-core machine (eight jobs) took 1,653 seconds
+(27.5 minutes, against an aim of 30). Lint passed on the small, proof, full
+and macro-mapped builds, the 20 proof jobs of `make formal` passed, `make
+test` gave 123 passes, the one listed known issue (`update_rate_small`) and
+10 full-size tests skipped, `make coverage` passed, and `make elab` found
+no latch, loop, undriven or multiply driven net. `make mutants` gave 27
+killed, 5 proved equivalent and 1 waived, and it failed the run because the
+proof of mutant 29 named none of the update engine's new chain step
+registers, so its induction could not close. After the lemmas for those
+registers were added to the harness, `scripts/mutants.py run --id 29`
+proved the mutant equivalent in 12 seconds. The whole of `.ci/run` has not
+been repeated since.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -228,8 +240,8 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
-| Cover points of the test plan                   | 386 of 386 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 20 of 20 jobs pass, 1,272 s with `JOBS=2` | all | `make formal` |
+| Cover points of the test plan                   | 387 of 387 hit               | all            | `make coverage`                      |
+| Proofs at the proof size                        | 20 of 20 jobs pass | all | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | Full-size block, ASAP7, after synthesis | 10,920,017 cells with 5,048 macros, 1,842,129 µm² | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | −115.3 ps setup (slow corner, 3,973 endpoints, all in the free bitmap words), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
@@ -240,7 +252,7 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
 | Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing did not finish (stopped with 3,218 DRC violations left in one run, and at 30% of its first pass with 858 left in a second) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
-| RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| RTL mutants                                     | 27 killed, 6 proved equivalent (mutant 29 by a rerun after the CI run), 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -271,7 +283,19 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   simulations run at once. They ended unfinished after 2,650 CPU-seconds
   (narrow), 2,550 (burst) and 90 (wide), none of them past its fill or with
   a figure printed. The narrow run and the 200-insert burst were started
-  again from the `make test-full` build of commit 62a5947. The update-load
+  again from the `make test-full` build of commit 62a5947, and both were
+  still running when this file was written, so their figures are partial.
+  `update_rate_full_narrow` filled 3,687 of 4,096 positions and started
+  its load at about cycle 370,000. Of the commands completed by cycle
+  439,090, about the first 160 of its 10,000, 20 were over the 850-cycle
+  limit, the worst 4,161 cycles from its first beat (5,063 from the offer)
+  with a chain of 186 moves, so the update limit is missed at full size.
+  The burst of 200 inserts at one priority on 3,277 of 4,096 positions had
+  88 inserts over 850 cycles in its first part, the worst 4,684 cycles
+  with 219 moves (the burst has no limit). Restoration keeps a free
+  position per block of 16, but a chain still crosses every block whose
+  free position lies on the wrong side, so chains at full size run to
+  hundreds of moves at about 19 cycles each. The update-load
   tests print PARTIAL figures every 1,000 completed updates, and the burst
   test after every round.
 - While the pending-error table is full, every refused word starts another
