@@ -292,10 +292,10 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   with a chain of 186 moves, so the update limit is missed at full size.
   The burst of 200 inserts at one priority on 3,277 of 4,096 positions had
   88 inserts over 850 cycles in its first part, the worst 4,684 cycles
-  with 219 moves (the burst has no limit). Restoration keeps a free
-  position per block of 16, but a chain still crosses every block whose
-  free position lies on the wrong side, so chains at full size run to
-  hundreds of moves at about 19 cycles each. The update-load
+  with 219 moves (the burst has no limit). A chain of 186 moves means that
+  restoration had left no free position in about 11 blocks of 16 next to
+  the gap, so under this load restoration does not keep up at full size,
+  and each move costs about 19 cycles. The update-load
   tests print PARTIAL figures every 1,000 completed updates, and the burst
   test after every round.
 - While the pending-error table is full, every refused word starts another
