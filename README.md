@@ -205,9 +205,8 @@ column. The small-build, unit, coverage, proof and mutant figures come from
 the `.ci/run` described above, unless a row says otherwise. The full-size
 latency, rate, initialization and scrub figures come from `make test-full
 TESTS='[lrkf]*_full'` on commit 62a5947, and the block synthesis figures
-from one run of `make synth` on commit 8dac7a9, whose RTL differs from this
-release only in the equivalent recodings of the array stage, row and SECDED
-decoder and in the tree pick of the free bitmap report. The row figures come
+from one run of `make synth` on commit 344154c, whose RTL is that of this
+release. The row figures come
 from `make synth-row` on the array before the previous release's change to
 the stage's injection write. The netlist figures come from one run each of
 `make netlist`, `make netlist-sim` and `make netlist-x` on the proof build
@@ -243,9 +242,9 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Cover points of the test plan                   | 387 of 387 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 20 of 20 jobs pass | all | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
-| Full-size block, ASAP7, after synthesis | 10,920,017 cells with 5,048 macros, 1,842,129 µm² | none | `make synth` |
-| Full-size block at 2,353 ps, rows as their extracted model | −115.3 ps setup (slow corner, 3,973 endpoints, all in the free bitmap words), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` (fails setup, listed) |
-| One row inside the block synthesis, at 2,353 ps | +349.5 ps setup (slow corner), +35.5 ps hold (fast corner), +745.6 ps on the half-cycle write path | 0 ps | `make synth` |
+| Full-size block, ASAP7, after synthesis | 11,390,297 cells with 5,048 macros, 1,876,680 µm² (28 minutes, 10.4 GB) | none | `make synth` |
+| Full-size block at 2,353 ps, rows as their extracted model | +81.3 ps setup (slow corner), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` |
+| One row inside the block synthesis, at 2,353 ps | +369.0 ps setup (slow corner), +35.5 ps hold (fast corner), +745.5 ps on the half-cycle write path | 0 ps | `make synth` |
 | Proof build, ASAP7, after synthesis             | 283,932 cells with 14 macros, 38,802 µm² | none | `make netlist` |
 | `netlist_ops` on the proof-build netlist        | passed, 1,645 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` |
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles | no X | `make netlist-x` |
@@ -324,25 +323,17 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   free (`make test TESTS=sr_rbd`). Valid and action words read only their
   own slots and stay within the limit. The four valid words of a row report
   errors lowest word first.
-- `make synth` completes on the whole block (30 minutes, 10.4 GB) but fails
-  setup by 115.3 ps at the slow corner. Every failing endpoint is a free
-  bitmap word of the shadow unit: a word's check result passed through the
-  shadow side's event pick, whose report take selects the word's write-back
-  in the same cycle. That pick was a priority chain over the 64 words and is
-  now a balanced tree (`dw_sh_first`), proved equivalent to the chain with
-  Yosys `equiv_induct` in the small, proof and full builds, but `make synth`
-  has not been run on it. The earlier failures of the shadow unit and the
-  engine (index write fanout of 4,096, −69.7 ns, the maintenance fix write,
-  the record banks and rule ID map, the loaded index row into the event
-  queue, the occupancy path through the update engine and the shadow port
-  into the rebuild engine) were fixed by registered copies per group of 64
-  entries, split RAM requests, and registers in the event pick, the chain
-  source and the rebuild read return. Every module is kept and mapped once
-  on its own, because ABC's choice pass grows far faster than the logic.
-  The flow times one row on its own and the block with an extracted timing
-  model of the row in place of the 16 rows, because timing the whole netlist
-  at two corners needs about 30 GB. Recovery and removal on the asynchronous
-  reset pins are not checked.
+- `make synth` meets 2,353 ps at both corners (+81.3 ps setup at the slow
+  corner, +15.1 ps hold at the fast corner), but the netlist is timed before
+  placement, with no wire load and no clock tree, so these margins are not
+  those of a layout. The previous run, before the free bitmap report pick
+  was made a tree, failed setup by 115.3 ps on those words, and the run
+  before the shadow unit's fixes by 75.2 ns. Every module is kept and
+  mapped once on its own, because ABC's choice pass grows far faster than
+  the logic. The flow times one row on its own and the block with an
+  extracted timing model of the row in place of the 16 rows, because timing
+  the whole netlist at two corners needs about 30 GB. Recovery and removal
+  on the asynchronous reset pins are not checked.
 - `make pnr` covers only part of the block. The whole block has 196,908
   cells at the proof size and cannot be laid out within the memory of a
   shared machine, so it is laid out unit by unit. Only the array (`bv`) is
