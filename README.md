@@ -284,17 +284,18 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   a figure printed. The narrow run and the 200-insert burst were started
   again from the `make test-full` build of commit 62a5947, and both were
   still running when this file was written, so their figures are partial.
-  `update_rate_full_narrow` filled 3,687 of 4,096 positions and started
-  its load at about cycle 370,000. Of the commands completed by cycle
-  439,090, about the first 160 of its 10,000, 20 were over the 850-cycle
-  limit, the worst 4,161 cycles from its first beat (5,063 from the offer)
-  with a chain of 186 moves, so the update limit is missed at full size.
+  `update_rate_full_narrow` filled 3,687 of 4,096 positions and printed
+  its first PARTIAL figures after 1,000 of its 10,000 updates: worst
+  completion 6,987 cycles from the first beat (mean 396.6, 79 commands over
+  850) and 23,330 cycles from the offer (mean 2,376.7, 358 over 850), none
+  refused, lookups at 300.0 Mpps with none late. Commands printed as over
+  the limit later in the run took up to 8,875 cycles with chains of up to
+  255 moves, so the update limit is missed at full size by a wide margin.
   The burst of 200 inserts at one priority on 3,277 of 4,096 positions had
-  88 inserts over 850 cycles in its first part, the worst 4,684 cycles
-  with 219 moves (the burst has no limit). A chain of 186 moves means that
-  restoration had left no free position in about 11 blocks of 16 next to
-  the gap, so under this load restoration does not keep up at full size,
-  and each move costs about 19 cycles. The update-load
+  148 inserts over 850 cycles by the time of writing, the worst 6,576
+  cycles with 255 moves (the burst has no limit). Chains this long mean
+  that restoration leaves whole runs of blocks of 16 without a free
+  position under this load, and each move costs about 19 cycles. The update-load
   tests print PARTIAL figures every 1,000 completed updates, and the burst
   test after every round.
 - While the pending-error table is full, every refused word starts another
