@@ -132,19 +132,17 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit 344154c, with an empty
-home folder, on a shared eight-core machine (eight jobs) took 1,653 seconds
-(27.5 minutes, against an aim of 30). Lint passed on the small, proof, full
-and macro-mapped builds, the 20 proof jobs of `make formal` passed, `make
-test` gave 123 passes, the one listed known issue (`update_rate_small`) and
-10 full-size tests skipped, `make coverage` passed, and `make elab` found
-no latch, loop, undriven or multiply driven net. `make mutants` gave 27
-killed, 5 proved equivalent and 1 waived, and it failed the run because the
-proof of mutant 29 named none of the update engine's new chain step
-registers, so its induction could not close. After the lemmas for those
-registers were added to the harness, `scripts/mutants.py run --id 29`
-proved the mutant equivalent in 12 seconds. The whole of `.ci/run` has not
-been repeated since.
+One run of `.ci/run` from a fresh clone of commit 5433b8d, with an empty
+home folder, on a shared eight-core machine (eight jobs) took 1,287 seconds
+(21.5 minutes, against an aim of 30) and passed. Lint passed on the small,
+proof, full and macro-mapped builds, the 20 proof jobs of `make formal`
+passed, `make test` gave 123 passes, the one listed known issue
+(`update_rate_small`) and 10 full-size tests skipped, `make coverage`
+passed, `make elab` found no latch, loop, undriven or multiply driven net,
+and `make mutants` gave 27 killed, 6 proved equivalent and 1 waived. The
+run before it, on commit 344154c, failed only in `make mutants`, because
+the proof of mutant 29 named none of the update engine's new chain step
+registers. Since this run only this file has changed.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -251,7 +249,7 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
 | Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing did not finish (stopped with 3,218 DRC violations left in one run, and at 30% of its first pass with 858 left in a second) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
-| RTL mutants                                     | 27 killed, 6 proved equivalent (mutant 29 by a rerun after the CI run), 1 waived, 0 survived | at most 2 waived | `make mutants` |
+| RTL mutants                                     | 27 killed, 6 proved equivalent, 1 waived, 0 survived | at most 2 waived | `make mutants` |
 
 ## Known issues
 
