@@ -1288,7 +1288,9 @@ optimization.
 The bound checkers that look inside the RTL hierarchy (the update, fault
 and cover checkers and those of the units) cannot bind to a netlist and are
 left out of this build. The stream, AXI4-Lite and reset checkers see only the
-ports and are bound to the netlist by ``dv/netlist/dw_acl_netlist_bind.sv``.
+ports and are bound to the netlist by
+``dv/checkers/top/dw_acl_top_port_bind.sv``, the file that binds them in the
+RTL testbench too.
 Line coverage is not collected.
 
 9.3 Reset from X

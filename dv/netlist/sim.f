@@ -14,5 +14,5 @@ dv/checkers/top/acl_chk_pkg.sv
 dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
-dv/netlist/dw_acl_netlist_bind.sv
+dv/checkers/top/dw_acl_top_port_bind.sv
 dv/top/tb_acl_top.sv

@@ -11,6 +11,7 @@ dv/checkers/top/dw_acl_top_axis_chk.sv
 dv/checkers/top/dw_acl_top_axil_chk.sv
 dv/checkers/top/dw_acl_top_reset_chk.sv
 dv/checkers/top/dw_acl_top_update_chk.sv
+dv/checkers/top/dw_acl_top_port_bind.sv
 dv/checkers/top/dw_acl_top_bind.sv
 dv/checkers/top/dw_acl_top_fault_chk.sv
 dv/checkers/top/dw_acl_top_fault_bind.sv

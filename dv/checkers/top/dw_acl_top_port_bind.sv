@@ -1,10 +1,9 @@
 // ============================================================================
-// dw_acl_netlist_bind.sv: port checkers bound into the netlist
+// dw_acl_top_port_bind.sv: port checkers bound into dw_acl_top
 // ============================================================================
 
-// The netlist keeps the block's ports but not its internal nets or its
-// localparams, so only the port checkers are bound, with widths from the
-// testbench package.
+// Widths come from the testbench package, because the synthesized netlist
+// keeps the block's ports but not its localparams.
 
 bind dw_acl_top dw_acl_top_axis_chk #(
     .DATA_W(acl_tb_pkg::LK_DATA_W + acl_tb_pkg::LK_USER_W)
