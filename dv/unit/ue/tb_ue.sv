@@ -2274,10 +2274,12 @@ module tb_ue;
     int timed = 0;
     int moves_before;
     longint next_at;
+    int rid_span;
 
     profile_positions(prof, list);
     n = list.size();
     target = (n * 90 + 99) / 100;
+    rid_span = (rid_base + rid_span > RULE_IDS) ? RULE_IDS - rid_base : 2 * n;
     lo.push_back(-1);
     hi.push_back(n);
     while (lo.size() != 0) begin
@@ -2307,12 +2309,12 @@ module tb_ue;
       int pick = $urandom_range(0, 99);
       int held[$];
       int rid;
-      for (int r = rid_base; r < rid_base + 2 * n; r++)
+      for (int r = rid_base; r < rid_base + rid_span; r++)
       if (rid_used[r] && rid_prof[r] == prof) held.push_back(r);
       next_at += longint'($urandom_range(0, UpdateLimit));
       while (cycle < next_at) @(negedge clk);
       if (held.size() == 0 || pick < insert_w) begin
-        do rid = $urandom_range(rid_base, rid_base + 2 * n - 1); while (rid_used[rid]);
+        do rid = $urandom_range(rid_base, rid_base + rid_span - 1); while (rid_used[rid]);
         count[0]++;
         issue(rule_cmd(OP_INSERT, rid, prof, $urandom_range(0, 65535)));
       end else if (pick < insert_w + delete_w) begin
@@ -2346,7 +2348,7 @@ module tb_ue;
              prof, n, count[0], count[1], count[2]);
     $display("update load: worst %0d cycles, mean %0d, %0d over %0d, %0d restoration moves", worst,
              timed ? sum / timed : 0, slow, UpdateLimit, moves_restore - moves_before);
-    for (int r = rid_base; r < rid_base + 2 * n; r++) if (rid_used[r]) delete_rule(r);
+    for (int r = rid_base; r < rid_base + rid_span; r++) if (rid_used[r]) delete_rule(r);
     wait_idle();
   endtask
 
@@ -2629,15 +2631,13 @@ module tb_ue;
     lock_run = 1'b0;
   endtask
 
-  // Update load alone, for share measurements
+  // Update load alone, for share measurements, with every pair bound
   task automatic load_sequence();
-    bind_pair(0, 0);
-    bind_pair(1, 0);
-    load_rate(0, 3800);
+    for (int p = 0; p < PAIRS; p++) bind_pair(p, 0);
+    load_rate(0, 0);
     reset_dut();
-    bind_pair(0, 1);
-    bind_pair(1, 1);
-    load_rate(1, 3800);
+    for (int p = 0; p < PAIRS; p++) bind_pair(p, 1);
+    load_rate(1, 0);
   endtask
 
   // One pair and few rule IDs: the pair is narrow, then wide
