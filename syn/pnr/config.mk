@@ -4,8 +4,7 @@
 
 PNR_REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
-# block is the whole block at the proof size, which is synthesized but is
-# too large to lay out on a shared machine. stage and encoder are one
+# block is the whole block at the proof size. stage and encoder are one
 # full-width array stage and one full-width row encoder.
 PNR_DESIGN ?= block
 
@@ -21,6 +20,9 @@ export DESIGN_NICKNAME  = acl_pnr
 PNR_LISTS               = rtl/dw_acl.f rtl/common/asap7/asap7.f
 export VERILOG_DEFINES  = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
 export CORE_UTILIZATION = 40
+# Mapped module by module as in make synth, because the flattened block
+# spent over half an hour in the SAT-based resource sharing pass alone
+export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/top/keep.tcl
 endif
 
 ifeq ($(PNR_DESIGN),stage)
