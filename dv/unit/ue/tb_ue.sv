@@ -2252,6 +2252,21 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // Ranks in an order that lets each insert land in the middle of its gap,
+  // so that the filled table holds its free positions evenly spread
+  function automatic void fill_order(int a, int b, int first, int last, ref int order[$]);
+    int count = last - first + 1;
+    int free = b - a - 1;
+    int middle = (a + b) / 2;
+    int left_free = middle - a - 1;
+    int pick;
+    if (count <= 0) return;
+    pick = first + ((free > 1) ? ((count - 1) * left_free) / (free - 1) : 0);
+    order.push_back(pick);
+    fill_order(a, middle, first, pick - 1, order);
+    fill_order(middle, b, pick + 1, last, order);
+  endfunction
+
   // Update load: the profile filled to 90% with spread priorities, then
   // INSERT, DELETE and full MODIFY with random priorities and rule IDs,
   // spaced uniformly from 0 to 850 cycles, with the slot stream always ready
@@ -2261,8 +2276,6 @@ module tb_ue;
 
   task automatic load_rate(int prof, int rid_base);
     int list[$];
-    int lo[$];
-    int hi[$];
     int order[$];
     int n;
     int target;
@@ -2279,22 +2292,10 @@ module tb_ue;
     profile_positions(prof, list);
     n = list.size();
     target = (n * 90 + 99) / 100;
-    rid_span = (rid_base + rid_span > RULE_IDS) ? RULE_IDS - rid_base : 2 * n;
-    lo.push_back(-1);
-    hi.push_back(n);
-    while (lo.size() != 0) begin
-      int a = lo.pop_front();
-      int b = hi.pop_front();
-      int mid = (a + b) / 2;
-      if (b - a < 2) continue;
-      order.push_back(mid);
-      lo.push_back(a);
-      hi.push_back(mid);
-      lo.push_back(mid);
-      hi.push_back(b);
-    end
-    for (int i = 0; i < target; i++)
-      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65000 - order[i] * (64000 / n)), ST_OK);
+    rid_span = (rid_base + 2 * n > RULE_IDS) ? RULE_IDS - rid_base : 2 * n;
+    fill_order(-1, n, 0, target - 1, order);
+    foreach (order[i])
+    issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65000 - order[i] * (64000 / target)), ST_OK);
     wait_idle();
     repeat (40 * n) @(posedge clk);
 
