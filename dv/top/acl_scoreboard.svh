@@ -40,6 +40,11 @@ class acl_scoreboard;
 
   local int                retire_count;
 
+  // Command window bounds of the last lookup searched
+  local longint            mark_accept;
+  local int                mark_cver_lo;
+  local int                mark_cver_hi;
+
   function new(virtual acl_sys_if sys, acl_model model, acl_lk_src lk, acl_rs_sink rs,
                acl_cmd_master cmd, acl_cpl_sink cpl, acl_axil_master axil);
     this.sys   = sys;
@@ -73,6 +78,9 @@ class acl_scoreboard;
     cpl.received.delete();
     axil.writes.delete();
     results_since_reset = 0;
+    mark_accept = 0;
+    mark_cver_lo = 0;
+    mark_cver_hi = 0;
     model.reset();
   endfunction
 
@@ -201,14 +209,27 @@ class acl_scoreboard;
     return w.b_first;
   endfunction
 
+  // Commands are only appended, and a command's first beat and completion
+  // never change once recorded, so both command bounds only grow with the
+  // accept cycle and with time. A search for a lookup accepted no earlier
+  // than the last one searched resumes at that lookup's bounds.
   function void windows(longint accept, output int cver_lo, output int cver_hi, output int gver_lo,
                         output int gver_hi);
     cver_lo = 0;
+    cver_hi = 0;
+    if (accept >= mark_accept) begin
+      cver_lo = mark_cver_lo;
+      cver_hi = mark_cver_hi;
+    end
     while (cver_lo < cmds.size() && cmds[cver_lo].cpl_seen && cmds[cver_lo].cpl_first_valid < accept)
     cver_lo++;
-    cver_hi = 0;
     while (cver_hi < cmds.size() && cmds[cver_hi].first_beat < accept + longint'(CMD_OLD_WINDOW))
     cver_hi++;
+    if (accept >= mark_accept) begin
+      mark_accept  = accept;
+      mark_cver_lo = cver_lo;
+      mark_cver_hi = cver_hi;
+    end
 
     gver_lo = 0;
     while (gver_lo < cfgs.size() && new_from(
