@@ -170,17 +170,29 @@ package acl_model_pkg;
   class acl_model;
 
     // table history and current placement
-    acl_rule                        prof_rules             [  PROFILES] [$];
+    acl_rule                        prof_rules               [  PROFILES]          [$];
     acl_rule                        rid_rule[int unsigned];
-    bit                             pair_bound             [     PAIRS];
-    bit              [         3:0] pair_prof              [     PAIRS];
-    bit                             pair_wide              [     PAIRS];
+    bit                             pair_bound               [     PAIRS];
+    bit              [         3:0] pair_prof                [     PAIRS];
+    bit                             pair_wide                [     PAIRS];
     int unsigned                    cver_now;
     int unsigned                    cver_base;
     longint unsigned                seq_next;
 
+    // current rules of each profile in rule ID order, rebuilt after a command
+    acl_rule                        prof_current             [  PROFILES]          [$];
+    bit                             prof_current_stale;
+
+    // every record of the profiles' lists by rule ID
+    acl_rule                        rid_records[int unsigned]                      [$];
+
+    // range checker bits that any record of a profile's list cares about
+    bit              [        31:0] prof_used_v4             [  PROFILES];
+    bit              [        31:0] prof_used_v6             [  PROFILES];
+    bit                             prof_used_stale          [  PROFILES];
+
     // configuration history
-    acl_cfg                         cfg_hist               [         $];
+    acl_cfg                         cfg_hist                 [         $];
     int unsigned                    gver_now;
     int unsigned                    gver_base;
 
@@ -189,9 +201,9 @@ package acl_model_pkg;
     bit                             scrub_en;
     bit              [IRQ_BITS-1:0] irq_raw;
     bit              [IRQ_BITS-1:0] irq_enable;
-    bit              [        31:0] err_sec                [ERR_TABLES];
-    bit              [        31:0] err_ded                [ERR_TABLES];
-    log_entry_t                     log_q                  [         $];
+    bit              [        31:0] err_sec                  [ERR_TABLES];
+    bit              [        31:0] err_ded                  [ERR_TABLES];
+    log_entry_t                     log_q                    [         $];
     bit              [        15:0] log_drops;
     bit              [        31:0] inj_ctrl;
     bit              [        31:0] inj_addr;
@@ -218,9 +230,9 @@ package acl_model_pkg;
     bit                             restore_possible;
 
     // lost records and the tables whose injection the test treats as built
-    bit                             inject_present         [ERR_TABLES];
+    bit                             inject_present           [ERR_TABLES];
     bit                             rid_lost[int unsigned];
-    bit                             rec_lost               [ POSITIONS];
+    bit                             rec_lost                 [ POSITIONS];
     bit              [IRQ_BITS-1:0] irq_unknown;
     bit                             log_unknown;
     // shadow errors injected but not yet known to be read (shadow_read())
@@ -228,7 +240,7 @@ package acl_model_pkg;
     // counter error events that may have found their queue full, so each is
     // either logged or counted as dropped (section 12.3)
     int                             log_flex;
-    bit                             counter_err_ids        [bit [12:0]];
+    bit                             counter_err_ids[bit                    [12:0]];
 
     // set when the last command hit an open point of the datasheet
     bit                             last_ambiguous;
@@ -249,6 +261,9 @@ package acl_model_pkg;
     function void reset();
       foreach (prof_rules[p]) prof_rules[p].delete();
       rid_rule.delete();
+      rid_records.delete();
+      foreach (prof_used_stale[p]) prof_used_stale[p] = 1'b1;
+      prof_current_stale = 1'b1;
       foreach (pair_bound[q]) begin
         pair_bound[q] = 1'b0;
         pair_prof[q]  = '0;
@@ -511,10 +526,10 @@ package acl_model_pkg;
         int             roff = range_lsb(ktype);
         bit      [31:0] used = '0;
         bit      [31:0] base = '0;
-        int             open_bits                          [$];
-        acl_rule        hits_q                             [$];
+        int             open_bits                          [ $];
+        acl_rule        winners                            [];
 
-        foreach (prof_rules[prof][i]) used |= prof_rules[prof][i].mask[roff+:32];
+        used = range_bits_used(prof, ktype);
         for (int i = 0; i < RANGES; i++) begin
           if (hit_can[i][1] && !hit_can[i][0]) base[i] = 1'b1;
           else if (hit_can[i][1] && hit_can[i][0] && used[i]) open_bits.push_back(i);
@@ -531,18 +546,9 @@ package acl_model_pkg;
           foreach (open_bits[b]) hits[open_bits[b]] = combo[b];
           key = build_key(d, ctrls[ci], hits);
 
-          hits_q.delete();
-          foreach (prof_rules[prof][i])
-          if (prof_rules[prof][i].hit_by(key)) hits_q.push_back(prof_rules[prof][i]);
-
+          winners_of(prof, key, clo, chi, winners);
           for (int unsigned v = clo; v <= chi; v++) begin
-            acl_rule winner = null;
-            foreach (hits_q[i]) begin
-              if (hits_q[i].alive(v)) begin
-                winner = hits_q[i];
-                break;
-              end
-            end
+            acl_rule winner = winners[v-clo];
             if (winner != null)
               add_cand(q, result_beat(winner.act, winner.rid, prof, 0, len), all_care);
             else foreach (misses[i]) add_cand(q, result_beat(misses[i], 0, prof, 1, len), all_care);
@@ -550,6 +556,46 @@ package acl_model_pkg;
         end
       end
       return "";
+    endfunction
+
+    // Range checker bits that some record of the profile's list cares
+    // about, for the key type's range field
+    function bit [31:0] range_bits_used(int prof, bit [1:0] ktype);
+      if (prof_used_stale[prof]) begin
+        prof_used_v4[prof] = '0;
+        prof_used_v6[prof] = '0;
+        foreach (prof_rules[prof][i]) begin
+          prof_used_v4[prof] |= prof_rules[prof][i].mask[K4_RANGE_LSB+:32];
+          prof_used_v6[prof] |= prof_rules[prof][i].mask[K6_RANGE_LSB+:32];
+        end
+        prof_used_stale[prof] = 1'b0;
+      end
+      return (range_lsb(ktype) == K6_RANGE_LSB) ? prof_used_v6[prof] : prof_used_v4[prof];
+    endfunction
+
+    // For every version v in [clo, chi], the first record of the list alive
+    // at v that the key hits, or null. The walk stops once every version has
+    // its record, and records alive at none of them are not compared.
+    function void winners_of(int prof, key_t key, int unsigned clo, int unsigned chi,
+                             ref acl_rule winners[]);
+      int open_count = int'(chi - clo) + 1;
+      winners = new[open_count];
+      foreach (prof_rules[prof][i]) begin
+        acl_rule     o = prof_rules[prof][i];
+        int unsigned first;
+        int unsigned last;
+        if (o.born > chi || o.died <= clo) continue;
+        if (!o.hit_by(key)) continue;
+        first = (o.born > clo) ? o.born : clo;
+        last  = (o.died - 1 < chi) ? o.died - 1 : chi;
+        for (int unsigned v = first; v <= last; v++) begin
+          if (winners[v-clo] == null) begin
+            winners[v-clo] = o;
+            open_count--;
+          end
+        end
+        if (open_count == 0) break;
+      end
     endfunction
 
     function rs_beat_t expected(lk_beat_t d, lk_user_t u, int unsigned cver, int unsigned gver);
@@ -596,7 +642,10 @@ package acl_model_pkg;
           foreach (prof_rules[p][i])
           if (prof_rules[p][i].died > cver_min) keep.push_back(prof_rules[p][i]);
           prof_rules[p] = keep;
+          prof_used_stale[p] = 1'b1;
         end
+        rid_records.delete();
+        foreach (prof_rules[p]) foreach (prof_rules[p][i]) record_put(prof_rules[p][i]);
         cver_base = cver_min;
       end
       while (gver_base < gver_min) begin
@@ -637,10 +686,15 @@ package acl_model_pkg;
       return pred;
     endfunction
 
+    function void record_put(acl_rule r);
+      rid_records[r.rid].push_back(r);
+    endfunction
+
     // puts r right after pred, or at the head when pred is null
     function void list_put(acl_rule r, acl_rule pred);
       int at = (pred == null) ? 0 : list_index(pred) + 1;
       prof_rules[r.prof].insert(at, r);
+      prof_used_stale[r.prof] = 1'b1;
     endfunction
 
     // Empty when the records alive at v keep priority order around r.
@@ -869,7 +923,9 @@ package acl_model_pkg;
               r.died = VER_OPEN;
               cur.died = cver_now;
               rid_rule[rid] = r;
+              prof_current_stale = 1'b1;
               list_put(r, cur);
+              record_put(r);
               fault = take_position(r, have_seen, s, c);
             end
           end
@@ -877,6 +933,7 @@ package acl_model_pkg;
             cur.died = cver_now;
             clear_lost(cur);
             rid_rule.delete(rid);
+            prof_current_stale = 1'b1;
           end
           OP_READ: begin
             fault               = take_position(cur, have_seen, s, c);
@@ -967,6 +1024,7 @@ package acl_model_pkg;
         clear_lost(cur);
       end else counter_clear(r.rid, cver_now);
       rid_rule[r.rid] = r;
+      prof_current_stale = 1'b1;
       restore_possible = 1'b1;
 
       pred = last_at_or_above(r.prof, r.prio, cver_now, r);
@@ -983,10 +1041,12 @@ package acl_model_pkg;
         end
       end
       list_put(r, pred);
+      record_put(r);
       if (fault == "") fault = order_fault(r, cver_now);
       if (fault != "") begin
         // keep the model in priority order for the commands that follow
         prof_rules[r.prof].delete(list_index(r));
+        prof_used_stale[r.prof] = 1'b1;
         pred = last_at_or_above(r.prof, r.prio, cver_now, r);
         list_put(r, pred);
       end
@@ -1066,9 +1126,10 @@ package acl_model_pkg;
 
       if (!features[FT_COUNTERS] || !seen[RS_HIT] || !act[ACT_COUNT]) return;
       k = counter_of(rid);
-      foreach (prof_rules[prof][i]) begin
-        acl_rule o = prof_rules[prof][i];
-        if (o.rid != rid || o.act != act || o.born > chi || o.died <= clo) continue;
+      if (!rid_records.exists(rid)) return;
+      foreach (rid_records[rid][i]) begin
+        acl_rule o = rid_records[rid][i];
+        if (o.prof != prof || o.act != act || o.born > chi || o.died <= clo) continue;
         if (o.epoch >= k.epoch) now_epoch = 1'b1;
         else old_epoch = 1'b1;
       end
@@ -1188,9 +1249,13 @@ package acl_model_pkg;
       else begin
         int run = 1;
         for (int d = 1; d < 5 && rid >= d && counter_err_ids.exists({bytes, 12'(rid - d)}); d++)
-          run++;
-        for (int d = 1; d < 5 && rid + d < RULE_IDS && counter_err_ids.exists({bytes, 12'(rid + d)}); d++)
-          run++;
+        run++;
+        for (
+            int d = 1;
+            d < 5 && rid + d < RULE_IDS && counter_err_ids.exists({bytes, 12'(rid + d)});
+            d++
+        )
+        run++;
         if (run >= 5) log_flex = run;
       end
       if (log_flex > 0) irq_unknown[IRQ_LOG_OVERFLOW] = 1'b1;
@@ -1638,15 +1703,28 @@ package acl_model_pkg;
       return rid_rule.num();
     endfunction
 
-    function int rule_count(int prof);
-      int n = 0;
-      foreach (rid_rule[r]) if (rid_rule[r].prof == prof) n++;
-      return n;
+    function void sort_current();
+      if (!prof_current_stale) return;
+      foreach (prof_current[p]) prof_current[p].delete();
+      foreach (rid_rule[r]) prof_current[rid_rule[r].prof].push_back(rid_rule[r]);
+      prof_current_stale = 1'b0;
     endfunction
 
+    function int rule_count(int prof);
+      sort_current();
+      return prof_current[prof].size();
+    endfunction
+
+    // rules of the profile in rule ID order
     function void rules_of(int prof, ref acl_rule q[$]);
-      q.delete();
-      foreach (rid_rule[r]) if (rid_rule[r].prof == prof) q.push_back(rid_rule[r]);
+      sort_current();
+      q = prof_current[prof];
+    endfunction
+
+    // the k-th rule of rules_of()
+    function acl_rule rule_at(int prof, int k);
+      sort_current();
+      return prof_current[prof][k];
     endfunction
 
     // Empty when the reported positions of the profile's rules follow its

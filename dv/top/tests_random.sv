@@ -294,10 +294,9 @@ function automatic int rnd_free_rid();
 endfunction
 
 function automatic acl_rule rnd_some_rule(int prof);
-  acl_rule q[$];
-  model.rules_of(prof, q);
-  if (q.size() == 0) return null;
-  return q[rnd_pick(q.size())];
+  int count = model.rule_count(prof);
+  if (count == 0) return null;
+  return model.rule_at(prof, rnd_pick(count));
 endfunction
 
 // one random command on profile prof, steered toward the fill target
@@ -919,8 +918,9 @@ task automatic review_equal_prio();
   $display("equal_priority_fill: %0d commands took more than %0d cycles", rnd_upd_slow,
            UPDATE_LIMIT);
   $display("MEASURE equal_prio_burst_update_max %0d cycles (no limit)", burst_max);
-  $display("equal_priority_fill: %0d commands of the burst to a full table took more than %0d cycles",
-           burst_slow, UPDATE_LIMIT);
+  $display(
+      "equal_priority_fill: %0d commands of the burst to a full table took more than %0d cycles",
+      burst_slow, UPDATE_LIMIT);
 endtask
 
 // ============================================================================
