@@ -412,7 +412,8 @@ def log_tail(path, lines=12):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("-j", "--jobs", type=int, default=4)
-    parser.add_argument("--filter", default="*", help="glob on test names")
+    parser.add_argument("--filter", action="append",
+                        help="glob on test names, repeated to run the tests of any")
     parser.add_argument("--unit-only", action="store_true")
     parser.add_argument("--full", action="store_true",
                         help="also run the full-size top-level tests")
@@ -426,6 +427,7 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=0,
                         help="compiler jobs within one top-level build (default: --jobs)")
     options = parser.parse_args()
+    patterns = options.filter or ["*"]
     global BUILD_JOBS, TOP_BUILD_JOBS, NETLIST, NETLIST_CONFIG, BUILD_ROOT
     BUILD_JOBS = options.build_jobs
     TOP_BUILD_JOBS = options.top_build_jobs or max(options.jobs, options.build_jobs)
@@ -442,7 +444,8 @@ def main():
     tests = [] if NETLIST else unit_tests()
     if not options.unit_only:
         tests += top_tests(options.full)
-    tests = [test for test in tests if fnmatch.fnmatch(test.name, options.filter)]
+    tests = [test for test in tests
+             if any(fnmatch.fnmatch(test.name, pattern) for pattern in patterns)]
     issues = known_issues()
 
     # Top-level builds are the longest, so the first test of each build goes
@@ -461,7 +464,7 @@ def main():
     later.sort(key=lambda test: -times.get(test.name, unknown))
     tests = first + rest + later
     if not tests:
-        print(f"no test matches {options.filter}")
+        print(f"no test matches {' '.join(patterns)}")
         print("tests: 0 passed, 1 failed")
         return 1
 
@@ -495,7 +498,7 @@ def main():
 
     names = {test.name for test in tests}
     for name in sorted(issues):
-        if name not in names and options.filter == "*":
+        if name not in names and patterns == ["*"]:
             print(f"note: known issue {name} names no test")
 
     skipped = sum(bool(test.skipped) for test in tests)
