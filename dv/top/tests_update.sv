@@ -559,8 +559,8 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
   foreach (rnd_status_count[s]) if (s != ST_OK) refused += rnd_status_count[s];
   $display("%s: %0d inserts, %0d deletes, %0d full modifies, table at %0d of %0d positions", name,
            op_count[0], op_count[1], op_count[2], model.rule_count(prof), positions);
-  $display("%s: %0d updates at %0.3f M/s, fill %0.1f%% mean, %0d to %0d rules", name, issued, rate,
-           fill_mean, fill_min, fill_max);
+  $display("%s: %0d updates at %0.3f M/s over %0d cycles, fill %0.1f%% mean, %0d to %0d rules",
+           name, issued, rate, sys.cycle - start_cycle, fill_mean, fill_min, fill_max);
   $display("%s: completion from first beat worst %0d cycles, mean %0.1f cycles, %0d over %0d",
            name, worst, mean, slow, UPDATE_LIMIT);
   $display("%s: completion from offer worst %0d cycles, mean %0.1f cycles, %0d over %0d", name,
