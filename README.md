@@ -269,10 +269,18 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   design (mostly the shadow unit's 4,096-entry priority index, the priority
   resolver and the update engine), 14% in Verilator's scheduler and under 2%
   in the testbench. Two later samples, deeper into the fill, put 57% and 61%
-  of the time in the testbench. The scoreboard's `windows` scans every
+  of the time in the testbench. The scoreboard's `windows` scanned every
   command since reset for each lookup, and the model's checks and `rules_of`
-  walk every rule, all through reference-counted class handles. That cost
-  grows with every command, so it will slow the 10,000-update load further.
+  walked every rule, all through reference-counted class handles. The window
+  search now resumes at the bounds of the lookup searched before, and the
+  model keeps each profile's current rules in rule ID order, the range
+  checker bits its records use and its records by rule ID, and ends a
+  lookup's walk once every version of its window has its first hit. On the
+  small build, `perf` samples late in `update_rate_small` put 58% of the
+  time in the testbench before this change and 8% after it, and with
+  `+updates=300` the test printed the same figures before and after in 50.4
+  and 44.2 CPU-seconds. The full-size build has not been rebuilt since, so
+  the full-size rate of the update phase after this change is not measured.
   `update_rate_full_narrow`, `update_rate_full_wide` (10,000 updates after a
   fill of 3,686 rules, about 4.3 million cycles) and
   `burst_one_priority_full` with `+updates=200` were started on commit
