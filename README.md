@@ -279,8 +279,11 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   small build, `perf` samples late in `update_rate_small` put 58% of the
   time in the testbench before this change and 8% after it, and with
   `+updates=300` the test printed the same figures before and after in 50.4
-  and 44.2 CPU-seconds. The full-size build has not been rebuilt since, so
-  the full-size rate of the update phase after this change is not measured.
+  and 44.2 CPU-seconds. `rand_small_mix_1` printed the same log before and
+  after in 97.8 and 68.3 CPU-seconds, and the whole of `update_rate_small`
+  took 214.6 CPU-seconds after it. The full-size build has not been rebuilt
+  since, so the full-size rate of the update phase after this change is not
+  measured.
   `update_rate_full_narrow`, `update_rate_full_wide` (10,000 updates after a
   fill of 3,686 rules, about 4.3 million cycles) and
   `burst_one_priority_full` with `+updates=200` were started on commit
