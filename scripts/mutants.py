@@ -8,6 +8,9 @@ draw  picks logic lines with shuf from a seeded byte stream, half control and
       half datapath, and one fault per line from a fixed operator list.
 run   applies each row to a copy of rtl/, dv/ and sw/ under build/mutants/<id>
       and builds and runs the row's unit test there.
+
+Rows picked by hand are appended to the table with their own operator
+names, and run treats them like drawn rows. A draw skips their lines.
 """
 
 import argparse
