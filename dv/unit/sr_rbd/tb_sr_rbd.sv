@@ -151,6 +151,7 @@ module tb_sr_rbd;
     logic [PROF_W-1:0] prof;
     bit wide;
     bit lost;
+    bit meta_kept;
   } record_t;
 
   record_t rec[ROWS][SLOTS];
@@ -178,6 +179,7 @@ module tb_sr_rbd;
     r.prof = PROF_W'($urandom());
     r.wide = 1'($urandom());
     r.lost = 1'b0;
+    r.meta_kept = 1'b0;
     if (r.state == SH_EMPTY) begin
       r.value = '0;
       r.mask = '0;
@@ -248,7 +250,9 @@ module tb_sr_rbd;
       r = rd_pipe_rec[READ_LATENCY-1][b];
       sh_rb_rd_value[b*KEY_BITS+:KEY_BITS] = r.lost ? {KEY_BITS{1'bx}} : r.value;
       sh_rb_rd_mask[b*KEY_BITS+:KEY_BITS] = r.lost ? {KEY_BITS{1'bx}} : r.mask;
-      sh_rb_rd_meta[b*SH_META_W+:SH_META_W] = r.lost ? {SH_META_W{1'bx}} : meta_of(r);
+      // A double-bit error outside the meta bits leaves them readable
+      sh_rb_rd_meta[b*SH_META_W+:SH_META_W] =
+          (r.lost && !r.meta_kept) ? {SH_META_W{1'bx}} : meta_of(r);
       sh_rb_rd_ded[b] = r.lost;
     end
   end
@@ -820,6 +824,7 @@ module tb_sr_rbd;
       rec[2*pair][SLOTS-1].prof = PROF_W'(9);
       rec[2*pair][SLOTS-1].wide = 1'b0;
       rec[2*pair][SLOTS-1].lost = 1'b1;
+      rec[2*pair][SLOTS-1].meta_kept = 1'b1;
       rec[2*pair+1][1].state = SH_VALID;
       rec[2*pair+1][1].prof = PROF_W'(5);
       rec[2*pair+1][1].wide = 1'b1;
@@ -841,21 +846,47 @@ module tb_sr_rbd;
       wait_idle(20000, "binding");
       check_quiet("binding");
 
-      // No valid record, then two that disagree: nothing can be rebuilt, no
-      // token is sent and the rows are released
+      // Only one copy damaged: the other copy restores it, so the shadow
+      // is not read and no token is sent
+      for (int copy = 0; copy < 2; copy++) begin
+        bind_tokens.delete();
+        @(negedge clk);
+        ss_bind_copy_ok[pair] = (copy == 0);
+        ue_bind_lost[pair] = (copy == 0);
+        repeat (8 * SLOTS + 200) begin
+          @(posedge clk);
+          if (sr_lock_req[2*pair] || sr_lock_req[2*pair+1])
+            fail($sformatf("rows of pair %0d locked with one copy of its binding good", pair));
+          if (rb_open) fail($sformatf("binding scan of pair %0d with one copy good", pair));
+        end
+        if (bind_tokens.size() != 0)
+          fail($sformatf("binding of pair %0d sent with one copy good", pair));
+        @(negedge clk);
+        ss_bind_copy_ok[pair] = 1'b1;
+        ue_bind_lost[pair] = 1'b0;
+        check_quiet("one copy damaged");
+      end
+
+      // No valid record, then two that disagree in profile, then two that
+      // disagree in width: nothing can be rebuilt, no token is sent and the
+      // rows are released
       for (int sl = 0; sl < SLOTS; sl++) begin
         rec[0][sl] = random_record();
         rec[1][sl] = random_record();
         if (rec[0][sl].state == SH_VALID) rec[0][sl].state = SH_STALE;
         if (rec[1][sl].state == SH_VALID) rec[1][sl].state = SH_EMPTY;
       end
-      for (int attempt = 0; attempt < 2; attempt++) begin
+      for (int attempt = 0; attempt < 3; attempt++) begin
         if (attempt == 1) begin
           rec[0][2].state = SH_VALID;
           rec[0][2].prof = PROF_W'(3);
           rec[1][SLOTS-2].state = SH_VALID;
           rec[1][SLOTS-2].prof = PROF_W'(4);
           rec[1][SLOTS-2].wide = rec[0][2].wide;
+        end
+        if (attempt == 2) begin
+          rec[1][SLOTS-2].prof = rec[0][2].prof;
+          rec[1][SLOTS-2].wide = ~rec[0][2].wide;
         end
         bind_tokens.delete();
         @(negedge clk);
