@@ -983,6 +983,105 @@ module tb_sr;
     rb_tok_valid = 1'b0;
   endtask
 
+  function automatic tok_t col_token(int row, int word);
+    tok_t t;
+    t = '0;
+    t[TOK_KIND_W-1:0] = TK_COL;
+    t[TC_PAIR+:PAIR_W] = PAIR_W'(row / 2);
+    t[TC_ROWEN+(row%2)] = 1'b1;
+    t[TC_WORD+:WORD_W] = WORD_W'(word);
+    return t;
+  endfunction
+
+  // Section 11.3: a write that enters the slot stream after the error is
+  // reported and before its write-back is offered drops the write-back, and
+  // one that enters while the write-back is offered does not
+  task automatic test_snoop_timing();
+    tok_t wb;
+    tok_t wb_other;
+    tok_t rb_token;
+    tok_t wanted[$];
+    int dropped;
+    int kept;
+    $display("writes around the offer of a write-back");
+    dropped = 0;
+    kept = 0;
+    for (int delay = 0; delay < 4; delay++) begin
+      bit shown;
+      int waited;
+      int sent;
+      wb = wb_token(ET_ARRAY, 1, 4 % STAGES, delay % WORDS, 0, 20 + delay, 1'b1);
+      pri_mode = 0;
+      shown = 1'b0;
+      pulse_bv(ET_ARRAY, 1, 4 % STAGES, delay % WORDS, 20 + delay, 1'b1, 'h31, 1'b0);
+      waited = 0;
+      while (!sr_err_valid && waited < 10) begin
+        shown |= sr_tok_pri_valid && sr_tok_pri_data === wb;
+        tick();
+        waited++;
+      end
+      checks++;
+      if (!sr_err_valid) fail("no report of the error");
+      for (int i = 0; i < delay; i++) begin
+        shown |= sr_tok_pri_valid && sr_tok_pri_data === wb;
+        tick();
+      end
+      shown |= sr_tok_pri_valid && sr_tok_pri_data === wb;
+      ss_slot_tok = col_token(1, delay % WORDS);
+      tick();
+      ss_slot_tok = '0;
+      pri_mode = 1;
+      tick(8);
+      sent = 0;
+      foreach (pri_tokens[i]) if (pri_tokens[i].data === wb) sent++;
+      expect_count($sformatf(
+                   "write-back after a write %0d cycles after the report, shown %0b", delay, shown),
+                   sent, shown ? 1 : 0);
+      if (shown) kept++;
+      else dropped++;
+      settle();
+    end
+    checks++;
+    if (dropped == 0 || kept == 0)
+      fail($sformatf("writes fell %0d times before and %0d times after the offer", dropped, kept));
+
+    // A write-back that waits behind a rebuild token is not offered yet, so
+    // a write to its word drops it. A write to the word of a second entry
+    // that waits behind it drops only that one.
+    rb_token = '0;
+    rb_token[TOK_KIND_W-1:0] = TK_FLAG;
+    rb_token[TF_ROW+:ROW_W] = ROW_W'(ROWS - 1);
+    rb_token[TF_SET] = 1'b1;
+    for (int target = 0; target < 2; target++) begin
+      wb = wb_token(ET_ARRAY, 2 % ROWS, 1, 6 % WORDS, 0, 30, 1'b0);
+      wb_other = wb_token(ET_ARRAY, 3 % ROWS, 1, 7 % WORDS, 0, 31, 1'b1);
+      pri_mode = 0;
+      tick();
+      rb_tok_data  = rb_token;
+      rb_tok_valid = 1'b1;
+      tick(2);
+      pulse_bv(ET_ARRAY, 2 % ROWS, 1, 6 % WORDS, 30, 1'b0, 'h41, 1'b0);
+      pulse_bv(ET_ARRAY, 3 % ROWS, 1, 7 % WORDS, 31, 1'b1, 'h42, 1'b0);
+      tick(4);
+      checks++;
+      if (!sr_tok_pri_valid || sr_tok_pri_data !== rb_token)
+        fail("rebuild token not offered ahead of the write-backs");
+      ss_slot_tok = (target == 0) ? col_token(2 % ROWS, 6 % WORDS) : col_token(3 % ROWS, 7 % WORDS);
+      tick();
+      ss_slot_tok = '0;
+      tick(2);
+      pri_mode = 1;
+      send_rb(rb_token);
+      tick(8);
+      wanted.delete();
+      wanted.push_back(rb_token);
+      wanted.push_back((target == 0) ? wb_other : wb);
+      expect_tokens($sformatf("tokens after a write to the word of waiting write-back %0d", target),
+                    pri_tokens, wanted);
+      settle();
+    end
+  endtask
+
   task automatic test_mux();
     tok_t rb_token;
     $display("priority port order");
@@ -1431,6 +1530,7 @@ module tb_sr;
     test_ded();
     test_upgrade();
     test_snoop();
+    test_snoop_timing();
     test_mux();
     test_inject();
     test_random();
