@@ -496,6 +496,22 @@ module tb_sh_port;
     wait_cycles(6);
     if (!saw_event(1'b0, ET_RIDMAP, 24'(5))) fail("no single-bit event for the map");
 
+    // Rule IDs that differ from one base ID in a single address bit each
+    // hold their own entries
+    begin
+      localparam int BASE_RID = 90 % RULE_IDS;
+      logic [RM_DATA_W-1:0] entry;
+      for (int k = -1; k < RID_W; k++) begin
+        entry = RM_DATA_W'(k + 2);
+        map_write((k < 0) ? BASE_RID : BASE_RID ^ (1 << k), entry);
+      end
+      for (int k = -1; k < RID_W; k++) begin
+        map_read((k < 0) ? BASE_RID : BASE_RID ^ (1 << k), ded1);
+        if (ded1) fail("map entry of the address test reads a double-bit error");
+      end
+      for (int k = -1; k < RID_W; k++) map_write((k < 0) ? BASE_RID : BASE_RID ^ (1 << k), '0);
+    end
+
     // Injections while the scrubber walks the map flip the entries they name,
     // whose reads then return the written values corrected
     begin
