@@ -63,8 +63,10 @@ format-check:
 clean:
 	rm -rf build
 
+# The drawn table, then the deliberate test bugs picked by hand
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)
+	python3 scripts/mutants.py run -j $(JOBS) --table dv/mutants/handpicked.tsv
 
 # Every SymbiYosys job under dv/formal, each task in build/formal, JOBS at a
 # time. A task that does not end in PASS (a failure, an error, an undecided

@@ -249,7 +249,8 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
 | Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing did not finish (stopped with 3,218 DRC violations left in one run, and at 30% of its first pass with 858 left in a second) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
-| RTL mutants (48 rows, 14 of them picked by hand) | 41 killed, 6 proved equivalent, 1 waived, 0 survived (`make mutants JOBS=2` on commit 53ef012, outside `.ci/run`) | at most 2 waived | `make mutants` |
+| RTL mutants, 34 drawn rows | 27 killed, 6 proved equivalent, 1 waived, 0 survived (`make mutants JOBS=2` on commit 53ef012, outside `.ci/run`) | at most 2 waived | `make mutants` |
+| RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
 
 ## Known issues
 
