@@ -99,7 +99,7 @@ eight. The targets are:
 | `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
-| `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
+| `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` and `dv/mutants/handpicked.tsv` against their unit tests |
 | `make synth-row` | One full-size array row and its encoder through ORFS synthesis on ASAP7 |
 | `make synth`     | The full-size block through ORFS synthesis on ASAP7, timed with a model of the row |
 | `make netlist`   | A reduced build (`NETLIST_CFG`, the proof build by default) through ORFS synthesis on ASAP7 |
