@@ -34,13 +34,15 @@ lint:
 # Coverage slows the longest unit test, ue, to about 20 minutes on a loaded
 # machine, so a run may take 40
 test:
-	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --run-timeout 2400 --filter '$(TESTS)'
+	python3 scripts/run_tests.py -j $(JOBS) --build-timeout 3600 --run-timeout 2400 \
+	  $(foreach glob,$(TESTS),--filter '$(glob)')
 
 # Full-size top-level build: about 12 minutes of Verilator at about 3.2 GB,
 # then 293 MB of C++, which took 54 minutes with two jobs on a loaded machine
 test-full:
 	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
-	  --build-timeout 5400 --run-timeout 14400 --filter '$(if $(filter *,$(TESTS)),*_full*,$(TESTS))'
+	  --build-timeout 5400 --run-timeout 14400 \
+	  $(foreach glob,$(if $(filter *,$(TESTS)),*_full*,$(TESTS)),--filter '$(glob)')
 
 elab:
 	scripts/elab.sh

@@ -120,7 +120,8 @@ depth. Each job's depth, engine, and what it leaves free or constrains are
 given in `doc/verification.rst`, sections 7 and 8.
 
 `make test` leaves the full-size top-level tests out for time and prints them
-as skipped. Tests listed in `dv/tests/known_issues.txt` still run, and their
+as skipped. `TESTS` selects tests by name with one or more globs separated by
+spaces, for example `make test-full TESTS='update_rate_full_* burst_*'`. Tests listed in `dv/tests/known_issues.txt` still run, and their
 failures are reported without failing the run. A failing test writes no
 coverage data.
 
