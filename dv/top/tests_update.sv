@@ -336,8 +336,10 @@ endtask
 // ============================================================================
 
 // one profile on every pair, filled without moves to fill_pct with
-// distinct falling priorities spread over the 16-bit range
-task automatic upd_setup(int prof, bit wide, int fill_pct, output int positions, output int target);
+// distinct falling priorities spread over most of the 16-bit range, or over
+// all of it when whole_range is set
+task automatic upd_setup(int prof, bit wide, int fill_pct, output int positions, output int target,
+                         input bit whole_range = 1'b0);
   int         order [$];
   bit [383:0] value;
   bit [383:0] mask;
@@ -365,7 +367,8 @@ task automatic upd_setup(int prof, bit wide, int fill_pct, output int positions,
               100 + order[i],
               prof,
               wide,
-              16'(64000 - order[i] * (60000 / target)),
+              whole_range ? 16'(65535 - (order[i] * 65536) / target) :
+                  16'(64000 - order[i] * (60000 / target)),
               rnd_action(),
               value,
               mask
@@ -454,8 +457,12 @@ task automatic update_load(string name, int updates, int fill_pct, bit wide);
   bit     [383:0] value;
   bit     [383:0] mask;
 
+  // The fill's priorities cover the whole range that the load draws from,
+  // as in a table that the load itself has built. With part of the range
+  // left out, the load's inserts of those priorities would pile up at one end
+  // of the table and shift most of it, a drift that the burst tests measure.
   void'($value$plusargs("updates=%d", updates));
-  upd_setup(prof, wide, fill_pct, positions, target);
+  upd_setup(prof, wide, fill_pct, positions, target, 1'b1);
 
   // The limit is stated for a table 90% full, so the rule count is held at
   // the nearest whole count and one either side. A wider band lets the table

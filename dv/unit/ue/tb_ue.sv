@@ -2267,9 +2267,10 @@ module tb_ue;
     fill_order(middle, b, pick + 1, last, order);
   endfunction
 
-  // Update load: the profile filled to 90% with spread priorities, then
-  // INSERT, DELETE and full MODIFY with random priorities and rule IDs,
-  // spaced uniformly from 0 to 850 cycles, with the slot stream always ready
+  // Update load: the profile filled to 90% with priorities spread over the
+  // whole range, then INSERT, DELETE and full MODIFY with random priorities
+  // and rule IDs, spaced uniformly from 0 to 850 cycles, with the slot stream
+  // always ready
   int load_updates = 400;
   int rs_share;
   localparam int UpdateLimit = 850;
@@ -2295,7 +2296,7 @@ module tb_ue;
     rid_span = (rid_base + 2 * n > RULE_IDS) ? RULE_IDS - rid_base : 2 * n;
     fill_order(-1, n, 0, target - 1, order);
     foreach (order[i])
-    issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65000 - order[i] * (64000 / target)), ST_OK);
+    issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / target), ST_OK);
     wait_idle();
     repeat (40 * n) @(posedge clk);
 
