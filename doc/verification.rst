@@ -178,6 +178,23 @@ netlist_ops      no          On the proof build, line-rate lookups, an insert
                              move), a DELETE, then a single-bit and a
                              double-bit array error. It also runs on the
                              synthesized netlist (section 9)
+reset_mid_op     no          Reset during a rebuild, a move chain, an
+                             injection waiting for its slots, a clearing
+                             snapshot under hits in every cycle and a rebuild
+                             that waits on a lost record, in random order at a
+                             random point. A read and a write in the first
+                             cycles out of reset, a lookup and a command taken
+                             as the inputs open, every register at its reset
+                             value, nothing counted or logged, then a
+                             single-bit and a double-bit error, moves and a
+                             snapshot that work as before. Three seeds
+cmd_boundaries   no          2,000 commands back to back at rule IDs 0 to 3
+                             and 4,092 to 4,095 on a full wide profile and a
+                             nearly full narrow one: every opcode, pairs past
+                             the last, wrong widths, profiles other than the
+                             rule's, unknown opcodes and beat counts one off,
+                             with the completion stream throttled in turns.
+                             Three seeds
 ===============  ==========  ===================================================
 
 4.2 Random tests
@@ -280,6 +297,20 @@ lost_rid_map          Double-bit injection into the rule ID map entries of a
                       DELETE, MODIFY and READ of either must answer
                       LOST_RECORD while lookups keep hitting the rule. A
                       single-bit error changes nothing.
+bind_under_traffic    Pair 1 bound in turn to an IPv6, an L2, an IPv4 profile,
+                      to the profile of pair 0 and to none, 14 times, each
+                      time emptied by DELETEs right ahead of the BIND and
+                      refilled by inserts right behind it, while pair 0
+                      takes random updates at 90% fill with restoration,
+                      lookups of every profile run at the line rate and
+                      range checkers, actions and options are rewritten.
+                      Three seeds
+ktype_bind_race       A write that changes the key type of a profile started
+                      8 cycles before to 24 cycles after the BIND of an
+                      empty pair to it, 24 rounds. Either order may win,
+                      but a write answered OKAY must have changed the key
+                      type, and the pair must be wide exactly when the
+                      profile's key type is IPv6. Three seeds
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests
@@ -351,6 +382,15 @@ registers                 An access in the first cycle after reset, the reset
                           and on high halves while the staging register is
                           damaged, and the statistics at rest and after
                           ``STATS_CLEAR``
+stall_saturation          Completions held for 70,000 cycles with lookups
+                          running, so that ``STAT_UPD_MAX`` must saturate at
+                          0xFFFF once a queued command waited that long; a
+                          rebuild held open by a lost record for 70,000 cycles,
+                          so that ``STAT_RBD_MAX`` must saturate and
+                          ``STAT_REBUILDS`` read 1; results held with the input
+                          at full rate while 16 commands each finish within
+                          850 cycles and a single-bit error is counted once.
+                          Three seeds
 ========================  ======================================================
 
 4.6 Error, scrub and repair tests
@@ -493,6 +533,30 @@ ridmap_sec_writeback   Twelve rounds of a single-bit error in a rule ID map
                        error. The map error is counted once, READs more than
                        128 cycles later find nothing, and a second flip in the
                        entry is a single-bit error again
+shadow_sec_moves       Single-bit errors in 4 to 10 shadow records of one row,
+                       then a rebuild of a row of the pair, an insert that
+                       moves rules and a full MODIFY started close together,
+                       with scrub passes back to back. Each error is counted
+                       and logged once or, when a write covered it first, not
+                       at all. Every rule is read back, and both rows are
+                       rebuilt again from the records before the aimed
+                       lookups. Eight rounds, three seeds
+writeback_race         A single-bit error in the action word, the valid word
+                       or an array word of a rule under aimed lookups, and an
+                       action-only MODIFY, a DELETE or an insert next to the
+                       rule writing that word 0 to 40 cycles before or after
+                       the injection. A late write-back must not bring back
+                       the old action, the deleted rule or the old column.
+                       Each error is counted once, twice for the one wrong
+                       bit a late write-back may leave, or not at all. 60
+                       rounds, three seeds
+log_drop_saturation    The pending table held full by eight rebuilds that
+                       wait on two lost records, then two refused words that
+                       every lookup reads, until the dropped count of
+                       ``LOG_STATUS`` saturates at 0xFFFF. It must never fall,
+                       no entry may be logged meanwhile, ``ERR[0].SEC`` must
+                       reach the count and ``LOG_OVERFLOW`` must be set.
+                       Three seeds
 =====================  =========================================================
 
 An error that finds all 8 pending-table entries in use is counted at once and

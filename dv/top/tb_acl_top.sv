@@ -272,6 +272,7 @@ module tb_acl_top;
     `include "tests_update.sv"
     `include "tests_counters.sv"
     `include "tests_netlist.sv"
+    `include "tests_hunt.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -282,6 +283,7 @@ module tb_acl_top;
       if (!known) update_test(name, known);
       if (!known) counter_test(name, known);
       if (!known) netlist_test(name, known);
+      if (!known) hunt_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 

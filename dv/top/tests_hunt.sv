@@ -1,0 +1,1445 @@
+// ============================================================================
+// tests_hunt.sv: tests where several mechanisms meet
+// ============================================================================
+
+// ============================================================================
+// Common steps
+// ============================================================================
+
+localparam longint HN_STAT_MAX = 64'h0000_FFFF;
+
+// The old error model may still hold events of the table before a reset,
+// so every reset starts a new one.
+task automatic hn_new_err_model();
+  er = new(model);
+  sb.err_model = er;
+  er_drop_base = 0;
+  er_targets.delete();
+  er_kept.delete();
+  er_profiles.delete();
+  rnd_profiles.delete();
+endtask
+
+// lookups aimed at the rules of the profiles, until hn_stop
+bit hn_stop;
+bit hn_read_ok;
+
+// registers that a reset clears, read back against the model
+bit [15:0] hn_reset_map[$] = '{
+    REG_CTRL,
+    REG_STATUS,
+    REG_IRQ_RAW,
+    REG_IRQ_ENABLE,
+    REG_IRQ_PENDING,
+    REG_LOG_STATUS,
+    REG_LOG_HEAD0,
+    REG_LOG_HEAD1,
+    REG_INJ_CTRL,
+    REG_INJ_ADDR,
+    REG_INJ_BITS,
+    REG_SCRUB_IVL,
+    REG_STAT_CMDS,
+    REG_STAT_REFUSED,
+    REG_STAT_REBUILDS,
+    REG_STAT_RBD_MAX,
+    REG_STAT_LOOKUPS,
+    REG_STAT_RESTORE,
+    REG_SNAP_CTRL,
+    REG_SNAP_STATUS,
+    REG_SNAP_PKT_LO,
+    REG_SNAP_PKT_HI,
+    REG_SNAP_BYTE_LO,
+    REG_SNAP_BYTE_HI
+};
+
+
+task automatic hn_lookups(int aim_pct);
+  while (!hn_stop) begin
+    acl_rule  r = null;
+    int       prof;
+    lk_beat_t d;
+    while (lk.outstanding() > 16 && !hn_stop) @(posedge clk);
+    if (hn_stop) break;
+    prof = (er_profiles.size() > 0) ? er_profiles[rnd_pick(er_profiles.size())] : 1;
+    if ($urandom_range(99, 0) < aim_pct) r = rnd_some_rule(prof);
+    if (r != null) d = rnd_beat_for(r, model.prof_ctrl(prof), $urandom_range(99, 0) < 5);
+    else d = hdr_pack(hdr_random());
+    void'(lk.send(d, lk_user(prof, $urandom_range(1518, 60))));
+  end
+endtask
+
+// ============================================================================
+// Reset in the middle of each mechanism
+// ============================================================================
+
+typedef enum int {
+  HN_REBUILD,
+  HN_MOVES,
+  HN_INJECT,
+  HN_SNAPSHOT,
+  HN_LOST_WAIT,
+  HN_MECHANISMS
+} hn_mech_e;
+
+function automatic string hn_mech_name(int kind);
+  case (kind)
+    HN_REBUILD:   return "rebuild";
+    HN_MOVES:     return "move chain";
+    HN_INJECT:    return "injection";
+    HN_SNAPSHOT:  return "clearing snapshot";
+    HN_LOST_WAIT: return "rebuild waiting on a lost record";
+    default:      return "none";
+  endcase
+endfunction
+
+// A counting rule that every aimed lookup of the snapshot case hits
+function automatic cmd_beats_t hn_count_cmd(int rid, int prof, int prio, bit [31:0] sip);
+  bit [383:0] value = '0;
+  bit [383:0] mask = '0;
+  bit [ 63:0] act = {32'hC047_0000 | 32'(rid), 32'h0000_0011};
+  value[K4_SIP_LSB+:32] = sip;
+  mask[K4_SIP_LSB+:32]  = '1;
+  return rnd_rule_cmd(OP_INSERT, rid, prof, 1'b0, 16'(prio), act, value, mask);
+endfunction
+
+function automatic acl_lk_item hn_count_look(int prof, bit [31:0] sip);
+  hdr_t h = hdr_random();
+  h.sip[31:0] = sip;
+  return lk.send(hdr_pack(h), lk_user(prof, $urandom_range(1518, 60)));
+endfunction
+
+// Applies the reset and makes the first accesses: a register read and a
+// register write in the first cycles out of reset, and a lookup and a
+// command queued during initialization, so both are taken in the first
+// cycle that their stream opens.
+task automatic hn_reset(string what, int old_rid);
+  bit [31:0] data;
+  bit [1:0] resp;
+  bit ok;
+  acl_axil_write w;
+  acl_lk_item early;
+  acl_cmd_item early_cmd;
+  bit [31:0] range_value = {16'($urandom_range(9000, 5000)), 16'($urandom_range(4000, 0))};
+
+  rnd_inflight.delete();
+  env.apply_reset(2 + $urandom_range(12, 0));
+
+  axil.max_delay = 0;
+  axil.read(REG_STATUS, data, resp, ok);
+  expect_eq({what, ": STATUS read in the first cycle out of reset answered"}, longint'(ok), 1);
+  expect_eq({what, ": STATUS.INIT_DONE in the first cycle"}, longint'(data[STATUS_INIT_DONE]), 0);
+  expect_eq({what, ": STATUS.REPAIR in the first cycle"}, longint'(data[STATUS_REPAIR]), 0);
+  expect_eq({what, ": STATUS.LOG_NONEMPTY in the first cycle"}, longint'(data[STATUS_LOG_NONEMPTY]),
+            0);
+  axil.write(reg_range(7), range_value, 4'hF, w);
+  axil.max_delay = 2;
+  expect_eq({what, ": RANGE write during initialization answered"}, longint'(w.done), 1);
+  expect_eq({what, ": irq right after reset"}, longint'(sys.irq), 0);
+
+  early = lk.send(hdr_pack(hdr_random()), lk_user(ER_PROF_A, 64));
+  env_cmd_start(rnd_simple_cmd(OP_READ, old_rid), early_cmd);
+  env.wait_init();
+  env_cmd_done(early_cmd);
+  if (early_cmd.cpl_seen)
+    expect_eq({what, ": READ of a rule from before the reset"},
+              longint'(early_cmd.cpl_beats[0][CPL_STATUS_LSB+:8]), longint'(ST_RID_UNKNOWN));
+  env_drain();
+  checks++;
+  if (!early.done || early.accept < 0)
+    env_fail({what, ": the lookup queued during initialization got no result"});
+  else if (early.accept > env.logic_out_of_reset + env.init_cycles + 2)
+    env_fail($sformatf(
+             "%s: lookup queued during initialization taken at cycle %0d, the input opened at %0d",
+             what,
+             early.accept,
+             env.logic_out_of_reset + env.init_cycles
+             ));
+endtask
+
+// Every register that the reset clears reads its reset value, and nothing
+// from before the reset is counted, logged or pending.
+task automatic hn_reset_values(string what);
+  bit [31:0] data;
+  for (int t = 0; t < 8; t++) begin
+    er_read(reg_err_sec(t), data);
+    expect_eq($sformatf("%s: ERR[%0d].SEC after reset", what, t), longint'(data), 0);
+    er_read(reg_err_ded(t), data);
+    expect_eq($sformatf("%s: ERR[%0d].DED after reset", what, t), longint'(data), 0);
+  end
+  er_read(REG_LOG_STATUS, data);
+  expect_eq({what, ": LOG_STATUS after reset"}, longint'(data), 0);
+  // the READ of a rule from before the reset was refused
+  er_read(REG_IRQ_RAW, data);
+  expect_eq({what, ": IRQ_RAW after reset"}, longint'(data), longint'(1 << IRQ_CMD_REFUSED));
+  er_read(REG_INJ_CTRL, data);
+  expect_eq({what, ": INJ_CTRL after reset"}, longint'(data), 0);
+  er_read(REG_SNAP_CTRL, data);
+  expect_eq({what, ": SNAP_CTRL after reset"}, longint'(data), 0);
+  er_read(REG_SNAP_STATUS, data);
+  expect_eq({what, ": SNAP_STATUS after reset"}, longint'(data), 0);
+  er_read(REG_STAT_REBUILDS, data);
+  expect_eq({what, ": STAT_REBUILDS after reset"}, longint'(data), 0);
+  er_read(REG_STAT_RBD_MAX, data);
+  expect_eq({what, ": STAT_RBD_MAX after reset"}, longint'(data), 0);
+  er_read(REG_STATUS, data);
+  expect_eq({what, ": STATUS.REPAIR after reset"}, longint'(data[STATUS_REPAIR]), 0);
+  expect_eq({what, ": STATUS.LOG_NONEMPTY after reset"}, longint'(data[STATUS_LOG_NONEMPTY]), 0);
+
+  // the same registers and the rest of the map against the model
+  foreach (hn_reset_map[i]) reg_rd(hn_reset_map[i], data);
+  for (int i = 0; i < RANGES; i++) reg_rd(reg_range(i), data);
+  for (int q = 0; q < PAIRS; q++) reg_rd(reg_bind(q), data);
+  for (int p = 0; p < 4; p++) begin
+    reg_rd(reg_prof(p, REG_PROF_CTRL), data);
+    reg_rd(reg_prof(p, REG_PROF_MISS_LO), data);
+    reg_rd(reg_prof(p, REG_PROF_FAIL_HI), data);
+  end
+endtask
+
+
+// After the reset every mechanism must work again: counting and logging of
+// a single-bit error, flag and rebuild of a double-bit one, a move chain,
+// and a snapshot that counts from zero.
+task automatic hn_after_reset(string what, int round);
+  acl_rule             all                                    [$];
+  acl_err_event        e;
+  int                  pos;
+  int                  row;
+  int                  count_rid = 3000 + round;
+  bit           [31:0] count_sip = 32'hC0DE_0000 | 32'(round);
+  int                  hits = 40 + $urandom_range(40, 0);
+
+  hn_new_err_model();
+  reg_wr(REG_IRQ_ENABLE, 32'h3F);
+  reg_wr(REG_SCRUB_IVL, ER_SCRUB_IVL);
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 16);
+  er_fill(ER_PROF_B, 8);
+  model.rules_of(ER_PROF_A, all);
+  er_pos_of(all[0].rid, pos);
+  row = pos / SLOTS;
+
+  env_set_line_rate();
+  hn_stop = 1'b0;
+  fork
+    hn_lookups(80);
+    begin
+      env_idle(200);
+      er_inject({what, ": single-bit error after reset"}, ET_ARRAY, er_array_addr(
+                row, ER_STAGE_ALL, 0), (pos + 3) % SLOTS, 0, 1, e);
+      er_wait_counts({what, ": single-bit error after reset"}, 4000);
+      env_idle(300);
+      er_check_counts({what, ": single-bit error after reset"});
+      er_inject({what, ": double-bit error after reset"}, ET_ARRAY, er_array_addr(
+                row, ER_STAGE_ALL, 0), er_check_bit(0), er_check_bit(2), 2, e);
+      er.reach_word(e, row, ER_STAGE_ALL, 0);
+      er_wait_flag(e);
+      er_wait_clean(e);
+      env_idle(300);
+      er_check_counts({what, ": double-bit error after reset"});
+
+      // an insert between two neighbours of a dense pair moves rules
+      er_fill(ER_PROF_B, 40);
+      rv_command({what, ": insert with moves after reset"}, er_insert_cmd(
+                 2000 + round, ER_PROF_B, 60000 - 20 * (50000 / 40) - 3, $urandom()), ST_OK);
+      hn_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  // counts restart from zero
+  rv_command({what, ": counting rule after reset"}, hn_count_cmd(
+             count_rid, ER_PROF_A, 65000, count_sip), ST_OK);
+  for (int i = 0; i < hits; i++) void'(hn_count_look(ER_PROF_A, count_sip));
+  env_drain();
+  ct_snapshot_check(count_rid, 1'b1);
+  er_expect_idle_repair(what);
+  er_readback();
+endtask
+
+// The mechanism is started under line-rate lookups and the reset falls at
+// a random point in it.
+task automatic hn_reset_round(int round, int kind);
+  string        what = $sformatf("round %0d, reset during a %s", round, hn_mech_name(kind));
+  acl_rule      all                                                                         [$];
+  acl_rule      victim;
+  acl_err_event e;
+  acl_cmd_item  item;
+  int           pos;
+  int           row;
+  int           delay;
+  int           old_rid;
+
+  er_begin();
+  reg_wr(REG_SCRUB_IVL, 2000);
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, (kind == HN_MOVES) ? 2 * SLOTS - 4 : 20);
+  er_fill(ER_PROF_B, 8);
+  model.rules_of(ER_PROF_A, all);
+  victim  = all[rnd_pick(all.size())];
+  old_rid = victim.rid;
+  er_pos_of(victim.rid, pos);
+  row = pos / SLOTS;
+  if (kind == HN_LOST_WAIT) model.inject_present[ET_SHADOW] = 1'b1;
+
+  if (kind == HN_SNAPSHOT) begin
+    rv_command({what, ": counting rule"}, hn_count_cmd(2999, ER_PROF_A, 65000, 32'hC0DE_FFFF),
+               ST_OK);
+    old_rid = 2999;
+  end
+
+  if (kind == HN_INJECT || kind == HN_SNAPSHOT) env_set_lk_rate(100);
+  else env_set_line_rate();
+  hn_stop = 1'b0;
+  fork
+    begin
+      if (kind == HN_SNAPSHOT) begin
+        while (!hn_stop) begin
+          while (lk.outstanding() > 16 && !hn_stop) @(posedge clk);
+          if (!hn_stop) void'(hn_count_look(ER_PROF_A, 32'hC0DE_FFFF));
+        end
+      end else hn_lookups(80);
+    end
+    begin
+      env_idle(200 + $urandom_range(200, 0));
+      case (kind)
+        HN_REBUILD: begin
+          er_inject({what, ": double-bit error"}, ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
+                    er_check_bit(1), er_check_bit(4), 2, e);
+          er.reach_word(e, row, ER_STAGE_ALL, 0);
+          delay = $urandom_range(120, 0);
+        end
+        HN_MOVES: begin
+          // a priority between two rules in the middle of the dense pair
+          env_cmd_start(
+              er_insert_cmd(
+              2998, ER_PROF_A, 60000 - (SLOTS - 2) * (50000 / (2 * SLOTS - 4)) - 7, $urandom()),
+              item);
+          while (item.first_beat < 0) @(posedge clk);
+          delay = $urandom_range(300, 0);
+        end
+        HN_INJECT: begin
+          acl_axil_write w;
+          bit [2:0] table_id = 3'($urandom_range(2, 0));
+          bit [23:0] addr = (table_id == ET_ARRAY) ? er_array_addr(
+              row, ER_STAGE_ALL, 0
+          ) : (table_id == ET_VALID) ? er_valid_addr(
+              row, pos % SLOTS
+          ) : 24'(pos);
+          er_inject_prep(addr, 1, 2);
+          axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'($urandom_range(1, 0)), 1'b0, table_id}, 4'hF,
+                     w);
+          delay = $urandom_range(12, 0);
+        end
+        HN_SNAPSHOT: begin
+          acl_axil_write w;
+          axil.write(REG_SNAP_CTRL, {1'b1, 14'd0, 1'b1, 4'd0, 12'd2999}, 4'hF, w);
+          delay = $urandom_range(16, 0);
+        end
+        default: begin
+          acl_err_event lost;
+          er_inject({what, ": lost record"}, ET_SHADOW, er_shadow_addr(row, pos % SLOTS), 0, 5, 2,
+                    lost);
+          env_idle(100);
+          er_inject({what, ": rebuild that waits on the lost record"}, ET_ARRAY, er_array_addr(
+                    row, ER_STAGE_ALL, 0), er_check_bit(0), er_check_bit(3), 2, e);
+          er.reach_word(e, row, ER_STAGE_ALL, 0);
+          er_wait_flag(e);
+          delay = 300 + $urandom_range(600, 0);
+        end
+      endcase
+      env_idle(delay);
+      $display("reset_mid_op: %s, %0d cycles into it", what, delay);
+      hn_stop = 1'b1;
+      hn_reset(what, old_rid);
+    end
+  join
+  model.inject_present[ET_SHADOW] = 1'b0;
+  hn_reset_values(what);
+  hn_after_reset(what, round);
+endtask
+
+task automatic hunt_reset_mid_op();
+  int order[$];
+  for (int k = 0; k < HN_MECHANISMS; k++) order.push_back(k);
+  order.shuffle();
+  foreach (order[i]) hn_reset_round(i, order[i]);
+  er_finish("reset_mid_op", 1'b0);
+endtask
+
+// ============================================================================
+// Saturating maxima and long stalls of both output streams
+// ============================================================================
+
+// Completions held for longer than STAT_UPD_MAX can count, lookups flowing
+// meanwhile; a rebuild held open by a lost record for longer than
+// STAT_RBD_MAX can count; results held while commands run.
+task automatic hunt_stall_saturation();
+  acl_cmd_item         items          [$];
+  acl_rule             all            [$];
+  acl_rule             victim;
+  acl_err_event        lost;
+  acl_err_event        e;
+  acl_err_event        sec;
+  bit           [31:0] data;
+  longint              longest = 0;
+  longint              results_before;
+  longint              hold = 70_000;
+  int                  pos;
+  int                  row;
+  int                  accepted = 0;
+
+  er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 12);
+  er_read_pct = 0;
+
+  // completions held: commands queue up behind the first
+  env_set_lk_rate(15);
+  cpl.ready.mode = RDY_NEVER;
+  fork
+    er_lookups();
+    begin
+      env_idle(100);
+      results_before = rs.count;
+      for (int i = 0; i < 4; i++) begin
+        acl_cmd_item item;
+        env_cmd_start(er_insert_cmd(1500 + i, ER_PROF_B, 100 + i, $urandom()), item);
+        items.push_back(item);
+      end
+      env_idle(int'(hold));
+      foreach (items[i]) if (items[i].first_beat >= 0) accepted++;
+      $display("stall_saturation: %0d of 4 commands accepted while completions were held",
+               accepted);
+      checks++;
+      if (rs.count - results_before < hold / 20)
+        env_fail($sformatf(
+                 "only %0d results while completions were held for %0d cycles",
+                 rs.count - results_before,
+                 hold
+                 ));
+      cpl.ready.mode = RDY_ALWAYS;
+      foreach (items[i]) env_cmd_done(items[i]);
+      foreach (items[i]) begin
+        if (items[i].cpl_seen && items[i].cpl_first_valid - items[i].first_beat > longest)
+          longest = items[i].cpl_first_valid - items[i].first_beat;
+      end
+      er_read(REG_STAT_UPD_MAX, data);
+      $display("stall_saturation: STAT_UPD_MAX %0d, longest first beat to first valid %0d", data,
+               longest);
+      checks++;
+      if (data > HN_STAT_MAX) env_fail($sformatf("STAT_UPD_MAX %0h is wider than 16 bits", data));
+      if (longest - 2 >= HN_STAT_MAX)
+        expect_eq("STAT_UPD_MAX saturated", longint'(data), HN_STAT_MAX);
+      else if (longint'(data) < longest - 2)
+        env_fail($sformatf("STAT_UPD_MAX %0d is below a completion time of %0d", data, longest));
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  // a rebuild held open by a lost record for longer than 16 bits count
+  model.rules_of(ER_PROF_A, all);
+  victim = all[rnd_pick(all.size())];
+  er_pos_of(victim.rid, pos);
+  row = pos / SLOTS;
+  er_stop = 1'b0;
+  fork
+    er_lookups();
+    begin
+      env_idle(200);
+      er_inject($sformatf("lost record of rule %0d", victim.rid), ET_SHADOW, er_shadow_addr(
+                row, pos % SLOTS), 0, 5, 2, lost);
+      env_idle(100);
+      er_inject("rebuild held by the lost record", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
+                er_check_bit(0), er_check_bit(5), 2, e);
+      er.reach_word(e, row, ER_STAGE_ALL, 0);
+      er_wait_flag(e);
+      env_idle(int'(hold));
+      er_read(REG_STATUS, data);
+      expect_eq("STATUS.REPAIR while the rebuild waits", longint'(data[STATUS_REPAIR]), 1);
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+      er_wait_clean(e);
+      env_idle(500);
+      er_check_counts("rebuild held by a lost record");
+      er_read(REG_STAT_RBD_MAX, data);
+      $display("stall_saturation: STAT_RBD_MAX %0d after a rebuild of about %0d cycles", data,
+               e.last_fail - e.first_fail);
+      expect_eq("STAT_RBD_MAX saturated", longint'(data), HN_STAT_MAX);
+      er_read(REG_STAT_REBUILDS, data);
+      expect_eq("STAT_REBUILDS after one rebuild", longint'(data), 1);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  // results held with the input at full rate while commands run and an
+  // injection goes in: every update within its limit, every result in order
+  env_set_lk_rate(100);
+  rs.ready.mode = RDY_NEVER;
+  er_stop = 1'b0;
+  fork
+    er_lookups();
+    begin
+      env_idle(600);
+      checks++;
+      if (env.rs_vif.tvalid !== 1'b1) env_fail("no result waiting while the result stream is held");
+      er_inject("single-bit error while results are held", ET_ARRAY, er_array_addr(
+                row, ER_STAGE_ALL, 0), (pos + 6) % SLOTS, 0, 1, sec);
+      for (int i = 0; i < 16; i++) begin
+        acl_cmd_item item;
+        env_cmd_start((i % 2 == 0) ? er_insert_cmd(1600 + i, ER_PROF_B, 30000 + 7 * i, $urandom()
+                      ) : rnd_simple_cmd(OP_DELETE, 1600 + i - 1), item);
+        env_cmd_done(item);
+        if (item.cpl_seen && item.cpl_first_valid - item.first_beat > longint'(UPDATE_LIMIT))
+          env_fail($sformatf(
+                   "command %0d took %0d cycles with the result stream held",
+                   i,
+                   item.cpl_first_valid - item.first_beat
+                   ));
+        checks++;
+      end
+      rs.ready.mode = RDY_LONG;
+      er_wait_counts("single-bit error while results are held", 8000);
+      env_idle(2000);
+      rs.ready.mode = RDY_ALWAYS;
+      env_idle(500);
+      er_check_counts("single-bit error while results are held");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  model.inject_present[ET_SHADOW] = 1'b0;
+  er_readback();
+  er_finish("stall_saturation", 1'b0);
+endtask
+
+// ============================================================================
+// Shadow single-bit errors met by moves, rebuilds and the scrubber
+// ============================================================================
+
+// Single-bit errors go into the shadow records of several slots of a row,
+// then a rebuild reads the row, an insert moves rules through it and a full
+// MODIFY rewrites one of its rules, with the scrubber running back to back.
+// A write-back that lands after a newer write of its record would show in a
+// READ, or in the lookups after a second rebuild that rebuilds the array
+// from the records.
+task automatic hn_shadow_round(int round);
+  string                what = $sformatf("round %0d", round);
+  acl_rule              all                                  [$];
+  acl_rule              target;
+  acl_err_event         e;
+  acl_err_event         rbd                                  [2];
+  int                   row = $urandom_range(1, 0);
+  int                   rbd_row = $urandom_range(1, 0);
+  int                   slots                                [$];
+  int                   count = 4 + $urandom_range(6, 0);
+  int                   offset = $urandom_range(80, 0);
+  acl_cmd_item          insert_item;
+  acl_cmd_item          modify_item;
+  int                   prio;
+  bit           [383:0] value;
+  bit           [383:0] mask;
+  int                   lost_answers = 0;
+
+  for (int s = 0; s < SLOTS; s++) slots.push_back(s);
+  slots.shuffle();
+  for (int i = 0; i < count; i++) begin
+    int word = ($urandom_range(2, 0) == 0) ? 7 : $urandom_range(ER_KEY_WORDS - 1, 0);
+    int width = (word == 7) ? 99 : 64;
+    er_inject(
+        $sformatf(
+        "%s: single-bit error in the record of row %0d slot %0d word %0d", what, row, slots[i], word
+        ), ET_SHADOW, er_shadow_addr(row, slots[i], word), $urandom_range(width - 1, 0), 0, 1, e);
+    er.may_vanish(e);
+  end
+
+  // the rebuild, the insert and the modify start close together
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  prio   = int'(all[all.size()/2].prio) + 1;
+  er_rule_key($urandom(), value, mask);
+  fork
+    begin
+      er_inject($sformatf("%s: rebuild of row %0d", what, rbd_row), ET_ARRAY, er_array_addr(
+                rbd_row, ER_STAGE_ALL, 0), er_check_bit(1), er_check_bit(5), 2, rbd[0]);
+      er.reach_word(rbd[0], rbd_row, ER_STAGE_ALL, 0);
+    end
+    begin
+      env_idle(offset);
+      env_cmd_start(er_insert_cmd(er_rid_next++, ER_PROF_A, prio, $urandom()), insert_item);
+      env_cmd_start(rnd_rule_cmd(
+                    OP_MODIFY,
+                    target.rid,
+                    ER_PROF_A,
+                    1'b0,
+                    16'($urandom_range(
+                        60000, 1000
+                    )),
+                    {
+                      32'hD0D0_0000 | 32'(round), $urandom()
+                    },
+                    value,
+                    mask
+                    ), modify_item);
+      env_cmd_done(insert_item, 6000);
+      env_cmd_done(modify_item, 6000);
+    end
+  join
+  er_wait_flag(rbd[0]);
+  er_wait_clean(rbd[0]);
+
+  // one delete keeps the fill steady
+  model.rules_of(ER_PROF_A, all);
+  rv_command_any(rnd_simple_cmd(OP_DELETE, all[rnd_pick(all.size())].rid), lost_answers);
+
+  // every record as the model holds it
+  env_idle(6000);
+  er_check_counts({what, ": shadow single-bit errors"});
+  hn_readback_live();
+
+  // the array of both rows rebuilt from the records
+  for (int r = 0; r < 2; r++) begin
+    er_inject($sformatf("%s: rebuild of row %0d from the records", what, r), ET_ARRAY,
+              er_array_addr(r, ER_STAGE_ALL, 0), er_check_bit(2), er_check_bit(5), 2, rbd[r]);
+    er.reach_word(rbd[r], r, ER_STAGE_ALL, 0);
+  end
+  er_wait_flag(rbd[0]);
+  er_wait_clean(rbd[0]);
+  er_wait_clean(rbd[1]);
+  env_idle(400);
+  er_check_counts({what, ": rebuild of both rows"});
+  hn_readback_live();
+endtask
+
+// every rule read back and aimed at by a lookup, while other lookups run
+task automatic hn_readback_live();
+  int rids[$];
+  foreach (model.rid_rule[rid]) rids.push_back(rid);
+  foreach (rids[i]) rnd_issue(rnd_simple_cmd(OP_READ, rids[i]));
+  rnd_wait_commands();
+  foreach (rids[i]) begin
+    acl_rule r;
+    if (!model.rid_rule.exists(rids[i])) continue;
+    r = model.rid_rule[rids[i]];
+    void'(lk.send(rnd_beat_for(r, model.prof_ctrl(r.prof)), lk_user(r.prof, 64)));
+  end
+  env_idle(LATENCY_LIMIT + 64);
+endtask
+
+task automatic hunt_shadow_sec_moves(int rounds);
+  er_begin(1);
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 2 * SLOTS - 8);
+  er_fill(ER_PROF_B, 12);
+  er_read_pct = 0;
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) hn_shadow_round(n);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("shadow_sec_moves");
+  er_readback();
+  er_finish("shadow_sec_moves");
+endtask
+
+// ============================================================================
+// Binding under traffic
+// ============================================================================
+
+// Pair 0 stays with profile 1, whose updates keep restoration busy. Pair 1
+// is bound in turn to the other profiles, to profile 1 itself and to none,
+// while lookups of every profile run at the line rate and range checkers,
+// actions and options are rewritten.
+bit hn_p1_hold;
+
+// the bind thread and the register thread share the register port
+bit hn_axil_lock;
+
+task automatic hn_lock();
+  while (hn_axil_lock) @(posedge clk);
+  hn_axil_lock = 1'b1;
+endtask
+
+task automatic hn_p1_commands();
+  while (!rnd_stop) begin
+    if (hn_p1_hold) begin
+      @(posedge clk);
+      continue;
+    end
+    env_idle($urandom_range(120, 0));
+    if (!rnd_stop && !hn_p1_hold) rnd_command(1, 90);
+  end
+endtask
+
+// Range checkers, actions and options are rewritten under the lookups. A
+// key type change is tried only on profile 1, which pair 0 holds all along,
+// because on the other profiles it would race the binds of pair 1.
+task automatic hn_register_activity();
+  while (!rnd_stop) begin
+    int        prof = rnd_profiles[rnd_pick(rnd_profiles.size())];
+    bit [ 7:0] ctrl;
+    bit [31:0] data;
+    env_idle($urandom_range(300, 30));
+    hn_lock();
+    ctrl = model.prof_ctrl(prof);
+    case ($urandom_range(
+        8, 0
+    ))
+      0, 1, 2: rnd_range_rewrite($urandom_range(RANGES - 1, 0));
+      3: set_action(prof, REG_PROF_MISS_LO, rnd_action());
+      4: set_action(prof, REG_PROF_FAIL_LO, rnd_action());
+      5: reg_wr(reg_prof(prof, REG_PROF_CTRL), {24'd0, 4'($urandom()), 2'b00, ctrl[1:0]});
+      6: begin
+        bit [7:0] ctrl1 = model.prof_ctrl(1);
+        reg_wr(reg_prof(1, REG_PROF_CTRL), {
+               24'd0, ctrl1[7:2], (ctrl1[1:0] == KTYPE_L2) ? KTYPE_IPV4 : KTYPE_L2}, RESP_SLVERR);
+      end
+      7: reg_rd(reg_range($urandom_range(RANGES - 1, 0)), data);
+      default: reg_rd(reg_bind($urandom_range(PAIRS - 1, 0)), data);
+    endcase
+    hn_axil_lock = 1'b0;
+  end
+endtask
+
+// empties pair 1: deletes the rules that READs place in it, then binds
+task automatic hn_rebind_pair1(int prof, bit unbind, int attempt_limit);
+  for (int attempt = 0; attempt < attempt_limit; attempt++) begin
+    acl_cmd_item       item;
+    int                rids                                                        [$];
+    bit          [7:0] status;
+    int                owner = model.pair_bound[1] ? int'(model.pair_prof[1]) : -1;
+
+    if (owner >= 0) begin
+      acl_rule q[$];
+      model.rules_of(owner, q);
+      foreach (q[i]) rids.push_back(q[i].rid);
+      foreach (rids[i]) begin
+        int where;
+        if (!model.rid_rule.exists(rids[i])) continue;
+        if (owner == 1) begin
+          er_pos_of(rids[i], where);
+          if (where / SLOTS / 2 != 1) continue;
+        end
+        rnd_issue(rnd_simple_cmd(OP_DELETE, rids[i]));
+      end
+    end
+
+    // the bind goes right behind the deletes
+    env_cmd_start(rnd_simple_cmd(OP_BIND, $urandom_range(4095, 0), prof, 1, unbind), item);
+    rnd_wait_commands();
+    env_cmd_done(item);
+    if (!item.cpl_seen) return;
+    status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+    if (status == ST_OK) return;
+    checks++;
+    if (status != ST_PAIR_NOT_EMPTY)
+      env_fail($sformatf("BIND of pair 1 answered %s", status_name(status)));
+  end
+  env_fail($sformatf("pair 1 could not be emptied for a bind in %0d attempts", attempt_limit));
+endtask
+
+task automatic hn_bind_thread(int rounds);
+  for (int n = 0; n < rounds; n++) begin
+    int       choice = $urandom_range(5, 0);
+    int       prof = (choice >= 4) ? 1 : rnd_profiles[choice];
+    bit       unbind = (choice == 4);
+    bit [7:0] ctrl;
+    int       inserts = $urandom_range(20, 4);
+
+    env_idle($urandom_range(600, 50));
+    hn_p1_hold = (prof == 1) || (model.pair_bound[1] && model.pair_prof[1] == 1);
+    if (hn_p1_hold) rnd_wait_commands();
+
+    // an unbound profile may change its key type before the bind
+    if (prof != 1 && !model.prof_bound(prof) && $urandom_range(1, 0) == 1) begin
+      hn_lock();
+      rnd_setup_profile(prof, 2'($urandom_range(2, 0)));
+      hn_axil_lock = 1'b0;
+    end
+    hn_rebind_pair1(prof, unbind, 6);
+    $display("bind_under_traffic: round %0d, pair 1 %s", n, unbind ? "unbound" : $sformatf
+             ("bound to profile %0d", prof));
+
+    // inserts right behind the bind fill the pair again
+    ctrl = model.prof_ctrl(prof);
+    if (!unbind)
+      for (int i = 0; i < inserts; i++) begin
+        bit [383:0] value;
+        bit [383:0] mask;
+        rnd_rule_key(ctrl, value, mask);
+        rnd_issue(rnd_rule_cmd(
+                  OP_INSERT,
+                  rnd_free_rid(),
+                  prof,
+                  ctrl[1:0] == KTYPE_IPV6,
+                  rnd_prio(),
+                  rnd_action(),
+                  value,
+                  mask
+                  ));
+      end
+    rnd_wait_commands();
+    hn_p1_hold = 0;
+  end
+endtask
+
+task automatic hunt_bind_under_traffic(int rounds);
+  start_block();
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_stop = 0;
+  rnd_cmd_limit = 4;
+  hn_p1_hold = 0;
+  hn_axil_lock = 0;
+  reg_wr(REG_IRQ_ENABLE, 32'h3F);
+
+  rnd_profiles.push_back(1);
+  rnd_setup_profile(1, KTYPE_IPV4);
+  rnd_profiles.push_back(2);
+  rnd_setup_profile(2, KTYPE_IPV6);
+  rnd_profiles.push_back(3);
+  rnd_setup_profile(3, KTYPE_L2);
+  rnd_profiles.push_back(4);
+  rnd_setup_profile(4, 2'($urandom_range(2, 0)));
+  for (int i = 0; i < RANGES; i++) rnd_range_rewrite(i);
+  rnd_bind(0, 1);
+  rnd_wait_commands();
+  for (int i = 0; i < 2 * SLOTS * 85 / 100; i++) rnd_command(1, 85);
+  rnd_wait_commands();
+
+  env_set_line_rate();
+  env_set_rs_ready(90);
+  env_set_cpl_ready(70);
+  fork
+    rnd_lookups(85);
+    hn_register_activity();
+    hn_p1_commands();
+    begin
+      hn_bind_thread(rounds);
+      rnd_stop = 1;
+    end
+  join
+  env_set_rs_ready(100);
+  env_set_cpl_ready(100);
+  rnd_check_at_rest();
+  rnd_report("bind_under_traffic");
+endtask
+
+// ============================================================================
+// Key type rewrite racing a bind of the profile
+// ============================================================================
+
+// The write and the BIND are started at offsets around each other. Either
+// order is allowed, but the end state must be one of them: a pair bound to
+// a profile is wide exactly when the profile's key type is IPv6, and a
+// write answered OKAY must have changed the key type.
+task automatic hunt_ktype_bind_race(int rounds);
+  int prof = 5;
+  int rid = 77;
+
+  start_block();
+  sb.max_messages = 200;
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_cmd_limit = 4;
+  rnd_profiles.push_back(1);
+  rnd_profiles.push_back(prof);
+  rnd_setup_profile(1, KTYPE_IPV4);
+  rnd_setup_profile(prof, KTYPE_IPV4);
+  rnd_bind(0, 1);
+  rnd_wait_commands();
+  for (int i = 0; i < 20; i++) rnd_command(1, 60);
+  rnd_wait_commands();
+  env_set_line_rate();
+  rnd_stop = 0;
+
+  fork
+    rnd_lookups(80);
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        int offset = (n % 2 == 0) ? (n / 2) % 24 - 8 : $urandom_range(40, 0) - 16;
+        bit [7:0] old_ctrl = model.prof_ctrl(prof);
+        bit [1:0] new_ktype = (old_ctrl[1:0] == KTYPE_IPV6) ? KTYPE_IPV4 : KTYPE_IPV6;
+        bit [31:0] ctrl_read;
+        bit [31:0] bind_read;
+        bit [1:0] resp;
+        acl_axil_write w;
+        acl_cmd_item item;
+        bit wide;
+        bit [383:0] value;
+        bit [383:0] mask;
+
+        fork
+          begin
+            if (offset > 0) env_idle(offset);
+            axil.write(reg_prof(prof, REG_PROF_CTRL), {24'd0, old_ctrl[7:2], new_ktype}, 4'hF, w);
+          end
+          begin
+            if (offset < 0) env_idle(-offset);
+            env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1), item);
+            env_cmd_done(item);
+          end
+        join
+        env_idle(200);
+        axil.read(reg_prof(prof, REG_PROF_CTRL), ctrl_read, resp, hn_read_ok);
+        axil.read(reg_bind(1), bind_read, resp, hn_read_ok);
+        $display(
+            "ktype_bind_race: round %0d offset %0d: write %s, BIND %s, CTRL %02h, BIND[1] %03h; BIND first beat %0d, completion valid %0d, write address %0d, data %0d, response %0d",
+            n, offset, (w.resp == RESP_OKAY) ? "OKAY" : "SLVERR", item.cpl_seen ? status_name(
+            item.cpl_beats[0][CPL_STATUS_LSB+:8]) : "none", ctrl_read[7:0], bind_read[9:0],
+            item.first_beat, item.cpl_first_valid, w.aw_handshake, w.w_handshake, w.b_first);
+        checks++;
+        if (w.resp == RESP_OKAY && ctrl_read[1:0] != new_ktype)
+          env_fail($sformatf(
+                   "round %0d: key type write answered OKAY but reads %0d", n, ctrl_read[1:0]));
+        if (w.resp != RESP_OKAY && ctrl_read[1:0] != old_ctrl[1:0])
+          env_fail(
+              $sformatf(
+              "round %0d: refused key type write changed the key type to %0d", n, ctrl_read[1:0]));
+        if (!bind_read[BD_BOUND] || bind_read[3:0] != 4'(prof))
+          env_fail($sformatf(
+                   "round %0d: BIND of the empty pair 1 left it as %03h", n, bind_read[9:0]));
+        if (bind_read[BD_WIDE] != (ctrl_read[1:0] == KTYPE_IPV6))
+          env_fail($sformatf(
+                   "round %0d: pair 1 bound %s to profile %0d whose key type is %0d",
+                   n,
+                   bind_read[BD_WIDE] ? "wide" : "narrow",
+                   prof,
+                   ctrl_read[1:0]
+                   ));
+
+        // a rule of the width the pair took, found by lookups
+        wide = bind_read[BD_WIDE];
+        rnd_rule_key({ctrl_read[7:2], (wide ? KTYPE_IPV6 : ctrl_read[1:0])}, value, mask);
+        env_cmd_start(rnd_rule_cmd(OP_INSERT, rid, prof, wide, 16'd10, rnd_action(), value, mask),
+                      item);
+        env_cmd_done(item);
+        if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] != ST_OK)
+          $display(
+              "ktype_bind_race: round %0d: INSERT of width %0d answered %s",
+              n,
+              wide,
+              status_name(
+                  item.cpl_beats[0][CPL_STATUS_LSB+:8]
+              )
+          );
+        env_idle(300);
+        rnd_issue(rnd_simple_cmd(OP_DELETE, rid));
+        rnd_issue(rnd_simple_cmd(OP_BIND, 0, 0, 1, 1'b1));
+        rnd_wait_commands();
+      end
+      rnd_stop = 1;
+    end
+  join
+  rnd_check_at_rest();
+  rnd_report_status("ktype_bind_race");
+endtask
+
+// ============================================================================
+// BIND register read just after the completion
+// ============================================================================
+
+// The completion stream is held, so the BIND completion stays valid, and
+// BIND[1] is read at once. A read accepted after the completion became
+// valid must return the new binding (datasheet 13.5). Lookups of every
+// profile run meanwhile, and each binding gets two rules that are then
+// deleted again.
+task automatic hunt_bind_read_after_cpl(int rounds);
+  int profiles[4] = '{2, 3, 4, 0};
+  start_block();
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_cmd_limit = 4;
+  rnd_stop = 0;
+  rnd_profiles.push_back(1);
+  rnd_profiles.push_back(2);
+  rnd_profiles.push_back(3);
+  rnd_profiles.push_back(4);
+  rnd_setup_profile(1, KTYPE_IPV4);
+  rnd_setup_profile(2, KTYPE_IPV6);
+  rnd_setup_profile(3, KTYPE_L2);
+  rnd_setup_profile(4, KTYPE_IPV4);
+  rnd_bind(0, 1);
+  rnd_wait_commands();
+  for (int i = 0; i < 20; i++) rnd_command(1, 60);
+  rnd_wait_commands();
+  env_set_line_rate();
+
+  fork
+    rnd_lookups(80);
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        int prof = profiles[$urandom_range(3, 0)];
+        bit unbind = (prof == 0);
+        bit [7:0] ctrl = model.prof_ctrl(prof);
+        bit     [31:0] expected = unbind ? 32'd0 : {22'd0, ctrl[1:0] == KTYPE_IPV6, 1'b1, 4'd0, 4'(prof)};
+        bit [31:0] data;
+        bit [1:0] resp;
+        bit ok;
+        acl_cmd_item item;
+        acl_rule q[$];
+        longint start;
+
+        cpl.ready.mode = RDY_NEVER;
+        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1, unbind), item);
+        start = sys.cycle;
+        while (cpl.vif.tvalid !== 1'b1 && sys.cycle - start < 5000) @(posedge clk);
+        axil.max_delay = 0;
+        axil.read(reg_bind(1), data, resp, ok);
+        axil.max_delay = 2;
+        checks++;
+        if (data != expected)
+          env_fail($sformatf(
+                   "round %0d: BIND[1] read at once after the BIND completion reads %03h, expected %03h",
+                   n,
+                   data,
+                   expected
+                   ));
+        env_idle($urandom_range(20, 0));
+        cpl.ready.mode = RDY_ALWAYS;
+        env_cmd_done(item);
+
+        // two rules, lookups, then the pair is emptied again
+        if (!unbind)
+          for (int i = 0; i < 2; i++) begin
+            bit [383:0] value;
+            bit [383:0] mask;
+            rnd_rule_key(ctrl, value, mask);
+            rnd_issue(rnd_rule_cmd(
+                      OP_INSERT,
+                      rnd_free_rid(),
+                      prof,
+                      ctrl[1:0] == KTYPE_IPV6,
+                      rnd_prio(),
+                      rnd_action(),
+                      value,
+                      mask
+                      ));
+          end
+        rnd_wait_commands();
+        env_idle(300);
+        if (!unbind) begin
+          model.rules_of(prof, q);
+          foreach (q[i]) rnd_issue(rnd_simple_cmd(OP_DELETE, q[i].rid));
+          rnd_wait_commands();
+        end
+      end
+      rnd_stop = 1;
+    end
+  join
+  rnd_check_at_rest();
+  rnd_report_status("bind_read_after_cpl");
+endtask
+
+// ============================================================================
+// Malformed and boundary commands back to back
+// ============================================================================
+
+// Packets of every opcode with right and wrong beat counts, rule IDs at the
+// ends of their range, pairs past the last one, and a full table, sent with
+// no gap between packets and with the completion stream throttled.
+function automatic cmd_beats_t hn_boundary_cmd(int prof_narrow, int prof_wide);
+  cmd_beats_t b;
+  int kind = $urandom_range(11, 0);
+  int rid = ($urandom_range(
+      1, 0
+  ) == 1) ? RULE_IDS - 1 - $urandom_range(
+      3, 0
+  ) : $urandom_range(
+      3, 0
+  );
+  bit [383:0] value;
+  bit [383:0] mask;
+  bit [7:0] ctrl;
+  int prof = ($urandom_range(1, 0) == 1) ? prof_narrow : prof_wide;
+  bit wide = (prof == prof_wide);
+  ctrl = model.prof_ctrl(prof);
+  rnd_rule_key(ctrl, value, mask);
+  if ($urandom_range(3, 0) == 0) wide = !wide;
+  case (kind)
+    0, 1, 2: b = rnd_rule_cmd(OP_INSERT, rid, prof, wide, rnd_prio(), rnd_action(), value, mask);
+    3: b = rnd_simple_cmd(OP_DELETE, rid);
+    4: b = rnd_rule_cmd(OP_MODIFY, rid, prof, wide, rnd_prio(), rnd_action(), value, mask);
+    5: b = rv_action_only(rid, prof, rnd_action());
+    6: b = rnd_simple_cmd(OP_READ, rid);
+    7: b = rnd_simple_cmd(OP_FENCE, rid);
+    8: b = rnd_simple_cmd(OP_BIND, rid, prof, $urandom_range(15, PAIRS), 1'($urandom_range(1, 0)));
+    9: b = rnd_simple_cmd(OP_BIND, rid, prof_wide, 1, 1'b0);
+    default: begin
+      b = rnd_simple_cmd(OP_READ, rid);
+      b[0][CMD_OP_LSB+:8] = ($urandom_range(1, 0) == 1) ? 8'h00 : 8'($urandom_range(255, 7));
+    end
+  endcase
+
+  // a beat count other than the opcode's
+  if ($urandom_range(3, 0) == 0) begin
+    if (b.size() > 1 && $urandom_range(1, 0) == 1) void'(b.pop_back());
+    else b.push_back(b[b.size()-1]);
+  end
+  return b;
+endfunction
+
+task automatic hunt_cmd_boundaries(int packets);
+  int prof_narrow = 1;
+  int prof_wide = 2;
+
+  start_block();
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_cmd_limit = 8;
+  rnd_stop = 0;
+  reg_wr(REG_IRQ_ENABLE, 32'h3F);
+  rnd_profiles.push_back(prof_narrow);
+  rnd_profiles.push_back(prof_wide);
+  rnd_setup_profile(prof_narrow, KTYPE_IPV4);
+  rnd_setup_profile(prof_wide, KTYPE_IPV6);
+  rnd_bind(0, prof_narrow);
+  rnd_bind(1, prof_wide);
+  rnd_wait_commands();
+
+  // a full wide profile and a nearly full narrow one
+  while (model.rule_count(
+      prof_wide
+  ) < model.position_count(
+      prof_wide
+  )) begin
+    bit [383:0] value;
+    bit [383:0] mask;
+    rnd_rule_key(model.prof_ctrl(prof_wide), value, mask);
+    rnd_issue(rnd_rule_cmd(
+              OP_INSERT, rnd_free_rid(), prof_wide, 1'b1, rnd_prio(), rnd_action(), value, mask));
+    rnd_wait_commands();
+  end
+  for (int i = 0; i < model.position_count(prof_narrow) - 3; i++) rnd_command(prof_narrow, 100);
+  rnd_wait_commands();
+
+  env_set_line_rate();
+  cmd.gap_pct = 0;
+  fork
+    rnd_lookups(85);
+    begin
+      for (int n = 0; n < packets; n++) begin
+        env_set_cpl_ready((n / 50) % 2 == 0 ? 100 : 25);
+        rnd_issue(hn_boundary_cmd(prof_narrow, prof_wide));
+      end
+      rnd_wait_commands();
+      rnd_stop = 1;
+    end
+  join
+  env_set_cpl_ready(100);
+  rnd_check_at_rest();
+  rnd_report_status("cmd_boundaries");
+endtask
+
+// ============================================================================
+// Single-bit write-back racing a write of the same word
+// ============================================================================
+
+// A lookup finds a single-bit error and its write-back is offered while a
+// command writes the same word: an action-only MODIFY of the action word, a
+// DELETE that clears the valid bit, or an insert whose column writes cover
+// the array word. A write-back that carried the old word over the new one
+// would bring back the old action, the deleted rule or the old column, and
+// the lookups after the command would show it.
+task automatic hn_writeback_error(string what, bit [2:0] table_id, bit [23:0] addr, int bit0,
+                                  output acl_err_event e);
+  er_log_t l;
+  er_inject_go(what, table_id, addr, bit0, 0, 1, e);
+
+  // Written over before any read, counted once, or counted once more for
+  // the one wrong bit that a late write-back may leave (datasheet 11.3).
+  er.may_vanish(e);
+  er.sec_extra[table_id]++;
+  l.table_id      = table_id;
+  l.kind          = 1'b0;
+  l.addr          = addr;
+  l.syndrome      = '0;
+  l.syndrome_care = '0;
+  l.optional      = 1'b1;
+  er.log_q.push_back(l);
+endtask
+
+// The error goes in before the command or while its first beats are taken,
+// at a random offset.
+task automatic hn_writeback_meet(string what, bit [2:0] table_id, bit [23:0] addr, int bit0,
+                                 cmd_beats_t beats, bit command_first, int offset,
+                                 output acl_cmd_item item);
+  acl_err_event e;
+  er_inject_prep(addr, bit0, 0);
+  if (command_first) begin
+    env_cmd_start(beats, item);
+    env_idle(offset);
+    hn_writeback_error(what, table_id, addr, bit0, e);
+  end else begin
+    hn_writeback_error(what, table_id, addr, bit0, e);
+    env_idle(offset);
+    env_cmd_start(beats, item);
+  end
+  env_cmd_done(item);
+  if (item.cpl_seen)
+    expect_eq({what, ": status"}, longint'(item.cpl_beats[0][CPL_STATUS_LSB+:8]), longint'(ST_OK));
+endtask
+
+task automatic hn_writeback_round(int round);
+  string               what;
+  acl_rule             all                                                 [$];
+  acl_rule             target;
+  acl_cmd_item         item;
+  int                  kind = round % 3;
+  bit                  command_first = (round / 3) % 2 == 1;
+  int                  offset = $urandom_range(command_first ? 30 : 40, 0);
+  int                  pos;
+  int                  row;
+  int                  slot;
+  int                  stage;
+  int                  word;
+  int                  rid_new = er_rid_next++;
+  bit          [383:0] value;
+  bit          [383:0] mask;
+
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  er_pos_of(target.rid, pos);
+  row  = pos / SLOTS;
+  slot = pos % SLOTS;
+  er_targets.delete();
+  er_targets.push_back(target);
+  env_idle(200);
+
+  case (kind)
+    0: begin
+      what = $sformatf("round %0d: action word of rule %0d and its action-only MODIFY", round,
+                       target.rid);
+      hn_writeback_meet(what, ET_ACTION, 24'(pos), $urandom_range(63, 0), rv_action_only(
+                        target.rid, ER_PROF_A, {32'hA11C_0000 | 32'(round), $urandom()}),
+                        command_first, offset, item);
+    end
+    1: begin
+      what = $sformatf("round %0d: valid word of rule %0d and its DELETE", round, target.rid);
+      hn_writeback_meet(what, ET_VALID, er_valid_addr(row, slot), slot % 64, rnd_simple_cmd(
+                        OP_DELETE, target.rid), command_first, offset, item);
+      env_idle(100);
+      rv_command({what, ", insert again"}, er_insert_cmd(
+                 rid_new, ER_PROF_A, target.prio, target.value[K4_SIP_LSB+:32]), ST_OK);
+    end
+    default: begin
+      // a stage whose nibble the rule and the new rule share
+      stage = $urandom_range(5, 0);
+      word = er_nibble(target, stage);
+      what = $sformatf(
+          "round %0d: array word stage %0d word %0d of rule %0d and an insert next to it",
+          round,
+          stage,
+          word,
+          target.rid
+      );
+      er_rule_key(target.value[K4_SIP_LSB+:32] ^ 32'h8000_0000, value, mask);
+      hn_writeback_meet(what, ET_ARRAY, er_array_addr(row, stage, word), slot, rnd_rule_cmd(
+                        OP_INSERT,
+                        rid_new,
+                        ER_PROF_A,
+                        1'b0,
+                        16'(int'(target.prio) + 1),
+                        {
+                          32'hA77A_0000 | 32'(round), $urandom()
+                        },
+                        value,
+                        mask
+                        ), command_first, offset, item);
+      if (item.cpl_seen)
+        $display(
+            "writeback_race: %s, new rule at position %0d, rule at %0d",
+            what,
+            item.cpl_beats[0][CPL_POS_LSB+:16],
+            pos
+        );
+    end
+  endcase
+  if (model.rid_rule.exists(rid_new)) er_targets.push_back(model.rid_rule[rid_new]);
+  env_idle(600);
+  er_check_counts(what);
+
+  // keep the fill steady
+  if (kind == 2) rv_command({what, ": delete"}, rnd_simple_cmd(OP_DELETE, target.rid), ST_OK);
+endtask
+
+task automatic hunt_writeback_race(int rounds);
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 24);
+  er_fill(ER_PROF_B, 8);
+  er_read_pct = 70;
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) hn_writeback_round(n);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("writeback_race");
+  er_readback();
+  er_finish("writeback_race");
+endtask
+
+// ============================================================================
+// Dropped log entries up to saturation
+// ============================================================================
+
+// The pending-error table is held full by rebuilds that wait on lost
+// records. Two refused words that every lookup of profile B reads take the
+// report in turn, so each read is counted and dropped again (datasheet
+// 11.3), until the dropped count of LOG_STATUS saturates at 0xFFFF.
+task automatic hunt_log_drop_saturation();
+  string               name = "log_drop_saturation";
+  acl_rule             skip                         [$];
+  acl_rule             lost_rule                    [2];
+  int                  lost_pos                     [2];
+  acl_err_event        held                         [$];
+  acl_err_event        e;
+  acl_err_event        x;
+  acl_err_event        y;
+  bit           [31:0] data;
+  int unsigned         dropped;
+  int unsigned         last = 0;
+  int                  saturated_polls = 0;
+  int                  stage = ER_STAGE_ZERO_LO;
+  longint              start;
+
+  er_begin();
+  model.inject_present[ET_SHADOW] = 1'b1;
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 20);
+  er_fill(ER_PROF_B, 16);
+  for (int row = 0; row < 2; row++) begin
+    er_rule_in_row(ER_PROF_A, row, skip, lost_rule[row], lost_pos[row]);
+    if (lost_rule[row] == null) begin
+      env_fail($sformatf("%s: no rule of profile A in row %0d", name, row));
+      return;
+    end
+    skip.push_back(lost_rule[row]);
+  end
+  er_restore_rest(name);
+  er_read_pct = 0;
+
+  env_set_line_rate();
+  fork
+    er_lookups();
+    begin
+      for (int row = 0; row < 2; row++) begin
+        er_inject($sformatf("lost record of rule %0d", lost_rule[row].rid), ET_SHADOW,
+                  er_shadow_addr(row, lost_pos[row] % SLOTS), 0, 5, 2, e);
+        rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, lost_rule[row].rid),
+                   ST_LOST_RECORD);
+      end
+      er_wait_counts("lost records", 4000);
+      env_idle(300);
+      er_check_counts("lost records");
+
+      // eight held double-bit errors, four in each row
+      for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
+        int row = n / 4;
+        er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
+                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
+        er.reach_word(e, row, stage, 0);
+        held.push_back(e);
+        stage++;
+      end
+      er_wait_flag(held[0]);
+      er_wait_counts("eight held errors", 4000);
+      env_idle(400);
+      er_check_counts("eight held errors");
+
+      // two refused words, read by every lookup of profile B
+      er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ALL, 0),
+                er_check_bit(1), er_check_bit(1), 1, x);
+      er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, ER_STAGE_ALL2, 0),
+                er_check_bit(2), er_check_bit(2), 1, y);
+      er_profiles.delete();
+      er_profiles.push_back(ER_PROF_B);
+      env_set_lk_rate(100);
+      start = sys.cycle;
+      while (saturated_polls < 3 && sys.cycle - start < 300_000) begin
+        env_idle(4000);
+        er_read(REG_LOG_STATUS, data);
+        dropped = data[LS_DROPPED_LSB+:16];
+        checks++;
+        if (dropped < last)
+          env_fail($sformatf("%s: dropped count went from %0d down to %0d", name, last, dropped));
+        expect_eq({name, ": log entries while the table is full"}, longint'(data[LS_COUNT_LSB+:8]),
+                  0);
+        if (dropped == 16'hFFFF) saturated_polls++;
+        last = dropped;
+      end
+      $display("%s: dropped count %0d after %0d cycles of refused reads", name, last,
+               sys.cycle - start);
+      expect_eq({name, ": dropped count saturated"}, longint'(last), 64'h0000_FFFF);
+      er_read(reg_err_sec(ET_ARRAY), data);
+      checks++;
+      if (data < 32'h0000_FFFF)
+        env_fail($sformatf("%s: ERR[0].SEC %0d is below the saturated dropped count", name, data));
+      er_read(REG_IRQ_RAW, data);
+      expect_eq({name, ": LOG_OVERFLOW"}, longint'(data[IRQ_LOG_OVERFLOW]), 1);
+
+      // free the table, then clear what the saturated count cannot balance
+      er_profiles.push_back(ER_PROF_A);
+      env_set_line_rate();
+      foreach (lost_rule[row])
+      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
+      foreach (held[i]) er_wait_clean(held[i]);
+      env_idle(2000);
+      er_read(REG_LOG_STATUS, data);
+      for (int n = 0; n < int'(data[LS_COUNT_LSB+:8]); n++) reg_wr(REG_LOG_POP, 0);
+      reg_wr(REG_IRQ_RAW, 32'h3F);
+      for (int t = 0; t < 8; t++) begin
+        reg_wr(reg_err_sec(t), 0);
+        reg_wr(reg_err_ded(t), 0);
+      end
+      er.clear_counts();
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name, 1'b0);
+  model.inject_present[ET_SHADOW] = 1'b0;
+endtask
+
+// ============================================================================
+// Dispatcher
+// ============================================================================
+
+task automatic hunt_test(input string name, output bit known);
+  known = 1'b1;
+  case (name)
+    "reset_mid_op":        hunt_reset_mid_op();
+    "stall_saturation":    hunt_stall_saturation();
+    "shadow_sec_moves":    hunt_shadow_sec_moves(8);
+    "bind_under_traffic":  hunt_bind_under_traffic(14);
+    "ktype_bind_race":     hunt_ktype_bind_race(24);
+    "cmd_boundaries":      hunt_cmd_boundaries(2000);
+    "writeback_race":      hunt_writeback_race(60);
+    "log_drop_saturation": hunt_log_drop_saturation();
+    "bind_read_after_cpl": hunt_bind_read_after_cpl(40);
+    default:               known = 1'b0;
+  endcase
+endtask

@@ -173,3 +173,51 @@ at 0 to 3 slots after the injection. It checks that the lookup in the
 write's own slot is flagged and that the next lookup reads one corrected
 error, and it passes in all three builds.
 
+### ktype_bind_race: a bound pair whose width disagrees with its profile
+
+Stimulus: small build, seed 741, round 22 (also seed 742 round 9 and seed
+743 round 22, with the key type changed the other way). Profile 5 is IPv4
+and no pair is bound to it, pair 1 is empty, and lookups run at the line
+rate. A BIND of pair 1 to profile 5 has its first beat at cycle 18,597. A
+write of `PROF[5].CTRL` that changes KTYPE to IPv6 has its address
+handshake at 18,599 and its data handshake at 18,601, four cycles after the
+BIND's first beat.
+
+Expected: the write and the BIND are done in one order or the other.
+Either the write comes first, answers OKAY and the BIND binds the pair wide,
+or the BIND comes first and the write answers SLVERR and changes nothing,
+because the key type cannot change while a pair is bound to the profile
+and the pair is wide exactly when its profile's key type is IPv6 (datasheet
+sections 5 and 13.5).
+
+Seen: the write answers OKAY at 18,603 and `PROF[5].CTRL` reads KTYPE 1,
+the BIND completes OK at 18,607, and `BIND[1]` reads 0x105 (bound, narrow).
+A narrow INSERT into the profile is then refused with WRONG_WIDTH, so the
+bound narrow pair can take no rule that its profile's key type accepts. In
+the three seeds, a write whose later handshake came up to 3 cycles after the
+BIND's first beat was taken first and the pair got the new key type's width,
+and one whose later handshake came 7 or more cycles after it was refused.
+Each of the three writes whose later handshake came exactly 4 cycles after
+the first beat gave this state. The update engine appears to take the key
+type for the bind before the register block treats the pair as bound.
+
+### ktype_bind_race: order of a key type write and a BIND is not specified
+
+Stimulus: as above, seed 741 round 13. The BIND's first beat is at cycle
+12,968 and its completion is valid at 12,978. The key type write has its
+data handshake at 12,974.
+
+Expected: the datasheet gives no order for a profile control write and a
+BIND of the same profile (section 14 has no row for them). The reference
+model applies a BIND when its completion is taken and a register write at
+its data handshake, so it expects the write to answer OKAY and the BIND to
+bind the pair to the new width.
+
+Seen: the write answers SLVERR and the BIND binds the pair to the old width,
+a consistent state. The scoreboard reports the response and then the
+commands that follow (an INSERT answered OK where the model expects
+WRONG_WIDTH, and its DELETE). The datasheet should state the order, for
+example that a key type write whose data handshake comes after the first
+beat of a BIND of the profile is refused. The model's choice also applies a
+BIND only when its completion is taken, so with the completion stream held
+it keeps a pair unbound after the BIND has taken effect.
