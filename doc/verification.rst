@@ -311,6 +311,11 @@ ktype_bind_race       A write that changes the key type of a profile started
                       but a write answered OKAY must have changed the key
                       type, and the pair must be wide exactly when the
                       profile's key type is IPv6. Three seeds
+bind_read_after_cpl   40 binds and unbinds of pair 1 to IPv4, IPv6 and L2
+                      profiles with the completion stream held, so the
+                      completion stays valid, and ``BIND[1]`` read at once.
+                      The read must return the new binding. Each binding
+                      takes two rules under line-rate lookups. Three seeds
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests
@@ -384,13 +389,27 @@ registers                 An access in the first cycle after reset, the reset
                           ``STATS_CLEAR``
 stall_saturation          Completions held for 70,000 cycles with lookups
                           running, so that ``STAT_UPD_MAX`` must saturate at
-                          0xFFFF once a queued command waited that long; a
-                          rebuild held open by a lost record for 70,000 cycles,
-                          so that ``STAT_RBD_MAX`` must saturate and
-                          ``STAT_REBUILDS`` read 1; results held with the input
-                          at full rate while 16 commands each finish within
-                          850 cycles and a single-bit error is counted once.
-                          Three seeds
+                          0xFFFF once a queued command waited that long. A
+                          rebuild held open by a lost record for 70,000
+                          cycles, so that ``STAT_RBD_MAX`` must saturate and
+                          ``STAT_REBUILDS`` read 1. Results held with the
+                          input at full rate while 16 commands each finish
+                          within 850 cycles and a single-bit error is counted
+                          once. Three seeds
+busy_register_writes      30 rounds under lookups in every cycle: writes of
+                          ``INJ_ADDR`` and ``INJ_BITS`` right after the GO of
+                          an array injection, and a second ``SNAP_CTRL`` write
+                          right after the GO of a snapshot, while two counting
+                          rules are hit in nine cycles of ten. A write that
+                          lands while GO reads 1 must be ignored, so only the
+                          first word is injected and the snapshot is the
+                          first one. Three seeds
+stats_clear_race          12 writes of ``CTRL.STATS_CLEAR`` under line-rate
+                          lookups and a stream of READ, FENCE and action-only
+                          MODIFY commands. ``STAT_LOOKUPS``, ``STAT_CMDS`` and
+                          ``STAT_REFUSED`` at rest must count the events from
+                          the clear on, give or take the events within two
+                          cycles of it. Three seeds
 ========================  ======================================================
 
 4.6 Error, scrub and repair tests

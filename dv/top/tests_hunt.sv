@@ -993,22 +993,40 @@ task automatic hunt_bind_read_after_cpl(int rounds);
         acl_cmd_item item;
         acl_rule q[$];
         longint start;
+        longint valid_at;
 
         cpl.ready.mode = RDY_NEVER;
         env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1, unbind), item);
         start = sys.cycle;
         while (cpl.vif.tvalid !== 1'b1 && sys.cycle - start < 5000) @(posedge clk);
+        valid_at = sys.cycle;
         axil.max_delay = 0;
         axil.read(reg_bind(1), data, resp, ok);
         axil.max_delay = 2;
         checks++;
-        if (data != expected)
+        if (data != expected) begin
+          longint read_at = sys.cycle;
+          longint changed = -1;
+
+          // how long the old binding stays, with the completion held and after
+          while (changed < 0 && sys.cycle - read_at < 200) begin
+            axil.read(reg_bind(1), data, resp, ok);
+            if (data == expected) changed = sys.cycle;
+          end
+          cpl.ready.mode = RDY_ALWAYS;
+          while (changed < 0 && sys.cycle - read_at < 400) begin
+            axil.read(reg_bind(1), data, resp, ok);
+            if (data == expected) changed = sys.cycle;
+          end
           env_fail($sformatf(
-                   "round %0d: BIND[1] read at once after the BIND completion reads %03h, expected %03h",
+                   "round %0d: BIND[1] read after the BIND completion became valid at %0d reads the old binding (expected %03h), the new one first read at %0d%s",
                    n,
-                   data,
-                   expected
+                   valid_at,
+                   expected,
+                   changed,
+                   (changed > read_at + 200) ? ", after the completion was taken" : ""
                    ));
+        end
         env_idle($urandom_range(20, 0));
         cpl.ready.mode = RDY_ALWAYS;
         env_cmd_done(item);
@@ -1043,6 +1061,310 @@ task automatic hunt_bind_read_after_cpl(int rounds);
   join
   rnd_check_at_rest();
   rnd_report_status("bind_read_after_cpl");
+endtask
+
+// ============================================================================
+// Register writes while an injection or a snapshot is busy
+// ============================================================================
+
+// Writes to INJ_ADDR and INJ_BITS while INJ_CTRL.GO reads 1, and a second
+// SNAP_CTRL write while SNAP_CTRL.GO reads 1, must be ignored (datasheet
+// 13.1). Lookups in every cycle make the array injection wait for its two
+// empty slots, and hits of the two counting rules in most cycles make the
+// snapshot wait, so the second writes land while the first is busy.
+localparam int HN_RID_ONE = 3100;
+localparam int HN_RID_TWO = 3101;
+localparam bit [31:0] HN_SIP_ONE = 32'hC0DE_3100;
+localparam bit [31:0] HN_SIP_TWO = 32'hC0DE_3101;
+
+task automatic hn_busy_lookups();
+  while (!hn_stop) begin
+    int pick = $urandom_range(99, 0);
+    while (lk.outstanding() > 16 && !hn_stop) @(posedge clk);
+    if (hn_stop) break;
+    if (pick < 45) void'(hn_count_look(ER_PROF_A, HN_SIP_ONE));
+    else if (pick < 90) void'(hn_count_look(ER_PROF_A, HN_SIP_TWO));
+    else void'(lk.send(hdr_pack(hdr_random()), lk_user(ER_PROF_A, $urandom_range(1518, 60))));
+  end
+endtask
+
+task automatic hn_busy_injection(int round, ref int landed);
+  acl_rule              all       [$];
+  acl_rule              target;
+  acl_err_event         e;
+  acl_axil_write        w;
+  bit            [31:0] data;
+  bit            [31:0] addr_read;
+  bit            [31:0] bits_read;
+  bit            [ 1:0] resp;
+  bit                   ok;
+  bit                   busy;
+  int                   pos;
+  int                   other;
+  bit            [23:0] addr;
+  int                   bit0;
+  longint               start;
+
+  model.rules_of(ER_PROF_A, all);
+  target = all[rnd_pick(all.size())];
+  er_pos_of(target.rid, pos);
+  addr  = er_array_addr(pos / SLOTS, ER_STAGE_ALL, 0);
+  bit0  = (pos + 1 + round) % SLOTS;
+  other = (pos + 2) % POSITIONS;
+  er_inject_prep(addr, bit0, 0);
+  e = er.add(
+      $sformatf(
+          "round %0d: injection with later writes to its registers", round
+      ),
+      ET_ARRAY,
+      addr,
+      bit0,
+      0,
+      1,
+      sys.cycle,
+      ER_NEVER
+  );
+
+  // the second address and bits name another array word
+  axil.max_delay = 0;
+  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b0, 1'b0, ET_ARRAY}, 4'hF, w);
+  e.from = w.w_handshake;
+  axil.write(REG_INJ_ADDR, {8'd0, 24'(other)}, 4'hF, w);
+  axil.write(REG_INJ_BITS, {16'd0, 16'd7}, 4'hF, w);
+  axil.read(REG_INJ_CTRL, data, resp, ok);
+  axil.max_delay = 2;
+  busy = data[INJ_GO];
+  start = sys.cycle;
+  while (data[INJ_GO] && sys.cycle - start < 4000) axil.read(REG_INJ_CTRL, data, resp, ok);
+  e.by = sys.cycle;
+  axil.read(REG_INJ_ADDR, addr_read, resp, ok);
+  axil.read(REG_INJ_BITS, bits_read, resp, ok);
+  if (busy) begin
+    landed++;
+    expect_eq($sformatf("round %0d: INJ_ADDR after a write while GO read 1", round),
+              longint'(addr_read), longint'({8'd0, addr}));
+    expect_eq($sformatf("round %0d: INJ_BITS after a write while GO read 1", round),
+              longint'(bits_read), longint'(bit0));
+  end
+  er_wait_counts($sformatf("round %0d: injection", round), 4000);
+  env_idle(400);
+  er_check_counts($sformatf("round %0d: only the first injection address", round));
+endtask
+
+task automatic hn_busy_snapshot(int round, ref int landed);
+  acl_axil_write        w1;
+  acl_axil_write        w2;
+  bit            [31:0] data;
+  bit            [31:0] ctrl_read;
+  bit            [ 1:0] resp;
+  bit                   ok;
+  bit                   busy;
+  bit            [63:0] pkt;
+  bit            [63:0] bytes;
+  longint               t_from1;
+  longint               t_from2;
+  longint               t_to;
+  longint               start;
+  string                reason;
+  bit                   second_clear = $urandom_range(1, 0);
+
+  axil.max_delay = 0;
+  axil.write(REG_SNAP_CTRL, {1'b1, 14'd0, 1'b0, 4'd0, 12'(HN_RID_ONE)}, 4'hF, w1);
+  axil.write(REG_SNAP_CTRL, {1'b1, 14'd0, second_clear, 4'd0, 12'(HN_RID_TWO)}, 4'hF, w2);
+  axil.read(REG_SNAP_CTRL, data, resp, ok);
+  axil.max_delay = 2;
+  busy = data[31];
+  t_from1 = (w1.aw_handshake > w1.w_handshake) ? w1.aw_handshake : w1.w_handshake;
+  t_from2 = (w2.aw_handshake > w2.w_handshake) ? w2.aw_handshake : w2.w_handshake;
+  start = sys.cycle;
+  do begin
+    axil.read(REG_SNAP_STATUS, data, resp, ok);
+    if (sys.cycle - start > 4000) begin
+      env_fail($sformatf("round %0d: snapshot not done after 4000 cycles", round));
+      return;
+    end
+  end while (!data[0]);
+  t_to = sys.cycle;
+  axil.read(REG_SNAP_CTRL, ctrl_read, resp, ok);
+  axil.read(REG_SNAP_PKT_LO, data, resp, ok);
+  pkt[31:0] = data;
+  axil.read(REG_SNAP_PKT_HI, data, resp, ok);
+  pkt[63:32] = data;
+  axil.read(REG_SNAP_BYTE_LO, data, resp, ok);
+  bytes[31:0] = data;
+  axil.read(REG_SNAP_BYTE_HI, data, resp, ok);
+  bytes[63:32] = data;
+  axil.read(REG_SNAP_STATUS, data, resp, ok);
+  start = sys.cycle;
+  while (!sb.checked_through(t_to) && sys.cycle - start < 20000) @(posedge clk);
+
+  // the rule ID field tells which write the block took last
+  checks++;
+  if (busy) landed++;
+  if (ctrl_read[11:0] == 12'(HN_RID_TWO)) begin
+    if (busy)
+      env_fail(
+          $sformatf(
+          "round %0d: SNAP_CTRL written while GO read 1 was taken (reads %08h)", round, ctrl_read));
+    if (!model.snap_check(HN_RID_TWO, second_clear, t_from2, t_to, pkt, bytes, data[1], reason))
+      env_fail(reason);
+  end else begin
+    expect_eq($sformatf("round %0d: SNAP_CTRL rule ID", round), longint'(ctrl_read[11:0]),
+              longint'(HN_RID_ONE));
+    if (!model.snap_check(HN_RID_ONE, 1'b0, t_from1, t_to, pkt, bytes, data[1], reason))
+      env_fail(reason);
+  end
+endtask
+
+task automatic hunt_busy_register_writes(int rounds);
+  int inj_landed = 0;
+  int snap_landed = 0;
+
+  er_begin();
+  er_profile(ER_PROF_A, 0);
+  er_profile(ER_PROF_B, 1);
+  er_fill(ER_PROF_A, 16);
+  er_fill(ER_PROF_B, 8);
+  rv_command("first counting rule", hn_count_cmd(HN_RID_ONE, ER_PROF_A, 65000, HN_SIP_ONE), ST_OK);
+  rv_command("second counting rule", hn_count_cmd(HN_RID_TWO, ER_PROF_A, 64999, HN_SIP_TWO), ST_OK);
+
+  env_set_lk_rate(100);
+  hn_stop = 1'b0;
+  fork
+    hn_busy_lookups();
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        hn_busy_injection(n, inj_landed);
+        hn_busy_snapshot(n, snap_landed);
+      end
+      hn_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  // the counts of both rules over every snapshot so far
+  ct_snapshot_check(HN_RID_ONE, 1'b1);
+  ct_snapshot_check(HN_RID_TWO, 1'b1);
+  $display(
+      "busy_register_writes: %0d of %0d injection writes and %0d of %0d snapshot writes landed while GO read 1",
+      inj_landed, rounds, snap_landed, rounds);
+  checks++;
+  if (inj_landed == 0 || snap_landed == 0)
+    env_fail("no write landed while GO read 1, the stimulus missed its window");
+  er_readback();
+  er_finish("busy_register_writes");
+endtask
+
+// ============================================================================
+// Statistics clear under traffic
+// ============================================================================
+
+// CTRL.STATS_CLEAR is written while commands complete and lookups are
+// accepted. An event in the cycle of the clear counts from zero (datasheet
+// 13.8), so each counter must hold the events from about the clear on; the
+// cycle of the clear itself is taken as uncertain by two cycles each way.
+task automatic hunt_stats_clear_race(int rounds);
+  acl_lk_item  looks[$];
+  acl_cmd_item cmds [$];
+
+  start_block();
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_cmd_limit = 4;
+  rnd_profiles.push_back(1);
+  rnd_profiles.push_back(2);
+  rnd_setup_profile(1, KTYPE_IPV4);
+  rnd_setup_profile(2, KTYPE_IPV6);
+  rnd_bind(0, 1);
+  rnd_bind(1, 2);
+  rnd_wait_commands();
+  for (int i = 0; i < 40; i++) rnd_command(rnd_profiles[i%2], 60);
+  rnd_wait_commands();
+
+  for (int n = 0; n < rounds; n++) begin
+    acl_axil_write        w;
+    bit            [31:0] data;
+    bit            [ 1:0] resp;
+    bit                   ok;
+    longint               t_clear;
+    longint               lo;
+    longint               hi;
+
+    looks.delete();
+    cmds.delete();
+    env_set_line_rate();
+    hn_stop = 1'b0;
+    fork
+      while (!hn_stop) begin
+        acl_rule  r;
+        int       prof = rnd_profiles[rnd_pick(2)];
+        lk_beat_t d;
+        while (lk.outstanding() > 16 && !hn_stop) @(posedge clk);
+        if (hn_stop) break;
+        r = rnd_some_rule(prof);
+        d = (r != null) ? rnd_beat_for(r, model.prof_ctrl(prof)) : hdr_pack(hdr_random());
+        looks.push_back(lk.send(d, lk_user(prof, $urandom_range(1518, 60))));
+      end
+      while (!hn_stop) begin
+        acl_cmd_item item;
+        int          prof = rnd_profiles[rnd_pick(2)];
+        acl_rule     r = rnd_some_rule(prof);
+        env_idle($urandom_range(30, 0));
+        if (hn_stop) break;
+        case ($urandom_range(
+            3, 0
+        ))
+          0: env_cmd_start(rnd_simple_cmd(OP_READ, (r != null) ? int'(r.rid) : 4000), item);
+          1: env_cmd_start(rnd_simple_cmd(OP_READ, 4001 + $urandom_range(90, 0)), item);
+          2: env_cmd_start(rnd_simple_cmd(OP_FENCE, 0), item);
+          default:
+          env_cmd_start(rv_action_only((r != null) ? int'(r.rid) : 4000, prof, rnd_action()), item);
+        endcase
+        cmds.push_back(item);
+        env_cmd_done(item);
+      end
+      begin
+        env_idle($urandom_range(1500, 200));
+        axil.write(REG_CTRL, 32'h0000_0003, 4'hF, w);
+        t_clear = (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
+        env_idle($urandom_range(1500, 300));
+        hn_stop = 1'b1;
+      end
+    join
+    env_drain();
+
+    // lookups accepted and completions sent from about the clear on
+    lo = 0;
+    hi = 0;
+    foreach (looks[i]) begin
+      if (looks[i].accept > t_clear + 2) lo++;
+      if (looks[i].accept >= t_clear - 2) hi++;
+    end
+    axil.read(REG_STAT_LOOKUPS, data, resp, ok);
+    expect_range($sformatf("round %0d: STAT_LOOKUPS after a clear under lookups", n), data, lo, hi);
+    lo = 0;
+    hi = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].cpl_first_valid > t_clear + 2) lo++;
+      if (cmds[i].cpl_first_valid >= t_clear - 2) hi++;
+    end
+    axil.read(REG_STAT_CMDS, data, resp, ok);
+    expect_range($sformatf("round %0d: STAT_CMDS after a clear under commands", n), data, lo, hi);
+    lo = 0;
+    hi = 0;
+    foreach (cmds[i]) begin
+      if (cmds[i].cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) continue;
+      if (cmds[i].cpl_first_valid > t_clear + 2) lo++;
+      if (cmds[i].cpl_first_valid >= t_clear - 2) hi++;
+    end
+    axil.read(REG_STAT_REFUSED, data, resp, ok);
+    expect_range($sformatf("round %0d: STAT_REFUSED after a clear under commands", n), data, lo,
+                 hi);
+    axil.read(REG_CTRL, data, resp, ok);
+    expect_eq($sformatf("round %0d: CTRL.STATS_CLEAR reads 0", n), longint'(data[1]), 0);
+  end
+  rnd_report_status("stats_clear_race");
 endtask
 
 // ============================================================================
@@ -1431,15 +1753,17 @@ endtask
 task automatic hunt_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "reset_mid_op":        hunt_reset_mid_op();
-    "stall_saturation":    hunt_stall_saturation();
-    "shadow_sec_moves":    hunt_shadow_sec_moves(8);
-    "bind_under_traffic":  hunt_bind_under_traffic(14);
-    "ktype_bind_race":     hunt_ktype_bind_race(24);
-    "cmd_boundaries":      hunt_cmd_boundaries(2000);
-    "writeback_race":      hunt_writeback_race(60);
-    "log_drop_saturation": hunt_log_drop_saturation();
-    "bind_read_after_cpl": hunt_bind_read_after_cpl(40);
-    default:               known = 1'b0;
+    "reset_mid_op":         hunt_reset_mid_op();
+    "stall_saturation":     hunt_stall_saturation();
+    "shadow_sec_moves":     hunt_shadow_sec_moves(8);
+    "bind_under_traffic":   hunt_bind_under_traffic(14);
+    "ktype_bind_race":      hunt_ktype_bind_race(24);
+    "cmd_boundaries":       hunt_cmd_boundaries(2000);
+    "writeback_race":       hunt_writeback_race(60);
+    "log_drop_saturation":  hunt_log_drop_saturation();
+    "bind_read_after_cpl":  hunt_bind_read_after_cpl(40);
+    "busy_register_writes": hunt_busy_register_writes(30);
+    "stats_clear_race":     hunt_stats_clear_race(12);
+    default:                known = 1'b0;
   endcase
 endtask

@@ -221,3 +221,24 @@ example that a key type write whose data handshake comes after the first
 beat of a BIND of the profile is refused. The model's choice also applies a
 BIND only when its completion is taken, so with the completion stream held
 it keeps a pair unbound after the BIND has taken effect.
+
+### bind_read_after_cpl: BIND[p] read after the completion returns the old binding
+
+Stimulus: small build, seed 781 (also 782 and 783). Pair 0 holds profile 1
+and lookups run at the line rate. The completion stream is held, a BIND of
+the empty pair 1 to profile 4 (IPv4) is sent, and as soon as its completion
+is valid (cycle 4,989, round 0) `BIND[1]` is read with no delay, then read
+again until it changes. The same is done for 40 binds and unbinds of pair 1
+to profiles 2 (IPv6), 3 (L2), 4 and none.
+
+Expected: a read accepted after a BIND completion becomes valid returns the
+new binding (datasheet section 13.5). The completion is valid only after
+every token of the command has entered the pipeline (section 11.1).
+
+Seen: the first read returns the old binding (0x000 in round 0, where 0x104
+is expected) in every round that changes the binding, 23 of 40 rounds with
+seed 781, 28 with 782 and 20 with 783. The completion is still held when
+the new binding is first read, 10 to 14 cycles after the completion became
+valid (a read takes 2 to 4 cycles), so `BIND[p]` follows the completion by
+several cycles instead of coming with it. Lookups and completions match the
+model throughout.
