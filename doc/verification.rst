@@ -316,6 +316,10 @@ bind_read_after_cpl   40 binds and unbinds of pair 1 to IPv4, IPv6 and L2
                       completion stays valid, and ``BIND[1]`` read at once.
                       The read must return the new binding. Each binding
                       takes two rules under line-rate lookups. Three seeds
+ktype_after_bind      A key type write 0 to 3 cycles after a BIND completion
+                      of the profile becomes valid must be refused, and one
+                      after the unbind of its only pair must be accepted and
+                      change the key type, 30 rounds. Three seeds
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

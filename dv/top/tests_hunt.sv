@@ -1368,6 +1368,84 @@ task automatic hunt_stats_clear_race(int rounds);
 endtask
 
 // ============================================================================
+// Key type write right after a BIND or an unbind completes
+// ============================================================================
+
+// Once a completion is valid its command has taken effect (datasheet 11.1).
+// A key type write right after an unbind of the profile's only pair must be
+// accepted, and one right after a BIND of the profile must be refused.
+task automatic hunt_ktype_after_bind(int rounds);
+  int prof = 5;
+
+  start_block();
+  rnd_fields_init();
+  rnd_profiles.delete();
+  rnd_status_count.delete();
+  rnd_cmd_limit = 4;
+  rnd_stop = 0;
+  rnd_profiles.push_back(1);
+  rnd_profiles.push_back(prof);
+  rnd_setup_profile(1, KTYPE_IPV4);
+  rnd_setup_profile(prof, KTYPE_IPV4);
+  rnd_bind(0, 1);
+  rnd_wait_commands();
+  for (int i = 0; i < 20; i++) rnd_command(1, 60);
+  rnd_wait_commands();
+  env_set_line_rate();
+
+  fork
+    rnd_lookups(80);
+    begin
+      for (int n = 0; n < rounds; n++) begin
+        bit            [ 7:0] ctrl = model.prof_ctrl(prof);
+        bit            [ 1:0] other = (ctrl[1:0] == KTYPE_IPV6) ? KTYPE_IPV4 : KTYPE_IPV6;
+        bit            [31:0] data;
+        bit            [ 1:0] resp;
+        bit                   ok;
+        acl_axil_write        w;
+        acl_cmd_item          item;
+        int                   delay = $urandom_range(3, 0);
+
+        // bind, then a key type write at once: refused
+        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1), item);
+        while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
+        env_idle(delay);
+        axil.max_delay = 0;
+        axil.write(reg_prof(prof, REG_PROF_CTRL), {24'd0, ctrl[7:2], other}, 4'hF, w);
+        axil.max_delay = 2;
+        env_cmd_done(item);
+        expect_eq(
+            $sformatf(
+            "round %0d: key type write %0d cycles after the BIND completion was valid", n, delay),
+            longint'(w.resp), longint'(RESP_SLVERR));
+        env_idle(200);
+
+        // unbind, then a key type write at once: accepted
+        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, 0, 1, 1'b1), item);
+        while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
+        env_idle(delay);
+        axil.max_delay = 0;
+        axil.write(reg_prof(prof, REG_PROF_CTRL), {24'd0, ctrl[7:2], other}, 4'hF, w);
+        axil.max_delay = 2;
+        env_cmd_done(item);
+        expect_eq(
+            $sformatf(
+            "round %0d: key type write %0d cycles after the unbind completion was valid", n, delay),
+            longint'(w.resp), longint'(RESP_OKAY));
+        axil.read(reg_prof(prof, REG_PROF_CTRL), data, resp, ok);
+        if (w.resp == RESP_OKAY)
+          expect_eq($sformatf("round %0d: key type after the accepted write", n),
+                    longint'(data[1:0]), longint'(other));
+        env_idle(200);
+      end
+      rnd_stop = 1;
+    end
+  join
+  rnd_check_at_rest();
+  rnd_report_status("ktype_after_bind");
+endtask
+
+// ============================================================================
 // Malformed and boundary commands back to back
 // ============================================================================
 
@@ -1764,6 +1842,7 @@ task automatic hunt_test(input string name, output bit known);
     "bind_read_after_cpl":  hunt_bind_read_after_cpl(40);
     "busy_register_writes": hunt_busy_register_writes(30);
     "stats_clear_race":     hunt_stats_clear_race(12);
+    "ktype_after_bind":     hunt_ktype_after_bind(30);
     default:                known = 1'b0;
   endcase
 endtask

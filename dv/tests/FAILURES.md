@@ -242,3 +242,25 @@ the new binding is first read, 10 to 14 cycles after the completion became
 valid (a read takes 2 to 4 cycles), so `BIND[p]` follows the completion by
 several cycles instead of coming with it. Lookups and completions match the
 model throughout.
+
+### ktype_after_bind: key type write accepted after the first BIND has completed
+
+Stimulus: small build, seed 811 (also 812 and 813). Profile 5 is IPv4 and
+has never been bound, pair 1 has never been bound since reset, and lookups
+run at the line rate. A BIND of pair 1 to profile 5 is sent with the
+completion stream always ready. 0 to 3 cycles after its completion is valid,
+a write of `PROF[5].CTRL` changes KTYPE to IPv6. Then pair 1 is unbound and
+the key type is written again right after that completion. This is repeated
+30 times, the key type changing each time.
+
+Expected: once the completion is valid the BIND has taken effect (datasheet
+section 11.1), so the pair is bound and a write that changes the key type of
+the profile answers SLVERR and changes nothing (sections 5 and 13.5).
+
+Seen: in round 0 of each seed the write answers OKAY (1, 0 and 2 cycles after
+the completion became valid with seeds 811, 812 and 813). In the 29 later
+rounds of each seed, where pair 1 has been bound and unbound before, the same
+write is refused, and the write after each unbind is accepted as it should
+be. The reference model accepts the write too, because it takes the BIND
+only when its completion has been taken and takes register writes first
+within a cycle, so only the test's own check fails.
