@@ -261,6 +261,6 @@ Seen: in round 0 of each seed the write answers OKAY (1, 0 and 2 cycles after
 the completion became valid with seeds 811, 812 and 813). In the 29 later
 rounds of each seed, where pair 1 has been bound and unbound before, the same
 write is refused, and the write after each unbind is accepted as it should
-be. The reference model accepts the write too, because it takes the BIND
-only when its completion has been taken and takes register writes first
-within a cycle, so only the test's own check fails.
+be. The reference model accepts the write too, most likely because it takes
+a BIND only once its completion has been taken, so only the test's own check
+fails.
