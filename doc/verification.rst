@@ -306,7 +306,7 @@ bind_under_traffic    Pair 1 bound in turn to an IPv6, an L2, an IPv4 profile,
                       range checkers, actions and options are rewritten.
                       Three seeds
 ktype_bind_race       A write that changes the key type of a profile started
-                      8 cycles before to 24 cycles after the BIND of an
+                      16 cycles before to 24 cycles after the BIND of an
                       empty pair to it, 24 rounds. Either order may win,
                       but a write answered OKAY must have changed the key
                       type, and the pair must be wide exactly when the
