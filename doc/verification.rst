@@ -310,7 +310,8 @@ ktype_bind_race       A write that changes the key type of a profile started
                       empty pair to it, 24 rounds. Either order may win,
                       but a write answered OKAY must have changed the key
                       type, and the pair must be wide exactly when the
-                      profile's key type is IPv6. Three seeds
+                      profile's key type is IPv6. Three seeds on the small
+                      build and three on the proof build
 bind_read_after_cpl   40 binds and unbinds of pair 1 to IPv4, IPv6 and L2
                       profiles with the completion stream held, so the
                       completion stays valid, and ``BIND[1]`` read at once.
@@ -319,7 +320,8 @@ bind_read_after_cpl   40 binds and unbinds of pair 1 to IPv4, IPv6 and L2
 ktype_after_bind      A key type write 0 to 3 cycles after a BIND completion
                       of the profile becomes valid must be refused, and one
                       after the unbind of its only pair must be accepted and
-                      change the key type, 30 rounds. Three seeds
+                      change the key type, 30 rounds. Three seeds on the
+                      small build and three on the proof build
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

@@ -847,7 +847,8 @@ endtask
 // write answered OKAY must have changed the key type.
 task automatic hunt_ktype_bind_race(int rounds);
   int prof = 5;
-  int rid = 77;
+  int rid = RULE_IDS - 3;
+  int pair = PAIRS - 1;
 
   start_block();
   sb.max_messages = 200;
@@ -859,10 +860,13 @@ task automatic hunt_ktype_bind_race(int rounds);
   rnd_profiles.push_back(prof);
   rnd_setup_profile(1, KTYPE_IPV4);
   rnd_setup_profile(prof, KTYPE_IPV4);
-  rnd_bind(0, 1);
-  rnd_wait_commands();
-  for (int i = 0; i < 20; i++) rnd_command(1, 60);
-  rnd_wait_commands();
+  // profile 1 keeps pair 0 busy where the build has a second pair
+  if (pair > 0) begin
+    rnd_bind(0, 1);
+    rnd_wait_commands();
+    for (int i = 0; i < 20; i++) rnd_command(1, 60);
+    rnd_wait_commands();
+  end
   env_set_line_rate();
   rnd_stop = 0;
 
@@ -889,17 +893,17 @@ task automatic hunt_ktype_bind_race(int rounds);
           end
           begin
             if (offset < 0) env_idle(-offset);
-            env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1), item);
+            env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, pair), item);
             env_cmd_done(item);
           end
         join
         env_idle(200);
         axil.read(reg_prof(prof, REG_PROF_CTRL), ctrl_read, resp, hn_read_ok);
-        axil.read(reg_bind(1), bind_read, resp, hn_read_ok);
+        axil.read(reg_bind(pair), bind_read, resp, hn_read_ok);
         $display(
-            "ktype_bind_race: round %0d offset %0d: write %s, BIND %s, CTRL %02h, BIND[1] %03h; BIND first beat %0d, completion valid %0d, write address %0d, data %0d, response %0d",
+            "ktype_bind_race: round %0d offset %0d: write %s, BIND %s, CTRL %02h, BIND[%0d] %03h; BIND first beat %0d, completion valid %0d, write address %0d, data %0d, response %0d",
             n, offset, (w.resp == RESP_OKAY) ? "OKAY" : "SLVERR", item.cpl_seen ? status_name(
-            item.cpl_beats[0][CPL_STATUS_LSB+:8]) : "none", ctrl_read[7:0], bind_read[9:0],
+            item.cpl_beats[0][CPL_STATUS_LSB+:8]) : "none", ctrl_read[7:0], pair, bind_read[9:0],
             item.first_beat, item.cpl_first_valid, w.aw_handshake, w.w_handshake, w.b_first);
         checks++;
         if (w.resp == RESP_OKAY && ctrl_read[1:0] != new_ktype)
@@ -911,11 +915,13 @@ task automatic hunt_ktype_bind_race(int rounds);
               "round %0d: refused key type write changed the key type to %0d", n, ctrl_read[1:0]));
         if (!bind_read[BD_BOUND] || bind_read[3:0] != 4'(prof))
           env_fail($sformatf(
-                   "round %0d: BIND of the empty pair 1 left it as %03h", n, bind_read[9:0]));
+                   "round %0d: BIND of the empty pair %0d left it as %03h", n, pair, bind_read[9:0]
+                   ));
         if (bind_read[BD_WIDE] != (ctrl_read[1:0] == KTYPE_IPV6))
           env_fail($sformatf(
-                   "round %0d: pair 1 bound %s to profile %0d whose key type is %0d",
+                   "round %0d: pair %0d bound %s to profile %0d whose key type is %0d",
                    n,
+                   pair,
                    bind_read[BD_WIDE] ? "wide" : "narrow",
                    prof,
                    ctrl_read[1:0]
@@ -938,7 +944,7 @@ task automatic hunt_ktype_bind_race(int rounds);
           );
         env_idle(300);
         rnd_issue(rnd_simple_cmd(OP_DELETE, rid));
-        rnd_issue(rnd_simple_cmd(OP_BIND, 0, 0, 1, 1'b1));
+        rnd_issue(rnd_simple_cmd(OP_BIND, 0, 0, pair, 1'b1));
         rnd_wait_commands();
       end
       rnd_stop = 1;
@@ -1376,6 +1382,7 @@ endtask
 // accepted, and one right after a BIND of the profile must be refused.
 task automatic hunt_ktype_after_bind(int rounds);
   int prof = 5;
+  int pair = PAIRS - 1;
 
   start_block();
   rnd_fields_init();
@@ -1387,10 +1394,12 @@ task automatic hunt_ktype_after_bind(int rounds);
   rnd_profiles.push_back(prof);
   rnd_setup_profile(1, KTYPE_IPV4);
   rnd_setup_profile(prof, KTYPE_IPV4);
-  rnd_bind(0, 1);
-  rnd_wait_commands();
-  for (int i = 0; i < 20; i++) rnd_command(1, 60);
-  rnd_wait_commands();
+  if (pair > 0) begin
+    rnd_bind(0, 1);
+    rnd_wait_commands();
+    for (int i = 0; i < 20; i++) rnd_command(1, 60);
+    rnd_wait_commands();
+  end
   env_set_line_rate();
 
   fork
@@ -1407,7 +1416,7 @@ task automatic hunt_ktype_after_bind(int rounds);
         int                   delay = $urandom_range(3, 0);
 
         // bind, then a key type write at once: refused
-        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1), item);
+        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, pair), item);
         while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
         env_idle(delay);
         axil.max_delay = 0;
@@ -1421,7 +1430,7 @@ task automatic hunt_ktype_after_bind(int rounds);
         env_idle(200);
 
         // unbind, then a key type write at once: accepted
-        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, 0, 1, 1'b1), item);
+        env_cmd_start(rnd_simple_cmd(OP_BIND, 0, 0, pair, 1'b1), item);
         while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
         env_idle(delay);
         axil.max_delay = 0;

@@ -199,7 +199,11 @@ BIND's first beat was taken first and the pair got the new key type's width,
 and one whose later handshake came 7 or more cycles after it was refused.
 Each of the three writes whose later handshake came exactly 4 cycles after
 the first beat gave this state. The update engine appears to take the key
-type for the bind before the register block treats the pair as bound.
+type for the bind before the register block treats the pair as bound. The
+proof build shows the same with pair 0: seed 843, rounds 19 and 22, where
+the later handshake came 4 cycles after the BIND's first beat, left pair 0
+bound narrow to an IPv6 profile (`ktype_bind_race_proof_3`). Seeds 841 and
+842 of the proof build fail only on the order below.
 
 ### ktype_bind_race: order of a key type write and a BIND is not specified
 
@@ -263,4 +267,5 @@ rounds of each seed, where pair 1 has been bound and unbound before, the same
 write is refused, and the write after each unbind is accepted as it should
 be. The reference model accepts the write too, most likely because it takes
 a BIND only once its completion has been taken, so only the test's own check
-fails.
+fails. The proof build, where the test binds pair 0, refused the write in
+every round of seeds 851 to 853 (`ktype_after_bind_proof_1` to `_3` pass).
