@@ -35,11 +35,8 @@ module dw_sh_map (
 
   localparam integer MAP_W = RM_DATA_W + RM_CHK_W;
 
-  // RAM parts, each with its own copy of the request
-  localparam integer PART_DEPTH = (RULE_IDS > 512) ? 512 : RULE_IDS;
-  localparam integer PARTS = RULE_IDS / PART_DEPTH;
-  localparam integer PART_W = $clog2(PART_DEPTH);
-  localparam integer PART_SEL_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  // Largest RAM part in entries
+  localparam integer MAP_PART_MAX = 512;
 
   // ==========================================================================
   // Ports
@@ -142,107 +139,26 @@ module dw_sh_map (
 
   assign map_wr_word = (mt_go & mt_map_raw_we) ? mt_map_raw : {map_wr_chk, map_wr_entry};
 
-  // The macros are split into parts of at most 512 entries, and each part
-  // takes the request from its own copy, so that no net reaches every
-  // macro. Part 0 keeps the instance path of an unsplit RAM.
+  // Parts of at most 512 entries, one request copy each
   wire map_rd_en;
-  wire [PARTS*MAP_W-1:0] map_part_rd_word;
-  wire [PARTS-1:0] map_part_hit;
-  wire [PART_W-1:0] map_part0_addr;
-  wire [MAP_W-1:0] map_part0_data;
-  wire map_part0_rd_en;
-  wire map_part0_wr_en;
 
   assign map_rd_en = eng_rd | mt_rd;
 
-  dw_sh_ram_copy #(
-      .ADDR_W(PART_W),
-      .DATA_W(MAP_W)
-  ) u_copy (
-      .rc_init     (init_en),
-      .rc_init_addr(init_rid[PART_W-1:0]),
-      .rc_addr     (map_req_addr[PART_W-1:0]),
-      .rc_data     (map_wr_word),
-      .rc_hit      (map_part_hit[0]),
-      .rc_rd_en    (map_rd_en),
-      .rc_wr_en    (map_wr_en),
-      .rc_ram_addr (map_part0_addr),
-      .rc_ram_data (map_part0_data),
-      .rc_ram_rd_en(map_part0_rd_en),
-      .rc_ram_wr_en(map_part0_wr_en)
-  );
-
-  dw_ram_1p #(
-      .DEPTH(PART_DEPTH),
-      .WIDTH(MAP_W)
+  dw_ram_1p_split #(
+      .DEPTH   (RULE_IDS),
+      .WIDTH   (MAP_W),
+      .PART_MAX(MAP_PART_MAX)
   ) u_ram (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .rd_en  (map_part0_rd_en),
-      .wr_en  (map_part0_wr_en),
-      .addr   (map_part0_addr),
-      .wr_data(map_part0_data),
-      .rd_data(map_part_rd_word[0+:MAP_W])
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .clr_en  (init_en),
+      .clr_addr(init_rid),
+      .rd_en   (map_rd_en),
+      .wr_en   (map_wr_en),
+      .addr    (map_req_addr),
+      .wr_data (map_wr_word),
+      .rd_data (map_rd_word)
   );
-
-  genvar part;
-  generate
-    if (PARTS > 1) begin : g_split
-      reg [PART_SEL_W-1:0] map_part_q;
-
-      for (part = 0; part < PARTS; part = part + 1) begin : g_hit
-        localparam [PART_SEL_W-1:0] PART_INDEX = part;
-        assign map_part_hit[part] = (map_addr[RID_W-1:PART_W] == PART_INDEX);
-      end
-
-      for (part = 1; part < PARTS; part = part + 1) begin : g_part
-        wire [PART_W-1:0] part_addr;
-        wire [MAP_W-1:0] part_data;
-        wire part_rd_en;
-        wire part_wr_en;
-
-        dw_sh_ram_copy #(
-            .ADDR_W(PART_W),
-            .DATA_W(MAP_W)
-        ) u_copy (
-            .rc_init     (init_en),
-            .rc_init_addr(init_rid[PART_W-1:0]),
-            .rc_addr     (map_req_addr[PART_W-1:0]),
-            .rc_data     (map_wr_word),
-            .rc_hit      (map_part_hit[part]),
-            .rc_rd_en    (map_rd_en),
-            .rc_wr_en    (map_wr_en),
-            .rc_ram_addr (part_addr),
-            .rc_ram_data (part_data),
-            .rc_ram_rd_en(part_rd_en),
-            .rc_ram_wr_en(part_wr_en)
-        );
-
-        dw_ram_1p #(
-            .DEPTH(PART_DEPTH),
-            .WIDTH(MAP_W)
-        ) u_ram (
-            .clk    (clk),
-            .rst_n  (rst_n),
-            .rd_en  (part_rd_en),
-            .wr_en  (part_wr_en),
-            .addr   (part_addr),
-            .wr_data(part_data),
-            .rd_data(map_part_rd_word[part*MAP_W+:MAP_W])
-        );
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) map_part_q <= {PART_SEL_W{1'b0}};
-        else if (map_rd_en) map_part_q <= map_addr[RID_W-1:PART_W];
-      end
-
-      assign map_rd_word = map_part_rd_word[map_part_q*MAP_W+:MAP_W];
-    end else begin : g_whole
-      assign map_part_hit = 1'b1;
-      assign map_rd_word  = map_part_rd_word;
-    end
-  endgenerate
 
   dw_secded_dec #(
       .DATA_W(RM_DATA_W)

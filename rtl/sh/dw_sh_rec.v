@@ -40,11 +40,8 @@ module dw_sh_rec (
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
 
-  // Key RAM parts, each with its own copy of the request
-  localparam integer KEY_PART_DEPTH = (SH_BANK_DEPTH > 256) ? 256 : SH_BANK_DEPTH;
-  localparam integer KEY_PARTS = SH_BANK_DEPTH / KEY_PART_DEPTH;
-  localparam integer KEY_PART_W = $clog2(KEY_PART_DEPTH);
-  localparam integer KEY_SEL_W = (KEY_PARTS > 1) ? $clog2(KEY_PARTS) : 1;
+  // Largest key RAM part in records
+  localparam integer KEY_PART_MAX = 256;
 
   // Word index of the meta word in error reports
   localparam [2:0] META_INDEX = 3'd7;
@@ -180,102 +177,22 @@ module dw_sh_rec (
         );
       end
 
-      // The key macros are split into parts of at most 256 records, and each
-      // part takes the request from its own copy, so that no net reaches
-      // every key macro. Part 0 keeps the instance path of an unsplit RAM.
-      wire [KEY_PARTS*SH_KEY_W-1:0] key_part_rd_word;
-      wire [KEY_PARTS-1:0] key_part_hit;
-      wire [KEY_PART_W-1:0] key_part0_addr;
-      wire [SH_KEY_W-1:0] key_part0_data;
-      wire key_part0_rd_en;
-      wire key_part0_wr_en;
-
-      dw_sh_ram_copy #(
-          .ADDR_W(KEY_PART_W),
-          .DATA_W(SH_KEY_W)
-      ) u_key_copy (
-          .rc_init     (init_en),
-          .rc_init_addr(init_addr[KEY_PART_W-1:0]),
-          .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
-          .rc_data     (key_wr_word),
-          .rc_hit      (key_part_hit[0]),
-          .rc_rd_en    (rd_en),
-          .rc_wr_en    (key_wr_en),
-          .rc_ram_addr (key_part0_addr),
-          .rc_ram_data (key_part0_data),
-          .rc_ram_rd_en(key_part0_rd_en),
-          .rc_ram_wr_en(key_part0_wr_en)
-      );
-
-      dw_ram_1p #(
-          .DEPTH(KEY_PART_DEPTH),
-          .WIDTH(SH_KEY_W)
+      // Key parts of at most 256 records, one request copy each
+      dw_ram_1p_split #(
+          .DEPTH   (SH_BANK_DEPTH),
+          .WIDTH   (SH_KEY_W),
+          .PART_MAX(KEY_PART_MAX)
       ) u_key_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_en  (key_part0_rd_en),
-          .wr_en  (key_part0_wr_en),
-          .addr   (key_part0_addr),
-          .wr_data(key_part0_data),
-          .rd_data(key_part_rd_word[0+:SH_KEY_W])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clr_en  (init_en),
+          .clr_addr(init_addr),
+          .rd_en   (rd_en),
+          .wr_en   (key_wr_en),
+          .addr    (rec_addr[bank*SH_ADDR_W+:SH_ADDR_W]),
+          .wr_data (key_wr_word),
+          .rd_data (key_rd_word)
       );
-
-      if (KEY_PARTS > 1) begin : g_key_split
-        reg [KEY_SEL_W-1:0] key_part_q;
-        genvar part;
-
-        for (part = 0; part < KEY_PARTS; part = part + 1) begin : g_hit
-          localparam [KEY_SEL_W-1:0] PART_INDEX = part;
-          assign key_part_hit[part] = (ram_addr[SH_ADDR_W-1:KEY_PART_W] == PART_INDEX);
-        end
-
-        for (part = 1; part < KEY_PARTS; part = part + 1) begin : g_part
-          wire [KEY_PART_W-1:0] part_addr;
-          wire [SH_KEY_W-1:0] part_data;
-          wire part_rd_en;
-          wire part_wr_en;
-
-          dw_sh_ram_copy #(
-              .ADDR_W(KEY_PART_W),
-              .DATA_W(SH_KEY_W)
-          ) u_key_copy (
-              .rc_init     (init_en),
-              .rc_init_addr(init_addr[KEY_PART_W-1:0]),
-              .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
-              .rc_data     (key_wr_word),
-              .rc_hit      (key_part_hit[part]),
-              .rc_rd_en    (rd_en),
-              .rc_wr_en    (key_wr_en),
-              .rc_ram_addr (part_addr),
-              .rc_ram_data (part_data),
-              .rc_ram_rd_en(part_rd_en),
-              .rc_ram_wr_en(part_wr_en)
-          );
-
-          dw_ram_1p #(
-              .DEPTH(KEY_PART_DEPTH),
-              .WIDTH(SH_KEY_W)
-          ) u_key_ram (
-              .clk    (clk),
-              .rst_n  (rst_n),
-              .rd_en  (part_rd_en),
-              .wr_en  (part_wr_en),
-              .addr   (part_addr),
-              .wr_data(part_data),
-              .rd_data(key_part_rd_word[part*SH_KEY_W+:SH_KEY_W])
-          );
-        end
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) key_part_q <= {KEY_SEL_W{1'b0}};
-          else if (rd_en) key_part_q <= ram_addr[SH_ADDR_W-1:KEY_PART_W];
-        end
-
-        assign key_rd_word = key_part_rd_word[key_part_q*SH_KEY_W+:SH_KEY_W];
-      end else begin : g_key_whole
-        assign key_part_hit = 1'b1;
-        assign key_rd_word  = key_part_rd_word;
-      end
 
       // Meta word
       dw_secded_enc #(

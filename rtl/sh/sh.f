@@ -1,5 +1,4 @@
 +incdir+rtl/include
-rtl/sh/dw_sh_ram_copy.v
 rtl/sh/dw_sh_rec.v
 rtl/sh/dw_sh_port.v
 rtl/sh/dw_sh_map.v

@@ -1981,12 +1981,12 @@ module tb_ue;
       addr = (row / 2) * SLOTS + pos % SLOTS;
       if (row % 2 == 0) begin
         u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
-        u_sh.u_rec.g_bank[0].u_key_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[0].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
       end else begin
         u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
-        u_sh.u_rec.g_bank[1].u_key_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[1].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
       end
-      u_sh.u_map.u_ram.g_model.ram_mem[11][1+round] ^= 1'b1;
+      u_sh.u_map.u_ram.g_part[0].u_ram.g_model.ram_mem[11][1+round] ^= 1'b1;
       c = new_cmd(OP_READ);
       c.rid = 10;
       expect_status(c, ST_OK);

@@ -1,8 +1,8 @@
 // ============================================================================
-// dw_sh_ram_copy.v: request copy for one group of RAM macros
+// dw_req_copy.v: request copy for one RAM part
 // ============================================================================
 
-module dw_sh_ram_copy (
+module dw_req_copy (
     rc_init,
     rc_init_addr,
     rc_addr,
