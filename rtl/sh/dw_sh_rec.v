@@ -36,15 +36,12 @@ module dw_sh_rec (
 
   `include "dw_acl_defs.vh"
 
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
 
-  // Key RAM parts, each with its own copy of the request
-  localparam integer KEY_PART_DEPTH = (SH_BANK_DEPTH > 256) ? 256 : SH_BANK_DEPTH;
-  localparam integer KEY_PARTS = SH_BANK_DEPTH / KEY_PART_DEPTH;
-  localparam integer KEY_PART_W = $clog2(KEY_PART_DEPTH);
-  localparam integer KEY_SEL_W = (KEY_PARTS > 1) ? $clog2(KEY_PARTS) : 1;
+  // Largest key RAM part in records
+  localparam integer KEY_PART_MAX = 256;
 
   // Word index of the meta word in error reports
   localparam [2:0] META_INDEX = 3'd7;
@@ -84,7 +81,7 @@ module dw_sh_rec (
   output reg [BANKS*3-1:0] rec_ev_word;
   output reg [BANKS*SYN_W-1:0] rec_ev_syndrome;
   input wire [BANKS-1:0] rec_ev_drop;
-  output wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
+  output wire [2*SH_BANK_DEPTH-1:0] rec_lost;
 
   // ==========================================================================
   // Banks
@@ -105,13 +102,14 @@ module dw_sh_rec (
   reg [BANKS*3-1:0] rec_ev_word_s1;
   reg [BANKS*SYN_W-1:0] rec_ev_syn_s1;
   wire [BANKS-1:0] rec_known_s1;
+  wire [BANKS*SH_PDEPTH-1:0] rec_lost_bank;
 
   genvar bank;
   genvar kword;
   genvar stage;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [SH_ADDR_W-1:0] ram_addr;
+      wire [SH_PADDR_W-1:0] ram_addr;
       wire key_wr_en;
       wire meta_wr_en;
       wire rd_en;
@@ -131,7 +129,7 @@ module dw_sh_rec (
       wire [KEY_BITS-1:0] wr_mask;
 
       // Init writes zeros everywhere; a raw write stores a code word as given
-      assign ram_addr = init_en ? init_addr : rec_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign ram_addr = sh_paddr(init_en ? init_addr : rec_addr[bank*SH_ADDR_W+:SH_ADDR_W]);
       assign key_wr_en = init_en | (rec_en[bank] & (rec_key_we[bank] | rec_raw_we[bank]));
       assign meta_wr_en = init_en | (rec_en[bank] & (rec_meta_we[bank] | rec_raw_we[bank]));
       assign rd_en = ~init_en & rec_en[bank] & ~rec_key_we[bank] & ~rec_meta_we[bank] &
@@ -180,102 +178,22 @@ module dw_sh_rec (
         );
       end
 
-      // The key macros are split into parts of at most 256 records, and each
-      // part takes the request from its own copy, so that no net reaches
-      // every key macro. Part 0 keeps the instance path of an unsplit RAM.
-      wire [KEY_PARTS*SH_KEY_W-1:0] key_part_rd_word;
-      wire [KEY_PARTS-1:0] key_part_hit;
-      wire [KEY_PART_W-1:0] key_part0_addr;
-      wire [SH_KEY_W-1:0] key_part0_data;
-      wire key_part0_rd_en;
-      wire key_part0_wr_en;
-
-      dw_sh_ram_copy #(
-          .ADDR_W(KEY_PART_W),
-          .DATA_W(SH_KEY_W)
-      ) u_key_copy (
-          .rc_init     (init_en),
-          .rc_init_addr(init_addr[KEY_PART_W-1:0]),
-          .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
-          .rc_data     (key_wr_word),
-          .rc_hit      (key_part_hit[0]),
-          .rc_rd_en    (rd_en),
-          .rc_wr_en    (key_wr_en),
-          .rc_ram_addr (key_part0_addr),
-          .rc_ram_data (key_part0_data),
-          .rc_ram_rd_en(key_part0_rd_en),
-          .rc_ram_wr_en(key_part0_wr_en)
-      );
-
-      dw_ram_1p #(
-          .DEPTH(KEY_PART_DEPTH),
-          .WIDTH(SH_KEY_W)
+      // Key parts of at most 256 records, one request copy each
+      dw_ram_1p_split #(
+          .DEPTH   (SH_PDEPTH),
+          .WIDTH   (SH_KEY_W),
+          .PART_MAX(KEY_PART_MAX)
       ) u_key_ram (
-          .clk    (clk),
-          .rst_n  (rst_n),
-          .rd_en  (key_part0_rd_en),
-          .wr_en  (key_part0_wr_en),
-          .addr   (key_part0_addr),
-          .wr_data(key_part0_data),
-          .rd_data(key_part_rd_word[0+:SH_KEY_W])
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .clr_en  (init_en),
+          .clr_addr(sh_paddr(init_addr)),
+          .rd_en   (rd_en),
+          .wr_en   (key_wr_en),
+          .addr    (sh_paddr(rec_addr[bank*SH_ADDR_W+:SH_ADDR_W])),
+          .wr_data (key_wr_word),
+          .rd_data (key_rd_word)
       );
-
-      if (KEY_PARTS > 1) begin : g_key_split
-        reg [KEY_SEL_W-1:0] key_part_q;
-        genvar part;
-
-        for (part = 0; part < KEY_PARTS; part = part + 1) begin : g_hit
-          localparam [KEY_SEL_W-1:0] PART_INDEX = part;
-          assign key_part_hit[part] = (ram_addr[SH_ADDR_W-1:KEY_PART_W] == PART_INDEX);
-        end
-
-        for (part = 1; part < KEY_PARTS; part = part + 1) begin : g_part
-          wire [KEY_PART_W-1:0] part_addr;
-          wire [SH_KEY_W-1:0] part_data;
-          wire part_rd_en;
-          wire part_wr_en;
-
-          dw_sh_ram_copy #(
-              .ADDR_W(KEY_PART_W),
-              .DATA_W(SH_KEY_W)
-          ) u_key_copy (
-              .rc_init     (init_en),
-              .rc_init_addr(init_addr[KEY_PART_W-1:0]),
-              .rc_addr     (rec_addr[bank*SH_ADDR_W+:KEY_PART_W]),
-              .rc_data     (key_wr_word),
-              .rc_hit      (key_part_hit[part]),
-              .rc_rd_en    (rd_en),
-              .rc_wr_en    (key_wr_en),
-              .rc_ram_addr (part_addr),
-              .rc_ram_data (part_data),
-              .rc_ram_rd_en(part_rd_en),
-              .rc_ram_wr_en(part_wr_en)
-          );
-
-          dw_ram_1p #(
-              .DEPTH(KEY_PART_DEPTH),
-              .WIDTH(SH_KEY_W)
-          ) u_key_ram (
-              .clk    (clk),
-              .rst_n  (rst_n),
-              .rd_en  (part_rd_en),
-              .wr_en  (part_wr_en),
-              .addr   (part_addr),
-              .wr_data(part_data),
-              .rd_data(key_part_rd_word[part*SH_KEY_W+:SH_KEY_W])
-          );
-        end
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) key_part_q <= {KEY_SEL_W{1'b0}};
-          else if (rd_en) key_part_q <= ram_addr[SH_ADDR_W-1:KEY_PART_W];
-        end
-
-        assign key_rd_word = key_part_rd_word[key_part_q*SH_KEY_W+:SH_KEY_W];
-      end else begin : g_key_whole
-        assign key_part_hit = 1'b1;
-        assign key_rd_word  = key_part_rd_word;
-      end
 
       // Meta word
       dw_secded_enc #(
@@ -286,7 +204,7 @@ module dw_sh_rec (
       );
 
       dw_ram_1p #(
-          .DEPTH(SH_BANK_DEPTH),
+          .DEPTH(SH_PDEPTH),
           .WIDTH(META_CW)
       ) u_meta_ram (
           .clk(clk),
@@ -320,9 +238,9 @@ module dw_sh_rec (
       // finds it and then marked, so later reads of the same damage stay
       // silent. Any write of the record ends the mark, and a report that the
       // event stage drops ends it too, so the next read reports again.
-      reg [SH_BANK_DEPTH-1:0] lost_q;
-      wire [SH_ADDR_W-1:0] addr_s1;
-      wire [SH_ADDR_W-1:0] addr_s2;
+      reg [SH_PDEPTH-1:0] lost_q;
+      wire [SH_PADDR_W-1:0] addr_s1;
+      wire [SH_PADDR_W-1:0] addr_s2;
       wire lost_s1;
       wire write_now;
       wire write_same;
@@ -330,8 +248,8 @@ module dw_sh_rec (
       wire mark_heal;
       wire mark_undo;
 
-      assign addr_s1 = rec_addr_s1[bank*SH_ADDR_W+:SH_ADDR_W];
-      assign addr_s2 = rec_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign addr_s1 = sh_paddr(rec_addr_s1[bank*SH_ADDR_W+:SH_ADDR_W]);
+      assign addr_s2 = sh_paddr(rec_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W]);
       assign lost_s1 = lost_q[addr_s1];
       assign write_now = key_wr_en | meta_wr_en;
       assign write_same = write_now & (ram_addr == addr_s1);
@@ -339,11 +257,11 @@ module dw_sh_rec (
       assign mark_heal = rec_rd_s1[bank] & ~rec_ded_s1[bank] & lost_s1;
       assign mark_undo = rec_ev_valid[bank] & rec_ev_ded[bank] & rec_ev_drop[bank];
       assign rec_known_s1[bank] = rec_ded_s1[bank] & lost_s1;
-      assign rec_lost[bank*SH_BANK_DEPTH+:SH_BANK_DEPTH] = lost_q;
+      assign rec_lost_bank[bank*SH_PDEPTH+:SH_PDEPTH] = lost_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lost_q <= {SH_BANK_DEPTH{1'b0}};
+          lost_q <= {SH_PDEPTH{1'b0}};
         end else begin
           if (mark_set) lost_q[addr_s1] <= 1'b1;
           if (mark_heal) lost_q[addr_s1] <= 1'b0;
@@ -386,6 +304,21 @@ module dw_sh_rec (
             };
           end
         end
+      end
+    end
+  endgenerate
+
+  // Lost marks by row parity and record address
+  genvar parity;
+  genvar record;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_lost_parity
+      for (record = 0; record < SH_BANK_DEPTH; record = record + 1) begin : g_lost_record
+        localparam [SH_ADDR_W-1:0] RECORD_ADDR = record;
+        localparam [SH_PBANK_W-1:0] LOST_BANK = sh_pbank(RECORD_ADDR, parity);
+        localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(RECORD_ADDR);
+        localparam [SH_PBANK_W+SH_PADDR_W-1:0] LOST_INDEX = {LOST_BANK, LOST_ADDR};
+        assign rec_lost[parity*SH_BANK_DEPTH+record] = rec_lost_bank[LOST_INDEX];
       end
     end
   endgenerate
