@@ -3,12 +3,14 @@
 // ============================================================================
 
 module fv_update_atomic #(
-    parameter integer REACH    = 0,
-    parameter integer RID_BITS = 4,
-    parameter integer PRELOAD  = 0,
+    parameter integer REACH      = 0,
+    parameter integer RID_BITS   = 4,
+    parameter integer PRELOAD    = 0,
+    parameter integer PROGRAM    = 0,
     parameter integer WATCH_FROM = 0,
-    parameter integer LIMIT = 392,
-    parameter integer FREE_CMDS = -1
+    parameter integer GAP_FROM   = 0,
+    parameter integer LIMIT      = 392,
+    parameter integer FREE_CMDS  = -1
 ) (
     input wire                clk,
     input wire [        11:0] lk_key,
@@ -49,6 +51,9 @@ module fv_update_atomic #(
   wire cmd_first;
   wire cmd_inflight;
   wire cmd_rule;
+  wire cmd_offered;
+  wire cmd_pending;
+  wire [8:0] cmd_elapsed;
   wire watch_start;
   wire cpl_fire;
   wire [255:0] cpl_data;
@@ -70,6 +75,8 @@ module fv_update_atomic #(
       .KEY_W    (KEY_W),
       .TIES     (0),
       .PRELOAD  (PRELOAD),
+      .PROGRAM  (PROGRAM),
+      .GAP_FROM (GAP_FROM),
       .FREE_CMDS(FREE_CMDS)
   ) u_env (
       .clk         (clk),
@@ -90,6 +97,9 @@ module fv_update_atomic #(
       .cmd_first   (cmd_first),
       .cmd_inflight(cmd_inflight),
       .cmd_rule    (cmd_rule),
+      .cmd_offered (cmd_offered),
+      .cmd_pending (cmd_pending),
+      .cmd_elapsed (cmd_elapsed),
       .cpl_fire    (cpl_fire),
       .cpl_data    (cpl_data),
       .restore_move(restore_move),
@@ -175,8 +185,9 @@ module fv_update_atomic #(
 
   // One lookup at a free cycle, once WATCH_FROM program commands have
   // started, is watched with a free key, and the others carry key 0. Each
-  // command follows the previous completion by EARLY + 1 cycles, so a
-  // lookup lies in the window of at most one command.
+  // watched command follows the previous completion by EARLY + 1 cycles, so
+  // a lookup lies in the window of at most one command. GAP_FROM must not
+  // exceed WATCH_FROM.
   assign watch_allowed = lk_live && (pre_count >= WATCH_FROM);
   assign watch_start = lk_accept && lk_watch && !watch_used_q && watch_allowed;
   assign rule_first = cmd_first && cmd_rule;
@@ -222,38 +233,19 @@ module fv_update_atomic #(
   end
 
   // ==========================================================================
-  // Completion time
-  // ==========================================================================
-
-  // Cycles since the first beat of the command in flight, saturating
-  localparam integer ELAPSED_W = 9;
-
-  reg [ELAPSED_W-1:0] elapsed_q;
-  reg waiting_q;
-
-  always @(posedge clk) begin
-    if (!rst_done) begin
-      elapsed_q <= {ELAPSED_W{1'b0}};
-      waiting_q <= 1'b0;
-    end else begin
-      if (cmd_first) begin
-        elapsed_q <= {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
-      end else if (elapsed_q != {ELAPSED_W{1'b1}}) begin
-        elapsed_q <= elapsed_q + 1'b1;
-      end
-      if (cmd_first) waiting_q <= 1'b1;
-      else if (cpl_fire) waiting_q <= 1'b0;
-    end
-  end
-
-  // ==========================================================================
   // Reach
   // ==========================================================================
 
-  // Sticky marks of the cases the bound must contain: an insert with a
-  // chain of two moves, a full modify with a move, a restoration move, a
-  // watched lookup during a command that moves rules, and a watched lookup
-  // whose two tables answer differently.
+  // Sticky marks of the cases the bound must contain. Program 0: an insert
+  // with a chain of two moves, a full modify with a move, a restoration
+  // move, a watched lookup during a command that moves rules, and a watched
+  // lookup whose two tables answer differently. Program 1: an insert and a
+  // full modify of 15 moves each, a watched lookup during a 15-move command
+  // whose two tables answer differently, and a restoration move made while
+  // a command is offered or in flight. Move counts come from the
+  // completions.
+  localparam [7:0] CHAIN_MAX = RIDS - 1;
+
   reg seen_chain_q;
   reg seen_modify_move_q;
   reg seen_restore_q;
@@ -261,24 +253,34 @@ module fv_update_atomic #(
   reg seen_watch_move_q;
   reg seen_split_q;
   reg watch_cmd_q;
+  reg seen_insert_long_q;
+  reg seen_modify_long_q;
+  reg seen_watch_long_q;
+  reg seen_restore_wait_q;
 
   wire cpl_ok;
   wire [7:0] cpl_moves;
   wire [7:0] cpl_op;
+  wire watch_split;
 
   assign cpl_ok = cpl_fire && (cpl_data[15:8] == 8'h00);
   assign cpl_moves = cpl_data[55:48];
   assign cpl_op = cpl_data[7:0];
+  assign watch_split = watch_old_q != watch_next_q;
 
   always @(posedge clk) begin
     if (!rst_done) begin
-      seen_chain_q       <= 1'b0;
-      seen_modify_move_q <= 1'b0;
-      seen_restore_q     <= 1'b0;
-      opened_q           <= 1'b0;
-      seen_watch_move_q  <= 1'b0;
-      seen_split_q       <= 1'b0;
-      watch_cmd_q        <= 1'b0;
+      seen_chain_q        <= 1'b0;
+      seen_modify_move_q  <= 1'b0;
+      seen_restore_q      <= 1'b0;
+      opened_q            <= 1'b0;
+      seen_watch_move_q   <= 1'b0;
+      seen_split_q        <= 1'b0;
+      watch_cmd_q         <= 1'b0;
+      seen_insert_long_q  <= 1'b0;
+      seen_modify_long_q  <= 1'b0;
+      seen_watch_long_q   <= 1'b0;
+      seen_restore_wait_q <= 1'b0;
     end else begin
       if (cpl_ok && watch_allowed && (cpl_op == 8'h01) && (cpl_moves >= 8'd2)) seen_chain_q <= 1'b1;
       if (cpl_ok && watch_allowed && (cpl_op == 8'h03) && (cpl_moves != 8'd0))
@@ -288,9 +290,25 @@ module fv_update_atomic #(
       if (watch_start && rule_inflight) watch_cmd_q <= 1'b1;
       else if (cpl_fire) watch_cmd_q <= 1'b0;
       if (watch_cmd_q && cpl_ok && (cpl_moves != 8'd0)) seen_watch_move_q <= 1'b1;
-      if (watch_done && (watch_old_q != watch_next_q)) seen_split_q <= 1'b1;
+      if (watch_done && watch_split) seen_split_q <= 1'b1;
+
+      if (cpl_ok && opened_q && (cpl_op == 8'h01) && (cpl_moves == CHAIN_MAX))
+        seen_insert_long_q <= 1'b1;
+      if (cpl_ok && opened_q && (cpl_op == 8'h03) && (cpl_moves == CHAIN_MAX))
+        seen_modify_long_q <= 1'b1;
+      if (watch_cmd_q && cpl_ok && (cpl_moves == CHAIN_MAX) && watch_split)
+        seen_watch_long_q <= 1'b1;
+      if (restore_move && (cmd_offered || cmd_pending) && opened_q) seen_restore_wait_q <= 1'b1;
     end
   end
+
+  wire reach_short;
+  wire reach_long;
+
+  assign reach_short = seen_chain_q && seen_modify_move_q && seen_restore_q && seen_watch_move_q &&
+      seen_split_q;
+  assign reach_long = seen_insert_long_q && seen_modify_long_q && seen_watch_long_q &&
+      watch_used_q && !watch_q && seen_restore_wait_q;
 
   // ==========================================================================
   // Properties
@@ -309,15 +327,13 @@ module fv_update_atomic #(
         if (rst_done) begin
           assert (!(res_valid && (out_q == {OUT_W{1'b0}})));
           if (cpl_fire) assert (cpl_data[15:8] == 8'h00);
-          if (LIMIT != 0) assert (!(waiting_q && (elapsed_q > LIMIT)));
+          if (LIMIT != 0) assert (!(cmd_pending && (cmd_elapsed > LIMIT)));
         end
       end
     end else begin : g_reach
       // Fails exactly when a trace within the depth holds every case
       always @(posedge clk) begin
-        if (rst_done)
-          assert (!(seen_chain_q && seen_modify_move_q && seen_restore_q && seen_watch_move_q &&
-                   seen_split_q));
+        if (rst_done) assert (!((PROGRAM == 0) ? reach_short : reach_long));
       end
     end
   endgenerate

@@ -5,6 +5,7 @@
 [options]
 mode bmc
 depth 92
+vcd_sim on
 
 [engines]
 abc bmc3

@@ -5,6 +5,7 @@
 [options]
 mode bmc
 depth 1215
+vcd_sim on
 
 [engines]
 abc bmc3

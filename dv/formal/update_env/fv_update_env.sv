@@ -8,6 +8,8 @@ module fv_update_env #(
     parameter integer KEY_W     = 12,
     parameter integer TIES      = 0,
     parameter integer PRELOAD   = 0,
+    parameter integer PROGRAM   = 0,
+    parameter integer GAP_FROM  = 0,
     parameter integer FREE_CMDS = -1
 ) (
     input wire clk,
@@ -34,6 +36,9 @@ module fv_update_env #(
     output wire         cmd_first,
     output wire         cmd_inflight,
     output wire         cmd_rule,
+    output wire         cmd_offered,
+    output wire         cmd_pending,
+    output wire [  8:0] cmd_elapsed,
     output wire         cpl_fire,
     output wire [255:0] cpl_data,
     output wire         restore_move,
@@ -534,14 +539,24 @@ module fv_update_env #(
   // Preload
   // ==========================================================================
 
-  // The first PRELOAD rule commands come from a fixed program. Rules 0 to
-  // 9 are inserted in falling priority, so each lands below the last and
-  // the later ones need chains of up to seven moves and start restoration.
+  // The first PRELOAD rule commands come from one of two fixed programs.
   // Each value repeats the rule ID in the nibble chosen by the mask, so a
-  // key can match up to three rules of different priorities. A full modify
-  // then takes rule 0 from the top to the bottom, an action-only modify and
-  // a delete follow, and rule 15 is inserted at the bottom as a rule that
-  // matches every key.
+  // key can match up to three rules of different priorities.
+  //
+  // Program 0 inserts rules 0 to 9 in falling priority, so each lands below
+  // the last and the later ones need chains of up to seven moves and start
+  // restoration. A full modify then takes rule 0 from the top to the
+  // bottom, an action-only modify and a delete follow, and rule 15 is
+  // inserted at the bottom as a rule that matches every key.
+  //
+  // Program 1 fills all 16 positions, rule r at rank r (priority 27 - r),
+  // and deletes the last rule, so the only free position is the last one
+  // whatever placement chose. An insert above every rule then has to move
+  // all 15 others. The new last rule is deleted in turn and the last rule
+  // left is moved to the top by a full modify, its old copy on the chain,
+  // for 15 moves again. A delete in the second row then leaves it two free
+  // positions and the first none, so restoration starts, and an
+  // all-wildcard insert waits behind it.
   localparam integer PRELOAD_W = 5;
 
   reg [PRELOAD_W-1:0] pre_count_q;
@@ -562,22 +577,49 @@ module fv_update_env #(
   // Column-aligned program table
   // verilog_format: off
   always @(*) begin
-    case (pre_count_q)
-      5'd0:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd0,  5'd30, 12'h00f};
-      5'd1:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd1,  5'd28, 12'h0f0};
-      5'd2:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd2,  5'd26, 12'hf00};
-      5'd3:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd3,  5'd24, 12'h00f};
-      5'd4:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd4,  5'd22, 12'h0f0};
-      5'd5:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd5,  5'd20, 12'hf00};
-      5'd6:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd6,  5'd18, 12'h00f};
-      5'd7:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd7,  5'd16, 12'h0f0};
-      5'd8:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd8,  5'd14, 12'hf00};
-      5'd9:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd9,  5'd12, 12'h00f};
-      5'd10:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b0, 4'd0,  5'd1,  12'h0f0};
-      5'd11:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b1, 4'd5,  5'd20, 12'hf00};
-      5'd12:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd7,  5'd16, 12'h0f0};
-      default: {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd15, 5'd0,  12'h000};
-    endcase
+    if (PROGRAM == 0) begin
+      case (pre_count_q)
+        5'd0:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd0,  5'd30, 12'h00f};
+        5'd1:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd1,  5'd28, 12'h0f0};
+        5'd2:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd2,  5'd26, 12'hf00};
+        5'd3:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd3,  5'd24, 12'h00f};
+        5'd4:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd4,  5'd22, 12'h0f0};
+        5'd5:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd5,  5'd20, 12'hf00};
+        5'd6:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd6,  5'd18, 12'h00f};
+        5'd7:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd7,  5'd16, 12'h0f0};
+        5'd8:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd8,  5'd14, 12'hf00};
+        5'd9:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd9,  5'd12, 12'h00f};
+        5'd10:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b0, 4'd0,  5'd1,  12'h0f0};
+        5'd11:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b1, 4'd5,  5'd20, 12'hf00};
+        5'd12:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd7,  5'd16, 12'h0f0};
+        default: {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd15, 5'd0,  12'h000};
+      endcase
+    end else begin
+      case (pre_count_q)
+        5'd0:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd7,  5'd20, 12'h0f0};
+        5'd1:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd3,  5'd24, 12'h00f};
+        5'd2:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd11, 5'd16, 12'hf00};
+        5'd3:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd1,  5'd26, 12'h0f0};
+        5'd4:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd5,  5'd22, 12'hf00};
+        5'd5:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd9,  5'd18, 12'h00f};
+        5'd6:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd13, 5'd14, 12'h0f0};
+        5'd7:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd0,  5'd27, 12'h00f};
+        5'd8:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd2,  5'd25, 12'hf00};
+        5'd9:    {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd4,  5'd23, 12'h0f0};
+        5'd10:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd8,  5'd19, 12'hf00};
+        5'd11:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd10, 5'd17, 12'h0f0};
+        5'd12:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd12, 5'd15, 12'h00f};
+        5'd13:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd14, 5'd13, 12'hf00};
+        5'd14:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd6,  5'd21, 12'h00f};
+        5'd15:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd15, 5'd12, 12'h00f};
+        5'd16:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd15, 5'd12, 12'h00f};
+        5'd17:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd15, 5'd30, 12'h0f0};
+        5'd18:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd14, 5'd13, 12'hf00};
+        5'd19:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_MODIFY, 1'b0, 4'd13, 5'd31, 12'hf00};
+        5'd20:   {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_DELETE, 1'b0, 4'd9,  5'd18, 12'h00f};
+        default: {pre_kind, pre_actonly, pre_rid, pre_prio, pre_mask} = {KIND_INSERT, 1'b0, 4'd14, 5'd1,  12'h000};
+      endcase
+    end
   end
   // verilog_format: on
 
@@ -594,6 +636,7 @@ module fv_update_env #(
   // Command source
   // ==========================================================================
 
+  wire gap_done;
   wire src_start;
   wire src_fire;
   wire src_last;
@@ -612,8 +655,11 @@ module fv_update_env #(
   wire free_left;
 
   assign free_left = (FREE_CMDS < 0) || (free_count_q < FREE_CMDS);
+
+  // Program commands before GAP_FROM follow the last completion at once
+  assign gap_done = (src_gap_q >= CMD_GAP) || (pre_active && (pre_count_q < GAP_FROM));
   assign src_start = (src_state_q == SRC_IDLE) &&
-      (!src_bound_q || ((src_gap_q >= CMD_GAP) && (pre_active || free_left)));
+      (!src_bound_q || (gap_done && (pre_active || free_left)));
   assign src_beats = (!src_bind_q && (hold_kind_q == KIND_INSERT ||
                       (hold_kind_q == KIND_MODIFY && !hold_actonly_q))) ? 2'd3 : 2'd1;
   assign s_cmd_tvalid = (src_state_q == SRC_SEND);
@@ -731,10 +777,37 @@ module fv_update_env #(
   end
 
   assign cmd_first = src_fire && (src_beat_q == 2'd0);
+  assign cmd_offered = s_cmd_tvalid && (src_beat_q == 2'd0);
   assign cmd_inflight = cmd_first || cmd_live_q;
+  assign cmd_pending = cmd_live_q;
   assign cmd_rule = !src_bind_q;
   assign cpl_fire = m_cpl_tvalid;
   assign cpl_data = m_cpl_tdata;
+
+  // ==========================================================================
+  // Command time
+  // ==========================================================================
+
+  // Cycles since the first beat of the command in flight, saturating
+  localparam integer ELAPSED_W = 9;
+
+  reg [ELAPSED_W-1:0] elapsed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      elapsed_q <= {ELAPSED_W{1'b0}};
+    end else if (cmd_first) begin
+      elapsed_q <= {{(ELAPSED_W - 1) {1'b0}}, 1'b1};
+    end else if (elapsed_q != {ELAPSED_W{1'b1}}) begin
+      elapsed_q <= elapsed_q + 1'b1;
+    end
+  end
+
+  assign cmd_elapsed = elapsed_q;
+
+  // ==========================================================================
+  // Rule model commit
+  // ==========================================================================
 
   // commit at the completion
   always @(posedge clk or negedge rst_n) begin
