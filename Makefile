@@ -7,7 +7,7 @@ TESTS ?= *
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
-.PHONY: check lint test test-full elab format format-check clean mutants formal coverage
+.PHONY: check lint test test-full elab format format-check clean mutants formal formal-full coverage
 
 # Lint and the proofs run beside the tests, because lint's full-size builds
 # take one core each for about 25 minutes and the longest proofs as long. The
@@ -68,10 +68,13 @@ mutants:
 
 # Every SymbiYosys job under dv/formal, each task in build/formal, JOBS at a
 # time. A task that does not end in PASS (a failure, an error, an undecided
-# proof or a timeout) fails the target.
-FORMAL_JOBS    = $(sort $(wildcard dv/formal/*/*.sby))
-FORMAL_NAMES   = $(basename $(notdir $(FORMAL_JOBS)))
-FORMAL_TIMEOUT ?= 1800
+# proof or a timeout) fails the target. The jobs of dv/formal/update_full
+# take too long together for CI and run only under make formal-full.
+FORMAL_FULL_JOBS  = $(sort $(wildcard dv/formal/update_full/*.sby))
+FORMAL_FULL_NAMES = $(basename $(notdir $(FORMAL_FULL_JOBS)))
+FORMAL_JOBS       = $(filter-out $(FORMAL_FULL_JOBS),$(sort $(wildcard dv/formal/*/*.sby)))
+FORMAL_NAMES      = $(basename $(notdir $(FORMAL_JOBS)))
+FORMAL_TIMEOUT   ?= 1800
 
 formal:
 	@mkdir -p build/formal; rm -f build/formal/*.result; \
@@ -83,8 +86,20 @@ formal:
 	done; \
 	exit $$status
 
+formal-full:
+	@mkdir -p build/formal; \
+	[ -n "$(FORMAL_FULL_JOBS)" ] || { echo "no formal jobs found"; exit 1; }; \
+	rm -f $(addprefix build/formal/,$(addsuffix .result,$(FORMAL_FULL_NAMES))); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_FULL_NAMES)); \
+	status=0; \
+	for name in $(FORMAL_FULL_NAMES); do \
+	  grep -qx PASS build/formal/$$name.result 2> /dev/null || status=1; \
+	done; \
+	exit $$status
+
 formal-%:
-	@job=$(filter %/$*.sby,$(FORMAL_JOBS)); start=$$(date +%s); \
+	@mkdir -p build/formal; \
+	job=$(filter %/$*.sby,$(FORMAL_JOBS) $(FORMAL_FULL_JOBS)); start=$$(date +%s); \
 	( cd $$(dirname $$job) && timeout $(FORMAL_TIMEOUT) sby -f $*.sby \
 	    --prefix $(CURDIR)/build/formal/$* ) > build/formal/$*.log 2>&1; \
 	result=$$?; \

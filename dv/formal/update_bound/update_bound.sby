@@ -5,6 +5,7 @@
 [options]
 mode bmc
 depth 120
+vcd_sim on
 
 [engines]
 abc bmc3

@@ -5,6 +5,7 @@
 [options]
 mode bmc
 depth 410
+vcd_sim on
 
 [engines]
 abc bmc3

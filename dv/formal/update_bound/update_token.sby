@@ -4,6 +4,7 @@
 
 [options]
 mode prove
+vcd_sim on
 
 [engines]
 abc pdr
