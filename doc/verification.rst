@@ -1005,7 +1005,9 @@ not yet been run with the checker bound.
 ================
 
 The proofs run under ``make formal``, which runs every SymbiYosys job in
-``dv/formal`` and fails unless each task ends in PASS. They use the proof
+``dv/formal`` except those of ``dv/formal/update_full`` and fails unless each
+task ends in PASS. ``make formal-full`` runs those of
+``dv/formal/update_full`` in the same way, outside CI. They use the proof
 build, in which one pair of two rows holds the 16 positions of a profile and
 rule IDs run from 0 to 15.
 
@@ -1028,13 +1030,18 @@ slower, and section 7 covers the code.
 
 The command source binds pair 0 to profile 0 and then sends commands of that
 profile, one at a time. Each command is offered a fixed number of cycles
-after the previous completion: 16 in the jobs of property 1, so that no
-lookup lies in the window of two commands, and 0 in the ``update_bound``,
-``update_bound_moves`` and ``update_token`` jobs, so that a command waits
-behind the restoration moves of the one before. Lookups are
-offered in every cycle from the bind on, and the completion stream is always
-ready. Every command is legal, so every completion must answer OK. A command
-comes either from a fixed program or from the free source, as listed below.
+after the previous completion. The gap is 16 cycles in the jobs of property
+1, so that no watched lookup lies in the window of two commands, and 0 in the
+jobs of the bound harness (``update_bound*``, ``update_full*`` and
+``update_token``), so that a command waits behind the restoration moves of
+the one before. In ``update_chain`` the commands before
+the watch opens follow at once, which shortens the run, and the gap is 16
+from there on. Lookups are offered in every cycle from the bind on, and the
+completion stream is always ready. Every command is legal, so every
+completion must answer OK. The source also counts the cycles from the first
+beat of the command in flight, saturating at 511, and every job of property
+4 reads that count. A command comes either from a fixed program or from the
+free source, as listed below.
 
 =============  ================================================================
 Source         Commands
@@ -1047,15 +1054,44 @@ Free           Any of INSERT, DELETE, full MODIFY and action-only MODIFY, with
                In the jobs of property 1 a new priority differs from that of
                every other rule in use, so the answer of a table never
                depends on the order the block gives to ties. The other jobs
-               allow ties
-Program        Ten INSERTs in falling priority (30 down to 12), so that each
+               allow ties. The ``update_bound_full`` and ``update_full`` jobs
+               send one command of a given kind, some with a given rule ID
+Program 0      Ten INSERTs in falling priority (30 down to 12), so that each
                lands below the last and the later ones need chains of 3 to 7
                moves and start restoration, then a full MODIFY of the top
                rule to priority 1 (8 moves), an action-only MODIFY, a DELETE
-               and an INSERT of an all-wildcard rule at priority 0 (3 moves).
-               Each value repeats the rule ID in the nibble that the mask
-               selects, so a key can match up to three rules
+               and an INSERT of an all-wildcard rule at priority 0 (3 moves)
+Program 1      Sixteen INSERTs that fill the profile, rule *r* at priority
+               27 - *r*, in an order in which each lands in its own gap
+               without moves. A DELETE of the last rule then leaves the last
+               position as the only free one, and an INSERT at priority 30
+               must move all 15 rules. The new last rule is deleted, and the
+               last rule left is raised to priority 31 by a full MODIFY,
+               whose chain of 15 moves carries its old copy. A DELETE in the
+               second row leaves that row two free positions and the first
+               row none, so restoration moves follow, and an INSERT of an
+               all-wildcard rule at priority 1 waits behind them
 =============  ================================================================
+
+In both programs each value repeats the rule ID in the nibble that the mask
+selects, so a key can match up to three rules. The harness asserts that
+every program command is legal, so a program that no longer suits the
+block fails the proof instead of being assumed away.
+
+Program 1 relies on no choice of placement, only on the following rules of
+the datasheet (section 10).
+
+* The rules of a profile are kept in priority order over its positions, so
+  the last rule of a full profile holds the last position.
+* A chain runs to the nearest free position and moves every rule in between.
+* Restoration starts when one row of a pair has no free position while the
+  other has two.
+
+The move counts that the jobs test are read from the completions
+(``MOVES``). Only the length of the run depends on placement. The fill lands
+without moves because the block places a rule at the free position nearest
+the middle of its gap. A fill that needed moves would push the later
+commands past the depth, and the reach job would then fail.
 
 8.2 Properties and jobs
 -----------------------
@@ -1081,29 +1117,44 @@ no more than 392 cycles later. ``update_bound`` and ``update_bound_moves``
 check tighter limits (80 and 110 cycles), which imply the datasheet's and
 are reached by the depth of the run, so that a command that stalled fails
 the run instead of passing it unseen. The program jobs check 392 cycles on
-every command. Every update token except a read-verified column write must
-take a slot within 4 slots (datasheet section 11.3). ``update_bound`` checks this to its depth, and
-``update_token`` proves it for any depth with ``abc pdr`` on the same
-harness with the completion checks left out.
+every command. The ``update_bound_full`` and ``update_full`` jobs check the
+insert time of a 15-move chain (50 + 19 x 15 = 335 cycles, datasheet
+section 10.3), which also implies the datasheet's limit. Every update token
+except a read-verified column write must take a slot within 4 slots
+(datasheet section 11.3). The jobs of the bound harness check this to their
+depths, and ``update_token`` proves it for any depth with ``abc pdr`` on the
+same harness with the completion checks left out.
 
-The jobs are listed below.
+The jobs are listed below. The jobs of ``dv/formal/update_full`` run only
+under ``make formal-full``, outside CI, and every other job runs under
+``make formal``.
 
-====================  =======================  ============  ======  ========
-Job                   Property                 Source        Engine  Depth
-====================  =======================  ============  ======  ========
-update_atomic         1, and OK status         Free          bmc3    92
-update_program        1 and 4, and OK status   Program       bmc3    1,215
-update_program_reach  Cover of listed cases    Program       bmc3    1,215
-update_bound          4 (within 80 cycles),    Free          bmc3    120
-                      token wait, OK status
-update_bound_moves    4 (within 110 cycles),   Program and   bmc3    410
-                      token wait, OK status    free
-update_token          Token wait               Free          pdr     any
-====================  =======================  ============  ======  ========
+==========================  =======================  ============  ======  ========
+Job                         Property                 Source        Engine  Depth
+==========================  =======================  ============  ======  ========
+update_atomic               1, and OK status         Free          bmc3    92
+update_program              1 and 4, and OK status   Program 0     bmc3    1,215
+update_program_reach        Cover of listed cases    Program 0     bmc3    1,215
+update_chain                1 and 4, and OK status   Program 1     bmc3    1,480
+update_chain_reach          Cover of listed cases    Program 1     bmc3    1,480
+update_bound                4 (within 80 cycles),    Free          bmc3    120
+                            token wait, OK status
+update_bound_moves          4 (within 110 cycles),   Program 0     bmc3    410
+                            token wait, OK status    and free
+update_bound_full_insert    4 (within 335 cycles),   Program 1     bmc3    1,158
+                            token wait, OK status    and free
+update_bound_full_delete    As above                 As above      bmc3    1,158
+update_bound_full_action    As above                 As above      bmc3    1,158
+update_bound_full_modify14  As above                 As above      bmc3    1,158
+update_full_modify0 to 13   As above                 As above      bmc3    1,158
+update_token                Token wait               Free          pdr     any
+==========================  =======================  ============  ======  ========
 
 The depths cover the following. In every run the bind's first beat is taken
 at cycle 18 and its completion comes at cycle 28, because initialization
-takes the cycles before.
+takes the cycles before. An assertion in a clocked block is reported one
+step after the values it reads, so a run of depth *d* checks the values of
+cycles 0 to *d* - 2.
 
 * ``update_atomic``: the source sends one free command after the bind. Its
   first beat is taken at cycle 30, and on the empty table it can only be an
@@ -1111,7 +1162,7 @@ takes the cycles before.
   (an action write, four column writes and the valid set) enter the slot
   stream in cycles 71 to 76, the slots of the lookups accepted four cycles
   earlier. A result leaves 20 cycles after its lookup, so a depth of 92
-  checks every lookup accepted up to cycle 71, which sees some or all of
+  checks every lookup accepted up to cycle 70, which sees none or part of
   the action and column writes of the free rule but not its valid set, and
   must therefore answer from the old table. The next step did not finish in
   8 minutes on the shared machine with ``abc bmc3``, and ``smtbmc`` with
@@ -1119,7 +1170,7 @@ takes the cycles before.
   shows that no part of a free insert is visible before its valid set, and
   no more.
   The lookups that see a whole new rule are covered by ``update_program``
-  with fixed rules and free keys.
+  and ``update_chain`` with fixed rules and free keys.
 * ``update_program``: the program completes at cycle 1,193 and the last
   result leaves 20 cycles later. Lookups are watched from the first beat of
   the eighth INSERT (cycle 553), so every watched lookup from there on is
@@ -1129,38 +1180,94 @@ takes the cycles before.
   of each command but watches no lookup. The commands are fixed, so only the
   watched lookup's cycle and key are free, and the completion times are those
   of one run (the longest is 113 cycles).
+* ``update_chain``: the fill completes at cycle 870 without moves, and the
+  watch opens with the first beat of the DELETE that follows, at cycle 872.
+  The 15-move INSERT runs from its first beat at cycle 914 to its
+  completion at 1,073 (159 cycles), and the 15-move MODIFY from 1,130 to
+  1,295 (165 cycles). The DELETE in the second row completes at 1,334 and
+  starts four restoration moves. The first two complete at 1,352 and 1,363
+  ahead of the waiting INSERT, whose first beat is taken at 1,352 and which
+  completes at 1,412 (60 cycles), and the last two complete at 1,420 and
+  1,431. A depth of 1,480 checks the result of every lookup accepted up to
+  cycle 1,458. Every watched lookup from the first DELETE to 27 cycles past
+  the last restoration move is therefore checked, and every command of the
+  program is checked against the limit of 392 cycles. The cycles given are
+  those of one run on the present RTL.
 * ``update_bound``: the source sends free commands back to back after the
   bind. The first one's first beat is taken at cycle 30, so a depth of 120
   reaches 80 cycles past it and checks that it completes within them,
   whatever it is. The second free command is checked for as long as the
   depth reaches.
-* ``update_bound_moves``: the first five INSERTs of the program (priorities
+* ``update_bound_moves``: the first five INSERTs of program 0 (priorities
   30 to 22), which leave rules in positions 7, 11, 13, 14 and 15, are
   followed by one free command, whose first beat is taken at cycle 289. An
   INSERT of a priority below 22 must then move three rules, and a full
   MODIFY can move rules as well. A depth of 410 reaches 120 cycles past the
   first beat, so the check of 110 cycles applies in full, and every free
   command on this table completes within 110 cycles.
+* ``update_bound_full_*`` and ``update_full_modify*``: the first 15 INSERTs
+  of program 1 fill the profile to 15 of its 16 positions, with the last
+  one free, and one free command follows, whose first beat is taken at
+  cycle 820. Each job sends one kind of command. The INSERT job inserts
+  rule 15, the only unused rule ID, at a free priority with a free value,
+  mask and action, and an INSERT above every rule must move all 15 of them.
+  The DELETE job deletes any rule in use, and the action-only MODIFY job
+  gives any rule in use a free action. Each full MODIFY job moves one rule
+  to a free priority with a free value, mask and action, and a MODIFY to
+  the top moves all 15 rules, the old copy among them. Rule 14 runs in ``make formal`` and rules
+  0 to 13 in ``make formal-full``. These jobs set ``LATE_CHECK``, so the
+  completion, the OK status and the token wait are checked once, 336
+  cycles after the first beat (cycle 1,156), where a command that has not
+  completed breaks the limit of 335 cycles. A depth of 1,158 reaches that
+  check.
 
-``update_program_reach`` shows that the program run contains the cases that
-matter. It asserts the negation of the following and must fail within the
-depth (SymbiYosys ``expect fail``): an INSERT with 2 or more moves, a full
+``update_program_reach`` shows that the run of program 0 contains the cases
+that matter. It asserts the negation of the following and must fail within
+the depth (SymbiYosys ``expect fail``): an INSERT with 2 or more moves, a full
 MODIFY with a move and a restoration move, all after the watch opens, a
 watched lookup accepted during a command that moves rules, and a watched
 lookup whose two tables give different answers. The proof job checks the
 program's own legality as an assertion, so a failure of the cover run cannot
 come from an illegal program.
 
-No run of property 4 reaches the longest chain of the proof build (15
-moves). The program's full MODIFY needs 8 moves and completes in 113 cycles,
-against the limit of 392. Free commands on a full table, the 15-move chain
-and restoration under free commands were tried, and each step of such runs
-took 20 to 40 seconds on the shared machine, so they were stopped. An
-unbounded proof of the completion bound with ``abc pdr`` was also tried on
-the free source and stopped after 8 minutes without a result, as was one of
-the checker's token-level form of property 1 (no column write into a valid
-slot, no action write of another rule into a valid slot) after 30 minutes.
-These cases are left to the top-level tests and the checker below.
+``update_chain_reach`` does the same for program 1. Its cases are an INSERT
+and a full MODIFY whose completions report 15 moves after the watch opens,
+a watched lookup accepted during a command that reports 15 moves, whose two
+tables give different answers and whose result leaves within the depth, and
+a restoration move that completes while a command is offered or in flight.
+It failed at step 1,354 as required, with the watched lookup accepted at
+cycle 1,133 during the 15-move MODIFY. Because the cases are taken from the
+completions, the job still tells whether the run holds a 15-move chain when
+placement changes.
+
+Two runs by hand show that the new checks can fail. A copy of the RTL in
+which a move clears the old copy's valid bit without setting the new one
+failed ``update_chain`` at step 997, on a watched lookup accepted at cycle
+976 during the 15-move INSERT. ``update_bound_full_insert`` with the limit
+lowered to 158 cycles failed at step 980, and with 159 cycles it passed, so
+159 cycles is the longest time of any INSERT on that table. In the same way
+``update_bound_full_modify14`` failed at 164 cycles and passed at 165, the
+longest time of any full MODIFY of rule 14.
+
+The checks of property 4 made at every step, as in ``update_bound``, were
+tried first with free commands on the table of 15 rules. With ``abc bmc3``
+each step past cycle 870 took 3 to 12 seconds and grew, so the run reached
+step 995 in 12 minutes (INSERT only, fixed keys) and would have
+needed hours to reach the check. Glucose in ``bmc3`` (``-g``) took about a
+third less time per step, and ``smtbmc`` with bitwuzla reached step 26 in
+2.5 minutes. With the single check, a run with every field free and one
+with a full MODIFY of any rule did not answer the final query in 16 and 14
+minutes, so the kinds and the rules of the full MODIFY are split over
+separate jobs.
+
+Property 1 under free commands is checked only to the depth of
+``update_atomic``, and restoration under free commands only to the depths
+of ``update_bound`` and ``update_bound_moves``. An unbounded proof of the
+completion bound with ``abc pdr`` was tried on the free source and stopped
+after 8 minutes without a result, as was one of the checker's token-level
+form of property 1 (no column write into a valid slot, no action write of
+another rule into a valid slot) after 30 minutes. These cases are left to
+the top-level tests and the checker below.
 
 8.3 Run times
 -------------

@@ -97,6 +97,7 @@ eight. The targets are:
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
 | `make test-full` | Top-level tests at full size (about 3.2 GB to build)               |
 | `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
+| `make formal-full` | The proofs of `dv/formal/update_full`, outside `make check`      |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` against their unit tests |
@@ -107,15 +108,19 @@ eight. The targets are:
 | `make netlist-x` | Reset of that netlist from X in Icarus, with every control output and register checked for X |
 | `make pnr`       | Place and route of the layouts of the next section through ORFS on ASAP7, outside `make check` |
 
-`make formal` runs every SymbiYosys job of `dv/formal`, `JOBS` at a time,
-and fails unless each ends in PASS. A job still running after 30 minutes is
-stopped and fails. The fault jobs show at the proof size that a single-bit
+`make formal` runs every SymbiYosys job of `dv/formal` except those of
+`dv/formal/update_full`, `JOBS` at a time, and fails unless each ends in
+PASS. A job still running after 30 minutes is stopped and fails. `make
+formal-full` runs the 14 jobs of `dv/formal/update_full` the same way. Each
+takes about two minutes, but together they would add about a quarter of an
+hour to CI. The fault jobs show at the proof size that a single-bit
 fault never changes a result and a double-bit fault never gives an unflagged
 one, bounded at depths 1 to 14. The update jobs drive the real update
 engine, rule shadow, slot scheduler, array, resolver and action table from a
-free legal command source or a fixed program, and check old-or-new answers
-during updates, the update limit from the first beat, and the update token
-wait. All are bounded except the token wait, which `abc pdr` proves for any
+free legal command source or one of two fixed programs, and check old-or-new
+answers during updates, the update limit from the first beat, and the update
+token wait. They reach the longest move chain of the proof build (15 moves)
+with fixed commands and with one free command on a profile of 15 rules. All are bounded except the token wait, which `abc pdr` proves for any
 depth. Each job's depth, engine, and what it leaves free or constrains are
 given in `doc/verification.rst`, sections 7 and 8.
 
@@ -359,12 +364,18 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   new rule is checked on free data. It is proved to depth 1,215 for one fixed
   program of 14 commands (chains of up to 8 moves, restoration moves, full
   and action-only MODIFY, DELETE) with a watched lookup of free cycle and key
-  from cycle 553 on. Property 4 (update within the limit under a lookup in
-  every cycle) is proved for the first free command after the bind (within
-  80 cycles, depth 120), for one free command on a table of five rules where
-  an INSERT needs three moves (within 110 cycles, depth 410), and for every
-  command of the fixed program (392 cycles, longest 113). No run reaches the 15-move chain of the proof build,
-  and an unbounded `abc pdr` run of property 4 did not finish. The update
+  from cycle 553 on, and to depth 1,480 for a program of 22 commands that
+  fills the profile and then needs an INSERT and a full MODIFY of 15 moves
+  each, with a watched lookup from cycle 872 on. Property 4 (update within
+  the limit under a lookup in every cycle) is proved for the first free
+  command after the bind (within 80 cycles, depth 120), for one free command
+  on a table of five rules where an INSERT needs three moves (within 110
+  cycles, depth 410), for one free command of each kind on a profile of 15
+  rules (within 335 cycles, depth 1,158, with the full MODIFY split by rule
+  and checked only once, when the limit runs out), and for every command of
+  both programs (392 cycles, longest 165). Restoration under free commands is
+  proved only to depth 410, and an unbounded `abc pdr` run of property 4 did
+  not finish. The update
   proofs replace the SECDED decoder by a clean pass-through model, leave out
   the scrubber and repair, and use one narrow profile. The fault proofs are
   bounded (depth 4 to 14), cut the faulty copy's decoders free and assume
