@@ -1243,9 +1243,10 @@ placement changes.
 Two runs by hand show that the new checks can fail. A copy of the RTL in
 which a move clears the old copy's valid bit without setting the new one
 failed ``update_chain`` at step 997, on a watched lookup accepted at cycle
-976 during the 15-move INSERT. ``update_bound_full_insert`` with the limit
-lowered to 158 cycles failed at step 980, and with 159 cycles it passed, so
-159 cycles is the longest time of any INSERT on that table. In the same way
+976 during the 15-move INSERT. ``update_bound_full_insert`` with zero key
+bits and the limit lowered to 158 cycles failed at step 980, and with 159
+cycles it passed, so 159 cycles is the longest time of any INSERT on that
+table. In the same way
 ``update_bound_full_modify14`` failed at 164 cycles and passed at 165, the
 longest time of any full MODIFY of rule 14.
 
@@ -1256,9 +1257,9 @@ step 995 in 12 minutes (INSERT only, fixed keys) and would have
 needed hours to reach the check. Glucose in ``bmc3`` (``-g``) took about a
 third less time per step, and ``smtbmc`` with bitwuzla reached step 26 in
 2.5 minutes. With the single check, a run with every field free and one
-with a full MODIFY of any rule did not answer the final query in 16 and 14
-minutes, so the kinds and the rules of the full MODIFY are split over
-separate jobs.
+with a full MODIFY of any rule (zero key bits) were stopped after 16 and 14
+minutes without an answer to the final query, so the kinds and the rules of
+the full MODIFY are split over separate jobs.
 
 Property 1 under free commands is checked only to the depth of
 ``update_atomic``, and restoration under free commands only to the depths
@@ -1274,42 +1275,44 @@ the top-level tests and the checker below.
 
 The jobs of ``make formal`` are listed below with their wall times in two
 runs of ``make formal JOBS=2`` on the shared eight-core machine: one on the
-previous harnesses (fault proofs in ``fault_single`` and ``fault_double``,
-the update proofs of the fixed 10-command program and of the token wait),
-and one on the present ones. Both runs passed every job. The load average
-was about 30 to 37 during the first run and about 22 to 27 during the
-second, so part of each cut comes from the load alone.
+harnesses before the 15-move jobs were added (20 jobs) and one on the
+present ones (26 jobs). Both runs passed every job. The load average was
+about 22 to 27 during the first run and about 20 to 25 during the second.
 
-=========================  =================  =====  ==========  ==========
-Job                        Engine             Depth  Before (s)  After (s)
-=========================  =================  =====  ==========  ==========
-fault_single_code          smtbmc bitwuzla    1      129         43
-fault_single_array         smtbmc bitwuzla    14     603         193
-fault_single_action        smtbmc bitwuzla    6      518         52
-fault_single_cfg           smtbmc yices       4      255         72
-fault_double_code          smtbmc bitwuzla    1      182         34
-fault_double_array         abc bmc3           14     981         527
-fault_double_action        smtbmc yices       6      119         163
-fault_double_cfg           smtbmc bitwuzla    4      433         144
-fault_single_array_reach   smtbmc yices       8      124         49
-fault_single_action_reach  smtbmc yices       6      382         102
-fault_single_cfg_reach     smtbmc yices       6      205         63
-fault_double_array_reach   smtbmc yices       12     93          61
-fault_double_action_reach  smtbmc yices       6      30          62
-fault_double_cfg_reach     smtbmc yices       6      184         60
-update_atomic              abc bmc3           92     929         170
-update_program             abc bmc3           1,215  (new)       259
-update_program_reach       abc bmc3           1,215  (new)       124
-update_bound               abc bmc3           120    184         89
-update_bound_moves         abc bmc3           410    (new)       322
-update_token               abc pdr            any    (new)       45
-Whole run, JOBS=2                                    3,043       1,272
-=========================  =================  =====  ==========  ==========
+==========================  =================  =====  ============  ===========
+Job                         Engine             Depth  Earlier (s)   Present (s)
+==========================  =================  =====  ============  ===========
+fault_single_code           smtbmc bitwuzla    1      43            63
+fault_single_array          smtbmc bitwuzla    14     193           142
+fault_single_action         smtbmc bitwuzla    6      52            154
+fault_single_cfg            smtbmc yices       4      72            56
+fault_double_code           smtbmc bitwuzla    1      34            40
+fault_double_array          abc bmc3           14     527           786
+fault_double_action         smtbmc yices       6      163           109
+fault_double_cfg            smtbmc bitwuzla    4      144           102
+fault_single_array_reach    smtbmc yices       8      49            32
+fault_single_action_reach   smtbmc yices       6      102           77
+fault_single_cfg_reach      smtbmc yices       6      63            41
+fault_double_array_reach    smtbmc yices       12     61            42
+fault_double_action_reach   smtbmc yices       6      62            32
+fault_double_cfg_reach      smtbmc yices       6      60            51
+update_atomic               abc bmc3           92     170           132
+update_program              abc bmc3           1,215  259           197
+update_program_reach        abc bmc3           1,215  124           123
+update_chain                abc bmc3           1,480  (new)         243
+update_chain_reach          abc bmc3           1,480  (new)         114
+update_bound                abc bmc3           120    89            79
+update_bound_moves          abc bmc3           410    322           462
+update_bound_full_insert    abc bmc3           1,158  (new)         295
+update_bound_full_delete    abc bmc3           1,158  (new)         115
+update_bound_full_action    abc bmc3           1,158  (new)         215
+update_bound_full_modify14  abc bmc3           1,158  (new)         112
+update_token                abc pdr            any    45            48
+Whole run, JOBS=2                                     1,272         2,078
+==========================  =================  =====  ============  ===========
 
-The previous ``update_atomic`` was the program proof at depth 612 and the
-previous ``update_bound`` the token wait with ``abc pdr``, so their rows
-compare different jobs. Two engine changes cut time at the same depth and
-claim: ``fault_double_array`` and ``fault_single_action`` moved from yices to
+Two earlier engine changes cut time at the same depth and claim:
+``fault_double_array`` and ``fault_single_action`` moved from yices to
 bitwuzla. Run side by side on the loaded machine, bitwuzla took 659 seconds
 against 981 for the first and 278 against 518 for the second. A trial of
 bitwuzla on ``fault_single_action_reach`` (331 against 382 seconds) and of
@@ -1317,10 +1320,33 @@ yices on ``fault_double_cfg`` (slower) brought no change. The update jobs
 read and map the whole update path, which takes one to four minutes of each
 job's time.
 
-``fault_double_array`` now runs ``abc bmc3`` on a model whose undefined bits
-are free inputs (section 7.1). Its row gives the time of one run of that job
-alone, at a load average of about 9, and the whole-run figure still holds the
-228 seconds of the earlier ``smtbmc bitwuzla`` job. An earlier trial of ``abc
+The jobs of ``make formal-full`` took the wall times below in one run of
+``make formal-full JOBS=1`` (2,274 seconds in all) on the same machine, with
+one other proof job beside it for most of the run. Every job passed.
+
+======================  =================  =====  ========
+Job                     Engine             Depth  Time (s)
+======================  =================  =====  ========
+update_full_modify0     abc bmc3           1,158  135
+update_full_modify1     abc bmc3           1,158  113
+update_full_modify2     abc bmc3           1,158  95
+update_full_modify3     abc bmc3           1,158  155
+update_full_modify4     abc bmc3           1,158  100
+update_full_modify5     abc bmc3           1,158  118
+update_full_modify6     abc bmc3           1,158  105
+update_full_modify7     abc bmc3           1,158  555
+update_full_modify8     abc bmc3           1,158  318
+update_full_modify9     abc bmc3           1,158  161
+update_full_modify10    abc bmc3           1,158  127
+update_full_modify11    abc bmc3           1,158  104
+update_full_modify12    abc bmc3           1,158  86
+update_full_modify13    abc bmc3           1,158  102
+======================  =================  =====  ========
+
+``fault_double_array`` runs ``abc bmc3`` on a model whose undefined bits
+are free inputs (section 7.1). Its earlier row gives the time of one run of
+that job alone, at a load average of about 9, and the earlier whole-run
+figure still holds the 228 seconds of the previous ``smtbmc bitwuzla`` job. An earlier trial of ``abc
 bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
 uninitialized registers were given free initial values. The optimizer then
 folded every valid word of the fault-free copy, which takes no token and so

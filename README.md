@@ -111,9 +111,9 @@ eight. The targets are:
 `make formal` runs every SymbiYosys job of `dv/formal` except those of
 `dv/formal/update_full`, `JOBS` at a time, and fails unless each ends in
 PASS. A job still running after 30 minutes is stopped and fails. `make
-formal-full` runs the 14 jobs of `dv/formal/update_full` the same way. Each
-takes about two minutes, but together they would add about a quarter of an
-hour to CI. The fault jobs show at the proof size that a single-bit
+formal-full` runs the 14 jobs of `dv/formal/update_full` the same way,
+outside CI, because together they took 38 minutes one at a time (1.5 to 9
+minutes each). The fault jobs show at the proof size that a single-bit
 fault never changes a result and a double-bit fault never gives an unflagged
 one, bounded at depths 1 to 14. The update jobs drive the real update
 engine, rule shadow, slot scheduler, array, resolver and action table from a
@@ -243,7 +243,9 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 387 of 387 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 20 of 20 jobs pass | all | `make formal` |
+| Proofs at the proof size                        | 26 of 26 jobs pass (35 minutes, two at a time) | all | `make formal` |
+| Full-profile update-time proofs at the proof size | 14 of 14 jobs pass (38 minutes, one at a time) | all | `make formal-full` |
+| Update time, proof build, 15-move chains with a lookup in every cycle | 159 cycles (INSERT), 165 cycles (full MODIFY of rule 14) | 392 cycles | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | Full-size block, ASAP7, after synthesis | 11,390,297 cells with 5,048 macros, 1,876,680 µm² (28 minutes, 10.4 GB) | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | +81.3 ps setup (slow corner), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` |
@@ -371,8 +373,8 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   command after the bind (within 80 cycles, depth 120), for one free command
   on a table of five rules where an INSERT needs three moves (within 110
   cycles, depth 410), for one free command of each kind on a profile of 15
-  rules (within 335 cycles, depth 1,158, with the full MODIFY split by rule
-  and checked only once, when the limit runs out), and for every command of
+  rules (within 335 cycles, depth 1,158, checked once when the limit runs
+  out, with the full MODIFY split by rule), and for every command of
   both programs (392 cycles, longest 165). Restoration under free commands is
   proved only to depth 410, and an unbounded `abc pdr` run of property 4 did
   not finish. The update
