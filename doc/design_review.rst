@@ -170,3 +170,107 @@ E5     The repair unit withdraws or changes a        Medium    Every shown token
        replaced, rebuild token ahead of a shown                ready low instead.
        write-back).
 =====  ============================================  ========  =====================================  ==========================================
+
+5. Review of the eight-bank rule shadow
+=======================================
+
+The rule shadow records were later spread over eight banks, row *r* in bank
+*r* mod 8, each bank with its own port and read path to the rebuild engine
+(datasheet section 11.6). The change was reviewed from the requirements, the
+plan and the datasheet alone, by working cases through them and recomputing
+their budgets. None of the fixes below is in the current build, and a
+covering test of none means that no test checks the case. The table below
+lists the cases that fail.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+B1     Array words of rows 0 and 8 (both in bank 0)  Medium    A bank reads next the row that holds   none
+       fail together, and row 0 is read first. When            the oldest waiting word. A word that
+       row 0's pass has read 255 slots, a second               joins late reads the slots it missed
+       array word of row 0 fails and joins it (step            after the other row's pass when that
+       3 of section 11.6), so bank 0 reads 511                 row's word is older, so no word needs
+       records of row 0 before the 256 of row 8. At            more than 512 reads of its bank (683
+       most three rebuilds are open, yet row 8's               cycles) after its error.
+       767 reads take at least 1,023 cycles with
+       the update engine's cycle in four, over 850.
+B2     Rows 0, 2, 4 and 6 each hold a lost shadow    High      Open. Either a rebuild that waits on   none
+       record and a failed array word, so four                 a lost record keeps only its reason
+       rebuilds wait for a rewrite and hold all                and frees its place, and the engine
+       four places. A double-bit error in row 10               holds one place per row, so no error
+       then waits, with no bound, until software               waits for a place and a bank reads at
+       deletes or rewrites one of the four rules.              most two rows (764 cycles measured).
+       Behind four rebuilds that read, with passes             Or the datasheet gives the bound of
+       grown as in B1, it takes at least 1,022                 an error that waits, and the miss is
+       cycles. Section 16 gives 850 cycles without             listed as a known issue.
+       exception, section 11.6 gives the wait no
+       bound, and no known issue lists the miss.
+B3     While the error of row 10 in B2 waits for a   Medium    An error that waits for a place sets   none
+       place, no reason of row 10 is set, because              a waiting reason in its row's repair
+       only an open rebuild sets one. A lookup of              flag with a flag token. The reason is
+       the profile that reads another word in that             cleared by the token that sets the
+       stage hits a rule of row 10 and returns HIT             reason of the rebuild that takes the
+       without the error flag, although the                    error.
+       customer requirements ask for the fail-safe
+       action on every lookup of the row until the
+       rebuild ends.
+B4     A double-bit error in the rule ID map entry   Medium    Open. Decide whether the rebuild       ``err_inject_ridmap`` (result only, no
+       of rule 7. Its rebuild reads all 4,096                  limit covers words rebuilt from many   time)
+       shadow records, and the maintenance side                records. If it does, the map rebuild
+       still reads one record address for both row             reads one record in each of the eight
+       parities, at most two records per cycle. It             banks per cycle (at least 512 cycles)
+       takes at least 2,048 cycles against the 850             and the datasheet states its bound.
+       of section 16, and every command on rule 7              If not, section 16 names the words it
+       answers LOST_RECORD meanwhile. The rebuild              covers and gives the times of the
+       of both copies of a pair binding from the               others.
+       records has no stated bound either.
+B5     Row 8 is rebuilt from bank 0 while an insert  Low       The datasheet gives the bound as a     ``rebuild_updates`` (the total bound only)
+       into row 0 reads the 16 records of its chain            rate: while a rebuild reads a bank,
+       at one per cycle. With one engine cycle in              the engine is served in one cycle in
+       four the queue of 4 fills, and the 16th read            four there, so an insert of m moves
+       is served about 48 cycles later than without            whose chain lies in that bank takes
+       the rebuild, against the 4 cycles per access            up to 3(m + 1) cycles longer (48 at
+       that section 11.6 allows.                               15 moves). It stays within the update
+                                                               limit plus one rebuild time.
+B6     The rebuild of row 2 meets 14 records with    Low       Open. The datasheet must count         ``shadow_queue_fill`` (no time check)
+       single-bit errors (as in                                write-backs in the rate and bound the
+       ``shadow_queue_fill``) while the engine asks            two-row case with them. At the
+       for the port every fourth cycle. Each                   pending table's 8 new entries per 128
+       write-back takes a cycle of bank 2, so the              cycles, about 60 write-backs can fall
+       pass needs 270 port cycles beside the                   in a two-row pass, adding about 80
+       engine's, at least 360 cycles, against 4                cycles to the measured 764 and
+       cycles for every 3 slots (341).                         leaving almost no margin.
+=====  ============================================  ========  =====================================  ==========================================
+
+The following cases were also worked through and hold. A record that the
+update engine would write while a rebuild of its row reads it cannot occur,
+because the rebuild starts its reads only after the engine has finished its
+slot in the row, and the engine's writes to the other row of the same bank
+use other records in its cycle in four. The log address keeps the bit values
+of the earlier bank field. Record *p* x 256 + *s* with row parity *q* names
+row 2 *p* + *q* in bank (2 *p* + *q*) mod 8, so software and injection still
+reach exactly one record. A double-bit error in a shadow record read by a
+rebuild is reported by the source of its own bank, and the rebuild writes
+the other bits and waits as before. The rebuild of both copies of a pair
+binding reads its two rows from two banks at once (709 cycles measured with
+the other rows of both banks under rebuild), and its bound belongs to the
+open question of B4. Reset clears every bank's reader and queue with the
+other control state, and initialization of the 4,096 records fits inside
+16,384 cycles even at one record per cycle.
+
+A shadow scrub walk needs at least 4,096 free port cycles. The update engine
+at 1 million updates per second uses about 70 shadow accesses per 425 cycles
+with 15-move chains, and each rebuild stops the walk for at most its own
+time (about 1,100 cycles in B1), so a walk with several rebuilds stays near
+10,000 cycles. Even after the array and action walks (up to 32,900 cycles), a
+pass stays far below the 425,000 cycles of 1 ms. The meta RAM of sixteen
+``fakeram7_64x21`` per bank, 128 in all, has 7,224 µm² of macro area in the
+ASAP7 library against 6,708 µm² for the plan's two ``fakeram7_2048x39``, and
+adds 126 macros to the plan's 5,000 or so. The meta code word of section 11.2
+is 107 bits, more than the 39 bits of one part, so if a bank holds three such
+parts the count is 384 macros and 21,670 µm², still about 1% of the block.
+The read path of each of the four rebuilds selects one of eight banks and
+then the stride of each open word from 48, about nine levels of 2:1
+selection after the 218 ps macro access and the bank's SECDED correction.
+From gate levels this is estimated at under 1,200 ps of the 2,353 ps cycle,
+without wire delay and without a timing run.
