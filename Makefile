@@ -17,7 +17,7 @@ check:
 	@mkdir -p build; \
 	LINT_BUILDS="small proof full macro" $(MAKE) --no-print-directory lint JOBS=2 \
 	  > build/check_lint.log 2>&1 & lint_pid=$$!; \
-	$(MAKE) --no-print-directory formal JOBS=2 > build/check_formal.log 2>&1 & formal_pid=$$!; \
+	$(MAKE) --no-print-directory formal JOBS=3 > build/check_formal.log 2>&1 & formal_pid=$$!; \
 	$(MAKE) --no-print-directory -k test JOBS=$(JOBS); test_status=$$?; \
 	$(MAKE) --no-print-directory coverage; coverage_status=$$?; \
 	$(MAKE) --no-print-directory -k elab mutants JOBS=$(JOBS); rest_status=$$?; \
