@@ -55,7 +55,8 @@ No.    Failing case                                  Severity  Fix              
                                                                the delay a rebuild can add.
 10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``ded_two_rows``, ``sr_rbd`` unit test
        repair engine.                                          pending DED in its 8 stages, and the
-                                                               two banks rebuild two rows at once.
+                                                               shadow banks rebuild several rows at
+                                                               once (eight banks, section 5).
 =====  ============================================  ========  =====================================  ==========================================
 
 2. Second review
