@@ -33,6 +33,14 @@ module dw_rg (
     rg_cfg_bad,
     ue_bind_state,
     ue_prof_bound,
+    s_cmd_tvalid,
+    s_cmd_tready,
+    s_cmd_tdata,
+    s_cmd_tlast,
+    m_cpl_tvalid,
+    m_cpl_tready,
+    m_cpl_tdata,
+    m_cpl_tlast,
     ue_cpl_event,
     ue_cpl_refused,
     ue_cpl_moves,
@@ -151,6 +159,14 @@ module dw_rg (
 
   input wire [PAIRS*BIND_W-1:0] ue_bind_state;
   input wire [PROFILES-1:0] ue_prof_bound;
+  input wire s_cmd_tvalid;
+  input wire s_cmd_tready;
+  input wire [CMD_DATA_W-1:0] s_cmd_tdata;
+  input wire s_cmd_tlast;
+  input wire m_cpl_tvalid;
+  input wire m_cpl_tready;
+  input wire [CMD_DATA_W-1:0] m_cpl_tdata;
+  input wire m_cpl_tlast;
   input wire ue_cpl_event;
   input wire ue_cpl_refused;
   input wire [CPL_MOVES_W-1:0] ue_cpl_moves;
@@ -439,6 +455,27 @@ module dw_rg (
   wire [LOG_SYN_W-1:0] rg_cfg_ev_syndrome;
   wire [LOG_ADDR_W-1:0] rg_cfg_ev_addr;
 
+  // Key type holds of BINDs in flight
+  wire [PROFILES-1:0] rg_hold_prof;
+  wire [PROFILES-1:0] rg_ktype_fixed;
+
+  dw_rg_hold u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_cmd_tvalid (s_cmd_tvalid),
+      .s_cmd_tready (s_cmd_tready),
+      .s_cmd_tdata  (s_cmd_tdata),
+      .s_cmd_tlast  (s_cmd_tlast),
+      .m_cpl_tvalid (m_cpl_tvalid),
+      .m_cpl_tready (m_cpl_tready),
+      .m_cpl_tdata  (m_cpl_tdata),
+      .m_cpl_tlast  (m_cpl_tlast),
+      .ue_bind_state(ue_bind_state),
+      .hold_prof    (rg_hold_prof)
+  );
+
+  assign rg_ktype_fixed = ue_prof_bound | rg_hold_prof;
+
   dw_rg_cfg u_cfg (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -456,7 +493,7 @@ module dw_rg (
       .cfg_inj_bit1   (rg_inj_bits_q[INJ_BIT_W+:INJ_BIT_W]),
       .cfg_inj_two    (rg_inj_two_q),
       .cfg_ev_stall   (rg_bind_ev_valid),
-      .ue_prof_bound  (ue_prof_bound),
+      .ue_prof_bound  (rg_ktype_fixed),
       .cfg_ev_valid   (rg_cfg_ev_valid),
       .cfg_ev_ded     (rg_cfg_ev_ded),
       .cfg_ev_syndrome(rg_cfg_ev_syndrome),

@@ -2,6 +2,7 @@
 rtl/rg/dw_rg_first.v
 rtl/rg/dw_rg_cfg_word.v
 rtl/rg/dw_rg_cfg.v
+rtl/rg/dw_rg_hold.v
 rtl/rg/dw_rg_err.v
 rtl/rg/dw_rg_stat.v
 rtl/rg/dw_rg_snap.v

@@ -92,3 +92,22 @@ bind dw_rg_err dw_rg_err_chk #(
     .dropped      (err_drop_q),
     .irq_overflow (err_irq_overflow)
 );
+
+bind dw_rg_hold dw_rg_hold_chk #(
+    .DEPTH   (DEPTH),
+    .COUNT_W (COUNT_W),
+    .PROFILES(PROFILES)
+) u_hold_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (hd_push),
+    .pop      (hd_pop),
+    .count    (hd_count_q),
+    .valid    (hd_valid_q),
+    .cmd_hs   (hd_cmd_hs),
+    .cmd_open (hd_cmd_open_q),
+    .cpl_valid(m_cpl_tvalid),
+    .cpl_ready(m_cpl_tready),
+    .cpl_last (m_cpl_tlast),
+    .hold     (hold_prof)
+);
