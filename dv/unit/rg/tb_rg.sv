@@ -82,6 +82,14 @@ module tb_rg;
   logic [PROFILES-1:0] rg_cfg_bad;
   logic [PAIRS*BIND_PORT_W-1:0] ue_bind_state = '0;
   logic [PROFILES-1:0] ue_prof_bound = '0;
+  logic s_cmd_tvalid = 1'b0;
+  logic s_cmd_tready = 1'b0;
+  logic [255:0] s_cmd_tdata = '0;
+  logic s_cmd_tlast = 1'b0;
+  logic m_cpl_tvalid = 1'b0;
+  logic m_cpl_tready = 1'b0;
+  logic [255:0] m_cpl_tdata = '0;
+  logic m_cpl_tlast = 1'b0;
   logic ue_cpl_event = 1'b0;
   logic ue_cpl_refused = 1'b0;
   logic [7:0] ue_cpl_moves = '0;
@@ -168,6 +176,14 @@ module tb_rg;
       .rg_cfg_bad          (rg_cfg_bad),
       .ue_bind_state       (ue_bind_state),
       .ue_prof_bound       (ue_prof_bound),
+      .s_cmd_tvalid        (s_cmd_tvalid),
+      .s_cmd_tready        (s_cmd_tready),
+      .s_cmd_tdata         (s_cmd_tdata),
+      .s_cmd_tlast         (s_cmd_tlast),
+      .m_cpl_tvalid        (m_cpl_tvalid),
+      .m_cpl_tready        (m_cpl_tready),
+      .m_cpl_tdata         (m_cpl_tdata),
+      .m_cpl_tlast         (m_cpl_tlast),
       .ue_cpl_event        (ue_cpl_event),
       .ue_cpl_refused      (ue_cpl_refused),
       .ue_cpl_moves        (ue_cpl_moves),
@@ -1191,6 +1207,185 @@ module tb_rg;
     ue_prof_bound = '0;
   endtask
 
+  // ==========================================================================
+  // Key type holds of BINDs
+  // ==========================================================================
+
+  localparam int HOLD_PROF = 5;
+  localparam int HOLD_PAIR = 1;
+  localparam bit [15:0] HOLD_CTRL = REG_PROF_BASE + REG_PROF_STRIDE * HOLD_PROF + REG_PROF_CTRL;
+
+  function automatic bit [255:0] bind_header(int prof, int pair, bit unbind);
+    bit [255:0] header = '0;
+    header[7:0] = OP_BIND;
+    header[47:44] = 4'(prof);
+    header[50] = unbind;
+    header[59:56] = 4'(pair);
+    return header;
+  endfunction
+
+  // One step of the hold sequence: the signals set here are seen at the next
+  // rising edge, and the write's address and data handshakes share that edge
+  task automatic hold_step(input bit first_beat, input bit [255:0] header, input bit write,
+                           input bit [7:0] ctrl);
+    @(negedge clk);
+    s_cmd_tvalid = first_beat;
+    s_cmd_tready = first_beat;
+    s_cmd_tlast = first_beat;
+    s_cmd_tdata = first_beat ? header : 256'(rnd());
+    s_axil_awvalid = write;
+    s_axil_awaddr = write ? HOLD_CTRL : 16'(rnd());
+    s_axil_wvalid = write;
+    s_axil_wdata = {24'd0, ctrl};
+    s_axil_wstrb = 4'hF;
+    #1;
+    if (write && !(s_axil_awready && s_axil_wready)) fail("hold test: write not ready");
+  endtask
+
+  task automatic hold_quiet();
+    @(negedge clk);
+    s_cmd_tvalid = 1'b0;
+    s_cmd_tready = 1'b0;
+    s_cmd_tlast = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+  endtask
+
+  task automatic hold_response(output bit [1:0] resp);
+    hold_quiet();
+    s_axil_bready = 1'b1;
+    #1;
+    while (!s_axil_bvalid) begin
+      @(negedge clk);
+      #1;
+    end
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  // The completion becomes valid at the next rising edge and is taken a few
+  // cycles later
+  task automatic hold_completion();
+    @(negedge clk);
+    m_cpl_tvalid = 1'b1;
+    m_cpl_tlast = 1'b1;
+    m_cpl_tdata = '0;
+    m_cpl_tdata[7:0] = OP_BIND;
+    m_cpl_tready = 1'b0;
+  endtask
+
+  task automatic hold_take();
+    @(negedge clk);
+    m_cpl_tready = 1'b1;
+    @(negedge clk);
+    m_cpl_tvalid = 1'b0;
+    m_cpl_tready = 1'b0;
+    m_cpl_tdata  = 256'(rnd());
+  endtask
+
+  // A key type write whose later handshake comes at offset (cycles after the
+  // first beat of a BIND of an empty pair to the profile). Writes before
+  // the first beat take effect, writes from it on are refused, and the bound
+  // pair keeps the profile fixed after the completion.
+  task automatic hold_one(input int offset, input bit [1:0] ktype_new);
+    bit [7:0] old_ctrl = m_ctrl[HOLD_PROF];
+    bit [7:0] ctrl = {old_ctrl[7:2], ktype_new};
+    bit [1:0] resp;
+    bit [1:0] expected;
+    int first = 4;
+
+    ue_bind_state = '0;
+    ue_prof_bound = '0;
+    for (int step = 0; step < first + offset + 1 || step <= first; step++)
+      hold_step(step == first, bind_header(HOLD_PROF, HOLD_PAIR, 1'b0), step == first + offset,
+                ctrl);
+    hold_response(resp);
+    expected = (offset < 0) ? RESP_OKAY : RESP_SLVERR;
+    if (resp !== expected)
+      fail($sformatf(
+           "hold: key type write %0d cycles after the BIND's first beat answered %0d, expected %0d",
+           offset,
+           resp,
+           expected
+           ));
+    if (expected == RESP_OKAY) m_ctrl[HOLD_PROF] = ctrl;
+    reg_check(HOLD_CTRL);
+
+    // the engine binds the pair with the key type in force, then completes
+    @(negedge clk);
+    ue_bind_state[HOLD_PAIR*BIND_PORT_W+:BIND_PORT_W] = {
+      m_ctrl[HOLD_PROF][1:0] == 2'd1, 1'b1, 4'(HOLD_PROF)
+    };
+    ue_prof_bound[HOLD_PROF] = 1'b1;
+    hold_completion();
+    for (int after = 0; after < 4; after++) begin
+      for (int step = 0; step < after; step++) hold_step(1'b0, '0, 1'b0, '0);
+      hold_step(1'b0, '0, 1'b1, {ctrl[7:2], ~m_ctrl[HOLD_PROF][1] ? 2'd2 : 2'd0});
+      hold_response(resp);
+      if (resp !== RESP_SLVERR)
+        fail($sformatf(
+             "hold: key type write %0d cycles after the bind completion answered %0d", after, resp
+             ));
+    end
+    hold_take();
+    reg_check(HOLD_CTRL);
+  endtask
+
+  // An unbind holds the profile of its pair until its completion is valid,
+  // although the engine has cleared the binding before that
+  task automatic hold_unbind(input int late);
+    bit [7:0] ctrl;
+    bit [1:0] resp;
+    int first = 2;
+    int cleared = 8;
+    int valid_at = 14;
+
+    for (int step = 0; step <= first; step++)
+      hold_step(step == first, bind_header(0, HOLD_PAIR, 1'b1), 1'b0, '0);
+    for (int step = first + 1; step < cleared; step++) hold_step(1'b0, '0, 1'b0, '0);
+    @(negedge clk);
+    ue_bind_state = '0;
+    ue_prof_bound = '0;
+    for (int step = cleared + 1; step < valid_at + late; step++) hold_step(1'b0, '0, 1'b0, '0);
+    if (late >= 0) begin
+      hold_completion();
+      for (int step = 0; step < late; step++) hold_step(1'b0, '0, 1'b0, '0);
+    end
+    ctrl = {m_ctrl[HOLD_PROF][7:2], m_ctrl[HOLD_PROF][1:0] == 2'd2 ? 2'd0 : 2'd2};
+    hold_step(1'b0, '0, 1'b1, ctrl);
+    hold_response(resp);
+    if (late < 0) begin
+      if (resp !== RESP_SLVERR)
+        fail($sformatf(
+             "hold: key type write after the unbind cleared the pair, before its completion, answered %0d",
+             resp
+             ));
+      hold_completion();
+    end else begin
+      if (resp !== RESP_OKAY)
+        fail($sformatf(
+             "hold: key type write %0d cycles after the unbind completion answered %0d", late, resp
+             ));
+      else m_ctrl[HOLD_PROF] = ctrl;
+    end
+    hold_take();
+    reg_check(HOLD_CTRL);
+  endtask
+
+  task automatic test_bind_hold();
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+    for (int offset = -3; offset <= 8; offset++) begin
+      hold_one(offset, (m_ctrl[HOLD_PROF][1:0] == 2'd1) ? 2'd0 : 2'd1);
+      hold_unbind((offset % 2 == 0) ? -1 : (offset + 3) % 4);
+    end
+    hold_quiet();
+    ue_bind_state = '0;
+    ue_prof_bound = '0;
+    check_outputs("key type holds");
+  endtask
+
   task automatic test_stats();
     int unsigned refused_before = m_stat_refused;
     for (int n = 0; n < STAT_CYCLES; n++) begin
@@ -1997,6 +2192,8 @@ module tb_rg;
     test_staging();
     $display("[%0d] test_slverr", cycle);
     test_slverr();
+    $display("[%0d] test_bind_hold", cycle);
+    test_bind_hold();
     $display("[%0d] test_stats", cycle);
     test_stats();
     $display("[%0d] test_irq", cycle);
