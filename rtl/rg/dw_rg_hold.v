@@ -26,8 +26,9 @@ module dw_rg_hold (
   // one in the completion register, one in the engine and one in the
   // command buffer.
   localparam integer DEPTH = 4;
-  localparam integer COUNT_W = 3;
-  localparam [CMD_PAIR_W:0] PAIR_LIMIT_CMD = PAIRS;
+  localparam integer INDEX_W = 2;
+  localparam integer COUNT_W = INDEX_W + 1;
+  localparam [CMD_PAIR_W:0] PAIR_LIMIT_CMD = PAIRS[CMD_PAIR_W:0];
 
   // ==========================================================================
   // Ports
@@ -125,10 +126,16 @@ module dw_rg_hold (
   // In-flight list, oldest first
   // ==========================================================================
 
-  reg  [COUNT_W-1:0] hd_count_q;
+  reg [COUNT_W-1:0] hd_count_q;
   wire [COUNT_W-1:0] hd_slot;
+  wire [INDEX_W-1:0] hd_index;
+  wire hd_store;
 
-  assign hd_slot = hd_count_q - {{(COUNT_W - 1) {1'b0}}, hd_pop};
+  assign hd_slot  = hd_count_q - {{(COUNT_W - 1) {1'b0}}, hd_pop};
+  assign hd_index = hd_slot[INDEX_W-1:0];
+
+  // A push into a full list is dropped, and the checker reports it
+  assign hd_store = hd_push & ~hd_slot[INDEX_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +146,7 @@ module dw_rg_hold (
       hd_pair_q  <= {(DEPTH * PAIR_W) {1'b0}};
       hd_bound_q <= {DEPTH{1'b0}};
     end else if (hd_push || hd_pop) begin
-      hd_count_q <= hd_slot + {{(COUNT_W - 1) {1'b0}}, hd_push};
+      hd_count_q <= hd_slot + {{(COUNT_W - 1) {1'b0}}, hd_store};
       if (hd_pop) begin
         hd_valid_q <= {1'b0, hd_valid_q[DEPTH-1:1]};
         hd_held_q  <= {1'b0, hd_held_q[DEPTH-1:1]};
@@ -147,12 +154,12 @@ module dw_rg_hold (
         hd_pair_q  <= {{PAIR_W{1'b0}}, hd_pair_q[DEPTH*PAIR_W-1:PAIR_W]};
         hd_bound_q <= {1'b0, hd_bound_q[DEPTH-1:1]};
       end
-      if (hd_push) begin
-        hd_valid_q[hd_slot] <= 1'b1;
-        hd_held_q[hd_slot] <= hd_new_held;
-        hd_prof_q[hd_slot*PROF_W+:PROF_W] <= hd_new_prof;
-        hd_pair_q[hd_slot*PAIR_W+:PAIR_W] <= hd_pair;
-        hd_bound_q[hd_slot] <= hd_new_bound;
+      if (hd_store) begin
+        hd_valid_q[hd_index] <= 1'b1;
+        hd_held_q[hd_index] <= hd_new_held;
+        hd_prof_q[hd_index*PROF_W+:PROF_W] <= hd_new_prof;
+        hd_pair_q[hd_index*PAIR_W+:PAIR_W] <= hd_pair;
+        hd_bound_q[hd_index] <= hd_new_bound;
       end
     end
   end
