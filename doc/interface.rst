@@ -1320,8 +1320,24 @@ Bits   Name     Meaning
 7      INPORT   Add the ingress port to the key
 =====  =======  ===============================================
 
-A write that sets KTYPE to 3, or that changes KTYPE of a profile bound to a
-pair, answers SLVERR and changes nothing.
+A write that sets KTYPE to 3 answers SLVERR and changes nothing. A write
+that changes KTYPE of a profile while its key type is held also answers
+SLVERR and changes nothing. The key type of profile f is held in the
+following cases:
+
+- while a pair is bound to f,
+- by a BIND that names f, from the cycle of its first beat's handshake until
+  the cycle before its completion becomes valid, whether or not the BIND is
+  carried out,
+- by an unbind of pair p, over the same cycles, when f is the profile named
+  by the last BIND of p that is still in flight at the unbind's first beat,
+  or else when p is bound to f at that beat.
+
+A write is placed by the cycle of its later handshake (address or data). A
+write whose later handshake comes before the first beat of a BIND takes
+effect first, and the BIND then binds the pair with the new key type. Note
+that a BIND completion becomes valid only after the engine has bound the
+pair, so the hold of a bind passes to the bound pair with no gap.
 
 The miss and fail-safe actions reset to 0 (deny). A write to one of the four
 ``_LO`` registers of any profile is held in one shared staging register, and a
@@ -1335,8 +1351,8 @@ register is written with every byte strobe set.
 resets to 0x0000FFFF.
 
 The fields of ``BIND[p]`` are listed below. The register resets to 0, and
-its other bits read 0. A read accepted after a BIND completion becomes valid
-returns the new binding.
+its other bits read 0. A read accepted in or after the cycle a BIND
+completion becomes valid returns the new binding.
 
 =====  =======  ===============================================
 Bits   Name     Meaning
@@ -1500,6 +1516,9 @@ Bind, then a lookup of the old profile         Lookups in slots after the
                                                bind's slot ignore the pair
 Delete of a rule, then bind of its pair        No lookup of the new profile
                                                ever sees the deleted rule
+Key type write and a BIND of the same profile  Ordered by the write's later
+                                               handshake against the BIND's
+                                               first beat (13.5)
 Command during a rebuild of its row            Waits for the rebuild (11.3)
 Command during a restoration move              Waits for the move (10.4)
 DELETE or MODIFY of a rule being moved by      Waits for the move, then acts
