@@ -93,21 +93,33 @@ bind dw_rg_err dw_rg_err_chk #(
     .irq_overflow (err_irq_overflow)
 );
 
-bind dw_rg_hold dw_rg_hold_chk #(
-    .DEPTH   (DEPTH),
-    .COUNT_W (COUNT_W),
-    .PROFILES(PROFILES)
+bind dw_rg dw_rg_hold_chk #(
+    .DEPTH   (4),
+    .COUNT_W (3),
+    .PROFILES(PROFILES),
+    .PAIRS   (PAIRS),
+    .PAIR_W  (PAIR_W),
+    .PROF_W  (PROF_W),
+    .BIND_W  (BIND_W)
 ) u_hold_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (hd_push),
-    .pop      (hd_pop),
-    .count    (hd_count_q),
-    .valid    (hd_valid_q),
-    .cmd_hs   (hd_cmd_hs),
-    .cmd_open (hd_cmd_open_q),
-    .cpl_valid(m_cpl_tvalid),
-    .cpl_ready(m_cpl_tready),
-    .cpl_last (m_cpl_tlast),
-    .hold     (hold_prof)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (u_hold.hd_push),
+    .pop       (u_hold.hd_pop),
+    .count     (u_hold.hd_count_q),
+    .valid     (u_hold.hd_valid_q),
+    .cmd_hs    (u_hold.hd_cmd_hs),
+    .cmd_open  (u_hold.hd_cmd_open_q),
+    .cpl_valid (m_cpl_tvalid),
+    .cpl_ready (m_cpl_tready),
+    .cpl_last  (m_cpl_tlast),
+    .hold      (rg_hold_prof),
+    .cpl_status(m_cpl_tdata[CPL_STATUS_LSB+:8]),
+    .head_pair (u_hold.hd_pair_q[PAIR_W-1:0]),
+    .head_prof (u_hold.hd_prof_q[PROF_W-1:0]),
+    .head_bound(u_hold.hd_bound_q[0]),
+    .bind_state(ue_bind_state),
+    .prof_ctrl (rg_prof_ctrl),
+    .cfg_bad   (rg_cfg_bad),
+    .bind_bad  (ss_bind_bad)
 );
