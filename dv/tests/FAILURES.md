@@ -175,6 +175,23 @@ error, and it passes in all three builds.
 
 ### ktype_bind_race: a bound pair whose width disagrees with its profile
 
+Fixed in the register block. The register block now keeps the BIND commands
+that lie between their first beat's handshake and their completion becoming
+valid (`rtl/rg/dw_rg_hold.v`), and a key type change of a profile that one of
+them names, or whose pair an unbind among them releases, is refused as for a
+bound profile. The engine takes the key type for the bind at least 4 cycles
+after the first beat, so it always uses the value in force when the first
+beat was taken. The register unit test writes the key type 3 cycles before
+to 8 cycles after a BIND's first beat and between an unbind's clearing of the
+pair and its completion, and these cases fail on the old register block. A
+checker asserts at every BIND completion that the pair's binding has changed
+with its profile's width. In the rerun of seeds 741 to 743 and 841 every
+round leaves the pair's width agreeing with the profile, and the writes whose
+later handshake comes at or after the first beat are refused. The tests still
+fail on the reference model's order, below.
+
+The record of the failure follows.
+
 Stimulus: small build, seed 741, round 22 (also seed 742 round 9 and seed
 743 round 22, with the key type changed the other way). Profile 5 is IPv4
 and no pair is bound to it, pair 1 is empty, and lookups run at the line
@@ -207,6 +224,16 @@ bound narrow to an IPv6 profile (`ktype_bind_race_proof_3`). Seeds 841 and
 
 ### ktype_bind_race: order of a key type write and a BIND is not specified
 
+The datasheet now gives the order (sections 13.5 and 14). A key type write
+whose later handshake comes at or after the first beat of a BIND of the
+profile is refused, and one whose later handshake comes before it takes
+effect first. The reference model still applies a BIND when its completion
+is taken, so it expects OKAY for writes the design refuses by this rule, and
+`ktype_bind_race_1` to `_3` and `ktype_bind_race_proof_1` to `_3` fail on the
+model alone (write responses, then the commands and statistics that follow).
+
+The record of the question follows.
+
 Stimulus: as above, seed 741 round 13. The BIND's first beat is at cycle
 12,968 and its completion is valid at 12,978. The key type write has its
 data handshake at 12,974.
@@ -228,6 +255,21 @@ it keeps a pair unbound after the BIND has taken effect.
 
 ### bind_read_after_cpl: BIND[p] read after the completion returns the old binding
 
+Not a design fault. The test takes the first completion it sees valid after
+sending the BIND as the BIND's own, but the completion of the command ahead
+of it is often still on the stream. A probe of seed 781 showed, in round 0,
+the DELETE taken by the engine at cycle 4,967 with its completion valid at
+4,989 (the cycle the test reports), the BIND's first beat at 4,991, its
+binding written at 4,996 and its own completion valid at 5,001, when
+`BIND[1]` already read 0x104. Round 1 is the same with the second DELETE of
+round 0 (completion valid at 5,465, BIND completion valid at 5,477). The
+binding is always written in the cycle after the BIND's tokens are issued,
+and its completion becomes valid one cycle later at the earliest, so
+datasheet 13.5 is met. The test must wait for the BIND's own completion
+(its tag) before it reads.
+
+The record of the failure follows.
+
 Stimulus: small build, seed 781 (also 782 and 783). Pair 0 holds profile 1
 and lookups run at the line rate. The completion stream is held, a BIND of
 the empty pair 1 to profile 4 (IPv4) is sent, and as soon as its completion
@@ -248,6 +290,21 @@ several cycles instead of coming with it. Lookups and completions match the
 model throughout.
 
 ### ktype_after_bind: key type write accepted after the first BIND has completed
+
+Not a design fault, for the same reason as `bind_read_after_cpl`. In round 0
+the test waits for the first valid completion after sending the BIND, and
+with seed 811 that is the completion of a MODIFY left over from the test's
+set-up (valid at cycle 5,091, the BIND's first beat at 5,093). Its key type
+write therefore comes before or just after the BIND's first beat and not
+after the BIND's completion. With seeds 811 and 813 the write now comes at
+or after the BIND's first beat and is refused by the order of datasheet
+13.5, so the test's own check passes and the run fails only on the reference
+model, which expects OKAY (one scoreboard error each). With seed 812 the
+design and the model both accept the write, which under the hold places its
+later handshake before the BIND's first beat, and only the test's own check
+fails (this seed was not probed).
+
+The record of the failure follows.
 
 Stimulus: small build, seed 811 (also 812 and 813). Profile 5 is IPv4 and
 has never been bound, pair 1 has never been bound since reset, and lookups
