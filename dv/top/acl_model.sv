@@ -242,6 +242,11 @@ package acl_model_pkg;
     int                             log_flex;
     bit                             counter_err_ids[bit                    [12:0]];
 
+    // Profiles held by a BIND between its first beat and its completion's
+    // first valid cycle. The scoreboard sets them before each reg_write(),
+    // because the model sees a BIND only once its completion is valid.
+    bit                             ktype_hold               [  PROFILES];
+
     // set when the last command hit an open point of the datasheet
     bit                             last_ambiguous;
     int                             verbose;
@@ -264,6 +269,7 @@ package acl_model_pkg;
       rid_records.delete();
       foreach (prof_used_stale[p]) prof_used_stale[p] = 1'b1;
       prof_current_stale = 1'b1;
+      foreach (ktype_hold[p]) ktype_hold[p] = 1'b0;
       foreach (pair_bound[q]) begin
         pair_bound[q] = 1'b0;
         pair_prof[q]  = '0;
@@ -1432,7 +1438,7 @@ package acl_model_pkg;
         case ((a - REG_PROF_BASE) % REG_PROF_STRIDE)
           REG_PROF_CTRL: begin
             bit [7:0] nv = (c.ctrl[n] & ~m[7:0]) | (data[7:0] & m[7:0]);
-            bit       locked = prof_bound(n) && !c.dmg_ctrl[n];
+            bit       locked = (prof_bound(n) || ktype_hold[n]) && !c.dmg_ctrl[n];
             if (nv[1:0] == KTYPE_NONE || (nv[1:0] != c.ctrl[n][1:0] && locked)) resp = RESP_SLVERR;
             else begin
               c.ctrl[n] = nv;
@@ -1525,7 +1531,7 @@ package acl_model_pkg;
         if (c.dmg_range[i]) care = '0;
       end else if (a >= REG_BIND_BASE && a < REG_BIND_BASE + 4 * 8) begin
         int q = (a - REG_BIND_BASE) / 4;
-        if (q < PAIRS && pair_bound[q]) data = {22'd0, pair_wide[q], 1'b1, 4'd0, pair_prof[q]};
+        data = bind_value(q);
         if (!settled) care = '0;
       end else if (a >= REG_PROF_BASE && a < REG_PROF_BASE + REG_PROF_STRIDE * PROFILES) begin
         int n = (a - REG_PROF_BASE) / REG_PROF_STRIDE;
@@ -1768,6 +1774,12 @@ package acl_model_pkg;
     function bit [31:0] range_value(int i);
       acl_cfg c = cfg_now();
       return c.range[i];
+    endfunction
+
+    // BIND[q] as read once every completion given to the model is valid
+    function bit [31:0] bind_value(int q);
+      if (q >= PAIRS || !pair_bound[q]) return '0;
+      return {22'd0, pair_wide[q], 1'b1, 4'd0, pair_prof[q]};
     endfunction
 
   endclass

@@ -842,6 +842,35 @@ module tb_acl_model;
     look("no damage from a _HI injection", v4(0, 0, 0, 0, 0), 1, 3, res(0, 0, 1, "miss", 3));
   endtask
 
+  // A BIND in flight holds the key type of its profile, and after its
+  // completion the bound pair holds it
+  task automatic case_bind_hold();
+    m.reset();
+    g = 0;
+    c = 0;
+    m.ktype_hold[2] = 1'b1;
+    wr(16'h0440, 32'h0000_0001, 2'b10);
+    rd(16'h0440, 32'h0000_0000, 32'hF3);
+    wr(16'h0440, 32'h0000_0010);
+    wr(16'h0460, 32'h0000_0001);
+    rd(16'h0460, 32'h0000_0001, 32'hF3);
+
+    // completion valid
+    m.ktype_hold[2] = 1'b0;
+    void'(send("bind 1 to 2", one(OP_BIND, 0, 2, 1), ST_OK));
+    rd(16'h0204, 32'h0000_0102);
+    wr(16'h0440, 32'h0000_0011, 2'b10);
+    void'(send("unbind 1", one(OP_BIND, 0, 0, 1, 1), ST_OK));
+    rd(16'h0204, 32'h0000_0000);
+    wr(16'h0440, 32'h0000_0011);
+
+    // a write ahead of the first beat gives the width
+    void'(send("bind 1 to 2 again", one(OP_BIND, 0, 2, 1), ST_OK));
+    rd(16'h0204, 32'h0000_0302);
+    wr(16'h0440, 32'h0000_0010, 2'b10);
+    rd(16'h0440, 32'h0000_0011, 32'hF3);
+  endtask
+
   task automatic case_lost_records();
     cmd_beats_t cpl;
     lk_beat_t   d = v4(32'h0A00_0001, 0, 0, 0, 0);
@@ -1356,6 +1385,7 @@ module tb_acl_model;
     case_free_order();
     case_completion_fields();
     case_damaged_ctrl();
+    case_bind_hold();
     case_lost_records();
     case_lost_placement();
     case_lost_wide();
