@@ -13,37 +13,56 @@ class acl_scoreboard;
   acl_err_model            err_model;
 
   // history since reset: command k is command version k + 1
-  acl_cmd_item             cmds                [$];
-  cmd_beats_t              cpl_expected        [$];
+  acl_cmd_item             cmds             [$];
+  cmd_beats_t              cpl_expected     [$];
   int                      cpl_next;
 
   // register writes since reset: write k is configuration version k + 1
-  acl_axil_write           cfgs                [$];
-  bit                [1:0] cfg_resp_expected   [$];
+  acl_axil_write           cfgs             [$];
+  bit                [1:0] cfg_resp_expected[$];
   int                      cfg_resp_next;
 
-  acl_lk_item              waiting             [$];
+  acl_lk_item              waiting          [$];
 
   // results that wait for the completions of the commands in their window
-  acl_lk_item              unchecked           [$];
+  acl_lk_item              unchecked        [$];
 
-  int                      errors;
-  int                      max_messages             = 20;
-  longint                  results_checked;
-  longint                  completions_checked;
-  longint                  results_since_reset;
+  // completion packets seen valid on the bus and not yet taken
+  typedef struct {
+    longint    first_valid;
+    cmd_beat_t beat;
+    bit        last;
+    bit        applied;
+  } cpl_bus_t;
+  cpl_bus_t cpl_bus      [$];
+  local bit cpl_bus_open;
+
+  // first beats of the commands not yet given to the model
+  typedef struct {
+    longint    first_beat;
+    cmd_beat_t beat;
+    bit        last;
+  } cmd_bus_t;
+  cmd_bus_t     cmd_bus             [$];
+  local bit     cmd_bus_mid;
+
+  int           errors;
+  int           max_messages             = 20;
+  longint       results_checked;
+  longint       completions_checked;
+  longint       results_since_reset;
 
   // latency of every result, accept to first valid
-  int                      latency_min;
-  int                      latency_max;
-  bit                      latency_valid;
+  int           latency_min;
+  int           latency_max;
+  bit           latency_valid;
 
-  local int                retire_count;
+  local int     retire_count;
 
   // Command window bounds of the last lookup searched
-  local longint            mark_accept;
-  local int                mark_cver_lo;
-  local int                mark_cver_hi;
+  local longint mark_accept;
+  local int     mark_cver_lo;
+  local int     mark_cver_hi;
 
   function new(virtual acl_sys_if sys, acl_model model, acl_lk_src lk, acl_rs_sink rs,
                acl_cmd_master cmd, acl_cpl_sink cpl, acl_axil_master axil);
@@ -54,6 +73,7 @@ class acl_scoreboard;
     this.cmd   = cmd;
     this.cpl   = cpl;
     this.axil  = axil;
+    void'($value$plusargs("sb_messages=%d", max_messages));
     clear();
   endfunction
 
@@ -72,6 +92,10 @@ class acl_scoreboard;
     cfg_resp_next = 0;
     waiting.delete();
     unchecked.delete();
+    cpl_bus.delete();
+    cpl_bus_open = 0;
+    cmd_bus.delete();
+    cmd_bus_mid = 0;
     lk.accepted.delete();
     rs.received.delete();
     cmd.started.delete();
@@ -109,13 +133,14 @@ class acl_scoreboard;
   // ==========================================================================
 
   function void step();
+    watch_commands();
+    watch_completions();
     take_commands();
-    take_writes();
+    take_events();
     while (lk.accepted.size() > 0) begin
       waiting.push_back(lk.accepted.pop_front());
       model.lookup_accepted();
     end
-    take_completions();
     take_results();
     check_results();
     model.lookups_idle = lookups_settled();
@@ -127,20 +152,101 @@ class acl_scoreboard;
     while (cmd.started.size() > 0) cmds.push_back(cmd.started.pop_front());
   endfunction
 
-  local function void take_writes();
-    acl_axil_write w;
+  // Both streams are sampled here as well as by the master and the sink, so
+  // the cycles that order BINDs against register writes are known in the
+  // cycle they happen, whichever process runs first.
+  local function void watch_commands();
+    cmd_bus_t b;
+    if (cmd.vif.tvalid !== 1'b1 || cmd.vif.tready !== 1'b1) return;
+    if (!cmd_bus_mid) begin
+      b.first_beat = sys.cycle;
+      b.beat = cmd.vif.tdata;
+      b.last = (cmd.vif.tlast === 1'b1);
+      cmd_bus.push_back(b);
+    end
+    cmd_bus_mid = (cmd.vif.tlast !== 1'b1);
+  endfunction
+
+  local function void watch_completions();
+    cpl_bus_t b;
+    if (!cpl_bus_open && cpl.vif.tvalid === 1'b1) begin
+      b.first_valid = sys.cycle;
+      b.beat = cpl.vif.tdata;
+      b.last = (cpl.vif.tlast === 1'b1);
+      b.applied = 1'b0;
+      cpl_bus.push_back(b);
+      cpl_bus_open = 1;
+    end
+    if (cpl.vif.tvalid === 1'b1 && cpl.vif.tready === 1'b1 && cpl.vif.tlast === 1'b1)
+      cpl_bus_open = 0;
+  endfunction
+
+  // A BIND takes effect for register reads and key type writes from the
+  // first valid cycle of its completion, which the stream may hold.
+  local function bit bind_at_valid();
+    cmd_beat_t h;
+    if (cpl_bus.size() == 0 || cpl_bus[0].applied || !cpl_bus[0].last) return 0;
+    if (cpl_next >= cmds.size()) return 0;
+    h = cmds[cpl_next].beats[0];
+    return h[CMD_OP_LSB+:8] == OP_BIND;
+  endfunction
+
+  function longint write_time(acl_axil_write w);
+    return (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
+  endfunction
+
+  // Completions and register writes go to the model in the order of their
+  // cycles, and a completion ahead of a write of the same cycle. A write of
+  // this cycle may be seen only in the next one, which keeps that order.
+  local function void take_events();
+    longint t_cpl;
+    bit     have_cpl;
+    bit     have_write;
+    forever begin
+      have_cpl = 0;
+      if (bind_at_valid()) begin
+        t_cpl = cpl_bus[0].first_valid;
+        have_cpl = 1;
+      end else if (cpl.received.size() > 0) begin
+        t_cpl = cpl.received[0].last_handshake;
+        have_cpl = 1;
+      end
+      have_write = axil.writes.size() > 0;
+      if (!have_cpl && !have_write) break;
+      if (have_cpl && (!have_write || t_cpl <= write_time(axil.writes[0]))) take_completion();
+      else take_write();
+    end
+    take_responses();
+  endfunction
+
+  // BINDs whose first beat came by cycle t and whose completion is not yet
+  // valid hold the key type of their profile
+  local function void set_holds(longint t);
+    cmd_beat_t h;
+    foreach (model.ktype_hold[p]) model.ktype_hold[p] = 1'b0;
+    foreach (cmd_bus[i]) begin
+      h = cmd_bus[i].beat;
+      if (cmd_bus[i].first_beat > t) break;
+      if (h[CMD_OP_LSB+:8] != OP_BIND || h[CMD_UNBIND] || !cmd_bus[i].last) continue;
+      if (h[CMD_PAIR_LSB+:CMD_PAIR_W] >= PAIRS) continue;
+      model.ktype_hold[h[CMD_PROF_LSB+:4]] = 1'b1;
+    end
+  endfunction
+
+  local function void take_write();
+    acl_axil_write w = axil.writes.pop_front();
     bit [1:0] resp;
     int unsigned version;
-    while (axil.writes.size() > 0) begin
-      w = axil.writes.pop_front();
-      version = model.reg_write(w.addr, w.data, w.strb, resp);
-      cfgs.push_back(w);
-      cfg_resp_expected.push_back(resp);
-      if (version != cfgs.size())
-        fail($sformatf("model register version %0d, expected %0d", version, cfgs.size()));
-    end
+    set_holds(write_time(w));
+    version = model.reg_write(w.addr, w.data, w.strb, resp);
+    cfgs.push_back(w);
+    cfg_resp_expected.push_back(resp);
+    if (version != cfgs.size())
+      fail($sformatf("model register version %0d, expected %0d", version, cfgs.size()));
+  endfunction
 
-    // responses arrive later than the data handshake
+  // responses arrive later than the data handshake
+  local function void take_responses();
     while (cfg_resp_next < cfgs.size() && (cfgs[cfg_resp_next].done || cfgs[cfg_resp_next].aborted))
     begin
       if (cfgs[cfg_resp_next].done && cfgs[cfg_resp_next].resp != cfg_resp_expected[cfg_resp_next])
@@ -156,46 +262,83 @@ class acl_scoreboard;
     end
   endfunction
 
-  local function void take_completions();
+  // A BIND completion given to the model at its first valid cycle is only
+  // compared with the packet taken later.
+  local function void take_completion();
     acl_cpl_item item;
-    cmd_beats_t  expected;
-    string       reason;
-    string       text;
-    while (cpl.received.size() > 0) begin
-      item = cpl.received.pop_front();
-      if (cpl_next >= cmds.size()) begin
-        fail($sformatf("completion with no command outstanding: %s", cpl_str(item.beats[0])));
-        continue;
-      end
-      if (!model.command_cpl(cmds[cpl_next].beats, item.beats, expected, reason)) begin
-        text = $sformatf(
-            "completion %0d (%0d beats) differs from the model (%0d beats): %s\n",
-            cpl_next,
-            item.beats.size(),
-            expected.size(),
-            reason
-        );
-        text = {text, $sformatf("  command: %s\n", cmd_str(cmds[cpl_next].beats[0]))};
-        text = {text, $sformatf("  seen:     %s\n", cpl_str(item.beats[0]))};
-        if (expected.size() > 0) text = {text, $sformatf("  expected: %s", cpl_str(expected[0]))};
-        for (int i = 1; i < item.beats.size() || i < expected.size(); i++) begin
-          if (i < item.beats.size())
-            text = {text, $sformatf("\n  seen beat %0d:     %064h", i, item.beats[i])};
-          if (i < expected.size())
-            text = {text, $sformatf("\n  expected beat %0d: %064h", i, expected[i])};
-        end
-        fail(text);
-      end
-      cpl_expected.push_back(expected);
-      cmds[cpl_next].version = int'(model.cver_now);
-      if (model.cver_now != cpl_next + 1)
-        fail($sformatf("model command version %0d, expected %0d", model.cver_now, cpl_next + 1));
-      cmds[cpl_next].cpl_first_valid = item.first_valid;
-      cmds[cpl_next].cpl_seen = 1;
-      cmds[cpl_next].cpl_beats = item.beats;
-      completions_checked++;
-      cpl_next++;
+    if (bind_at_valid()) begin
+      item = new();
+      item.first_valid = cpl_bus[0].first_valid;
+      item.beats.push_back(cpl_bus[0].beat);
+      cpl_bus[0].applied = 1'b1;
+      apply_completion(item);
+      return;
     end
+    item = cpl.received.pop_front();
+    if (cpl_bus.size() == 0) begin
+      fail($sformatf("completion taken but never seen valid: %s", cpl_str(item.beats[0])));
+      apply_completion(item);
+      return;
+    end
+    if (cpl_bus[0].first_valid != item.first_valid)
+      fail($sformatf(
+           "completion first valid at %0d on the bus, %0d at the sink",
+           cpl_bus[0].first_valid,
+           item.first_valid
+           ));
+    if (cpl_bus[0].applied) begin
+      if (item.beats.size() != 1 || item.beats[0] != cpl_bus[0].beat)
+        fail($sformatf(
+             "completion changed while valid: first %s, taken %s (%0d beats)",
+             cpl_str(
+                 cpl_bus[0].beat
+             ),
+             cpl_str(
+                 item.beats[0]
+             ),
+             item.beats.size()
+             ));
+    end else apply_completion(item);
+    void'(cpl_bus.pop_front());
+  endfunction
+
+  local function void apply_completion(acl_cpl_item item);
+    cmd_beats_t expected;
+    string      reason;
+    string      text;
+    if (cpl_next >= cmds.size()) begin
+      fail($sformatf("completion with no command outstanding: %s", cpl_str(item.beats[0])));
+      return;
+    end
+    if (!model.command_cpl(cmds[cpl_next].beats, item.beats, expected, reason)) begin
+      text = $sformatf(
+          "completion %0d (%0d beats) differs from the model (%0d beats): %s\n",
+          cpl_next,
+          item.beats.size(),
+          expected.size(),
+          reason
+      );
+      text = {text, $sformatf("  command: %s\n", cmd_str(cmds[cpl_next].beats[0]))};
+      text = {text, $sformatf("  seen:     %s\n", cpl_str(item.beats[0]))};
+      if (expected.size() > 0) text = {text, $sformatf("  expected: %s", cpl_str(expected[0]))};
+      for (int i = 1; i < item.beats.size() || i < expected.size(); i++) begin
+        if (i < item.beats.size())
+          text = {text, $sformatf("\n  seen beat %0d:     %064h", i, item.beats[i])};
+        if (i < expected.size())
+          text = {text, $sformatf("\n  expected beat %0d: %064h", i, expected[i])};
+      end
+      fail(text);
+    end
+    cpl_expected.push_back(expected);
+    cmds[cpl_next].version = int'(model.cver_now);
+    if (model.cver_now != cpl_next + 1)
+      fail($sformatf("model command version %0d, expected %0d", model.cver_now, cpl_next + 1));
+    cmds[cpl_next].cpl_first_valid = item.first_valid;
+    cmds[cpl_next].cpl_seen = 1;
+    cmds[cpl_next].cpl_beats = item.beats;
+    completions_checked++;
+    cpl_next++;
+    if (cmd_bus.size() > 0) void'(cmd_bus.pop_front());
   endfunction
 
   // ==========================================================================
@@ -345,7 +488,8 @@ class acl_scoreboard;
   // ==========================================================================
 
   function bit commands_settled();
-    return cmd.idle() && cmd.started.size() == 0 && cpl_next == cmds.size() && !cpl.busy();
+    return cmd.idle() && cmd.started.size() == 0 && cpl_next == cmds.size() && !cpl.busy() &&
+        cpl.received.size() == 0 && cpl_bus.size() == 0;
   endfunction
 
   function bit lookups_settled();

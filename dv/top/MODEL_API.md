@@ -33,9 +33,18 @@ than that is reported as a check failure with a reason, never as a pass).
 
 Commands and register writes must be given to the model in the order the
 block takes them: commands in command order, register writes in the order of
-their data handshakes. The scoreboard gives a command to the model with its
-completion (`command_cpl()`), because the block chooses where a new rule goes
-among rules of equal priority and reports it there. A version must have been
+their later handshake (address or data), and both merged by cycle with a
+completion ahead of a write of the same cycle. The scoreboard gives a command
+to the model with its completion (`command_cpl()`), because the block chooses
+where a new rule goes among rules of equal priority and reports it there. A
+BIND is given at the first valid cycle of its one-beat completion, even while
+the stream holds it, because `BIND[p]` and the key type lock follow the new
+binding from that cycle (datasheet 13.5); other commands are given when their
+completion is taken. Before each `reg_write()` the scoreboard sets
+`ktype_hold[f]` for every profile f named by a BIND (UNBIND clear, a pair of
+the build, one beat) whose first beat came in or before the write's later
+handshake and whose completion is not yet valid. A write that changes KTYPE of
+a bound or held profile answers SLVERR and changes nothing. A version must have been
 created before a lookup range refers to it, so the scoreboard holds each
 result until every command that its window can include has completed, and
 checks results in order. Stimulus that reads the model sees only completed
@@ -70,6 +79,8 @@ bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reaso
 
 m.retire(cver_min, gver_min);                // history below is no longer needed
 string f = m.position_order_fault(prof);     // empty when reported positions follow rule order
+m.ktype_hold[prof] = 1;                      // a BIND of prof is between first beat and completion
+bit [31:0] b = m.bind_value(pair);           // BIND[pair] after the completions given
 bit b = m.irq_expected();                    // level of irq when settled
 
 // counters: every checked result, with the cycles it was accepted and valid
