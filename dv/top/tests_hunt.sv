@@ -712,6 +712,22 @@ task automatic hn_register_activity();
   end
 endtask
 
+// Waits for the first valid cycle of the command's own completion. The
+// completion of the command ahead can still be on the stream in the cycle
+// the test goes on, so the first beat and the tag are matched too.
+task automatic hn_wait_cpl_valid(acl_cmd_item item, int limit = 5000);
+  longint start = sys.cycle;
+  cmd_beat_t h = item.beats[0];
+  while (sys.cycle - start < limit) begin
+    if (item.first_beat >= 0 && cpl.vif.tvalid === 1'b1 &&
+        cpl.vif.tdata[CPL_OP_LSB+:8] == h[CMD_OP_LSB+:8] &&
+        cpl.vif.tdata[CPL_TAG_LSB+:16] == h[CMD_TAG_LSB+:16])
+      return;
+    @(posedge clk);
+  end
+  env_fail($sformatf("no completion of command %0d valid in %0d cycles", item.seq, limit));
+endtask
+
 // empties pair 1: deletes the rules that READs place in it, then binds
 task automatic hn_rebind_pair1(int prof, bit unbind, int attempt_limit);
   for (int attempt = 0; attempt < attempt_limit; attempt++) begin
@@ -841,17 +857,19 @@ endtask
 // Key type rewrite racing a bind of the profile
 // ============================================================================
 
-// The write and the BIND are started at offsets around each other. Either
-// order is allowed, but the end state must be one of them: a pair bound to
-// a profile is wide exactly when the profile's key type is IPv6, and a
-// write answered OKAY must have changed the key type.
+// The write and the BIND are started at offsets around each other. A write
+// whose later handshake comes before the BIND's first beat takes effect
+// first and the BIND binds the pair with the new key type. From the first
+// beat on, the BIND holds the key type, and after its completion the bound
+// pair does, so such a write answers SLVERR. Either way a pair bound to a
+// profile is wide exactly when the profile's key type is IPv6, and a write
+// answered OKAY must have changed the key type.
 task automatic hunt_ktype_bind_race(int rounds);
   int prof = 5;
   int rid = RULE_IDS - 3;
   int pair = PAIRS - 1;
 
   start_block();
-  sb.max_messages = 200;
   rnd_fields_init();
   rnd_profiles.delete();
   rnd_status_count.delete();
@@ -885,6 +903,8 @@ task automatic hunt_ktype_bind_race(int rounds);
         bit wide;
         bit [383:0] value;
         bit [383:0] mask;
+        longint write_at;
+        bit [1:0] resp_rule;
 
         fork
           begin
@@ -897,6 +917,8 @@ task automatic hunt_ktype_bind_race(int rounds);
             env_cmd_done(item);
           end
         join
+        write_at  = (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
+        resp_rule = (write_at >= item.first_beat) ? RESP_SLVERR : RESP_OKAY;
         env_idle(200);
         axil.read(reg_prof(prof, REG_PROF_CTRL), ctrl_read, resp, hn_read_ok);
         axil.read(reg_bind(pair), bind_read, resp, hn_read_ok);
@@ -906,6 +928,28 @@ task automatic hunt_ktype_bind_race(int rounds);
             item.cpl_beats[0][CPL_STATUS_LSB+:8]) : "none", ctrl_read[7:0], pair, bind_read[9:0],
             item.first_beat, item.cpl_first_valid, w.aw_handshake, w.w_handshake, w.b_first);
         checks++;
+        if (w.resp != resp_rule)
+          env_fail($sformatf(
+                   "round %0d: key type write with its later handshake %0d cycles after the BIND's first beat answered %s, expected %s",
+                   n,
+                   write_at - item.first_beat,
+                   (w.resp == RESP_OKAY) ? "OKAY" : "SLVERR",
+                   (resp_rule == RESP_OKAY) ? "OKAY" : "SLVERR"
+                   ));
+        if (ctrl_read[7:0] != model.prof_ctrl(prof) || bind_read != model.bind_value(pair))
+          env_fail($sformatf(
+                   "round %0d: CTRL %02h and BIND[%0d] %03h read, the model holds %02h and %03h",
+                   n,
+                   ctrl_read[7:0],
+                   pair,
+                   bind_read[9:0],
+                   model.prof_ctrl(
+                       prof
+                   ),
+                   model.bind_value(
+                       pair
+                   )
+                   ));
         if (w.resp == RESP_OKAY && ctrl_read[1:0] != new_ktype)
           env_fail($sformatf(
                    "round %0d: key type write answered OKAY but reads %0d", n, ctrl_read[1:0]));
@@ -998,18 +1042,26 @@ task automatic hunt_bind_read_after_cpl(int rounds);
         bit ok;
         acl_cmd_item item;
         acl_rule q[$];
-        longint start;
         longint valid_at;
 
         cpl.ready.mode = RDY_NEVER;
         env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, 1, unbind), item);
-        start = sys.cycle;
-        while (cpl.vif.tvalid !== 1'b1 && sys.cycle - start < 5000) @(posedge clk);
+        hn_wait_cpl_valid(item);
         valid_at = sys.cycle;
         axil.max_delay = 0;
         axil.read(reg_bind(1), data, resp, ok);
         axil.max_delay = 2;
         checks++;
+        if (model.bind_value(1) != expected)
+          env_fail($sformatf(
+                   "round %0d: the model holds BIND[1] %03h after the completion became valid at %0d, expected %03h",
+                   n,
+                   model.bind_value(
+                       1
+                   ),
+                   valid_at,
+                   expected
+                   ));
         if (data != expected) begin
           longint read_at = sys.cycle;
           longint changed = -1;
@@ -1417,12 +1469,16 @@ task automatic hunt_ktype_after_bind(int rounds);
 
         // bind, then a key type write at once: refused
         env_cmd_start(rnd_simple_cmd(OP_BIND, 0, prof, pair), item);
-        while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
+        hn_wait_cpl_valid(item);
         env_idle(delay);
         axil.max_delay = 0;
         axil.write(reg_prof(prof, REG_PROF_CTRL), {24'd0, ctrl[7:2], other}, 4'hF, w);
         axil.max_delay = 2;
         env_cmd_done(item);
+        $display(
+            "ktype_after_bind: round %0d: BIND first beat %0d, completion valid %0d, write address %0d, data %0d, response %s",
+            n, item.first_beat, item.cpl_first_valid, w.aw_handshake, w.w_handshake,
+            (w.resp == RESP_OKAY) ? "OKAY" : "SLVERR");
         expect_eq(
             $sformatf(
             "round %0d: key type write %0d cycles after the BIND completion was valid", n, delay),
@@ -1431,7 +1487,7 @@ task automatic hunt_ktype_after_bind(int rounds);
 
         // unbind, then a key type write at once: accepted
         env_cmd_start(rnd_simple_cmd(OP_BIND, 0, 0, pair, 1'b1), item);
-        while (cpl.vif.tvalid !== 1'b1) @(posedge clk);
+        hn_wait_cpl_valid(item);
         env_idle(delay);
         axil.max_delay = 0;
         axil.write(reg_prof(prof, REG_PROF_CTRL), {24'd0, ctrl[7:2], other}, 4'hF, w);
