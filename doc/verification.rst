@@ -42,6 +42,21 @@ A result that matches no allowed answer fails, and the lookup, the result and
 every allowed answer are printed. The calls are described in
 ``dv/top/MODEL_API.md``.
 
+Completions and register writes reach the model in the order of their
+cycles, a write counting from the later of its address and data handshakes
+and a completion ahead of a write of the same cycle. A command is given to
+the model with its completion when that is taken, except a BIND, which is
+given at the first valid cycle of its one-beat completion even while the
+stream holds it. ``BIND[p]`` reads and key type refusals follow the new
+binding from that cycle. A BIND that binds a pair also holds the key type of
+its profile from the handshake of its first beat, so a write to
+``PROF[n].CTRL`` that changes KTYPE is expected to answer SLVERR when its
+later handshake comes in or after that cycle while the BIND is in flight or
+a pair is bound to the profile. The BIND is a command version like any
+other, so lookups are judged with the same old-or-new window around it.
+The scoreboard prints its first 20 errors, or as many as the plusarg
+``+sb_messages=N`` asks for.
+
 The model predicts completions with every check of the datasheet in its
 order, and register reads, responses, error counters, the log and interrupts
 for configuration and counter injections. It keeps a packet and a byte count
@@ -507,6 +522,12 @@ ded_two_rows           Double-bit errors injected back to back into every row
                        of both banks and a second stage of one row
 lost_binding_repair    A double-bit error in the lookup copy of a pair
                        binding, repaired without deleting the pair's rules
+err_inject_binding     Two single-bit errors each into the lookup copies of
+                       both bindings and the engine copy of pair 1, then a
+                       double-bit error into each copy of pair 1, while
+                       updates run on pair 1. ``BIND[1]`` must read the
+                       binding with the engine copy damaged and after each
+                       rebuild
 err_random_stress      Thirty single and double flips at random times into
                        random words of one pair's tables, in batches of six,
                        while updates run on the other pair. Shadow records
@@ -666,8 +687,10 @@ Row bounds           err_inject_bounds,        err_inject_bounds,        Other p
 Free bitmaps         err_inject_bitmap,        err_inject_bitmap,        Other pair,
                      err_random_stress         late_ded_placement,       neighbours,
                                                err_random_stress         same profile
-Lookup binding copy  None                      lost_binding_repair       None
-Engine binding copy  ue_bind (unit)            ue_bind (unit)            None
+Lookup binding copy  err_inject_binding        lost_binding_repair,      Same pair
+                                               err_inject_binding
+Engine binding copy  ue_bind (unit),           ue_bind (unit),           Same pair
+                     err_inject_binding        err_inject_binding
 Configuration        cfg_inject_range,         cfg_inject_range,         None
                      cfg_inject_profile,       cfg_inject_profile,
                      pair_protect,             pair_protect
@@ -679,12 +702,13 @@ Counters             err_inject_counter,       err_inject_counter,       Other p
 ===================  ========================  ========================  ==========
 
 Both copies of a pair binding can be injected through the ``BIND`` offsets
-(datasheet 13.7), and the engine's copy is checked by the ``ue_bind`` unit
+(datasheet 13.7). The engine's copy is also checked by the ``ue_bind`` unit
 test, which injects single and double-bit errors and checks every report and
-rebuild. No top-level test injects a single-bit error into either copy yet,
-and ``lost_binding_repair`` fails because its model predicts the syndrome of
-a 32-bit word and allows flagged lookups too late. The configuration and
-staging tests run no command while they inject.
+rebuild. At the top level ``err_inject_binding`` flips one bit and then two
+in each copy, and ``lost_binding_repair`` flips two bits of the lookup copy
+of the pair that holds the rules. The configuration and staging tests of
+the table run no command while they inject, and ``err_inject_binding`` runs
+updates on pair 1 meanwhile.
 
 5. Review cases
 ===============
