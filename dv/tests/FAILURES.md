@@ -173,99 +173,49 @@ at 0 to 3 slots after the injection. It checks that the lookup in the
 write's own slot is flagged and that the next lookup reads one corrected
 error, and it passes in all three builds.
 
-### ktype_bind_race: a bound pair whose width disagrees with its profile
+### ktype_bind_race: a key type write accepted while a BIND holds the key type
 
-Stimulus: small build, seed 741, round 22 (also seed 742 round 9 and seed
-743 round 22, with the key type changed the other way). Profile 5 is IPv4
-and no pair is bound to it, pair 1 is empty, and lookups run at the line
-rate. A BIND of pair 1 to profile 5 has its first beat at cycle 18,597. A
-write of `PROF[5].CTRL` that changes KTYPE to IPv6 has its address
-handshake at 18,599 and its data handshake at 18,601, four cycles after the
-BIND's first beat.
+Stimulus: small build, seeds 741 to 743, and the proof build with pair 0,
+seeds 841 to 843. Profile 5 is IPv4 or IPv6 and no pair is bound to it, the
+last pair is empty, and lookups run at the line rate. A BIND of that pair to
+profile 5 and a write of `PROF[5].CTRL` that changes KTYPE are started at
+offsets around each other.
 
-Expected: the write and the BIND are done in one order or the other.
-Either the write comes first, answers OKAY and the BIND binds the pair wide,
-or the BIND comes first and the write answers SLVERR and changes nothing,
-because the key type cannot change while a pair is bound to the profile
-and the pair is wide exactly when its profile's key type is IPv6 (datasheet
-sections 5 and 13.5).
+Expected: a BIND that binds a pair to profile f holds the key type of f from
+the cycle of its first beat's handshake until its completion becomes valid,
+and after that for as long as a pair is bound to f. A write that changes
+KTYPE answers SLVERR and changes nothing when its later handshake (address or
+data) comes in that cycle or after it while the hold lasts. A write whose
+later handshake comes earlier takes effect first, and the BIND then uses the
+new key type. This rule is to be stated in datasheet sections 13.5 and 14;
+the model and the test follow it.
 
-Seen: the write answers OKAY at 18,603 and `PROF[5].CTRL` reads KTYPE 1,
-the BIND completes OK at 18,607, and `BIND[1]` reads 0x105 (bound, narrow).
-A narrow INSERT into the profile is then refused with WRONG_WIDTH, so the
-bound narrow pair can take no rule that its profile's key type accepts. In
-the three seeds, a write whose later handshake came up to 3 cycles after the
-BIND's first beat was taken first and the pair got the new key type's width,
-and one whose later handshake came 7 or more cycles after it was refused.
-Each of the three writes whose later handshake came exactly 4 cycles after
-the first beat gave this state. The update engine appears to take the key
-type for the bind before the register block treats the pair as bound. The
-proof build shows the same with pair 0: seed 843, rounds 19 and 22, where
-the later handshake came 4 cycles after the BIND's first beat, left pair 0
-bound narrow to an IPv6 profile (`ktype_bind_race_proof_3`). Seeds 841 and
-842 of the proof build fail only on the order below.
+Seen: writes whose later handshake came 0 to 4 cycles after the BIND's first
+beat answer OKAY. The first such round is round 15 of seed 741 (3 cycles),
+round 5 of seed 742 (1 cycle), round 14 of seed 743 (0 cycles), and on the
+proof build round 5 of seed 841 (2 cycles), round 7 of seed 842 (1 cycle) and
+round 11 of seed 843 (3 cycles). Up to 3 cycles the BIND then binds the pair
+with the new key type's width. At exactly 4 cycles the BIND keeps the old
+width, so the bound pair disagrees with its profile: with seed 741 round 22
+the write answered OKAY at 18,603, `PROF[5].CTRL` read KTYPE 1 and `BIND[1]`
+read 0x105 (bound, narrow), and a narrow INSERT was refused with
+WRONG_WIDTH. Writes 7 or more cycles after the first beat are refused. The
+design is wrong by the rule. The test takes the old key type from the model,
+so the errors of later rounds in a seed follow from the first.
 
-### ktype_bind_race: order of a key type write and a BIND is not specified
+### bind_read_after_cpl and ktype_after_bind: settled, a fault of the tests
 
-Stimulus: as above, seed 741 round 13. The BIND's first beat is at cycle
-12,968 and its completion is valid at 12,978. The key type write has its
-data handshake at 12,974.
-
-Expected: the datasheet gives no order for a profile control write and a
-BIND of the same profile (section 14 has no row for them). The reference
-model applies a BIND when its completion is taken and a register write at
-its data handshake, so it expects the write to answer OKAY and the BIND to
-bind the pair to the new width.
-
-Seen: the write answers SLVERR and the BIND binds the pair to the old width,
-a consistent state. The scoreboard reports the response and then the
-commands that follow (an INSERT answered OK where the model expects
-WRONG_WIDTH, and its DELETE). The datasheet should state the order, for
-example that a key type write whose data handshake comes after the first
-beat of a BIND of the profile is refused. The model's choice also applies a
-BIND only when its completion is taken, so with the completion stream held
-it keeps a pair unbound after the BIND has taken effect.
-
-### bind_read_after_cpl: BIND[p] read after the completion returns the old binding
-
-Stimulus: small build, seed 781 (also 782 and 783). Pair 0 holds profile 1
-and lookups run at the line rate. The completion stream is held, a BIND of
-the empty pair 1 to profile 4 (IPv4) is sent, and as soon as its completion
-is valid (cycle 4,989, round 0) `BIND[1]` is read with no delay, then read
-again until it changes. The same is done for 40 binds and unbinds of pair 1
-to profiles 2 (IPv6), 3 (L2), 4 and none.
-
-Expected: a read accepted after a BIND completion becomes valid returns the
-new binding (datasheet section 13.5). The completion is valid only after
-every token of the command has entered the pipeline (section 11.1).
-
-Seen: the first read returns the old binding (0x000 in round 0, where 0x104
-is expected) in every round that changes the binding, 23 of 40 rounds with
-seed 781, 28 with 782 and 20 with 783. The completion is still held when
-the new binding is first read, 10 to 14 cycles after the completion became
-valid (a read takes 2 to 4 cycles), so `BIND[p]` follows the completion by
-several cycles instead of coming with it. Lookups and completions match the
-model throughout.
-
-### ktype_after_bind: key type write accepted after the first BIND has completed
-
-Stimulus: small build, seed 811 (also 812 and 813). Profile 5 is IPv4 and
-has never been bound, pair 1 has never been bound since reset, and lookups
-run at the line rate. A BIND of pair 1 to profile 5 is sent with the
-completion stream always ready. 0 to 3 cycles after its completion is valid,
-a write of `PROF[5].CTRL` changes KTYPE to IPv6. Then pair 1 is unbound and
-the key type is written again right after that completion. This is repeated
-30 times, the key type changing each time.
-
-Expected: once the completion is valid the BIND has taken effect (datasheet
-section 11.1), so the pair is bound and a write that changes the key type of
-the profile answers SLVERR and changes nothing (sections 5 and 13.5).
-
-Seen: in round 0 of each seed the write answers OKAY (1, 0 and 2 cycles after
-the completion became valid with seeds 811, 812 and 813). In the 29 later
-rounds of each seed, where pair 1 has been bound and unbound before, the same
-write is refused, and the write after each unbind is accepted as it should
-be. The reference model accepts the write too, most likely because it takes
-a BIND only once its completion has been taken, so only the test's own check
-fails. The proof build, where the test binds pair 0, refused the write in
-every round of seeds 851 to 853 (`ktype_after_bind_proof_1` to `_3` pass).
+Both tests waited for `m_cpl_tvalid` right after starting the BIND. In the
+rounds that follow a wait for earlier commands, the completion of the
+command ahead was still on the stream in that cycle, so the test took it for
+the BIND's. `bind_read_after_cpl` then read `BIND[1]` before the BIND had
+completed, and `ktype_after_bind` made its key type write in round 0 before
+the BIND's first beat (seed 812: write at 4,716, first beat at 4,717), where
+the write takes effect first and OKAY is right. The tests now wait for the
+completion whose opcode and tag are the BIND's. With that change
+`bind_read_after_cpl_1` to `_3` and `ktype_after_bind_1` to `_3` pass, with
+the new binding read in the first read after the completion became valid
+and the key type write refused in every round. Note that the time from the
+last completion to the next command moves with the testbench's own
+scheduling, so a change to the scoreboard can change which rounds the tests
+reach.
