@@ -97,6 +97,7 @@ eight. The targets are:
 | `make test`      | Unit tests and the small and proof top-level tests, with coverage  |
 | `make test-full` | Top-level tests at full size (about 3.2 GB to build)               |
 | `make formal`    | The SymbiYosys proofs of `dv/formal` at the proof size             |
+| `make formal-full` | The proofs of `dv/formal/update_full`, outside `make check`      |
 | `make coverage`  | Line and branch coverage per RTL unit and the test plan's cover points, from the data of the last `make test` |
 | `make elab`      | Yosys elaboration checks (latches, loops, undriven and multiply driven nets) |
 | `make mutants`   | The RTL mutants of `dv/mutants/mutants.tsv` and `dv/mutants/handpicked.tsv` against their unit tests |
@@ -107,15 +108,19 @@ eight. The targets are:
 | `make netlist-x` | Reset of that netlist from X in Icarus, with every control output and register checked for X |
 | `make pnr`       | Place and route of the layouts of the next section through ORFS on ASAP7, outside `make check` |
 
-`make formal` runs every SymbiYosys job of `dv/formal`, `JOBS` at a time,
-and fails unless each ends in PASS. A job still running after 30 minutes is
-stopped and fails. The fault jobs show at the proof size that a single-bit
+`make formal` runs every SymbiYosys job of `dv/formal` except those of
+`dv/formal/update_full`, `JOBS` at a time, and fails unless each ends in
+PASS. A job still running after 30 minutes is stopped and fails. `make
+formal-full` runs the 14 jobs of `dv/formal/update_full` the same way,
+outside CI, because together they took 38 minutes one at a time (1.5 to 9
+minutes each). The fault jobs show at the proof size that a single-bit
 fault never changes a result and a double-bit fault never gives an unflagged
 one, bounded at depths 1 to 14. The update jobs drive the real update
 engine, rule shadow, slot scheduler, array, resolver and action table from a
-free legal command source or a fixed program, and check old-or-new answers
-during updates, the update limit from the first beat, and the update token
-wait. All are bounded except the token wait, which `abc pdr` proves for any
+free legal command source or one of two fixed programs, and check old-or-new
+answers during updates, the update limit from the first beat, and the update
+token wait. They reach the longest move chain of the proof build (15 moves)
+with fixed commands and with one free command on a profile of 15 rules. All are bounded except the token wait, which `abc pdr` proves for any
 depth. Each job's depth, engine, and what it leaves free or constrains are
 given in `doc/verification.rst`, sections 7 and 8.
 
@@ -227,10 +232,10 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Update with a late index error, worst, small build | 312 cycles                | 1,700 cycles (update and rebuild) | `make test TESTS=late_ded_placement` |
 | First flagged lookup to flag clear, two rows at once, small build | 239 cycles (the two errors of row 0 now overlap, longest rebuild 83 cycles) | 850 cycles | `make test TESTS=ded_two_rows` |
 | First flagged lookup to flag clear, every lookup upset, small build | 129 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
-| Rebuild, two rows per shadow bank and two words of one row, full-size unit | 732 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, array words of two rows and a valid and an action word of two more rows of one bank, full-size unit | 804 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, three rows of one shadow bank with the shadow port left free by the update engine, full-size unit | 800 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, three and four rows of one shadow bank, full-size unit | 1,054 and 1,399 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
+| Rebuild, four rows of four shadow banks and two words of one row, full-size unit | 414 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, array words of both rows of two shadow banks, full-size unit | 764 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, array words of both rows of one bank and a valid and an action word of two more rows, full-size unit | 707 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three and four rows of one row parity, full-size unit | 473 and 527 cycles (387 and 454 with the shadow port left free) | 850 cycles | `make test TESTS=sr_rbd` |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
 | Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
@@ -239,7 +244,9 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 387 of 387 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 20 of 20 jobs pass | all | `make formal` |
+| Proofs at the proof size                        | 26 of 26 jobs pass (35 minutes, two at a time) | all | `make formal` |
+| Full-profile update-time proofs at the proof size | 14 of 14 jobs pass (38 minutes, one at a time) | all | `make formal-full` |
+| Update time, proof build, 15-move chains with a lookup in every cycle | 159 cycles (INSERT), 165 cycles (full MODIFY of rule 14) | 392 cycles | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
 | Full-size block, ASAP7, after synthesis | 11,390,297 cells with 5,048 macros, 1,876,680 µm² (28 minutes, 10.4 GB) | none | `make synth` |
 | Full-size block at 2,353 ps, rows as their extracted model | +81.3 ps setup (slow corner), +15.1 ps hold (fast corner), +251.3 ps on the half-cycle write path | 0 ps | `make synth` |
@@ -326,15 +333,17 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   because nothing in the block holds its binding. This rebuild is checked by
   the `sr_rbd` unit test only, because no top-level test damages both
   copies at once.
-- Rows of one shadow bank share its read port during rebuild, and a record
-  read holds one slot of one row, so rows of one bank cannot share reads.
-  With the update engine taking its cycle in four, the array words of three
-  rows of one bank need 768 reads, at least 1,024 cycles. At full size
-  three such rows take 1,054 cycles and four take 1,399, over the 850-cycle
-  limit, while three rows take 800 cycles when the engine leaves the port
-  free (`make test TESTS=sr_rbd`). Valid and action words read only their
-  own slots and stay within the limit. The four valid words of a row report
-  errors lowest word first.
+- The rule shadow is held in eight banks at full size (row *r* in bank *r*
+  mod 8), so a bank holds two rows and the rebuilds of up to four rows meet
+  850 cycles (764 worst, `make test TESTS=sr_rbd`). The rebuild engine keeps
+  four rebuilds open. An error found while four are open waits for one to
+  end, and the review of the eight-bank change (`doc/design_review.rst`,
+  section 5) shows cases that miss the limit: a fifth row waits without a
+  bound while four rebuilds wait on lost shadow records (B2, high), a word
+  that joins a running pass late makes its bank read up to 767 records (B1),
+  a rule ID map entry is rebuilt from all 4,096 records in at least 2,048
+  cycles (B4), and no reason flags a row whose error waits for a place (B3).
+  None of these is fixed or tested.
 - `make synth` meets 2,353 ps at both corners (+81.3 ps setup at the slow
   corner, +15.1 ps hold at the fast corner), but the netlist is timed before
   placement, with no wire load and no clock tree, so these margins are not
@@ -372,12 +381,18 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   new rule is checked on free data. It is proved to depth 1,215 for one fixed
   program of 14 commands (chains of up to 8 moves, restoration moves, full
   and action-only MODIFY, DELETE) with a watched lookup of free cycle and key
-  from cycle 553 on. Property 4 (update within the limit under a lookup in
-  every cycle) is proved for the first free command after the bind (within
-  80 cycles, depth 120), for one free command on a table of five rules where
-  an INSERT needs three moves (within 110 cycles, depth 410), and for every
-  command of the fixed program (392 cycles, longest 113). No run reaches the 15-move chain of the proof build,
-  and an unbounded `abc pdr` run of property 4 did not finish. The update
+  from cycle 553 on, and to depth 1,480 for a program of 22 commands that
+  fills the profile and then needs an INSERT and a full MODIFY of 15 moves
+  each, with a watched lookup from cycle 872 on. Property 4 (update within
+  the limit under a lookup in every cycle) is proved for the first free
+  command after the bind (within 80 cycles, depth 120), for one free command
+  on a table of five rules where an INSERT needs three moves (within 110
+  cycles, depth 410), for one free command of each kind on a profile of 15
+  rules (within 335 cycles, depth 1,158, checked once when the limit runs
+  out, with the full MODIFY split by rule), and for every command of
+  both programs (392 cycles, longest 165). Restoration under free commands is
+  proved only to depth 410, and an unbounded `abc pdr` run of property 4 did
+  not finish. The update
   proofs replace the SECDED decoder by a clean pass-through model, leave out
   the scrubber and repair, and use one narrow profile. The fault proofs are
   bounded (depth 4 to 14), cut the faulty copy's decoders free and assume
