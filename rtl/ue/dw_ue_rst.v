@@ -147,6 +147,38 @@ module dw_ue_rst (
     end
   end
 
+  // Rows whose profile has a block with two vacancies, two cycles late. A
+  // full block of any other profile cannot be refilled, so it is never made
+  // a target.
+  reg [ROWS-1:0] rs_row_two;
+  reg [ROWS-1:0] rs_row_donor;
+  reg [ROWS-1:0] rs_row_two_q;
+  reg [ROWS-1:0] rs_row_donor_q;
+  integer two_row;
+  integer donor_row;
+
+  always @(*) begin
+    for (two_row = 0; two_row < ROWS; two_row = two_row + 1)
+    rs_row_two[two_row] = |rs_two[two_row*BPR+:BPR];
+    for (two_row = 0; two_row < ROWS; two_row = two_row + 1) begin
+      rs_row_donor[two_row] = 1'b0;
+      for (donor_row = 0; donor_row < ROWS; donor_row = donor_row + 1)
+      if (rs_row_two_q[donor_row] && (rs_row_prof[donor_row*PROF_W+:PROF_W] ==
+                                      rs_row_prof[two_row*PROF_W+:PROF_W]))
+        rs_row_donor[two_row] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_row_two_q   <= {ROWS{1'b0}};
+      rs_row_donor_q <= {ROWS{1'b0}};
+    end else begin
+      rs_row_two_q   <= rs_row_two;
+      rs_row_donor_q <= rs_row_donor;
+    end
+  end
+
   // ==========================================================================
   // Planner state
   // ==========================================================================
@@ -161,6 +193,10 @@ module dw_ue_rst (
   reg [BLK_W-1:0] rs_hi_q;
   reg [BLK_W-1:0] rs_donor_q;
 
+  // A target found impossible since the last command stops the planner
+  // holding back the next one
+  reg rs_miss_q;
+
   // A side whose walk met a lost record or a damaged vacancy is not used
   // again for this target
   reg rs_lo_bad_q;
@@ -170,8 +206,15 @@ module dw_ue_rst (
   wire [NBLK-1:0] rs_cand;
   wire rs_cand_any;
   wire [BLK_W-1:0] rs_cand_index;
+  reg [NBLK-1:0] rs_refill;
+  integer refill_blk;
 
-  assign rs_cand = rs_full & ~rs_tried_q;
+  always @(*) begin
+    for (refill_blk = 0; refill_blk < NBLK; refill_blk = refill_blk + 1)
+    rs_refill[refill_blk] = rs_row_donor_q[refill_blk>>BPR_SH];
+  end
+
+  assign rs_cand = rs_full & rs_refill & ~rs_tried_q;
 
   dw_ue_penc #(
       .WIDTH(NBLK)
@@ -365,7 +408,7 @@ module dw_ue_rst (
   // double-bit error that a rebuild will clear, no move is asked for and
   // commands are not held back, and the plan starts again after the rebuild.
   assign rs_req = (rs_state_q == RS_REQ) & rs_idle & ~rs_occ_err;
-  assign rs_want = ((rs_state_q != RS_PICK) | rs_cand_any) & ~rs_occ_err;
+  assign rs_want = ((rs_state_q != RS_PICK) | rs_cand_any) & ~rs_miss_q & ~rs_occ_err;
 
   // ==========================================================================
   // Sequence
@@ -382,6 +425,7 @@ module dw_ue_rst (
       rs_hi_any_q <= 1'b0;
       rs_hi_q <= {BLK_W{1'b0}};
       rs_donor_q <= {BLK_W{1'b0}};
+      rs_miss_q <= 1'b0;
       rs_lo_bad_q <= 1'b0;
       rs_hi_bad_q <= 1'b0;
       rs_prof <= {PROF_W{1'b0}};
@@ -392,7 +436,10 @@ module dw_ue_rst (
       rs_src_row <= {ROW_W{1'b0}};
       rs_src_slot <= {SLOT_W{1'b0}};
     end else begin
-      if (rs_clear) rs_tried_q <= {NBLK{1'b0}};
+      if (rs_clear) begin
+        rs_tried_q <= {NBLK{1'b0}};
+        rs_miss_q  <= 1'b0;
+      end
 
       case (rs_state_q)
         RS_PICK: begin
@@ -423,6 +470,7 @@ module dw_ue_rst (
         RS_VAC: begin
           if (!rs_lo_ok && !rs_hi_ok) begin
             rs_tried_q[rs_target_q] <= 1'b1;
+            if (!rs_clear) rs_miss_q <= 1'b1;
             rs_state_q <= RS_PICK;
           end else begin
             rs_donor_q <= rs_pick_lo ? rs_lo_q : rs_hi_q;

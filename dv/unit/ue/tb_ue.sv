@@ -2252,6 +2252,67 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // Commands queued behind each other on a full profile. No block can be
+  // refilled, so no restoration move is made and the restoration planner
+  // must not hold a waiting command while it looks for one.
+  localparam int QueuedReads = 8;
+  localparam int QueuedSlack = 2;
+
+  task automatic full_profile_wait(int prof, int rid_base);
+    int list[$];
+    int order[$];
+    int n;
+    int first_cmd;
+    int moves_before;
+    longint alone;
+    longint worst = 0;
+    cmd_t c;
+
+    profile_positions(prof, list);
+    n = list.size();
+    fill_order(-1, n, 0, n - 1, order);
+    foreach (order[i])
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / n), ST_OK);
+    wait_idle();
+    repeat (40 * n) @(posedge clk);
+    moves_before = moves_restore;
+
+    // One READ on an idle engine, then a burst sent back to back
+    c = new_cmd(OP_READ);
+    c.rid = rid_base;
+    issue(c, ST_OK);
+    wait_idle();
+    alone = cmd_latency[cmd_count-1];
+    cmd_gap_max = 0;
+    first_cmd = cmd_count;
+    for (int i = 0; i < QueuedReads; i++) begin
+      c = new_cmd(OP_READ);
+      c.rid = rid_base + 1 + i;
+      issue(c, ST_OK);
+    end
+    wait_idle();
+    cmd_gap_max = 2;
+
+    for (int cmd = first_cmd + 1; cmd < cmd_count; cmd++) begin
+      longint spacing = (cmd_first_hs[cmd] + cmd_latency[cmd]) -
+          (cmd_first_hs[cmd-1] + cmd_latency[cmd-1]);
+      if (spacing > worst) worst = spacing;
+    end
+    $display("full profile: %0d positions, READ alone %0d cycles, queued READs %0d cycles apart",
+             n, alone, worst);
+    if (worst > alone + QueuedSlack) begin
+      $display("ERROR: ", "queued commands on a full profile %0d cycles apart, one alone takes %0d",
+               worst, alone);
+      errors++;
+    end
+    if (moves_restore != moves_before) begin
+      $display("ERROR: ", "%0d restoration moves on a full profile", moves_restore - moves_before);
+      errors++;
+    end
+    for (int i = 0; i < n; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
+    wait_idle();
+  endtask
+
   // Ranks in an order that lets each insert land in the middle of its gap,
   // so that the filled table holds its free positions evenly spread
   function automatic void fill_order(int a, int b, int first, int last, ref int order[$]);
@@ -2296,7 +2357,7 @@ module tb_ue;
     rid_span = (rid_base + 2 * n > RULE_IDS) ? RULE_IDS - rid_base : 2 * n;
     fill_order(-1, n, 0, target - 1, order);
     foreach (order[i])
-    issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / target), ST_OK);
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / target), ST_OK);
     wait_idle();
     repeat (40 * n) @(posedge clk);
 
@@ -2622,6 +2683,12 @@ module tb_ue;
     bind_pair(1, 1);
     load_rate(1, 3800);
 
+    // Full profile with commands queued behind each other
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    full_profile_wait(0, 3800);
+
     // Reset in the middle of traffic, then random commands under rebuild locks
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
     repeat (12) @(posedge clk);
@@ -2665,6 +2732,9 @@ module tb_ue;
     random_mix(RandomCmds / 2, 1);
     delete_all();
     bind_pair(0, 0);
+    lock_run = 1'b0;
+    full_profile_wait(0, 0);
+    lock_run = 1'b1;
     random_mix(RandomCmds / 2, 0);
     lock_run = 1'b0;
   endtask
@@ -2694,6 +2764,14 @@ module tb_ue;
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
       $display("RANDOM ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    if ($test$plusargs("full_wait_only")) begin
+      for (int p = 0; p < PAIRS; p++) bind_pair(p, 0);
+      full_profile_wait(0, 0);
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("FULL WAIT ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
     if ($test$plusargs("load_only")) begin
