@@ -588,29 +588,51 @@ that holds no valid rule. Each restoration move is counted in
 
 Restoration moves run while no command is being executed. In addition, the
 two restoration moves after each command are made ahead of a waiting command,
-so restoration keeps pace under a steady command load. A command that arrives
-while the block is idle waits at most for the restoration move in progress,
-and a command queued behind another waits at most for two restoration moves
-more. The update limit of section 16 includes these waits.
+so restoration keeps pace under a steady command load. A full block is made a
+target only while its profile has a block with two or more free positions, so
+a profile with at most one free position in every block starts no
+restoration. A target that neither side can refill because of a lost record
+is not tried again until the next command, and once such a target has been
+found, a waiting command is no longer held back. A command therefore waits at
+most for the restoration move in progress and the two after the command ahead
+of it, each planned in about 7 cycles. The update limit of section 16 includes
+these waits.
 
-The share of two moves per command was set by measurement. The update
-engine's unit test offered the load of section 16 (400 commands spaced
-uniformly from 0 to 850 cycles, with the slot stream always ready) to one
-profile over both pairs of the small build at 90% fill, once narrow (128
-positions) and once wide (64 positions), with the share forced to each value
-from 0 to 3. The longest completion times, counted from the first command
-beat, are listed below.
+The update engine's unit test measures the update time under the load of
+section 16 with the slot stream always ready. One profile is bound to every
+pair and filled to 90% with its free positions spread evenly and its
+priorities spread over the whole 16-bit range. It then takes 2,000 INSERT,
+DELETE and full MODIFY commands with random priorities and rule IDs, spaced
+uniformly from 0 to 850 cycles, once narrow and once wide
+(``sim +load_only +load_updates=2000 +seed=N`` on the unit test build). The
+longest completion times, counted from the first command beat, are listed
+below with the number of commands over 850 cycles in parentheses.
 
-=======  ===================  ===================
-Share    Narrow (cycles)      Wide (cycles)
-=======  ===================  ===================
-0        1,148                1,507
-1        608                  928
-2        570                  648
-3        1,154                684
-=======  ===================  ===================
+======  ====  ========================  ========================
+Build   Seed  Narrow (cycles)           Wide (cycles)
+======  ====  ========================  ========================
+Small   1     1,498 (6), 128 positions  849 (0), 64 positions
+Small   2     847 (0)                   1,435 (2)
+======  ====  ========================  ========================
 
-Only a share of two kept every command of both runs within 850 cycles.
+The same runs on the full-size build (4,096 narrow and 2,048 wide positions)
+have not been completed.
+
+Each slow command of the small build either needs a chain of 32 to 51 moves
+or waits behind one that does. Such chains form when neighbouring blocks are
+full at once while restoration is still refilling them. The share of two moves was kept because no share from 0 to 3
+(forced with ``+rs_share``) kept every command of the small build within 850
+cycles, as listed below.
+
+=======  ===========  ===========  ===========  ===========
+Share    Narrow,      Narrow,      Wide,        Wide,
+         seed 1       seed 2       seed 1       seed 2
+=======  ===========  ===========  ===========  ===========
+0        1,101 (4)    733 (0)      810 (0)      1,188 (4)
+1        1,500 (4)    776 (0)      762 (0)      1,516 (6)
+2        1,498 (6)    847 (0)      849 (0)      1,435 (2)
+3        1,160 (6)    1,138 (2)    951 (3)      844 (0)
+=======  ===========  ===========  ===========  ===========
 
 11. Updates, errors and repair
 ==============================
@@ -1553,3 +1575,7 @@ of section 10.3, 50 + 19 *m* cycles, with its longest chain of *m* = 15 moves
 (one free position among the 16 of its pair) and the wait for three
 restoration moves of section 10.4 at 19 cycles each. A move of the proof
 build sends 6 tokens instead of 18, so the limit is an upper bound.
+
+The update limit of 850 cycles is not met yet. In the update engine's unit
+test on the small build, 8 of the 8,000 commands of section 10.4 took longer,
+the slowest 1,498 cycles from its first beat.
