@@ -1718,6 +1718,7 @@ module tb_ue;
         refused = exp_refused.pop_front();
         moves = exp_moves.pop_front();
         if (lat > 65535) lat = 65535;
+        if (moves > 255) moves = 255;
         if (ue_cpl_latency != 16'(lat) || ue_cpl_refused != refused || ue_cpl_moves != 8'(moves))
         begin
           $display("ERROR: ", "statistics: latency %0d refused %0d moves %0d, want %0d %0d %0d",
