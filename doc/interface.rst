@@ -613,10 +613,9 @@ Build   Seed  Narrow (cycles)           Wide (cycles)
 ======  ====  ========================  ========================
 Small   1     1,498 (6), 128 positions  849 (0), 64 positions
 Small   2     847 (0)                   1,435 (2)
+Full    1     752 (0), 4,096 positions  2,940 (37), 2,048 positions
+Full    2     610 (0)                   1,174 (2)
 ======  ====  ========================  ========================
-
-The same runs on the full-size build (4,096 narrow and 2,048 wide positions)
-have not been completed.
 
 Each slow command of the small build either needs a chain of 32 to 51 moves
 or waits behind one that does. Such chains form when neighbouring blocks are
@@ -1577,5 +1576,6 @@ restoration moves of section 10.4 at 19 cycles each. A move of the proof
 build sends 6 tokens instead of 18, so the limit is an upper bound.
 
 The update limit of 850 cycles is not met yet. In the update engine's unit
-test on the small build, 8 of the 8,000 commands of section 10.4 took longer,
-the slowest 1,498 cycles from its first beat.
+test, 8 of the 8,000 commands of section 10.4 on the small build took longer,
+the slowest 1,498 cycles from its first beat, and 39 of the 4,000 wide
+commands on the full-size build, the slowest 2,940 cycles.
