@@ -151,10 +151,10 @@ class acl_err_model;
       irq_maybe[IRQ_DED] = 1'b1;
     end
     for (int i = log_q.size() - 1; i >= 0; i--)
-      if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
-        log_q[i].optional = 1'b1;
-        break;
-      end
+    if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
+      log_q[i].optional = 1'b1;
+      break;
+    end
   endfunction
 
   // The error of e found the pending table (array, valid, action) full at
@@ -187,11 +187,11 @@ class acl_err_model;
   // it is counted either way, and either logged or counted as dropped.
   function void queue_may_fill(acl_err_event e);
     foreach (log_q[i])
-      if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
-        log_q[i].optional = 1'b1;
-        drop_max++;
-        return;
-      end
+    if (log_q[i].table_id == e.table_id && log_q[i].addr == e.addr && !log_q[i].optional) begin
+      log_q[i].optional = 1'b1;
+      drop_max++;
+      return;
+    end
   endfunction
 
   // ==========================================================================
