@@ -113,11 +113,11 @@ module dw_rg_hold (
     if (hd_unbind) begin
       hd_new_held = hd_pair_ok & ue_bind_state[hd_pair*BIND_W+BD_BOUND];
       hd_new_prof = ue_bind_state[hd_pair*BIND_W+BD_PROF_LSB+:PROF_W];
-      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
-        if (hd_valid_q[entry] && (hd_pair_q[entry*PAIR_W+:PAIR_W] == hd_pair)) begin
-          hd_new_held = hd_pair_ok & hd_bound_q[entry];
-          hd_new_prof = hd_prof_q[entry*PROF_W+:PROF_W];
-        end
+    end
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (hd_unbind && hd_valid_q[entry] && (hd_pair_q[entry*PAIR_W+:PAIR_W] == hd_pair)) begin
+        hd_new_held = hd_pair_ok & hd_bound_q[entry];
+        hd_new_prof = hd_prof_q[entry*PROF_W+:PROF_W];
       end
     end
   end
