@@ -162,11 +162,11 @@ netlist-x: $(NETLIST)
 	  { echo "netlist-x: the run without reset found no X"; exit 1; }
 	@echo "netlist-x: passed, and the run without reset found X as it must"
 
-# Layouts of the proof-size array, one full-width stage and one full-width
+# Layouts of the proof-size block, one full-width stage and one full-width
 # row encoder, one after another, then the summary. Not part of check: the
-# encoder takes about 20 minutes, and detailed routing of the array and the
-# stage takes over an hour each at up to 5.5 GB.
-PNR_RUNS = bv:bv_pnr stage:stage_pnr encoder:encoder_pnr
+# block's detailed routing alone takes hours. A unit of the block is laid
+# out on its own with PNR_RUNS='kb:kb_pnr', for example.
+PNR_RUNS = block:acl_pnr stage:stage_pnr encoder:encoder_pnr
 
 pnr:
 	@status=0; \

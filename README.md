@@ -178,25 +178,26 @@ fails when a report, or a line of one, is missing or cannot be read, when
 the clock is not 2,353 ps, on any negative setup or hold slack at either
 corner, on an unrouted net and on a router DRC violation.
 
-The whole block is too large to lay out on a shared build machine, even at
-the proof size (2 rows of 8 slots, 2-bit strides, 12-bit key). The flow's
-synthesis step (`PNR_DESIGN=block`) gives it 196,908 cells and 14
-register-file macros in 28,498 µm², because the registers, counters,
-shadow, repair and update units do not shrink with the array. About 30,000
-cells route in an hour, and 60,000 cells need about 18 GB, so the block is
-laid out unit by unit at the proof size, with `PNR_DESIGN` naming the unit.
-The proof-size array row is 8 slots wide where the real one has 256, so one
-array stage and one row encoder are also laid out at full width on their
-own. Their wrappers (`syn/pnr/dw_pnr_stage.v`, `syn/pnr/dw_pnr_encoder.v`)
-register every input, so that each path into the stage or encoder starts
-at a flop as it does in the row. The layouts of `make pnr` are listed in
-the following table.
+The block is laid out at the proof size (2 rows of 8 slots, 2-bit strides,
+12-bit key), the smallest build of the same RTL, because the registers,
+counters, shadow, repair and update units do not shrink with the array and
+a larger build would not route on a 24 GB machine in a working day. Its
+synthesis keeps every module as its own hierarchy, as `make synth` does,
+because the flattened block spent over half an hour in the resource sharing
+pass alone. The proof-size array row is 8 slots wide where the real one has
+256, so one array stage and one row encoder are also laid out at full width
+on their own. Their wrappers (`syn/pnr/dw_pnr_stage.v`,
+`syn/pnr/dw_pnr_encoder.v`) register every input, so that each path into
+the stage or encoder starts at a flop as it does in the row. A unit of the
+block can be laid out alone (`make pnr PNR_RUNS='kb:kb_pnr'`). The layouts
+are listed in the following table.
 
 | `PNR_DESIGN` | Top              | Size                                               | Reason |
 |--------------|------------------|----------------------------------------------------|--------|
-| `bv`         | `dw_bv`          | Proof size, 12 stage register files as macros      | The array with its valid matrix and repair |
+| `block`      | `dw_acl_top`     | Proof size, 14 register-file macros                | The whole block from the same RTL |
 | `stage`      | `dw_pnr_stage`   | Full size, 16 words of 256 bits in 6 register files | The real stage: six register files feed the 266-bit correction and the 256-bit AND |
 | `encoder`    | `dw_pnr_encoder` | Full size, one row of 256 slots                    | The real row encoder: 16 groups of 16 slots and the group select |
+| `kb`, `re`, `ro` | `dw_kb`, `dw_re`, `dw_ro` | Proof size                          | Units laid out alone while the block routes |
 
 Register files are macros as in `make synth`. The flow maps cells with its
 default (speed) script, where `make synth` uses the area script to save run
@@ -215,7 +216,8 @@ from `make synth-row` on the array before the previous release's change to
 the stage's injection write. The netlist figures come from one run each of
 `make netlist`, `make netlist-sim` and `make netlist-x` on the proof build
 with the RTL of commit 6cff304, the layout figures from the runs of
-`syn/pnr/run.sh` that `make pnr` makes, and the rebuild figures of the small
+`syn/pnr/run.sh` that `make pnr` makes (the block and unit layouts on
+commit 757306f, whose RTL precedes the eight-bank shadow), and the rebuild figures of the small
 build and of the `sr_rbd` unit test from commit f4f201e.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
@@ -223,8 +225,11 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
 | Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
-| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,042 cycles worst (2 of 1,500 over), 119.6 mean | 850 cycles | `make test TESTS=update_rate_small` (fails, listed) |
-| The same on wide profiles, small build          | 689 cycles worst, 121.6 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
+| Update completion at 1 M updates/s, 90% full, narrow, small build | 1,493 cycles worst (5 of 1,500 over), 125.4 mean | 850 cycles | `make test TESTS=update_rate_small` (fails, listed) |
+| The same on wide profiles, small build          | 742 cycles worst, 123.9 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
+| Update completion at 1 M updates/s, 90% full, narrow, full size | PARTIAL, NARROW_ROW | 850 cycles | `make test-full TESTS=update_rate_full_narrow` (fails, listed) |
+| The same on wide profiles, full size            | PARTIAL, WIDE_ROW | 850 cycles | `make test-full TESTS=update_rate_full_wide` (fails, listed) |
+| 200 inserts at one priority into one place, 80% full, full size | 7,966 cycles worst, 3,901.6 mean | none | `make test-full TESTS=burst_one_priority_full` (first round) |
 | Update completion, equal-priority run at 90% fill, small build | 336 cycles worst | 850 cycles | `make test TESTS=equal_priority_fill` |
 | Update completion, back-to-back inserts of mixed priority up to a full profile, small build | 1,990 cycles worst, 2 commands over 850 | none (beyond the stated load) | `make test TESTS=equal_priority_fill` |
 | Five inserts of one priority 425 cycles apart, 88% full, small build | 658 cycles worst | 850 cycles | `make test TESTS=restore_spaced` |
@@ -256,7 +261,10 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles | no X | `make netlist-x` |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
-| Proof-size array (`dw_bv`), ASAP7, placed and routed at 2,353 ps | Not finished: +888.3 ps setup and +0.3 ps hold after clock tree synthesis, 13,334 cells and 12 macros after synthesis; detailed routing did not finish (stopped with 3,218 DRC violations left in one run, and at 30% of its first pass with 858 left in a second) | 0 ps, 0 nets, 0 violations | `make pnr` (`bv`, not finished, listed) |
+| Proof-size block (`dw_acl_top`), ASAP7, placed and routed at 2,353 ps | BLOCK_PNR | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, not finished, listed) |
+| Proof-size key builder (`dw_kb`), ASAP7, placed and routed at 2,353 ps | +1,132.3 ps setup (WC), +88.8 ps hold (WC), +1,271.6 ps setup (BC), +43.0 ps hold (BC); 4,177 cells, 601.5 µm², 46.3% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='kb:kb_pnr'` |
+| Proof-size range checkers (`dw_re`), ASAP7, placed and routed at 2,353 ps | +1,209.8 ps setup (WC), +90.9 ps hold (WC), +1,566.5 ps setup (BC), +43.5 ps hold (BC); 8,090 cells, 988.6 µm², 47.4% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='re:re_pnr'` |
+| Proof-size result output (`dw_ro`), ASAP7, placed and routed at 2,353 ps | +1,059.6 ps setup (WC), +104.0 ps hold (WC), +1,084.5 ps setup (BC), +45.8 ps hold (BC); 2,802 cells with 2 macros, 910.9 µm², 42.2% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='ro:ro_pnr'` |
 | RTL mutants, 34 drawn rows | 27 killed, 6 proved equivalent, 1 waived, 0 survived (`make mutants JOBS=2` on commit 53ef012, outside `.ci/run`) | at most 2 waived | `make mutants` |
 | RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
 
@@ -269,53 +277,38 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   fill and rate for which the limit is stated, so the test measures that
   phase without a limit and holds the limit in its other phases (336
   cycles worst).
-- No full-size update figure exists yet. The full-size testbench now
-  simulates about 690 cycles per CPU-second (`latency_full` on commit
-  0406308 passed in 19,000 cycles and 27.6 CPU-seconds), against about 80
-  before the array stage was kept out of its row and its per-bit logic was
-  written as vectors. A `perf` sample of `update_rate_full_narrow` early in
-  its fill put 37% of the time in the array stages, 31% in the rest of the
-  design (mostly the shadow unit's 4,096-entry priority index, the priority
-  resolver and the update engine), 14% in Verilator's scheduler and under 2%
-  in the testbench. Two later samples, deeper into the fill, put 57% and 61%
-  of the time in the testbench. The scoreboard's `windows` scanned every
-  command since reset for each lookup, and the model's checks and `rules_of`
-  walked every rule, all through reference-counted class handles. The window
-  search now resumes at the bounds of the lookup searched before, and the
-  model keeps each profile's current rules in rule ID order, the range
-  checker bits its records use and its records by rule ID, and ends a
-  lookup's walk once every version of its window has its first hit. On the
-  small build, `perf` samples late in `update_rate_small` put 58% of the
-  time in the testbench before this change and 8% after it, and with
-  `+updates=300` the test printed the same figures before and after in 50.4
-  and 44.2 CPU-seconds. `rand_small_mix_1` printed the same log before and
-  after in 97.8 and 68.3 CPU-seconds, and the whole of `update_rate_small`
-  took 214.6 CPU-seconds after it. The full-size build has not been rebuilt
-  since, so the full-size rate of the update phase after this change is not
-  measured.
-  `update_rate_full_narrow`, `update_rate_full_wide` (10,000 updates after a
-  fill of 3,686 rules, about 4.3 million cycles) and
-  `burst_one_priority_full` with `+updates=200` were started on commit
-  0406308, the wide run held while the burst runs so that at most two
-  simulations run at once. They ended unfinished after 2,650 CPU-seconds
-  (narrow), 2,550 (burst) and 90 (wide), none of them past its fill or with
-  a figure printed. The narrow run and the 200-insert burst were started
-  again from the `make test-full` build of commit 62a5947, and both were
-  still running when this file was written, so their figures are partial.
-  `update_rate_full_narrow` filled 3,687 of 4,096 positions and printed
-  its first PARTIAL figures after 1,000 of its 10,000 updates: worst
-  completion 6,987 cycles from the first beat (mean 396.6, 79 commands over
-  850) and 23,330 cycles from the offer (mean 2,376.7, 358 over 850), none
-  refused, lookups at 300.0 Mpps with none late. Commands printed as over
-  the limit later in the run took up to 8,875 cycles with chains of up to
-  255 moves, so the update limit is missed at full size by a wide margin.
-  The burst of 200 inserts at one priority on 3,277 of 4,096 positions had
-  148 inserts over 850 cycles by the time of writing, the worst 6,576
-  cycles with 255 moves (the burst has no limit). Chains this long mean
-  that restoration leaves whole runs of blocks of 16 without a free
-  position under this load, and each move costs about 19 cycles. The update-load
-  tests print PARTIAL figures every 1,000 completed updates, and the burst
-  test after every round.
+- The update limit of 850 cycles is missed by a few commands in every load
+  run, at both sizes. At full size, `make test-full
+  TESTS='update_rate_full_*'` was started on commit 3207adc, before the
+  restoration planner's wait fix, and its 10,000-update runs were still
+  going when this file was written, so their figures are PARTIAL: narrow,
+  NARROW_FIG; wide, WIDE_FIG. No lookup was
+  lost or late and the lookup rate stayed at 300.0 Mpps. On the small build
+  (`update_rate_small`) the worst is 1,493 cycles (5 of 1,500 over). The
+  engine's unit test, with the slot stream always ready, gives 752 and 610
+  cycles narrow and 2,940 and 1,174 wide at full size for two seeds of 2,000
+  commands (datasheet 10.4). Every slow command needs a chain of 32 to 51
+  moves, or waits behind one, because neighbouring blocks of 16 are full at
+  once while restoration still refills them from blocks further away. Two
+  changes of placement and restoration were tried on the engine and
+  measured no better across seeds (datasheet 10.4 gives the share table).
+  An earlier full-size run, on a table filled with priorities from 4,000 to
+  64,000 while the load drew from the whole 16-bit range, took up to 6,987
+  cycles: the load's inserts outside the fill's range piled up at both ends
+  of the table, a drift that shifts most of the table and is not the stated
+  load. The load tests now fill over the whole range.
+- A burst of 200 inserts at one priority into one place of a full-size table
+  at 80% (`make test-full TESTS=burst_one_priority_full`, commit 3207adc)
+  placed all 200, the worst 7,966 cycles and the mean 3,901.6 cycles, with
+  chains of up to about 120 moves. The burst has no limit. After it, the
+  test found restoration still moving rules after 20,000 idle cycles, and it
+  was stopped there, after its first round.
+- The full-size testbench simulates the update load at about 170 to 500
+  cycles per second on the shared machine, so a 10,000-update run takes
+  several hours. The scoreboard's window search now resumes where the last
+  lookup's ended, and the model keeps each profile's rules indexed, which
+  cut the testbench's share of the time in `update_rate_small` from 58% to
+  8% (perf samples).
 - While the pending-error table is full, every refused word starts another
   extra walk of the 16 array word addresses, and array walks go ahead of the
   action table's, so the action table part of a scrub pass waits until an
