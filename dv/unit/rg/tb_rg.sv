@@ -1373,6 +1373,40 @@ module tb_rg;
     reg_check(HOLD_CTRL);
   endtask
 
+  // Three BINDs in flight at once, all refused by the engine. The profile
+  // stays held until the last completion is valid, and is free after it.
+  task automatic hold_three();
+    bit [7:0] ctrl;
+    bit [1:0] resp;
+
+    ue_bind_state = '0;
+    ue_prof_bound = '0;
+    for (int pair = 0; pair < 3; pair++)
+      hold_step(1'b1, bind_header(HOLD_PROF, pair, 1'b0), 1'b0, '0);
+    ctrl = {m_ctrl[HOLD_PROF][7:2], (m_ctrl[HOLD_PROF][1:0] == 2'd1) ? 2'd0 : 2'd1};
+    for (int done = 0; done < 3; done++) begin
+      hold_step(1'b0, '0, 1'b1, ctrl);
+      hold_response(resp);
+      if (resp !== RESP_SLVERR)
+        fail($sformatf(
+             "hold: key type write with %0d of three BINDs completed answered %0d", done, resp));
+      @(negedge clk);
+      m_cpl_tvalid = 1'b1;
+      m_cpl_tlast = 1'b1;
+      m_cpl_tdata = '0;
+      m_cpl_tdata[7:0] = OP_BIND;
+      m_cpl_tdata[CPL_STATUS_LSB+:8] = ST_PAIR_NOT_EMPTY;
+      m_cpl_tready = 1'b0;
+      hold_take();
+    end
+    hold_step(1'b0, '0, 1'b1, ctrl);
+    hold_response(resp);
+    if (resp !== RESP_OKAY)
+      fail($sformatf("hold: key type write after three refused BINDs answered %0d", resp));
+    else m_ctrl[HOLD_PROF] = ctrl;
+    reg_check(HOLD_CTRL);
+  endtask
+
   task automatic test_bind_hold();
     @(negedge clk);
     s_axil_bready = 1'b0;
@@ -1380,6 +1414,7 @@ module tb_rg;
       hold_one(offset, (m_ctrl[HOLD_PROF][1:0] == 2'd1) ? 2'd0 : 2'd1);
       hold_unbind((offset % 2 == 0) ? -1 : (offset + 3) % 4);
     end
+    hold_three();
     hold_quiet();
     ue_bind_state = '0;
     ue_prof_bound = '0;
