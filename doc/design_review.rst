@@ -55,8 +55,7 @@ No.    Failing case                                  Severity  Fix              
                                                                the delay a rebuild can add.
 10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``ded_two_rows``, ``sr_rbd`` unit test
        repair engine.                                          pending DED in its 8 stages, and the
-                                                               shadow banks rebuild several rows at
-                                                               once (eight banks, section 5).
+                                                               two banks rebuild two rows at once.
 =====  ============================================  ========  =====================================  ==========================================
 
 2. Second review
@@ -179,9 +178,15 @@ The rule shadow records were later spread over eight banks, row *r* in bank
 *r* mod 8, each bank with its own port and read path to the rebuild engine
 (datasheet section 11.6). The change was reviewed from the requirements, the
 plan and the datasheet alone, by working cases through them and recomputing
-their budgets. None of the fixes below is in the current build, and a
-covering test of none means that no test checks the case. The table below
-lists the cases that fail.
+their budgets. The change was then withdrawn, because ``make synth`` found a
+path that failed setup by 1,119.3 ps at the slow corner, from the slot
+scheduler's binding registers to the per-bank lost-record registers, so the
+current build keeps two banks. Case B1 belongs to the eight banks alone.
+Cases B2 to B6 concern the four rebuild places, the waiting error, the rule
+ID map rebuild, the engine's queue and the write-backs, which the two-bank
+build shares, and they stay open for it. None of the fixes below is in the
+current build, and a covering test of none means that no test checks the
+case. The table below lists the cases that fail.
 
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by

@@ -928,9 +928,9 @@ that binding then rewrites the lookup copy, and the engine copy is rebuilt
 from the lookup copy as above. The rows are released once the scheduler has
 taken the token. ``STATUS.REPAIR`` is set while the records are read. The
 reads take the cycles of each bank that rebuilds of rows leave free. At full
-size, with a rebuild of the other row of one of the two banks running and the
+size, with a rebuild of another row of one of the banks running and the
 update engine asking for the shadow port in every fourth cycle, the token
-was sent 709 cycles after both copies were damaged (``make test
+was sent 696 cycles after both copies were damaged (``make test
 TESTS=sr_rbd``).
 
 A pair with no valid record, or whose valid records disagree, is not
@@ -986,52 +986,50 @@ Valid          Bit *s* is 1 when the record of slot *s* is valid
 Action         The action and rule ID of the record at the position
 =============  ==============================================================
 
-The shadow records are held in eight banks at full size, and row *r* is read
-from bank *r* mod 8 (*r* mod 4 in the small build and *r* mod 2 at the proof
-size). A bank holds the records of two rows at full size, so rows of
-different banks are rebuilt at the same time, and a second row of one bank is
-read after the first, in the order their errors arrived. The shadow port of
-each bank gives the update engine one cycle in four while a rebuild reads,
-and the engine's requests wait in a queue of 4 for their turn. A rebuild
-therefore takes at most 4 cycles for every 3 slots, and each shadow access of
-the update engine waits at most 4 cycles longer than it would without the
-rebuild.
+Even rows are read from one shadow bank and odd rows from the other, so an
+even and an odd row are rebuilt at the same time. Further rows of one bank
+are read in the order their errors arrived. The shadow port gives the update
+engine one cycle in four while a rebuild reads, and the engine's requests wait
+in a queue of 4 for their turn. A rebuild therefore takes at most 4 cycles for
+every 3 slots, and each shadow access of the update engine waits at most 4
+cycles longer than it would without the rebuild.
 
-A rebuild ends within 850 cycles of the first read that found its error,
-unless that error had to wait for one of the four rebuilds to end. The longest
-case is the array words of both rows of two banks, where each bank reads 512
-records in up to 683 cycles while the update engine takes its cycle in four.
-An error found while four rebuilds of other rows are open waits until one of
-them ends, and its time includes that wait.
+A rebuild ends within 850 cycles of the first read that found its error while
+at most two rows of each bank hold array words under rebuild. A record holds
+one slot of one row, so rows of one bank cannot share a read. The array
+words of a third row of one bank need another 256 reads, and the 768 reads
+of three rows take at least 1,024 cycles while the update engine takes its
+cycle in four, so such a row can miss the 850-cycle limit. Each further row
+of array words adds at most 4 cycles for every 3 slots plus 32 cycles (373
+cycles at full size). A valid word or an action word of a further row needs
+only 64 reads or one, so the case below with one of each beside the array
+words of two rows meets the limit.
 
 The time from the first read that found an error to the clearing of its
 reason was measured at full size with every error handed to the rebuild
 engine in one cycle (``make test TESTS=sr_rbd``). The update engine asked for
 the shadow port in every fourth cycle, except in the cases marked as a free
-port, where it asked in none. The rows of one parity are rows 0, 2, 4 and 6,
-which sit in four banks. The results are listed below.
+port, where it asked in none. The results are listed below.
 
 ================================================  ==========================
 Errors found together                             Longest time (cycles)
 ================================================  ==========================
-Four rows of four banks, two words in one row     414
-Array words of both rows of two banks             764
-Array words of both rows of one bank, a valid     707
-word and an action word of two more rows
-Seven words of one row, in two rebuilds           477
-Three rows of one parity, free port               387
-Three rows of one parity                          473
-Four rows of one parity, free port                454
-Four rows of one parity                           527
+Two rows of each bank, two words in one row       732
+Array words of two rows of one bank, a valid      804
+word and an action word of two more of its rows
+Seven words of one row, in two rebuilds           454
+Three rows of one bank, free port                 800
+Three rows of one bank                            1,054
+Four rows of one bank, free port                  1,053
+Four rows of one bank                             1,399
 ================================================  ==========================
 
 ``STAT_RBD_MAX`` holds the longest time from the first read that found an
 error to the end of its rebuild.
 
 A double-bit error in a shadow record loses that rule's source. The error is
-logged with its row parity, record and word and sets
-``IRQ_RAW.SHADOW_LOST``. Only DELETE and full MODIFY of the rule are accepted
-from then on (section 9.3). A
+logged with its bank, record and word and sets ``IRQ_RAW.SHADOW_LOST``. Only
+DELETE and full MODIFY of the rule are accepted from then on (section 9.3). A
 rebuild whose pass meets the lost record still writes its array and valid
 words, with the bit of the lost slot as 0 and valid check bits, but keeps its
 reason set, releases the row and waits. An action word whose own record is
@@ -1085,7 +1083,7 @@ A double-bit error in a priority index entry, a row bound or a free bitmap
 word is rebuilt from the shadow records, reading one record for an index
 entry, the slots of the row for a row bound and the 64 slots of the word for
 a free bitmap word. A double-bit error in a rule ID map entry is rebuilt by
-reading every shadow record, and the entry is written with the
+reading every record of both banks, and the entry is written with the
 position of the valid record that holds the rule ID (the even row for a wide
 rule), or as unused when there is none. A rebuild of an index entry, a row
 bound or a map entry is dropped when the update engine writes that word
@@ -1137,7 +1135,7 @@ it is. A restoration move is not started while a free bitmap word holds a
 double-bit error that a rebuild will clear, and commands are not held back for
 it meanwhile. Its choice of blocks starts again after the rebuild.
 
-A scrub pass reads every shadow record, every rule ID map entry
+A scrub pass reads every shadow record of both banks, every rule ID map entry
 and every priority index entry in cycles that the update engine and the
 rebuilds leave free. A pass of the shadow side takes at least 4,096 cycles at
 full size and reports its end to the scrubber.
@@ -1398,7 +1396,7 @@ t    Table            Log address
 0    Array            [21:18] row, [9:4] stage, [3:0] word
 1    Valid matrix     [21:18] row, [1:0] word
 2    Action table     [11:0] position
-3    Rule shadow      [23] row parity, [15:3] pair x slots + slot,
+3    Rule shadow      [23] bank, [15:3] pair x slots + slot,
                       [2:0] word (key words from 0, meta 7)
 4    Rule ID map      [11:0] rule ID
 5    Priority index   [11:0] position
@@ -1411,9 +1409,9 @@ t    Table            Log address
 
 Address bits not listed for a table are zero. The row bounds and the free
 bitmaps are counted and logged under the priority index, and bits [17:16] of
-the address tell the three apart. The record of slot *s* in row *r* is logged
-with row parity *r* mod 2 and record *p* x slots + *s*, where *p* is the pair of
-the row and slots is 256 at full size and 32 in the small build.
+the address tell the three apart. The record of slot *s* in row *r* lies in
+bank *r* mod 2 at record *p* x slots + *s*, where *p* is the pair of the row and
+slots is 256 at full size and 32 in the small build.
 
 In the configuration table, the action staging register is reported at byte
 offset 0x0600. The lookup copy of the binding of pair *p* is reported at the

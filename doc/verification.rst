@@ -519,7 +519,7 @@ rebuild_updates        Eight rebuilds under random updates of the same rows at
                        bits of word 0. Updates must finish within the
                        update limit plus the rebuild limit
 ded_two_rows           Double-bit errors injected back to back into every row
-                       of the small build and a second stage of one row
+                       of both banks and a second stage of one row
 lost_binding_repair    A double-bit error in the lookup copy of a pair
                        binding, repaired without deleting the pair's rules
 err_inject_binding     Two single-bit errors each into the lookup copies of

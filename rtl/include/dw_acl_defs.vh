@@ -421,51 +421,9 @@ localparam [1:0] SH_EMPTY           = 2'd0;
 localparam [1:0] SH_VALID           = 2'd1;
 localparam [1:0] SH_STALE           = 2'd2;
 
-// one logical bank per row parity, addressed by pair * SLOTS + slot
+// one bank per row parity, addressed by pair * SLOTS + slot
 localparam integer SH_BANK_DEPTH    = PAIRS * SLOTS;
 localparam integer SH_ADDR_W        = $clog2(SH_BANK_DEPTH);
-
-// physical record banks: row r sits in bank r mod SH_PBANKS, so that no bank
-// holds more than two rows; bank k serves row parity k mod 2
-localparam integer SH_PBANKS        = (ROWS < 8) ? ROWS : 8;
-localparam integer SH_PBANK_W       = $clog2(SH_PBANKS);
-localparam integer SH_PSEL_W        = SH_PBANK_W - 1;
-localparam integer SH_PDEPTH        = (ROWS / SH_PBANKS) * SLOTS;
-localparam integer SH_PADDR_W       = $clog2(SH_PDEPTH);
-
-localparam integer SH_PSEL_MAX      = SH_PBANKS / 2 - 1;
-localparam integer SH_SLOT_MAX      = SLOTS - 1;
-localparam [SH_ADDR_W-1:0] SH_PSEL_MASK = SH_PSEL_MAX[SH_ADDR_W-1:0];
-localparam [SH_ADDR_W-1:0] SH_SLOT_MASK = SH_SLOT_MAX[SH_ADDR_W-1:0];
-
-// The bank and the address are formed wide and cut
-/* verilator lint_save */
-/* verilator lint_off UNUSEDSIGNAL */
-
-// physical bank of a record from its address and row parity
-function [SH_PBANK_W-1:0] sh_pbank;
-  input [SH_ADDR_W-1:0] addr;
-  input parity;
-  reg [SH_ADDR_W+SLOT_W:0] wide;
-  begin
-    wide = ({{(SLOT_W + 1) {1'b0}}, addr} >> SLOT_W) & {{(SLOT_W + 1) {1'b0}}, SH_PSEL_MASK};
-    wide = (wide << 1) | {{(SH_ADDR_W + SLOT_W) {1'b0}}, parity};
-    sh_pbank = wide[SH_PBANK_W-1:0];
-  end
-endfunction
-
-// address of a record within its physical bank
-function [SH_PADDR_W-1:0] sh_paddr;
-  input [SH_ADDR_W-1:0] addr;
-  reg [SH_ADDR_W+SLOT_W+SH_PSEL_W:0] wide;
-  begin
-    wide = {{(SLOT_W + SH_PSEL_W + 1) {1'b0}}, addr} >> (SLOT_W + SH_PSEL_W);
-    wide = (wide << SLOT_W) | {{(SLOT_W + SH_PSEL_W + 1) {1'b0}}, addr & SH_SLOT_MASK};
-    sh_paddr = wide[SH_PADDR_W-1:0];
-  end
-endfunction
-
-/* verilator lint_restore */
 
 // rule ID map entry
 localparam integer RM_POS_LSB       = 0;

@@ -89,8 +89,7 @@ module dw_sh (
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
   localparam integer OCC_W = VAL_DATA_W + VAL_CHK_W;
-  localparam integer BANKS = SH_PBANKS;
-  localparam integer SIDES = 2;
+  localparam integer BANKS = 2;
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
   localparam integer MAP_W = RM_DATA_W + RM_CHK_W;
@@ -227,15 +226,13 @@ module dw_sh (
 
   wire [BANKS-1:0] pt_wr;
 
-  wire [SIDES-1:0] pt_mt_gnt;
-  wire [SIDES-1:0] pt_mt_rd_valid;
-  wire [BANKS-1:0] pt_mt_ret;
-  wire [BANKS-1:0] pt_eng_ret;
-  wire [SIDES-1:0] mt_req;
-  wire [SIDES-1:0] mt_raw_we;
-  wire [SIDES*SH_ADDR_W-1:0] mt_addr;
-  wire [SIDES*SH_KEY_W-1:0] mt_raw_key;
-  wire [SIDES*META_CW-1:0] mt_raw_meta;
+  wire [BANKS-1:0] pt_mt_gnt;
+  wire [BANKS-1:0] pt_mt_rd_valid;
+  wire [BANKS-1:0] mt_req;
+  wire [BANKS-1:0] mt_raw_we;
+  wire [BANKS*SH_ADDR_W-1:0] mt_addr;
+  wire [BANKS*SH_KEY_W-1:0] mt_raw_key;
+  wire [BANKS*META_CW-1:0] mt_raw_meta;
 
   wire [BANKS-1:0] rec_rd_valid;
   wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
@@ -251,7 +248,7 @@ module dw_sh (
   wire [BANKS*3-1:0] rec_ev_word;
   wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
   wire [BANKS-1:0] rec_ev_drop;
-  wire [2*SH_BANK_DEPTH-1:0] rec_lost;
+  wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
 
   assign pt_wr = pt_en & (pt_key_we | pt_meta_we | pt_raw_we);
 
@@ -267,7 +264,6 @@ module dw_sh (
       .ue_rec_mask    (ue_sh_rec_mask),
       .ue_rec_meta    (ue_sh_rec_meta),
       .pt_eng_rd_valid(sh_rec_rd_valid),
-      .pt_eng_ret     (pt_eng_ret),
 
       .rb_rd_req     (sr_sh_rd_req),
       .rb_rd_addr    (sr_sh_rd_addr),
@@ -280,7 +276,6 @@ module dw_sh (
       .mt_raw_meta   (mt_raw_meta),
       .pt_mt_gnt     (pt_mt_gnt),
       .pt_mt_rd_valid(pt_mt_rd_valid),
-      .pt_mt_ret     (pt_mt_ret),
 
       .pt_en      (pt_en),
       .pt_key_we  (pt_key_we),
@@ -349,84 +344,15 @@ module dw_sh (
       .rec_lost       (rec_lost)
   );
 
-  // Engine reads by row parity
-  localparam integer ENG_VIEW_W = 2 * KEY_BITS + SH_META_W + 2;
-
-  wire [BANKS*ENG_VIEW_W-1:0] eng_view_in;
-  wire [SIDES*ENG_VIEW_W-1:0] eng_view_out;
-
-  // Maintenance reads by row parity
-  localparam integer MT_VIEW_W = SH_ADDR_W + SH_META_W + 1 + SH_KEY_W + META_CW;
-
-  wire [BANKS*MT_VIEW_W-1:0] mt_view_in;
-  wire [SIDES*MT_VIEW_W-1:0] mt_view_out;
-  wire [SIDES*SH_ADDR_W-1:0] mt_rd_addr;
-  wire [SIDES*SH_META_W-1:0] mt_rd_meta;
-  wire [SIDES-1:0] mt_rd_ded;
-  wire [SIDES*SH_KEY_W-1:0] mt_rd_raw_key;
-  wire [SIDES*META_CW-1:0] mt_rd_raw_meta;
-
-  genvar view;
-  generate
-    for (view = 0; view < BANKS; view = view + 1) begin : g_view_in
-      assign eng_view_in[view*ENG_VIEW_W+:ENG_VIEW_W] = {
-        rec_rd_ded[view],
-        rec_rd_sec[view],
-        rec_rd_meta[view*SH_META_W+:SH_META_W],
-        rec_rd_mask[view*KEY_BITS+:KEY_BITS],
-        rec_rd_value[view*KEY_BITS+:KEY_BITS]
-      };
-      assign mt_view_in[view*MT_VIEW_W+:MT_VIEW_W] = {
-        rec_rd_raw_meta[view*META_CW+:META_CW],
-        rec_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
-        rec_rd_ded[view],
-        rec_rd_meta[view*SH_META_W+:SH_META_W],
-        rec_rd_addr[view*SH_ADDR_W+:SH_ADDR_W]
-      };
-    end
-
-    for (view = 0; view < SIDES; view = view + 1) begin : g_view_out
-      assign {
-        sh_rec_rd_ded[view],
-        sh_rec_rd_sec[view],
-        sh_rec_rd_meta[view*SH_META_W+:SH_META_W],
-        sh_rec_rd_mask[view*KEY_BITS+:KEY_BITS],
-        sh_rec_rd_value[view*KEY_BITS+:KEY_BITS]
-      } = eng_view_out[view*ENG_VIEW_W+:ENG_VIEW_W];
-      assign {
-        mt_rd_raw_meta[view*META_CW+:META_CW],
-        mt_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
-        mt_rd_ded[view],
-        mt_rd_meta[view*SH_META_W+:SH_META_W],
-        mt_rd_addr[view*SH_ADDR_W+:SH_ADDR_W]
-      } = mt_view_out[view*MT_VIEW_W+:MT_VIEW_W];
-    end
-  endgenerate
-
-  dw_sh_view #(
-      .WIDTH(ENG_VIEW_W)
-  ) u_eng_view (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vw_ret (pt_eng_ret),
-      .vw_data(eng_view_in),
-      .vw_out (eng_view_out)
-  );
-
-  dw_sh_view #(
-      .WIDTH(MT_VIEW_W)
-  ) u_mt_view (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .vw_ret (pt_mt_ret),
-      .vw_data(mt_view_in),
-      .vw_out (mt_view_out)
-  );
-
+  assign sh_rec_rd_value = rec_rd_value;
+  assign sh_rec_rd_mask = rec_rd_mask;
+  assign sh_rec_rd_meta = rec_rd_meta;
+  assign sh_rec_rd_sec = rec_rd_sec;
+  assign sh_rec_rd_ded = rec_rd_ded;
   assign sh_sr_rd_value = rec_rd_value;
-  assign sh_sr_rd_mask  = rec_rd_mask;
-  assign sh_sr_rd_meta  = rec_rd_meta;
-  assign sh_sr_rd_ded   = rec_rd_ded;
+  assign sh_sr_rd_mask = rec_rd_mask;
+  assign sh_sr_rd_meta = rec_rd_meta;
+  assign sh_sr_rd_ded = rec_rd_ded;
 
   wire mt_map_req;
   wire mt_map_we;
@@ -612,11 +538,11 @@ module dw_sh (
       .pt_mt_rd_valid  (pt_mt_rd_valid),
       .pt_wr           (pt_wr),
       .pt_addr         (pt_addr),
-      .rec_rd_addr     (mt_rd_addr),
-      .rec_rd_meta     (mt_rd_meta),
-      .rec_rd_ded      (mt_rd_ded),
-      .rec_rd_raw_key  (mt_rd_raw_key),
-      .rec_rd_raw_meta (mt_rd_raw_meta),
+      .rec_rd_addr     (rec_rd_addr),
+      .rec_rd_meta     (rec_rd_meta),
+      .rec_rd_ded      (rec_rd_ded),
+      .rec_rd_raw_key  (rec_rd_raw_key),
+      .rec_rd_raw_meta (rec_rd_raw_meta),
       .mt_map_req      (mt_map_req),
       .mt_map_we       (mt_map_we),
       .mt_map_raw_we   (mt_map_raw_we),

@@ -146,8 +146,8 @@ module dw_sh_mnt (
   output wire [BANKS*META_CW-1:0] mt_raw_meta;
   input wire [BANKS-1:0] pt_mt_gnt;
   input wire [BANKS-1:0] pt_mt_rd_valid;
-  input wire [SH_PBANKS-1:0] pt_wr;
-  input wire [SH_PBANKS*SH_ADDR_W-1:0] pt_addr;
+  input wire [BANKS-1:0] pt_wr;
+  input wire [BANKS*SH_ADDR_W-1:0] pt_addr;
   input wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
   input wire [BANKS-1:0] rec_rd_ded;

@@ -14,7 +14,6 @@ module dw_sh_port (
     ue_rec_mask,
     ue_rec_meta,
     pt_eng_rd_valid,
-    pt_eng_ret,
     rb_rd_req,
     rb_rd_addr,
     pt_rb_gnt,
@@ -26,7 +25,6 @@ module dw_sh_port (
     mt_raw_meta,
     pt_mt_gnt,
     pt_mt_rd_valid,
-    pt_mt_ret,
     pt_en,
     pt_key_we,
     pt_meta_we,
@@ -49,14 +47,11 @@ module dw_sh_port (
 
   `include "dw_acl_defs.vh"
 
-  // Physical banks, and the two row parities that the engine and the
-  // maintenance side address
-  localparam integer BANKS = SH_PBANKS;
-  localparam integer SIDES = 2;
+  localparam integer BANKS = 2;
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
 
-  // Queued engine request: side enables, write enables, address and data
-  localparam integer EQ_W = 3 * SIDES + SH_ADDR_W + 2 * SIDES * KEY_BITS + SIDES * SH_META_W;
+  // Queued engine request: bank enables, write enables, address and data
+  localparam integer EQ_W = 3 * BANKS + SH_ADDR_W + 2 * BANKS * KEY_BITS + BANKS * SH_META_W;
   localparam integer EQ_DEPTH = 4;
   localparam integer EQ_COUNT_W = $clog2(EQ_DEPTH + 1);
 
@@ -77,15 +72,14 @@ module dw_sh_port (
   input wire rst_n;
   input wire init_en;
 
-  input wire [SIDES-1:0] ue_rec_en;
-  input wire [SIDES-1:0] ue_rec_key_we;
-  input wire [SIDES-1:0] ue_rec_meta_we;
+  input wire [BANKS-1:0] ue_rec_en;
+  input wire [BANKS-1:0] ue_rec_key_we;
+  input wire [BANKS-1:0] ue_rec_meta_we;
   input wire [SH_ADDR_W-1:0] ue_rec_addr;
-  input wire [SIDES*KEY_BITS-1:0] ue_rec_value;
-  input wire [SIDES*KEY_BITS-1:0] ue_rec_mask;
-  input wire [SIDES*SH_META_W-1:0] ue_rec_meta;
+  input wire [BANKS*KEY_BITS-1:0] ue_rec_value;
+  input wire [BANKS*KEY_BITS-1:0] ue_rec_mask;
+  input wire [BANKS*SH_META_W-1:0] ue_rec_meta;
   output wire pt_eng_rd_valid;
-  output wire [BANKS-1:0] pt_eng_ret;
 
 
   input wire [BANKS-1:0] rb_rd_req;
@@ -93,14 +87,13 @@ module dw_sh_port (
   output reg [BANKS-1:0] pt_rb_gnt;
   output wire [BANKS-1:0] pt_rb_rd_valid;
 
-  input wire [SIDES-1:0] mt_req;
-  input wire [SIDES-1:0] mt_raw_we;
-  input wire [SIDES*SH_ADDR_W-1:0] mt_addr;
-  input wire [SIDES*SH_KEY_W-1:0] mt_raw_key;
-  input wire [SIDES*META_CW-1:0] mt_raw_meta;
-  output reg [SIDES-1:0] pt_mt_gnt;
-  output reg [SIDES-1:0] pt_mt_rd_valid;
-  output wire [BANKS-1:0] pt_mt_ret;
+  input wire [BANKS-1:0] mt_req;
+  input wire [BANKS-1:0] mt_raw_we;
+  input wire [BANKS*SH_ADDR_W-1:0] mt_addr;
+  input wire [BANKS*SH_KEY_W-1:0] mt_raw_key;
+  input wire [BANKS*META_CW-1:0] mt_raw_meta;
+  output reg [BANKS-1:0] pt_mt_gnt;
+  output wire [BANKS-1:0] pt_mt_rd_valid;
 
 
   output reg [BANKS-1:0] pt_en;
@@ -111,8 +104,8 @@ module dw_sh_port (
   output reg [BANKS*KEY_BITS-1:0] pt_value;
   output reg [BANKS*KEY_BITS-1:0] pt_mask;
   output reg [BANKS*SH_META_W-1:0] pt_meta;
-  output reg [BANKS*SH_KEY_W-1:0] pt_raw_key;
-  output reg [BANKS*META_CW-1:0] pt_raw_meta;
+  output wire [BANKS*SH_KEY_W-1:0] pt_raw_key;
+  output wire [BANKS*META_CW-1:0] pt_raw_meta;
 
 
   input wire [BANKS-1:0] rec_rd_valid;
@@ -123,6 +116,9 @@ module dw_sh_port (
   input wire [BANKS-1:0] rec_rd_sec;
   input wire [BANKS-1:0] rec_rd_ded;
   input wire [BANKS-1:0] rec_ev_drop;
+
+  assign pt_raw_key  = mt_raw_key;
+  assign pt_raw_meta = mt_raw_meta;
 
   // ==========================================================================
   // Engine request queue
@@ -175,30 +171,17 @@ module dw_sh_port (
       .count    (eq_count)
   );
 
-  wire [SIDES-1:0] eng_sides;
-  wire [SIDES-1:0] eng_key_we;
-  wire [SIDES-1:0] eng_meta_we;
+  wire [BANKS-1:0] eng_banks;
+  wire [BANKS-1:0] eng_key_we;
+  wire [BANKS-1:0] eng_meta_we;
   wire [SH_ADDR_W-1:0] eng_addr;
-  wire [SIDES*KEY_BITS-1:0] eng_value;
-  wire [SIDES*KEY_BITS-1:0] eng_mask;
-  wire [SIDES*SH_META_W-1:0] eng_meta;
+  wire [BANKS*KEY_BITS-1:0] eng_value;
+  wire [BANKS*KEY_BITS-1:0] eng_mask;
+  wire [BANKS*SH_META_W-1:0] eng_meta;
   wire eng_write;
 
-  assign {eng_meta, eng_mask, eng_value, eng_addr, eng_meta_we, eng_key_we, eng_sides} = eq_cur;
+  assign {eng_meta, eng_mask, eng_value, eng_addr, eng_meta_we, eng_key_we, eng_banks} = eq_cur;
   assign eng_write = |(eng_key_we | eng_meta_we);
-
-  // Both rows of a pair sit at one address of two banks
-  reg [BANKS-1:0] eng_banks;
-  reg [BANKS-1:0] mt_bank_req;
-  integer k;
-
-  always @(*) begin
-    for (k = 0; k < BANKS; k = k + 1) begin
-      eng_banks[k] = eng_sides[k%SIDES] & (sh_pbank(eng_addr, k[0]) == k[SH_PBANK_W-1:0]);
-      mt_bank_req[k] = mt_req[k%SIDES] &
-          (sh_pbank(mt_addr[(k%SIDES)*SH_ADDR_W+:SH_ADDR_W], k[0]) == k[SH_PBANK_W-1:0]);
-    end
-  end
 
   // ==========================================================================
   // Grants
@@ -215,9 +198,7 @@ module dw_sh_port (
   reg [BANKS-1:0] wr_now;
   reg [BANKS-1:0] kill_next;
   reg [2*BANKS-1:0] own_s0;
-  reg [BANKS-1:0] mt_bank_gnt;
   integer b;
-  integer side;
 
   assign yield = (yield_count_q == YIELD_SLOT) | eng_prio_q;
 
@@ -228,15 +209,10 @@ module dw_sh_port (
 
     eng_ok = eq_cur_valid & ~init_en & ~|(eng_banks & pt_wb) & (yield | ~|(eng_banks & rb_rd_req));
     pt_rb_gnt = rb_rd_req & ~pt_wb & ~({BANKS{eng_ok}} & eng_banks) & {BANKS{~init_en}};
-    mt_bank_gnt = mt_bank_req & ~pt_wb & ~({BANKS{eq_cur_valid}} & eng_banks) & ~rb_rd_req &
+    pt_mt_gnt = mt_req & ~pt_wb & ~({BANKS{eq_cur_valid}} & eng_banks) & ~rb_rd_req &
         {BANKS{~init_en}};
-    pt_mt_gnt = {SIDES{1'b0}};
 
     for (b = 0; b < BANKS; b = b + 1) begin
-      side = b % SIDES;
-      if (mt_bank_gnt[b]) pt_mt_gnt[side] = 1'b1;
-      pt_raw_key[b*SH_KEY_W+:SH_KEY_W] = mt_raw_key[side*SH_KEY_W+:SH_KEY_W];
-      pt_raw_meta[b*META_CW+:META_CW] = mt_raw_meta[side*META_CW+:META_CW];
       pt_en[b] = 1'b0;
       pt_key_we[b] = 1'b0;
       pt_meta_we[b] = 1'b0;
@@ -253,23 +229,23 @@ module dw_sh_port (
         pt_meta_we[b] = 1'b1;
       end else if (eng_ok && eng_banks[b]) begin
         pt_en[b] = 1'b1;
-        pt_key_we[b] = eng_key_we[side];
-        pt_meta_we[b] = eng_meta_we[side];
-        pt_eng_wr[b] = eng_key_we[side] | eng_meta_we[side];
+        pt_key_we[b] = eng_key_we[b];
+        pt_meta_we[b] = eng_meta_we[b];
+        pt_eng_wr[b] = eng_key_we[b] | eng_meta_we[b];
         own_s0[b*2+:2] = eng_write ? OWN_NONE : OWN_ENGINE;
         pt_addr[b*SH_ADDR_W+:SH_ADDR_W] = eng_addr;
-        pt_value[b*KEY_BITS+:KEY_BITS] = eng_value[side*KEY_BITS+:KEY_BITS];
-        pt_mask[b*KEY_BITS+:KEY_BITS] = eng_mask[side*KEY_BITS+:KEY_BITS];
-        pt_meta[b*SH_META_W+:SH_META_W] = eng_meta[side*SH_META_W+:SH_META_W];
+        pt_value[b*KEY_BITS+:KEY_BITS] = eng_value[b*KEY_BITS+:KEY_BITS];
+        pt_mask[b*KEY_BITS+:KEY_BITS] = eng_mask[b*KEY_BITS+:KEY_BITS];
+        pt_meta[b*SH_META_W+:SH_META_W] = eng_meta[b*SH_META_W+:SH_META_W];
       end else if (pt_rb_gnt[b]) begin
         pt_en[b] = 1'b1;
         own_s0[b*2+:2] = OWN_REPAIR;
         pt_addr[b*SH_ADDR_W+:SH_ADDR_W] = rb_rd_addr[b*SH_ADDR_W+:SH_ADDR_W];
-      end else if (mt_bank_gnt[b]) begin
+      end else if (pt_mt_gnt[b]) begin
         pt_en[b] = 1'b1;
-        pt_raw_we[b] = mt_raw_we[side];
-        own_s0[b*2+:2] = mt_raw_we[side] ? OWN_NONE : OWN_MAINT;
-        pt_addr[b*SH_ADDR_W+:SH_ADDR_W] = mt_addr[side*SH_ADDR_W+:SH_ADDR_W];
+        pt_raw_we[b] = mt_raw_we[b];
+        own_s0[b*2+:2] = mt_raw_we[b] ? OWN_NONE : OWN_MAINT;
+        pt_addr[b*SH_ADDR_W+:SH_ADDR_W] = mt_addr[b*SH_ADDR_W+:SH_ADDR_W];
       end
 
       wr_now[b] = pt_en[b] & (pt_key_we[b] | pt_meta_we[b] | pt_raw_we[b]) & ~pt_wb[b];
@@ -309,16 +285,9 @@ module dw_sh_port (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_ret
       assign pt_rb_rd_valid[bank] = rec_rd_valid[bank] & (own_s2_q[bank*2+:2] == OWN_REPAIR);
-      assign pt_mt_ret[bank] = rec_rd_valid[bank] & (own_s2_q[bank*2+:2] == OWN_MAINT);
+      assign pt_mt_rd_valid[bank] = rec_rd_valid[bank] & (own_s2_q[bank*2+:2] == OWN_MAINT);
     end
   endgenerate
-
-  always @(*) begin
-    pt_mt_rd_valid = {SIDES{1'b0}};
-    for (b = 0; b < BANKS; b = b + 1) begin
-      if (pt_mt_ret[b]) pt_mt_rd_valid[b%SIDES] = 1'b1;
-    end
-  end
 
   // Both banks of an engine read are served in one cycle
   wire [BANKS-1:0] eng_ret;
@@ -330,6 +299,5 @@ module dw_sh_port (
   endgenerate
 
   assign pt_eng_rd_valid = |eng_ret;
-  assign pt_eng_ret = eng_ret;
 
 endmodule

@@ -84,7 +84,7 @@ module dw_sr (
   `include "dw_acl_defs.vh"
   `include "dw_sr_defs.vh"
 
-  localparam integer BANKS = SH_PBANKS;
+  localparam integer BANKS = 2;
 
   // ==========================================================================
   // Ports

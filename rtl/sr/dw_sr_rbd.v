@@ -53,7 +53,7 @@ module dw_sr_rbd (
   localparam integer TARGETS = 4;
   localparam integer TGT_W = 2;
   localparam integer ALL_TGTS = JOBS * TARGETS;
-  localparam integer BANKS = SH_PBANKS;
+  localparam integer BANKS = 2;
 
   localparam integer CNT_W = SLOT_W + 1;
   localparam [CNT_W-1:0] CNT_FULL = SLOTS[CNT_W-1:0];
@@ -417,7 +417,7 @@ module dw_sr_rbd (
   always @(*) begin
     for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
       oj = ox[TGT_W+JOB_W-1:TGT_W];
-      obank = {{(32 - SH_PBANK_W) {1'b0}}, jrow_q[oj][SH_PBANK_W-1:0]};
+      obank = {31'd0, jrow_q[oj][0]};
       t_cur = own_cur[obank*SLOT_W+:SLOT_W];
       t_on[ox] = own_v[obank] & j_reading[oj] & (jrow_q[oj] == own_row[obank*ROW_W+:ROW_W]);
       case (tkind_q[ox])
@@ -439,8 +439,7 @@ module dw_sr_rbd (
 
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        bank_set[jx] = j_reading[jx] & j_need_read[jx] &
-            (jrow_q[jx][SH_PBANK_W-1:0] == bx[SH_PBANK_W-1:0]);
+        bank_set[jx] = j_reading[jx] & j_need_read[jx] & (jrow_q[jx][0] == bx[0]);
       end
       rd_any[bx] = |bank_set;
       rd_row[bx*ROW_W+:ROW_W] = jrow_q[index_of(oldest_of(bank_set, older_q))];
@@ -453,7 +452,7 @@ module dw_sr_rbd (
       for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
         oj = ox[TGT_W+JOB_W-1:TGT_W];
         take_mask[bx*ALL_TGTS+ox] = 1'b0;
-        if (t_on[ox] && t_need[ox] && (jrow_q[oj][SH_PBANK_W-1:0] == bx[SH_PBANK_W-1:0])) begin
+        if (t_on[ox] && t_need[ox] && (jrow_q[oj][0] == bx[0])) begin
           row_need[bx] = 1'b1;
           take_mask[bx*ALL_TGTS+ox] = t_want[ox];
           if (t_want[ox]) want_any[bx] = 1'b1;
@@ -711,7 +710,7 @@ module dw_sr_rbd (
     for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
       tj = tx[TGT_W+JOB_W-1:TGT_W];
       tk = tx[TGT_W-1:0];
-      tb = {{(32 - SH_PBANK_W) {1'b0}}, jrow_q[tj][SH_PBANK_W-1:0]};
+      tb = {31'd0, jrow_q[tj][0]};
       ret_mask = ret_head[tb][SLOT_W+:ALL_TGTS];
       t_capture[tx] = ret_pop[tb] & ret_mask[tx] & tv_q[tx];
       t_slot[tx] = ret_head[tb][SLOT_W-1:0];

@@ -34,7 +34,7 @@ module dw_sr_rbd_rd (
   localparam integer JOBS = 4;
   localparam integer TARGETS = 4;
   localparam integer ALL_TGTS = JOBS * TARGETS;
-  localparam integer BANKS = SH_PBANKS;
+  localparam integer BANKS = 2;
 
   // In-order record of the reads in flight on each bank
   localparam integer RET_DEPTH = 4;

@@ -25,8 +25,8 @@ module dw_sr_rbd_chk (
   input logic [ARR_CW_W-1:0] rb_rep_data;
   input logic [ROWS-1:0] sr_lock_req;
   input logic [ROWS-1:0] ue_lock_ack;
-  input logic [SH_PBANKS-1:0] rb_sh_rd_req;
-  input logic [SH_PBANKS-1:0] sh_rb_rd_gnt;
+  input logic [1:0] rb_sh_rd_req;
+  input logic [1:0] sh_rb_rd_gnt;
 
   localparam int REASONS = 1 << FLAG_REASON_W;
 
@@ -97,7 +97,7 @@ module dw_sr_rbd_chk (
   else $error("repair word changed while its token is in the array");
 
   a_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) (sh_rb_rd_gnt & ~rb_sh_rd_req) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (sh_rb_rd_gnt & ~rb_sh_rd_req) == 2'b00)
   else $error("shadow read granted without a request");
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -9,8 +9,6 @@ module tb_sh_port;
   localparam int SEED = 32'h5a0b_0e7d;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int BANKS = 2;
-  // Repair reads go to the shadow bank of their row, row mod RD_BANKS
-  localparam int RD_BANKS = (ROWS < 8) ? ROWS : 8;
   localparam int OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam int PB_CHK_W = dw_chk_w(2 * PRIO_W);
   localparam int PB_W = 2 * PRIO_W + PB_CHK_W;
@@ -75,14 +73,14 @@ module tb_sh_port;
   logic [OCC_WORDS-1:0] sh_occ_err;
   logic ue_sh_hold_req = 1'b0;
   logic sh_hold_done;
-  logic [RD_BANKS-1:0] sr_sh_rd_req = '0;
-  logic [RD_BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr = '0;
-  logic [RD_BANKS-1:0] sh_sr_rd_gnt;
-  logic [RD_BANKS-1:0] sh_sr_rd_valid;
-  logic [RD_BANKS*KEY_BITS-1:0] sh_sr_rd_value;
-  logic [RD_BANKS*KEY_BITS-1:0] sh_sr_rd_mask;
-  logic [RD_BANKS*SH_META_W-1:0] sh_sr_rd_meta;
-  logic [RD_BANKS-1:0] sh_sr_rd_ded;
+  logic [1:0] sr_sh_rd_req = '0;
+  logic [2*SH_ADDR_W-1:0] sr_sh_rd_addr = '0;
+  logic [1:0] sh_sr_rd_gnt;
+  logic [1:0] sh_sr_rd_valid;
+  logic [2*KEY_BITS-1:0] sh_sr_rd_value;
+  logic [2*KEY_BITS-1:0] sh_sr_rd_mask;
+  logic [2*SH_META_W-1:0] sh_sr_rd_meta;
+  logic [1:0] sh_sr_rd_ded;
   logic sh_err_valid;
   logic sh_err_ded;
   logic [ERR_TABLE_W-1:0] sh_err_table;
@@ -188,41 +186,22 @@ module tb_sh_port;
   endfunction
 
   // ==========================================================================
-  // Repair reader: random reads of every bank, checked in order. Bank b
-  // holds rows b and b + RD_BANKS, so it reads pair b / 2. Banks past the
-  // first two read records that the engine writes meanwhile, and a read that
-  // meets a queued engine write of its record may return either record.
+  // Repair reader: random reads of pair 0 on both banks, checked in order
   // ==========================================================================
 
-  localparam int WRITE_RACE_CYCLES = 64;
-
   int repair_pct = 0;
-  int rd_fifo[RD_BANKS][$];
-  record_t rec_old[BANKS][SH_BANK_DEPTH];
-  int rec_written[BANKS][SH_BANK_DEPTH];
-
-  function automatic bit repair_read_ok(int b, int a);
-    int side = b % 2;
-    if (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] === rec[side][a].value &&
-        sh_sr_rd_meta[b*SH_META_W+:SH_META_W] === rec[side][a].meta)
-      return 1'b1;
-    return cycle - rec_written[side][a] < WRITE_RACE_CYCLES &&
-        sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] === rec_old[side][a].value &&
-        sh_sr_rd_meta[b*SH_META_W+:SH_META_W] === rec_old[side][a].meta;
-  endfunction
+  int rd_fifo[BANKS][$];
 
   always @(negedge clk) begin
-    for (int b = 0; b < RD_BANKS; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       sr_sh_rd_req[b] <= rst_n && sh_init_done && ($urandom_range(0, 99) < repair_pct);
-      sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'((b / 2) * SLOTS + $urandom_range(
-          0, SLOTS - 1
-      ));
+      sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'($urandom_range(0, SLOTS - 1));
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int b = 0; b < RD_BANKS; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (sh_sr_rd_gnt[b]) begin
           if (!sr_sh_rd_req[b]) fail("repair grant without a request");
           rd_fifo[b].push_back(int'(sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]));
@@ -232,7 +211,8 @@ module tb_sh_port;
           if (rd_fifo[b].size() == 0) fail("repair read data with no read");
           else begin
             a = rd_fifo[b].pop_front();
-            if (!sh_sr_rd_ded[b] && !repair_read_ok(b, a))
+            if (!sh_sr_rd_ded[b] && (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] !== rec[b][a].value ||
+                sh_sr_rd_meta[b*SH_META_W+:SH_META_W] !== rec[b][a].meta))
               fail($sformatf("repair read bank %0d address %0d differs from the model", b, a));
             repair_reads++;
           end
@@ -254,12 +234,6 @@ module tb_sh_port;
     ue_sh_rec_value = {r1.value, r0.value};
     ue_sh_rec_mask = {r1.mask, r0.mask};
     ue_sh_rec_meta = {r1.meta, r0.meta};
-    for (int b = 0; b < BANKS; b++) begin
-      if (banks[b]) begin
-        rec_old[b][addr] = rec[b][addr];
-        rec_written[b][addr] = cycle;
-      end
-    end
     if (banks[0]) rec[0][addr] = r0;
     if (banks[1]) rec[1][addr] = r1;
     @(negedge clk);
@@ -461,10 +435,9 @@ module tb_sh_port;
     void'($urandom(SEED));
     for (int b = 0; b < BANKS; b++)
     for (int a = 0; a < SH_BANK_DEPTH; a++) begin
-      rec_written[b][a] = -WRITE_RACE_CYCLES;
       rec[b][a].value = '0;
-      rec[b][a].mask = '0;
-      rec[b][a].meta = '0;
+      rec[b][a].mask  = '0;
+      rec[b][a].meta  = '0;
     end
     for (int r = 0; r < RULE_IDS; r++) map_m[r] = '0;
     repeat (3) @(negedge clk);

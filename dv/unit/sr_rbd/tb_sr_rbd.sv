@@ -8,9 +8,12 @@ module tb_sr_rbd;
 
   localparam int SEED = 32'h5eb0_0d1e;
   localparam int WATCHDOG_CYCLES = 400000;
-  // Row r is read from shadow bank r mod BANKS
-  localparam int BANKS = (ROWS < 8) ? ROWS : 8;
+  localparam int BANKS = 2;
   localparam int REBUILD_LIMIT = 850;
+
+  // Each row of a bank past the second waits for one more pass over a row,
+  // one read in each of 3 cycles out of 4 under full engine traffic
+  localparam int ROW_EXTRA = (4 * SLOTS + 2) / 3 + 32;
   localparam int READ_LATENCY = 2;
   localparam int REP_REACH = TOK_ENTRY_CYCLES + 2;
   localparam int REASONS = 1 << FLAG_REASON_W;
@@ -226,10 +229,8 @@ module tb_sr_rbd;
         int row;
         int slot;
         addr = int'(rb_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]);
-        row  = (addr / SLOTS) * 2 + b % 2;
+        row  = (addr / SLOTS) * 2 + b;
         slot = addr % SLOTS;
-        if (rst_n && row % BANKS != b)
-          fail($sformatf("record of row %0d slot %0d read from bank %0d", row, slot, b));
         if (rst_n && !(ue_lock_ack[row] && sr_lock_req[row]))
           fail($sformatf("shadow read of row %0d slot %0d without the lock", row, slot));
         rd_pipe_rec[0][b] <= rec[row][slot];
@@ -665,7 +666,7 @@ module tb_sr_rbd;
     wait_idle(5000, "single");
     check_quiet("single");
 
-    // Four rows and two stages of one row, found together
+    // Two rows of each bank and two stages of one row, found together
     begin
       int rows_used;
       rows_used = (ROWS >= 4) ? 4 : 2;
@@ -675,53 +676,68 @@ module tb_sr_rbd;
     end
     wait_idle(20000, "concurrent");
     check_quiet("concurrent");
-    $display("four rows and two words of one row: worst %0d cycles", scene_worst);
+    $display("two rows of each bank and two words of one row: worst %0d cycles", scene_worst);
 
-    // Three and four rows of one row parity, which sit in different banks,
-    // with the engine taking its turn and with the port free
+    // More than two rows of one bank found together. The rows past the
+    // second are read in arrival order once a reader is free.
     begin
-      int parity_rows[$];
-      for (int r = 0; r < ROWS && parity_rows.size() < 4; r += 2) parity_rows.push_back(r);
-      for (int free = 0; free < 2; free++) begin
-        port_free = (free == 1);
-        for (int n = 3; n <= parity_rows.size(); n++) begin
-          scene_worst = 0;
-          for (int i = 0; i < n; i++) begin
-            int stage;
-            stage = STAGES - 1 - i - free;
-            to_send.push_back(array_ded(parity_rows[i], stage, (i + 5 + free) % WORDS));
-          end
-          wait_idle(20000, "one parity");
-          check_quiet("one parity");
-          if (free) $display("%0d rows of one parity, port free: worst %0d cycles", n, scene_worst);
-          else $display("%0d rows of one parity: worst %0d cycles", n, scene_worst);
-        end
+      int bank_rows[$];
+      for (int r = 0; r < ROWS && bank_rows.size() < 4; r += 2) bank_rows.push_back(r);
+      measure_limit = 1'b0;
+      for (int n = 3; n <= bank_rows.size(); n++) begin
+        worst_queued = 0;
+        for (int i = 0; i < n; i++)
+        to_send.push_back(array_ded(bank_rows[i], STAGES - 1 - i, (i + 5) % WORDS));
+        wait_idle(20000, "one bank");
+        check_quiet("one bank");
+        $display("%0d rows of one bank found together: last rebuilt after %0d cycles", n,
+                 worst_queued);
+        if (worst_queued > REBUILD_LIMIT + (n - 2) * ROW_EXTRA)
+          fail($sformatf(
+               "%0d rows of one bank took %0d cycles, over %0d",
+               n,
+               worst_queued,
+               REBUILD_LIMIT + (n - 2) * ROW_EXTRA
+               ));
       end
+      worst_queued = 0;
+      measure_limit = 1'b1;
+
+      // The same rows with the engine leaving the port free. Three rows fit
+      // the limit then; four are only reported.
+      port_free = 1'b1;
+      scene_worst = 0;
+      for (int n = 3; n <= bank_rows.size(); n++) begin
+        measure_limit = (n == 3);
+        worst_queued  = 0;
+        for (int i = 0; i < n; i++)
+        to_send.push_back(array_ded(bank_rows[i], i + 2, (i + 7) % WORDS));
+        wait_idle(20000, "one bank, port free");
+        check_quiet("one bank, port free");
+        if (n > 3)
+          $display(
+              "%0d rows of one bank, port free: last rebuilt after %0d cycles", n, worst_queued
+          );
+      end
+      if (bank_rows.size() >= 3)
+        $display("3 rows of one bank, port free: worst %0d cycles", scene_worst);
       port_free = 1'b0;
-    end
+      measure_limit = 1'b1;
+      worst_queued = 0;
 
-    // Both rows of two banks, and both rows of one bank beside a valid word
-    // and an action word of two more rows
-    if (ROWS > BANKS) begin
-      scene_worst = 0;
-      to_send.push_back(array_ded(0, STAGES - 1, 4 % WORDS));
-      to_send.push_back(array_ded(BANKS, 0, 6 % WORDS));
-      to_send.push_back(array_ded(1, 2, 1 % WORDS));
-      to_send.push_back(array_ded(BANKS + 1, STAGES / 2, 3 % WORDS));
-      wait_idle(20000, "two banks");
-      check_quiet("two banks");
-      $display("both rows of two banks: worst %0d cycles", scene_worst);
-
-      scene_worst = 0;
-      to_send.push_back(array_ded(2, STAGES - 1, 4 % WORDS));
-      to_send.push_back(array_ded(BANKS + 2, 0, 6 % WORDS));
-      to_send.push_back(valid_ded(4, VWORDS - 1));
-      to_send.push_back(action_ded((BANKS + 4) * SLOTS + SLOTS / 2 + 1));
-      wait_idle(20000, "mixed bank");
-      check_quiet("mixed bank");
-      $display(
-          "array words of both rows of a bank, a valid word and an action word: worst %0d cycles",
-          scene_worst);
+      // Array words of two rows of a bank and a valid word and an action word
+      // of two more. The valid and action words read only their own slots.
+      if (bank_rows.size() >= 4) begin
+        scene_worst = 0;
+        to_send.push_back(array_ded(bank_rows[0], STAGES - 1, 4 % WORDS));
+        to_send.push_back(array_ded(bank_rows[1], 0, 6 % WORDS));
+        to_send.push_back(valid_ded(bank_rows[2], VWORDS - 1));
+        to_send.push_back(action_ded(bank_rows[3] * SLOTS + SLOTS / 2 + 1));
+        wait_idle(20000, "mixed bank");
+        check_quiet("mixed bank");
+        $display("array, valid and action words of four rows of one bank: worst %0d cycles",
+                 scene_worst);
+      end
     end
 
     // More words of one row than one rebuild holds, and an action word that
@@ -787,8 +803,7 @@ module tb_sr_rbd;
 
     // Both copies of a pair binding damaged. The pair's valid records give
     // the binding, and stale, empty and lost records are passed over. A
-    // rebuild of the other row of one of the pair's banks runs at the same
-    // time, or of another row where each bank holds one row.
+    // rebuild of another row of the pair's bank runs at the same time.
     begin
       int pair;
       int started;
@@ -818,8 +833,7 @@ module tb_sr_rbd;
       @(negedge clk);
       ss_bind_copy_ok[pair] = 1'b0;
       ue_bind_lost[pair] = 1'b1;
-      if (ROWS > BANKS) to_send.push_back(array_ded((2 * pair + BANKS) % ROWS, 3 % STAGES, 1));
-      else if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
+      if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
       while (bind_tokens.size() == 0 && cycle - started < 8 * SLOTS + 2000) @(posedge clk);
       if (bind_tokens.size() != 1 || bind_tokens[0] != pair)
         fail($sformatf("pair %0d binding: %0d tokens", pair, bind_tokens.size()));
@@ -915,7 +929,7 @@ module tb_sr_rbd;
         ded_t d;
         d = random_ded();
         if (measure_limit) begin
-          // Rows 0 to 3 only, so that the four rebuilds hold them all
+          // Rows 0 to 3 only, two of each bank
           d.row = d.row % ((ROWS >= 4) ? 4 : ROWS);
           if (d.table_id == ET_ACTION) d.pos = d.row * SLOTS + d.pos % SLOTS;
         end
@@ -950,7 +964,7 @@ module tb_sr_rbd;
 
     $display("rebuilds completed %0d, measured %0d, worst %0d cycles (reported %0d), limit %0d",
              done_count, measured, worst_cycles, worst_stat, REBUILD_LIMIT);
-    $display("more rows open than rebuilds held: worst %0d cycles, rebuilt in order", worst_queued);
+    $display("more than two rows per bank open: worst %0d cycles, rebuilt in order", worst_queued);
     $display("tokens: repair %0d, valid repair %0d, action %0d; lost bits masked %0d; rewrites %0d",
              repair_tokens, vrepair_tokens, action_tokens, lost_bits_masked, rewrites);
     if (repair_tokens < 20) fail("too few repair tokens");

@@ -245,7 +245,7 @@ module tb_ue;
       .sh_occ_sec        (sh_occ_sec),
       .sh_occ_ded        (sh_occ_ded),
       .sh_occ_err        (sh_occ_err),
-      .sr_sh_rd_req      ('0),
+      .sr_sh_rd_req      (2'b00),
       .sr_sh_rd_addr     ('0),
       .sh_sr_rd_gnt      (),
       .sh_sr_rd_valid    (),
@@ -1968,49 +1968,25 @@ module tb_ue;
     wait_idle();
   endtask
 
-  // Shadow record flips. Row r sits in shadow bank r mod SH_PBANKS at record
-  // (r / SH_PBANKS) x slots + slot, and each bank applies the flips queued
-  // for it in the time step of the request.
-  localparam int META_CW_BITS = SH_META_W + SH_META_CHK_W;
-
-  typedef struct {
-    int addr;
-    logic [META_CW_BITS-1:0] meta_mask;
-    logic [SH_KEY_W-1:0] key_mask;
-  } flip_t;
-
-  flip_t flip_queue[SH_PBANKS][$];
-  int flip_count = 0;
-
-  function automatic void flip_shadow(int pos, logic [META_CW_BITS-1:0] meta_mask,
-                                      logic [SH_KEY_W-1:0] key_mask);
-    int row = pos / SLOTS;
-    flip_t f;
-    f.addr = (row / SH_PBANKS) * SLOTS + pos % SLOTS;
-    f.meta_mask = meta_mask;
-    f.key_mask = key_mask;
-    flip_queue[row%SH_PBANKS].push_back(f);
-    flip_count++;
-  endfunction
-
-  for (genvar bank = 0; bank < SH_PBANKS; bank++) begin : g_flip
-    always @(flip_count) begin
-      while (flip_queue[bank].size() > 0) begin
-        flip_t f;
-        f = flip_queue[bank].pop_front();
-        u_sh.u_rec.g_bank[bank].u_meta_ram.g_model.ram_mem[f.addr] ^= f.meta_mask;
-        u_sh.u_rec.g_bank[bank].u_key_ram.g_part[0].u_ram.g_model.ram_mem[f.addr] ^= f.key_mask;
-      end
-    end
-  end
-
   // Single-bit errors in a record and a map entry are corrected on read and
   // written back, so a second flip in the same words is corrected again
   task automatic directed_sec();
     cmd_t c;
     for (int round = 0; round < 2; round++) begin
+      int pos;
+      int row;
+      int addr;
       wait_idle();
-      flip_shadow(rid_pos[10], META_CW_BITS'(1) << (5 + round), SH_KEY_W'(1) << (20 + round));
+      pos  = rid_pos[10];
+      row  = pos / SLOTS;
+      addr = (row / 2) * SLOTS + pos % SLOTS;
+      if (row % 2 == 0) begin
+        u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[0].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+      end else begin
+        u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
+        u_sh.u_rec.g_bank[1].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
+      end
       u_sh.u_map.u_ram.g_part[0].u_ram.g_model.ram_mem[11][1+round] ^= 1'b1;
       c = new_cmd(OP_READ);
       c.rid = 10;
@@ -2058,7 +2034,15 @@ module tb_ue;
 
   // Double-bit error in the meta word of the record at a position
   function automatic void flip_record(int pos);
-    flip_shadow(pos, (META_CW_BITS'(1) << 3) | (META_CW_BITS'(1) << 9), '0);
+    int row = pos / SLOTS;
+    int addr = (row / 2) * SLOTS + pos % SLOTS;
+    if (row % 2 == 0) begin
+      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
+      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
+    end else begin
+      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
+      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
+    end
     rec[pos].lost = 1'b1;
   endfunction
 

@@ -237,10 +237,10 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Update with a late index error, worst, small build | 312 cycles                | 1,700 cycles (update and rebuild) | `make test TESTS=late_ded_placement` |
 | First flagged lookup to flag clear, two rows at once, small build | 239 cycles (the two errors of row 0 now overlap, longest rebuild 83 cycles) | 850 cycles | `make test TESTS=ded_two_rows` |
 | First flagged lookup to flag clear, every lookup upset, small build | 129 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
-| Rebuild, four rows of four shadow banks and two words of one row, full-size unit | 414 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, array words of both rows of two shadow banks, full-size unit | 764 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, array words of both rows of one bank and a valid and an action word of two more rows, full-size unit | 707 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
-| Rebuild, three and four rows of one row parity, full-size unit | 473 and 527 cycles (387 and 454 with the shadow port left free) | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, two rows per shadow bank and two words of one row, full-size unit | 732 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, array words of two rows and a valid and an action word of two more rows of one bank, full-size unit | 804 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three rows of one shadow bank with the shadow port left free by the update engine, full-size unit | 800 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
+| Rebuild, three and four rows of one shadow bank, full-size unit | 1,054 and 1,399 cycles | 850 cycles | `make test TESTS=sr_rbd` (over the limit, listed) |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,894 cycles | 425,000 cycles | `make test TESTS=sr` |
 | Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
@@ -326,17 +326,25 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   because nothing in the block holds its binding. This rebuild is checked by
   the `sr_rbd` unit test only, because no top-level test damages both
   copies at once.
-- The rule shadow is held in eight banks at full size (row *r* in bank *r*
-  mod 8), so a bank holds two rows and the rebuilds of up to four rows meet
-  850 cycles (764 worst, `make test TESTS=sr_rbd`). The rebuild engine keeps
-  four rebuilds open. An error found while four are open waits for one to
-  end, and the review of the eight-bank change (`doc/design_review.rst`,
-  section 5) shows cases that miss the limit: a fifth row waits without a
-  bound while four rebuilds wait on lost shadow records (B2, high), a word
-  that joins a running pass late makes its bank read up to 767 records (B1),
-  a rule ID map entry is rebuilt from all 4,096 records in at least 2,048
-  cycles (B4), and no reason flags a row whose error waits for a place (B3).
-  None of these is fixed or tested.
+- Rows of one shadow bank share its read port during rebuild, and a record
+  read holds one slot of one row, so rows of one bank cannot share reads.
+  With the update engine taking its cycle in four, the array words of three
+  rows of one bank need 768 reads, at least 1,024 cycles. At full size
+  three such rows take 1,054 cycles and four take 1,399, over the 850-cycle
+  limit, while three rows take 800 cycles when the engine leaves the port
+  free (`make test TESTS=sr_rbd`). Valid and action words read only their
+  own slots and stay within the limit. The four valid words of a row report
+  errors lowest word first. Eight shadow banks (row *r* in bank *r* mod 8)
+  brought every case of up to four rows within 850 cycles in the `sr_rbd`
+  unit test (764 worst), but `make synth` then failed setup by 1,119.3 ps at
+  the slow corner, from the slot scheduler's binding registers to the
+  per-bank lost-record registers of the record RAM, so the change was
+  withdrawn. The review of that change (`doc/design_review.rst`, section 5)
+  also shows cases that the two-bank build shares and that miss the limit:
+  an error in a fifth row waits without a bound while four rebuilds wait on
+  lost shadow records (B2, high), no reason flags a row whose error waits
+  for a place (B3), and a rule ID map entry is rebuilt from all 4,096
+  records in at least 2,048 cycles (B4). None of these is fixed or tested.
 - `make synth` meets 2,353 ps at both corners (+81.3 ps setup at the slow
   corner, +15.1 ps hold at the fast corner), but the netlist is timed before
   placement, with no wire load and no clock tree, so these margins are not
