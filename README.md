@@ -209,9 +209,17 @@ The figures below were printed by the tests and flows named in the last
 column. The small-build, unit, coverage, proof and mutant figures come from
 the `.ci/run` described above, unless a row says otherwise. The full-size
 latency, rate, initialization and scrub figures come from `make test-full
-TESTS='[lrkf]*_full'` on commit 62a5947, and the block synthesis figures
-from one run of `make synth` on commit 344154c, whose RTL is that of this
-release. The row figures come
+TESTS='[lrkf]*_full'` on commit 62a5947, and the same six tests passed
+again with the same figures on commit 1435ffb, which still carried the
+eight-bank shadow withdrawn after it (the full-size tests were not rerun on
+the release RTL), and the block synthesis figures
+from one run of `make synth` on commit 344154c. The RTL changed after it
+in the register block (the key type hold of a BIND in flight), the
+restoration planner (targets and waits) and the shadow unit (one wrapper for
+the split RAM, proved equivalent with Yosys), and these changes have not
+been synthesized. A later `make synth`, on commit dbe4a9b with the
+withdrawn eight-bank shadow, failed setup by 1,119.3 ps at the slow corner
+(11,611,724 cells, 5,298 macros, 1,899,882 µm²). The row figures come
 from `make synth-row` on the array before the previous release's change to
 the stage's injection write. The netlist figures come from one run each of
 `make netlist`, `make netlist-sim` and `make netlist-x` on the proof build
@@ -227,8 +235,8 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 1,493 cycles worst (5 of 1,500 over), 125.4 mean | 850 cycles | `make test TESTS=update_rate_small` (fails, listed) |
 | The same on wide profiles, small build          | 742 cycles worst, 123.9 mean, none refused | 850 cycles | `make test TESTS=update_rate_wide` |
-| Update completion at 1 M updates/s, 90% full, narrow, full size | PARTIAL, NARROW_ROW | 850 cycles | `make test-full TESTS=update_rate_full_narrow` (fails, listed) |
-| The same on wide profiles, full size            | PARTIAL, WIDE_ROW | 850 cycles | `make test-full TESTS=update_rate_full_wide` (fails, listed) |
+| Update completion at 1 M updates/s, 90% full, narrow, full size | PARTIAL, 1,375 cycles worst (8 of 3,000 over), 140.0 mean, after 3,000 of 10,000 updates | 850 cycles | `make test-full TESTS=update_rate_full_narrow` (fails, listed) |
+| The same on wide profiles, full size            | PARTIAL, 1,008 cycles worst (1 of 3,001 over), 141.0 mean, after 3,001 of 10,000 updates | 850 cycles | `make test-full TESTS=update_rate_full_wide` (fails, listed) |
 | 200 inserts at one priority into one place, 80% full, full size | 7,966 cycles worst, 3,901.6 mean | none | `make test-full TESTS=burst_one_priority_full` (first round) |
 | Update completion, equal-priority run at 90% fill, small build | 336 cycles worst | 850 cycles | `make test TESTS=equal_priority_fill` |
 | Update completion, back-to-back inserts of mixed priority up to a full profile, small build | 1,990 cycles worst, 2 commands over 850 | none (beyond the stated load) | `make test TESTS=equal_priority_fill` |
@@ -261,7 +269,7 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles | no X | `make netlist-x` |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC), no negative slack; 1,483 cells, 217.9 µm², 35.9% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`) |
 | Full-width array stage, ASAP7, placed and routed at 2,353 ps | +69.1 ps setup (WC), +66.4 ps hold (WC), +872.6 ps setup (BC), +25.3 ps hold (BC), +662.4 ps on the half-cycle write path (WC), no negative slack; 12,074 cells with 6 register-file macros, 2,125.0 µm², 42.1% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`stage`) |
-| Proof-size block (`dw_acl_top`), ASAP7, placed and routed at 2,353 ps | BLOCK_PNR | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, not finished, listed) |
+| Proof-size block (`dw_acl_top`), ASAP7, placed and routed at 2,353 ps | Not finished: 252,177 cells and 14 macros after synthesis (35,288 µm²), 247,665 cells placed at 41% utilization; after clock tree synthesis +116.8 ps worst setup slack at WC and no hold violation, estimated from placement; global routing was still running after 50 minutes when the run was stopped for time, so no routed figure exists | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, not finished, listed) |
 | Proof-size key builder (`dw_kb`), ASAP7, placed and routed at 2,353 ps | +1,132.3 ps setup (WC), +88.8 ps hold (WC), +1,271.6 ps setup (BC), +43.0 ps hold (BC); 4,177 cells, 601.5 µm², 46.3% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='kb:kb_pnr'` |
 | Proof-size range checkers (`dw_re`), ASAP7, placed and routed at 2,353 ps | +1,209.8 ps setup (WC), +90.9 ps hold (WC), +1,566.5 ps setup (BC), +43.5 ps hold (BC); 8,090 cells, 988.6 µm², 47.4% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='re:re_pnr'` |
 | Proof-size result output (`dw_ro`), ASAP7, placed and routed at 2,353 ps | +1,059.6 ps setup (WC), +104.0 ps hold (WC), +1,084.5 ps setup (BC), +45.8 ps hold (BC); 2,802 cells with 2 macros, 910.9 µm², 42.2% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='ro:ro_pnr'` |
@@ -280,9 +288,10 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 - The update limit of 850 cycles is missed by a few commands in every load
   run, at both sizes. At full size, `make test-full
   TESTS='update_rate_full_*'` was started on commit 3207adc, before the
-  restoration planner's wait fix, and its 10,000-update runs were still
-  going when this file was written, so their figures are PARTIAL: narrow,
-  NARROW_FIG; wide, WIDE_FIG. No lookup was
+  restoration planner's wait fix, and its 10,000-update runs were stopped
+  for time after 3,000 updates each (about 1.6 hours on the shared machine),
+  so their figures are PARTIAL: narrow,
+  after 3,000 of 10,000 updates (1,270,414 cycles) the worst completion was 1,375 cycles from the first beat (mean 140.0, 8 over 850) and 1,377 from the offer (12 over), 0 refused; wide, after 3,001 of 10,000 updates (1,270,378 cycles) the worst completion was 1,008 cycles from the first beat (mean 141.0, 1 over 850) and 1,010 from the offer (1 over), 0 refused. No lookup was
   lost or late and the lookup rate stayed at 300.0 Mpps. On the small build
   (`update_rate_small`) the worst is 1,493 cycles (5 of 1,500 over). The
   engine's unit test, with the slot stream always ready, gives 752 and 610
