@@ -138,17 +138,26 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit 5433b8d, with an empty
-home folder, on a shared eight-core machine (eight jobs) took 1,287 seconds
-(21.5 minutes, against an aim of 30) and passed. Lint passed on the small,
-proof, full and macro-mapped builds, the 20 proof jobs of `make formal`
-passed, `make test` gave 123 passes, the one listed known issue
-(`update_rate_small`) and 10 full-size tests skipped, `make coverage`
-passed, `make elab` found no latch, loop, undriven or multiply driven net,
-and `make mutants` gave 27 killed, 6 proved equivalent and 1 waived. The
-run before it, on commit 344154c, failed only in `make mutants`, because
-the proof of mutant 29 named none of the update engine's new chain step
-registers. Since this run only this file has changed.
+One run of `.ci/run` from a fresh clone of commit eae7041, with an empty
+home folder, on a shared eight-core machine (eight jobs, with other builds
+running beside it) took 1,559 seconds (26.0 minutes, against an aim of 30)
+and failed only in `make formal`. Lint passed on the small, proof, full and
+macro-mapped builds, `make test` gave 166 passes, the one listed known issue
+(`update_rate_small`) and 10 full-size tests skipped, `make coverage` passed
+(every unit at least 98.9% of lines and 96.0% of branches, 390 of 390 cover
+points), `make elab` found no latch, loop, undriven or multiply driven net,
+and `make mutants` gave 27 killed, 6 proved equivalent and 1 waived of the
+drawn rows and 14 killed of the hand-picked ones. Of the 26 proof jobs, the
+20 older ones passed, and the six added in this release (`update_chain`,
+`update_chain_reach` and the four `update_bound_full_*` jobs) failed to
+elaborate, because their file lists lacked the two files that the shared
+split RAM wrapper had moved into `rtl/common`. Commit e4ec3dc adds them.
+After it `make formal-<job>` passed for `update_chain`, `update_chain_reach`, `update_bound_full_delete`, `update_bound_full_action`, `update_bound_full_modify14` and `update_bound_full_insert` one at a time. `.ci/run` was not run again after that commit, so
+the whole of `make formal` has not passed on the release commit. A run on
+commit 71f5b43 was stopped after it had failed `make elab` on a latch in
+the first version of the BIND hold list and `make coverage` on that list's
+unhit cover point (both fixed after it), and a run on fb53db5 was stopped
+when the eight-bank shadow was withdrawn.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -257,7 +266,7 @@ build and of the `sr_rbd` unit test from commit f4f201e.
 | Initialization after reset, full size           | 4,098 cycles                 | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.8% of lines and 94.2% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 387 of 387 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 26 of 26 jobs pass (35 minutes, two at a time) | all | `make formal` |
+| Proofs at the proof size                        | 20 of 26 jobs passed in `.ci/run` on eae7041, and the six new ones failed to elaborate there (file lists, fixed in e4ec3dc); all 26 passed in one earlier run of `make formal JOBS=2` before the shared RAM wrapper (35 minutes) | all | `make formal` (fails on eae7041, listed) |
 | Full-profile update-time proofs at the proof size | 14 of 14 jobs pass (38 minutes, one at a time) | all | `make formal-full` |
 | Update time, proof build, 15-move chains with a lookup in every cycle | 159 cycles (INSERT), 165 cycles (full MODIFY of rule 14) | 392 cycles | `make formal` |
 | One full-size row and encoder, ASAP7, after synthesis | +709.8 ps setup (slow corner), +30.8 ps hold (fast corner) at 2,353 ps, 421,622 cells, 288 macros, 77,586 µm² | 0 ps | `make synth-row` |
