@@ -2,8 +2,9 @@
 # Makefile: lint, test, elaboration and formatting targets
 # ============================================================================
 
-JOBS  ?= 4
-TESTS ?= *
+JOBS    ?= 4
+TESTS   ?= *
+THREADS ?= 1
 
 SOURCES = $(shell find rtl dv \( -name '*.v' -o -name '*.sv' -o -name '*.vh' -o -name '*.svh' \) | sort)
 
@@ -38,9 +39,10 @@ test:
 	  $(foreach glob,$(TESTS),--filter '$(glob)')
 
 # Full-size top-level build: about 12 minutes of Verilator at about 3.2 GB,
-# then 293 MB of C++, which took 54 minutes with two jobs on a loaded machine
+# then 293 MB of C++, which took 54 minutes with two jobs on a loaded machine.
+# THREADS gives the full-size simulation more than one thread.
 test-full:
-	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) \
+	python3 scripts/run_tests.py -j $(JOBS) --full --build-jobs $(JOBS) --threads $(THREADS) \
 	  --build-timeout 5400 --run-timeout 14400 \
 	  $(foreach glob,$(if $(filter *,$(TESTS)),*_full*,$(TESTS)),--filter '$(glob)')
 

@@ -49,6 +49,7 @@ CASES_DIR = "dv/tests/cases"
 BUILD_ROOT = os.environ.get("DW_BUILD_ROOT", "build/sim")
 BUILD_JOBS = 1
 TOP_BUILD_JOBS = 1
+SIM_THREADS = 1
 
 CONFIG_DEFINES = {
     "full": [],
@@ -128,6 +129,11 @@ class Build:
     def coverage(self):
         return [] if self.config == "full" or NETLIST else COVERAGE_OPTIONS
 
+    def threads(self):
+        if self.config == "full" and self.top == TOP_BENCH and SIM_THREADS > 1:
+            return ["--threads", str(SIM_THREADS)]
+        return []
+
     def _compile(self, timeout):
         os.makedirs(self.directory, exist_ok=True)
         if self.top == TOP_BENCH:
@@ -144,7 +150,7 @@ class Build:
         # them. Those files are compiled without optimization, the rest as
         # usual, each file on its own so that the jobs share the work.
         deadline = time.time() + timeout
-        command = (VERILATOR_TOP + self.coverage() +
+        command = (VERILATOR_TOP + self.coverage() + self.threads() +
                    ["--top-module", self.top, "-Mdir", self.directory, "-o", "sim"] +
                    self.arguments)
         with open(self.log, "w") as log:
@@ -426,10 +432,13 @@ def main():
                         help="compiler jobs within one unit build")
     parser.add_argument("--top-build-jobs", type=int, default=0,
                         help="compiler jobs within one top-level build (default: --jobs)")
+    parser.add_argument("--threads", type=int, default=1,
+                        help="simulation threads of the full-size top-level build")
     options = parser.parse_args()
     patterns = options.filter or ["*"]
-    global BUILD_JOBS, TOP_BUILD_JOBS, NETLIST, NETLIST_CONFIG, BUILD_ROOT
+    global BUILD_JOBS, TOP_BUILD_JOBS, NETLIST, NETLIST_CONFIG, BUILD_ROOT, SIM_THREADS
     BUILD_JOBS = options.build_jobs
+    SIM_THREADS = options.threads
     TOP_BUILD_JOBS = options.top_build_jobs or max(options.jobs, options.build_jobs)
     if options.netlist:
         NETLIST = os.path.abspath(options.netlist)
