@@ -30,3 +30,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*" -match "*"
 // Small modules are inlined into their parents, and the copy of the included
 // size function in each then hides the identical copy of the parent
 lint_off -rule VARHIDDEN -file "*rtl/include/dw_acl_defs.vh" -match "*'dw_chk_w'*"
+lint_off -rule VARHIDDEN -file "*rtl/include/dw_acl_defs.vh" -match "*'sh_pbank'*"
+lint_off -rule VARHIDDEN -file "*rtl/include/dw_acl_defs.vh" -match "*'sh_paddr'*"

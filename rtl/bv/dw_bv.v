@@ -127,7 +127,8 @@ module dw_bv (
     bv_bit1 = {WB_BIT_W{1'b0}};
     bv_flag = 1'b0;
     case (bv_kind)
-      TK_COL, TK_COLRV: begin
+      TK_COL: bv_bit0[SLOT_W-1:0] = bv_col_slot;
+      TK_COLRV: begin
         bv_word = ss_slot_tok[TC_WORD+:WORD_W];
         bv_bit0[SLOT_W-1:0] = bv_col_slot;
       end
@@ -170,7 +171,6 @@ module dw_bv (
   reg [WORD_W-1:0] bv_word_q;
   reg [WB_BIT_W-1:0] bv_bit0_q;
   reg [WB_BIT_W-1:0] bv_bit1_q;
-  reg bv_flag_q;
   reg [ARR_CHK_W-1:0] bv_column_q;
   reg [SLOT_W-1:0] bv_vset_slot_q;
   reg [SLOT_W-1:0] bv_vclr_slot_q;
@@ -181,7 +181,6 @@ module dw_bv (
     bv_word_q      <= bv_word;
     bv_bit0_q      <= bv_bit0;
     bv_bit1_q      <= bv_bit1;
-    bv_flag_q      <= bv_flag;
     bv_column_q    <= bv_column;
     bv_vset_slot_q <= ss_slot_tok[TV_SET_SLOT+:SLOT_W];
     bv_vclr_slot_q <= ss_slot_tok[TV_CLR_SLOT+:SLOT_W];
@@ -199,6 +198,7 @@ module dw_bv (
   wire [ROWS-1:0] bv_row_ev_value;
 
   genvar row;
+  genvar stage;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
       localparam [ROW_W-1:0] ROW_INDEX = row;
@@ -218,8 +218,19 @@ module dw_bv (
       reg bv_vset_en_q;
       reg bv_vclr_en_q;
       reg [KEY_BITS-1:0] bv_key_q;
-      reg [STAGES-1:0] bv_new_q;
-      reg [STAGES-1:0] bv_flip_q;
+      reg [STAGES*TC_STR_W-1:0] bv_stride_q;
+      reg bv_flag_q;
+      wire [STAGES*TC_STR_W-1:0] bv_stride;
+
+      // A read-verified write carries its new bit as the lowest bit of the
+      // new value, which TC_STR_NV places at bit 0
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stride
+        localparam integer FIELD = TC_STR + (ODD * STAGES + stage) * TC_STR_W;
+        localparam integer NEW_BIT = ((ODD != 0) ? TC_NEW1 : TC_NEW0) + stage;
+
+        assign bv_stride[stage*TC_STR_W+:TC_STR_W] = bv_kind_colrv ?
+            {{(TC_STR_W - 1) {1'b0}}, ss_slot_tok[NEW_BIT]} : ss_slot_tok[FIELD+:TC_STR_W];
+      end
 
       wire bv_set_pair;
       wire bv_clr_pair;
@@ -287,9 +298,9 @@ module dw_bv (
       end
 
       always @(posedge clk) begin
-        bv_key_q  <= ss_slot_row_key[row*KEY_BITS+:KEY_BITS];
-        bv_new_q  <= ss_slot_tok[((ODD!=0)?TC_NEW1 : TC_NEW0)+:STAGES];
-        bv_flip_q <= ss_slot_tok[((ODD!=0)?TC_FLIP1 : TC_FLIP0)+:STAGES];
+        bv_key_q <= ss_slot_row_key[row*KEY_BITS+:KEY_BITS];
+        bv_stride_q <= bv_stride;
+        bv_flag_q <= bv_kind_col ? ss_slot_tok[TC_OLIVE+ODD] : bv_flag;
       end
 
       dw_bv_row u_row (
@@ -304,8 +315,7 @@ module dw_bv (
           .bv_bit1_s0             (bv_bit1_q),
           .bv_flag_s0             (bv_flag_q),
           .bv_column_s0           (bv_column_q),
-          .bv_new_s0              (bv_new_q),
-          .bv_flip_s0             (bv_flip_q),
+          .bv_stride_s0           (bv_stride_q),
           .bv_vop_s0              (bv_vop_q),
           .bv_vset_en_s0          (bv_vset_en_q),
           .bv_vset_slot_s0        (bv_vset_slot_q),

@@ -39,7 +39,7 @@ localparam [2:0] BV_VOP_SCRUB    = 3'd4;
 
 localparam integer VAL_CW_W      = VAL_DATA_W + VAL_CHK_W;
 localparam integer VAL_BIT_W     = $clog2(VAL_DATA_W);
-localparam integer BV_PAY_W      = STRIDE + 2;
+localparam integer BV_PAY_W      = STRIDE + TC_STR_W;
 
 // Slot entry to bv_out_*: entry register, valid matrix, one cycle per stage
 localparam integer BV_LATENCY    = STAGES + 2;

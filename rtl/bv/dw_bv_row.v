@@ -14,8 +14,7 @@ module dw_bv_row (
     bv_bit1_s0,
     bv_flag_s0,
     bv_column_s0,
-    bv_new_s0,
-    bv_flip_s0,
+    bv_stride_s0,
     bv_vop_s0,
     bv_vset_en_s0,
     bv_vset_slot_s0,
@@ -54,8 +53,7 @@ module dw_bv_row (
   input wire [WB_BIT_W-1:0] bv_bit1_s0;
   input wire bv_flag_s0;
   input wire [ARR_CHK_W-1:0] bv_column_s0;
-  input wire [STAGES-1:0] bv_new_s0;
-  input wire [STAGES-1:0] bv_flip_s0;
+  input wire [STAGES*TC_STR_W-1:0] bv_stride_s0;
   input wire [BV_OP_W-1:0] bv_vop_s0;
   input wire bv_vset_en_s0;
   input wire [SLOT_W-1:0] bv_vset_slot_s0;
@@ -82,8 +80,7 @@ module dw_bv_row (
   // ==========================================================================
 
   // The sender holds the word until its token has left the array, so one
-  // register here serves every stage, each of which writes the word to its
-  // macros one cycle after the token.
+  // register here serves every stage.
   reg [ARR_CW_W-1:0] bv_rep_q;
 
   always @(posedge clk) begin
@@ -91,11 +88,11 @@ module dw_bv_row (
   end
 
   // ==========================================================================
-  // Per-stage key nibble and column bits, skewed one cycle per stage
+  // Per-stage key nibble and column strides, skewed one cycle per stage
   // ==========================================================================
 
   // Level k holds the payloads of stages k and up for the slot that is at
-  // the read address of stage k.
+  // the read address of stage k, so each stage drops its own payload.
   function integer level_offset;
     input integer level;
     begin
@@ -111,7 +108,7 @@ module dw_bv_row (
   generate
     for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_entry_payload
       assign bv_skew[stage*BV_PAY_W+:BV_PAY_W] = {
-        bv_flip_s0[stage], bv_new_s0[stage], bv_key_s0[stage*STRIDE+:STRIDE]
+        bv_stride_s0[stage*TC_STR_W+:TC_STR_W], bv_key_s0[stage*STRIDE+:STRIDE]
       };
     end
 
@@ -221,8 +218,7 @@ module dw_bv_row (
           .bv_bit1_s0    (bv_bit1[stage*WB_BIT_W+:WB_BIT_W]),
           .bv_flag_s0    (bv_flag[stage]),
           .bv_column_s0  (bv_column[stage*ARR_CHK_W+:ARR_CHK_W]),
-          .bv_new_s0     (bv_payload[STRIDE]),
-          .bv_flip_s0    (bv_payload[STRIDE+1]),
+          .bv_stride_s0  (bv_payload[STRIDE+:TC_STR_W]),
           .bv_rep_data   (bv_rep_q),
           .bv_vec_s1     (bv_vec[stage*SLOTS+:SLOTS]),
           .bv_ded_s1     (bv_ded[stage]),

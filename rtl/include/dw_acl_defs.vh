@@ -286,16 +286,25 @@ localparam [3:0] TK_SCRUB           = 4'd10;
 localparam [3:0] TK_ASCRUB          = 4'd11;
 localparam [3:0] TK_INJ             = 4'd12;
 
-// column write, also the read-verified column write (flip bits unused)
+// Column write of one slot in all words of every stage of the pair's rows.
+// Each stage of each row gets the slot's new and old stride; the old-live
+// bit of a row forces the old bits to zero (empty record). A mask bit of 1
+// compares the key bit. The read-verified column write uses the word and the
+// new bit of each stage instead, one word per token.
+localparam integer TC_STR_W         = 4 * STRIDE;
+localparam integer TC_STR_NV        = 0;
+localparam integer TC_STR_NM        = STRIDE;
+localparam integer TC_STR_OV        = 2 * STRIDE;
+localparam integer TC_STR_OM        = 3 * STRIDE;
 localparam integer TC_PAIR          = TOK_KIND_W;
 localparam integer TC_ROWEN         = TC_PAIR + PAIR_W;
 localparam integer TC_SLOT          = TC_ROWEN + 2;
 localparam integer TC_WORD          = TC_SLOT + SLOT_W;
 localparam integer TC_NEW0          = TC_WORD + WORD_W;
-localparam integer TC_FLIP0         = TC_NEW0 + STAGES;
-localparam integer TC_NEW1          = TC_FLIP0 + STAGES;
-localparam integer TC_FLIP1         = TC_NEW1 + STAGES;
-localparam integer TC_END           = TC_FLIP1 + STAGES;
+localparam integer TC_NEW1          = TC_NEW0 + STAGES;
+localparam integer TC_OLIVE         = TC_NEW1 + STAGES;
+localparam integer TC_STR           = TC_OLIVE + 2;
+localparam integer TC_END           = TC_STR + 2 * STAGES * TC_STR_W;
 
 // valid set, clear or swap, with counter clear
 localparam integer TV_SET_EN        = TOK_KIND_W;
@@ -420,10 +429,53 @@ localparam integer SH_META_CHK_W    = dw_chk_w(SH_META_W);
 localparam [1:0] SH_EMPTY           = 2'd0;
 localparam [1:0] SH_VALID           = 2'd1;
 localparam [1:0] SH_STALE           = 2'd2;
+localparam [1:0] SH_UNKNOWN         = 2'd3;
 
-// one bank per row parity, addressed by pair * SLOTS + slot
+// one logical bank per row parity, addressed by pair * SLOTS + slot
 localparam integer SH_BANK_DEPTH    = PAIRS * SLOTS;
 localparam integer SH_ADDR_W        = $clog2(SH_BANK_DEPTH);
+
+// physical record banks: row r sits in bank r mod SH_PBANKS, so that no bank
+// holds more than two rows; bank k serves row parity k mod 2
+localparam integer SH_PBANKS        = (ROWS < 8) ? ROWS : 8;
+localparam integer SH_PBANK_W       = $clog2(SH_PBANKS);
+localparam integer SH_PSEL_W        = SH_PBANK_W - 1;
+localparam integer SH_PDEPTH        = (ROWS / SH_PBANKS) * SLOTS;
+localparam integer SH_PADDR_W       = $clog2(SH_PDEPTH);
+
+localparam integer SH_PSEL_MAX      = SH_PBANKS / 2 - 1;
+localparam integer SH_SLOT_MAX      = SLOTS - 1;
+localparam [SH_ADDR_W-1:0] SH_PSEL_MASK = SH_PSEL_MAX[SH_ADDR_W-1:0];
+localparam [SH_ADDR_W-1:0] SH_SLOT_MASK = SH_SLOT_MAX[SH_ADDR_W-1:0];
+
+// The bank and the address are formed wide and cut
+/* verilator lint_save */
+/* verilator lint_off UNUSEDSIGNAL */
+
+// physical bank of a record from its address and row parity
+function [SH_PBANK_W-1:0] sh_pbank;
+  input [SH_ADDR_W-1:0] addr;
+  input parity;
+  reg [SH_ADDR_W+SLOT_W:0] wide;
+  begin
+    wide = ({{(SLOT_W + 1) {1'b0}}, addr} >> SLOT_W) & {{(SLOT_W + 1) {1'b0}}, SH_PSEL_MASK};
+    wide = (wide << 1) | {{(SH_ADDR_W + SLOT_W) {1'b0}}, parity};
+    sh_pbank = wide[SH_PBANK_W-1:0];
+  end
+endfunction
+
+// address of a record within its physical bank
+function [SH_PADDR_W-1:0] sh_paddr;
+  input [SH_ADDR_W-1:0] addr;
+  reg [SH_ADDR_W+SLOT_W+SH_PSEL_W:0] wide;
+  begin
+    wide = {{(SLOT_W + SH_PSEL_W + 1) {1'b0}}, addr} >> (SLOT_W + SH_PSEL_W);
+    wide = (wide << SLOT_W) | {{(SLOT_W + SH_PSEL_W + 1) {1'b0}}, addr & SH_SLOT_MASK};
+    sh_paddr = wide[SH_PADDR_W-1:0];
+  end
+endfunction
+
+/* verilator lint_restore */
 
 // rule ID map entry
 localparam integer RM_POS_LSB       = 0;

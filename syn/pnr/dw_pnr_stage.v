@@ -14,8 +14,7 @@ module dw_pnr_stage (
     pnr_bit1,
     pnr_flag,
     pnr_column,
-    pnr_new,
-    pnr_flip,
+    pnr_stride,
     pnr_rep_data,
     pnr_vec,
     pnr_ded,
@@ -61,8 +60,7 @@ module dw_pnr_stage (
   input wire [WB_BIT_W-1:0] pnr_bit1;
   input wire pnr_flag;
   input wire [ARR_CHK_W-1:0] pnr_column;
-  input wire pnr_new;
-  input wire pnr_flip;
+  input wire [TC_STR_W-1:0] pnr_stride;
   input wire [ARR_CW_W-1:0] pnr_rep_data;
   input wire [SLOTS-1:0] pnr_vec;
   input wire pnr_ded;
@@ -98,8 +96,7 @@ module dw_pnr_stage (
   reg [WB_BIT_W-1:0] pnr_bit1_q;
   reg pnr_flag_q;
   reg [ARR_CHK_W-1:0] pnr_column_q;
-  reg pnr_new_q;
-  reg pnr_flip_q;
+  reg [TC_STR_W-1:0] pnr_stride_q;
   reg [ARR_CW_W-1:0] pnr_rep_data_q;
   reg [SLOTS-1:0] pnr_vec_q;
   reg pnr_ded_q;
@@ -124,8 +121,7 @@ module dw_pnr_stage (
     pnr_bit1_q     <= pnr_bit1;
     pnr_flag_q     <= pnr_flag;
     pnr_column_q   <= pnr_column;
-    pnr_new_q      <= pnr_new;
-    pnr_flip_q     <= pnr_flip;
+    pnr_stride_q   <= pnr_stride;
     pnr_rep_data_q <= pnr_rep_data;
     pnr_vec_q      <= pnr_vec;
   end
@@ -147,8 +143,7 @@ module dw_pnr_stage (
       .bv_bit1_s0    (pnr_bit1_q),
       .bv_flag_s0    (pnr_flag_q),
       .bv_column_s0  (pnr_column_q),
-      .bv_new_s0     (pnr_new_q),
-      .bv_flip_s0    (pnr_flip_q),
+      .bv_stride_s0  (pnr_stride_q),
       .bv_rep_data   (pnr_rep_data_q),
       .bv_vec_s1     (pnr_vec_q),
       .bv_ded_s1     (pnr_ded_q),

@@ -15,9 +15,7 @@ export DESIGN_NICKNAME = row
 export VERILOG_FILES = \
     $(ROW_REPO)/rtl/common/dw_secded_enc.v \
     $(ROW_REPO)/rtl/common/dw_secded_dec.v \
-    $(ROW_REPO)/rtl/common/dw_ram_1r1w.v \
-    $(ROW_REPO)/rtl/common/asap7/dw_asap7_regfile_tile.v \
-    $(ROW_REPO)/rtl/common/asap7/dw_ram_1r1w_asap7.v \
+    $(ROW_REPO)/rtl/common/dw_ram_col.v \
     $(ROW_REPO)/rtl/bv/dw_bv_stage.v \
     $(ROW_REPO)/rtl/bv/dw_bv_valid.v \
     $(ROW_REPO)/rtl/bv/dw_bv_row.v \
@@ -25,8 +23,7 @@ export VERILOG_FILES = \
     $(ROW_REPO)/rtl/pr/dw_pr.v \
     $(ROW_REPO)/syn/row/dw_syn_row.v
 
-export VERILOG_INCLUDE_DIRS = $(ROW_REPO)/rtl/include $(ROW_REPO)/rtl/bv $(ROW_REPO)/rtl/common/asap7
-export VERILOG_DEFINES      = -DDW_ASAP7_MACROS
+export VERILOG_INCLUDE_DIRS = $(ROW_REPO)/rtl/include $(ROW_REPO)/rtl/bv
 export SDC_FILE             = $(ROW_REPO)/syn/row/constraint.sdc
 
 # ----------------------------------------------------------------------------
@@ -43,18 +40,11 @@ export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ROW_REPO)/syn/row/keep.tcl
 
 # ----------------------------------------------------------------------------
-# Macros and corners
+# Corners
 # ----------------------------------------------------------------------------
 
-ROW_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
-
-export ADDITIONAL_LEFS = $(foreach macro,$(ROW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(ROW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-
+# The row holds no macros, because the stage words are registers
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)

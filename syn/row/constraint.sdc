@@ -12,14 +12,6 @@ set out_delay_min   [expr {$clk_period * 0.05}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Stage register files are written on the inverted clock, so the path from
-# the compact write registers through the mask decode to the macro pins has
-# half a cycle. The clock is declared on the inverter outputs so that the
-# path group clk_wr shows it.
-set wr_clk_nets    [get_nets -of_objects [get_pins -hierarchical */wclk]]
-set wr_clk_drivers [get_pins -of_objects $wr_clk_nets -filter "direction == output"]
-create_generated_clock -name clk_wr -source [get_ports clk] -divide_by 1 -invert $wr_clk_drivers
-
 # Port timing
 set data_inputs [all_inputs -no_clocks]
 

@@ -30,12 +30,6 @@ report_checks -path_delay max -corner WC -group_path_count 5 \
 report_checks -path_delay min -corner BC -group_path_count 5 \
   -format full_clock_expanded -fields {slew cap fanout} -digits 1 > $hold_file
 
-# The write clock must reach the register files
-set write_clock [get_clocks -quiet clk_wr]
-if { [llength $write_clock] == 0 || [llength [get_property $write_clock sources]] == 0 } {
-  error "the inverted write clock clk_wr has no source pins"
-}
-
 # Cell count
 set cells 0
 set macros 0
@@ -57,7 +51,6 @@ close $stat
 set summary [open $summary_file w]
 puts $summary [format "%-28s %.1f ps" "clock period" [get_property [get_clocks clk] period]]
 path_line $summary "setup slack, WC" [worst_path WC max]
-path_line $summary "write half-cycle slack, WC" [worst_path WC max -to $write_clock]
 path_line $summary "hold slack, BC" [worst_path BC min]
 puts $summary [format "%-28s %d" "cells" $cells]
 puts $summary [format "%-28s %d" "macros" $macros]

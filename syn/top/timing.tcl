@@ -90,7 +90,6 @@ if { $step eq "row" } {
   read_verilog $netlist
   link_design dw_bv_row
   read_sdc $syn_dir/row.sdc
-  set write_sources [check_write_clock]
 
   report_checks -scenes WC -path_delay max -group_path_count 5 -format full_clock_expanded \
     -fields {slew cap fanout} -digits 1 > $reports/row_setup.rpt
@@ -99,9 +98,7 @@ if { $step eq "row" } {
 
   set summary [open $reports/row_summary.txt w]
   puts $summary [format "%-28s %s" "design" "dw_bv_row, reg to reg"]
-  puts $summary [format "%-28s %d" "write clock sources" $write_sources]
   path_line $summary "setup slack, WC" [worst_path WC max]
-  path_line $summary "write half-cycle slack, WC" [worst_path WC max [get_clocks clk_wr]]
   path_line $summary "hold slack, BC" [worst_path BC min]
   close $summary
 

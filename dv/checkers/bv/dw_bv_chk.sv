@@ -73,7 +73,7 @@ module dw_bv_chk (
   assert property (@(posedge clk) disable iff (!rst_n) needs_bubble |-> !lookup)
   else $error("token kind %0d that reads the array arrived beside a lookup", kind);
 
-  // Writes may follow an injection at once, and the stage defers its flips
+  // Writes may follow an injection at once
   c_inj_then_write :
   cover property (@(posedge clk) disable iff (!rst_n) array_inj_q && writes_array);
 
@@ -115,8 +115,9 @@ module dw_bv_chk (
   // Repair word held until its token has written its stage
   // ==========================================================================
 
-  // The token reaches stage s s+1 cycles after entry and writes it one cycle
-  // later from the row's copy of the word, registered once more
+  // The token reaches stage s s+1 cycles after entry and writes the row's
+  // copy of the word, taken one cycle before. The hold asked of the sender
+  // is kept at three cycles past that stage.
   localparam int RepPastStage = 3;
 
   logic [ARR_CW_W-1:0] rep_data_q;

@@ -1,27 +1,33 @@
 // ============================================================================
-// dw_bv_stage_chk.sv: deferred injection write of one stage
+// dw_bv_stage_chk.sv: storage port use of one stage
 // ============================================================================
 
 module dw_bv_stage_chk (
     input logic clk,
     input logic rst_n,
-    input logic bv_inj_data_s1,
-    input logic bv_inj_defer,
-    input logic bv_def_valid_q,
-    input logic bv_def_go
+    input logic bv_lk_s0,
+    input logic bv_col_op_s0,
+    input logic bv_word_en_s0,
+    input logic bv_inj_op_s0,
+    input logic bv_pend_en_s1
 );
 
-  // One deferred write per stage. A second injection into the stage while
-  // the first one's flips still wait for the port would lose its flips.
-  a_inj_deferred_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bv_inj_data_s1 && bv_def_valid_q |-> bv_def_go)
-  else $error("array injection met a deferred injection still waiting for the write port");
+  // One token per slot, so the two write ports never meet
+  a_write_ports_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bv_col_op_s0 && bv_word_en_s0))
+  else $error("column and word writes in one cycle");
 
-  c_inj_deferred :
-  cover property (@(posedge clk) disable iff (!rst_n) bv_inj_defer);
+  // A lookup beside a column write reads the old word
+  c_lookup_beside_column :
+  cover property (@(posedge clk) disable iff (!rst_n) bv_lk_s0 && bv_col_op_s0);
 
-  c_deferred_written :
-  cover property (@(posedge clk) disable iff (!rst_n) bv_def_go);
+  // A read-verified write's late check-bit change meets a column write
+  c_pending_then_column :
+  cover property (@(posedge clk) disable iff (!rst_n) bv_pend_en_s1 && bv_col_op_s0);
+
+  c_inj_then_write :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      bv_inj_op_s0
+  ) && (bv_col_op_s0 || bv_word_en_s0));
 
 endmodule

@@ -40,3 +40,15 @@ bind dw_ram_1p dw_common_ram_chk #(
     .wr_en  (wr_en),
     .wr_addr(addr)
 );
+
+bind dw_ram_col dw_common_ram_col_chk #(
+    .DEPTH (DEPTH),
+    .ADDR_W(ADDR_W)
+) u_ram_col_chk (
+    .clk      (clk),
+    .rd_en    (rd_en),
+    .rd_addr  (rd_addr),
+    .col_en   (col_en),
+    .word_en  (word_en),
+    .word_addr(word_addr)
+);

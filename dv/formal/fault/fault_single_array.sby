@@ -10,7 +10,7 @@ depth 14
 smtbmc bitwuzla
 
 [script]
-read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_ram_1r1w.v dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_bv.v dw_bv_row.v dw_bv_stage.v dw_bv_valid.v dw_pr.v dw_pr_tree.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_array_miter.sv fault_array.sv --top fault_array
+read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=0 dw_ram_col.v dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_bv.v dw_bv_row.v dw_bv_stage.v dw_bv_valid.v dw_pr.v dw_pr_tree.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_array_miter.sv fault_array.sv --top fault_array
 prep -flatten -top fault_array
 # The faulty copy's decoders give way to the decoder lemma
 cutpoint w:u_miter.g_copy?1?.u_bv.*.u_dec.data_out w:u_miter.g_copy?1?.u_bv.*.u_dec.double_error
@@ -18,7 +18,7 @@ cutpoint w:u_miter.g_copy?1?.u_bv.*.u_dec.data_out w:u_miter.g_copy?1?.u_bv.*.u_
 [files]
 fault_array.sv
 ../fault_common/dw_fault_array_miter.sv
-../fault_common/dw_ram_1r1w.v
+../fault_common/dw_ram_col.v
 ../fault_common/dw_fault_count.sv
 ../fault_common/dw_fault_dec_pair.sv
 ../../../rtl/common/dw_secded_enc.v

@@ -214,10 +214,6 @@ module dw_fault_array_miter #(
               assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_lk_s1);
               assume (g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_op_s1 ==
                       BV_OP_NONE);
-              assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_def_valid_q);
-              assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_wr_en_q);
-              assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_patch_en0_s1);
-              assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_patch_en1_s1);
               assume (!g_copy[copy].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_ded_s2);
             end
           end

@@ -73,19 +73,42 @@ module bv_array_env #(
 
   typedef logic [TOK_W-1:0] tok_t;
 
-  function automatic tok_t tok_col(bit colrv, int pair, logic [1:0] rowen, int slot, int w,
-                                   logic [STAGES-1:0] new0, logic [STAGES-1:0] flip0,
-                                   logic [STAGES-1:0] new1, logic [STAGES-1:0] flip1);
+  typedef logic [KEY_BITS-1:0] key_t;
+
+  // Column write: new and old stride of every stage of both rows of the
+  // pair, and the old-live bit of each row. Other fields are random.
+  function automatic tok_t tok_col(int pair, logic [1:0] rowen, int slot, logic [1:0] old_live,
+                                   key_t new_value[2], key_t new_mask[2], key_t old_value[2],
+                                   key_t old_mask[2]);
+    tok_t t;
+    for (int i = 0; i < TOK_W; i += 32) t[i+:32] = $urandom();
+    t[TOK_KIND_W-1:0] = TK_COL;
+    t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
+    t[TC_ROWEN+:2] = rowen;
+    t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
+    t[TC_OLIVE+:2] = old_live;
+    for (int half = 0; half < 2; half++) begin
+      for (int j = 0; j < STAGES; j++) begin
+        int field = TC_STR + (half * STAGES + j) * TC_STR_W;
+        t[field+TC_STR_NV+:STRIDE] = new_value[half][j*STRIDE+:STRIDE];
+        t[field+TC_STR_NM+:STRIDE] = new_mask[half][j*STRIDE+:STRIDE];
+        t[field+TC_STR_OV+:STRIDE] = old_value[half][j*STRIDE+:STRIDE];
+        t[field+TC_STR_OM+:STRIDE] = old_mask[half][j*STRIDE+:STRIDE];
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic tok_t tok_colrv(int pair, logic [1:0] rowen, int slot, int w,
+                                     logic [STAGES-1:0] new0, logic [STAGES-1:0] new1);
     tok_t t = '0;
-    t[TOK_KIND_W-1:0] = colrv ? TK_COLRV : TK_COL;
+    t[TOK_KIND_W-1:0] = TK_COLRV;
     t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
     t[TC_ROWEN+:2] = rowen;
     t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
     t[TC_WORD+:WORD_W] = WORD_W'(w);
     t[TC_NEW0+:STAGES] = new0;
-    t[TC_FLIP0+:STAGES] = flip0;
     t[TC_NEW1+:STAGES] = new1;
-    t[TC_FLIP1+:STAGES] = flip1;
     return t;
   endfunction
 
@@ -195,6 +218,12 @@ module bv_array_env #(
   bit rule_valid[ROWS][SLOTS];
   bit rule_written[ROWS][SLOTS];
 
+  // The stride of each slot as the array holds it, all-zero bits when the
+  // record is not live
+  key_t record_value[ROWS][SLOTS];
+  key_t record_mask[ROWS][SLOTS];
+  bit record_live[ROWS][SLOTS];
+
   logic [15:0] arr_column[SLOTS];
 
   function automatic decode_t arr_read(int r, int j, int w);
@@ -224,15 +253,20 @@ module bv_array_env #(
         rule_mask[r][s] = '0;
         rule_valid[r][s] = 0;
         rule_written[r][s] = 1;
+        record_value[r][s] = '0;
+        record_mask[r][s] = '0;
+        record_live[r][s] = 0;
       end
     end
   endfunction
 
+  function automatic bit nibble_match(key_t value, key_t mask, int j, int w);
+    return ((STRIDE'(w) ^ value[j*STRIDE+:STRIDE]) & mask[j*STRIDE+:STRIDE]) == '0;
+  endfunction
+
   // Stride j of a rule matches key nibble w
   function automatic bit stride_match(int r, int s, int j, int w);
-    logic [STRIDE-1:0] value = rule_value[r][s][j*STRIDE+:STRIDE];
-    logic [STRIDE-1:0] mask = rule_mask[r][s][j*STRIDE+:STRIDE];
-    return ((STRIDE'(w) ^ value) & mask) == '0;
+    return nibble_match(rule_value[r][s], rule_mask[r][s], j, w);
   endfunction
 
   function automatic void set_arr_bit(int r, int j, int w, int code_bit, bit value);
@@ -274,7 +308,30 @@ module bv_array_env #(
   function automatic void apply_token(tok_t t);
     logic [TOK_KIND_W-1:0] kind = t[TOK_KIND_W-1:0];
     case (kind)
-      TK_COL, TK_COLRV: begin
+      TK_COL: begin
+        int pair = int'(t[TC_PAIR+:PAIR_W]);
+        int slot = int'(t[TC_SLOT+:SLOT_W]);
+        for (int half = 0; half < 2; half++) begin
+          int r = 2 * pair + half;
+          if (!t[TC_ROWEN+half]) continue;
+          for (int j = 0; j < STAGES; j++) begin
+            int field = TC_STR + (half * STAGES + j) * TC_STR_W;
+            logic [STRIDE-1:0] new_value = t[field+TC_STR_NV+:STRIDE];
+            logic [STRIDE-1:0] new_mask = t[field+TC_STR_NM+:STRIDE];
+            logic [STRIDE-1:0] old_value = t[field+TC_STR_OV+:STRIDE];
+            logic [STRIDE-1:0] old_mask = t[field+TC_STR_OM+:STRIDE];
+            for (int w = 0; w < WORDS; w++) begin
+              bit new_bit = ((STRIDE'(w) ^ new_value) & new_mask) == '0;
+              bit old_bit = t[TC_OLIVE+half] && ((STRIDE'(w) ^ old_value) & old_mask) == '0;
+              arr_data[r][j][w][slot] = new_bit;
+              if (new_bit != old_bit) arr_check[r][j][w] ^= arr_column[slot];
+              arr_decode_ok[r][j][w] = 0;
+              shadow_bits[r][j][w][slot] = new_bit;
+            end
+          end
+        end
+      end
+      TK_COLRV: begin
         int pair = int'(t[TC_PAIR+:PAIR_W]);
         int slot = int'(t[TC_SLOT+:SLOT_W]);
         int w = int'(t[TC_WORD+:WORD_W]);
@@ -283,11 +340,8 @@ module bv_array_env #(
           if (!t[TC_ROWEN+half]) continue;
           for (int j = 0; j < STAGES; j++) begin
             bit new_bit = (half != 0) ? t[TC_NEW1+j] : t[TC_NEW0+j];
-            bit flip = (half != 0) ? t[TC_FLIP1+j] : t[TC_FLIP0+j];
-            if (kind == TK_COLRV) begin
-              decode_t old = arr_read(r, j, w);
-              flip = new_bit ^ old.fixed[slot];
-            end
+            decode_t old = arr_read(r, j, w);
+            bit flip = new_bit ^ old.fixed[slot];
             arr_data[r][j][w][slot] = new_bit;
             if (flip) arr_check[r][j][w] ^= arr_column[slot];
             arr_decode_ok[r][j][w] = 0;
@@ -398,6 +452,8 @@ module bv_array_env #(
   int valid_ded_seen = 0;
   int ded_lookups = 0;
   int order_cases = 0;
+  int fresh_columns = 0;
+  int cleared_cases = 0;
 
   function automatic void add_event(int at, event_t e);
     events[at].push_back(e);
@@ -662,8 +718,9 @@ module bv_array_env #(
       if (q.bubble) lk = 0;
       quiet_next = q.quiet_after;
       if (q.repair) begin
+        // held until the token's stage plus three cycles, as the checker asks
         sr_rep_data = q.rep_data;
-        rep_hold = LATENCY;
+        rep_hold = int'(t[TR_STAGE+:STAGE_W]) + 4;
       end
     end else if ($urandom_range(15) == 0) begin
       t = tok_other();
@@ -717,23 +774,45 @@ module bv_array_env #(
   // Engine: rule writes as column tokens, then the valid set
   // ==========================================================================
 
-  // Column tokens of one rule at row r (and r + 1 when wide), using the
-  // shadow for the flip bits
+  // One column token for slot s of the enabled rows of a pair, with the old
+  // strides from the records. A row that is not enabled gets random strides.
+  function automatic void push_column(int pair, logic [1:0] rowen, int s, key_t value[2],
+                                      key_t mask[2]);
+    key_t old_value[2];
+    key_t old_mask[2];
+    logic [1:0] old_live;
+    for (int half = 0; half < 2; half++) begin
+      int row = 2 * pair + half;
+      word_t noise = random_word(KEY_BITS);
+      if (rowen[half]) begin
+        old_value[half] = record_value[row][s];
+        old_mask[half] = record_mask[row][s];
+        old_live[half] = record_live[row][s];
+        record_value[row][s] = value[half];
+        record_mask[row][s] = mask[half];
+        record_live[row][s] = 1;
+      end else begin
+        old_value[half] = noise[KEY_BITS-1:0];
+        old_mask[half]  = ~noise[KEY_BITS-1:0];
+        old_live[half]  = $urandom_range(1);
+      end
+    end
+    if ((rowen & ~old_live) != 2'b00) fresh_columns++;
+    push_tok(tok_col(pair, rowen, s, old_live, value, mask, old_value, old_mask));
+  endfunction
+
+  // Column token of one rule at row r (and r + 1 when wide)
   function automatic void push_columns(int r, int s, bit wide);
     int pair = r / 2;
     logic [1:0] rowen = wide ? 2'b11 : (r % 2 != 0 ? 2'b10 : 2'b01);
-    for (int w = 0; w < WORDS; w++) begin
-      logic [STAGES-1:0] new_bits[2];
-      logic [STAGES-1:0] flips[2];
-      for (int half = 0; half < 2; half++) begin
-        int row = 2 * pair + half;
-        for (int j = 0; j < STAGES; j++) begin
-          new_bits[half][j] = stride_match(row, s, j, w);
-          flips[half][j] = new_bits[half][j] ^ shadow_bits[row][j][w][s];
-        end
-      end
-      push_tok(tok_col(0, pair, rowen, s, w, new_bits[0], flips[0], new_bits[1], flips[1]));
+    key_t value[2];
+    key_t mask[2];
+    for (int half = 0; half < 2; half++) begin
+      word_t noise = random_word(KEY_BITS);
+      value[half] = rowen[half] ? rule_value[2*pair+half][s] : noise[KEY_BITS-1:0];
+      mask[half]  = rowen[half] ? rule_mask[2*pair+half][s] : ~noise[KEY_BITS-1:0];
     end
+    push_column(pair, rowen, s, value, mask);
   endfunction
 
   function automatic void random_rule(int r, int s);
@@ -798,16 +877,19 @@ module bv_array_env #(
   // Slot order: writes to a valid rule's words beside lookups that read them
   // ==========================================================================
 
-  // A raw column write changes a valid slot, so the rule no longer describes
-  // it; the bit-level model still gives the exact answer of every slot.
+  // A column write of one changed stride into a valid slot, so the rule no
+  // longer describes it. The bit-level model still gives the exact answer
+  // of every slot.
   task automatic slot_order_cases(int count);
     for (int n = 0; n < count; n++) begin
       int r = $urandom_range(ROWS - 1);
       int s = find_slot(r, 1);
       int j = $urandom_range(STAGES - 1);
+      int pair = r / 2;
+      logic [1:0] rowen = (r % 2 != 0) ? 2'b10 : 2'b01;
       int w;
-      logic [STAGES-1:0] new_bits[2];
-      logic [STAGES-1:0] flips[2];
+      key_t value[2];
+      key_t mask[2];
       logic [ROWS*KEY_BITS-1:0] keys;
       if (s < 0) continue;
       while (tok_queue.size() > 0) slot_step();
@@ -815,15 +897,12 @@ module bv_array_env #(
       keys[r*KEY_BITS+:KEY_BITS] = (keys[r*KEY_BITS+:KEY_BITS] & ~rule_mask[r][s]) |
           (rule_value[r][s] & rule_mask[r][s]);
       w = int'(keys[r*KEY_BITS+j*STRIDE+:STRIDE]);
-      for (int half = 0; half < 2; half++) begin
-        int row = 2 * (r / 2) + half;
-        for (int i = 0; i < STAGES; i++) begin
-          new_bits[half][i] = shadow_bits[row][i][w][s];
-          flips[half][i] = 1'b0;
-        end
-      end
-      new_bits[r%2][j] = ~shadow_bits[r][j][w][s];
-      flips[r%2][j] = 1'b1;
+
+      // stage j of the slot then matches exactly one nibble, next to or at w
+      value[r%2] = record_value[r][s];
+      mask[r%2] = record_mask[r][s];
+      value[r%2][j*STRIDE+:STRIDE] = STRIDE'(shadow_bits[r][j][w][s] ? (w ^ 1) : w);
+      mask[r%2][j*STRIDE+:STRIDE] = '1;
       rule_written[r][s] = 0;
       order_cases++;
 
@@ -832,10 +911,7 @@ module bv_array_env #(
       forced_keys   = keys;
       forced_lookup = 1;
       slot_step();
-      push_tok(
-          tok_col(
-          0, r / 2, (r % 2 != 0) ? 2'b10 : 2'b01, s, w, new_bits[0], flips[0], new_bits[1], flips[1]
-          ));
+      push_column(pair, rowen, s, value, mask);
       forced_keys   = keys;
       forced_lookup = 1;
       slot_step();
@@ -857,12 +933,8 @@ module bv_array_env #(
       forced_lookup = 1;
       slot_step();
 
-      // restore the word bit and the rule
-      new_bits[r%2][j] = shadow_bits[r][j][w][s] ^ 1'b1;
-      push_tok(
-          tok_col(
-          0, r / 2, (r % 2 != 0) ? 2'b10 : 2'b01, s, w, new_bits[0], flips[0], new_bits[1], flips[1]
-          ));
+      // restore the rule
+      push_columns(r, s, 0);
       forced_keys   = keys;
       forced_lookup = 1;
       slot_step();
@@ -928,14 +1000,18 @@ module bv_array_env #(
     run_slots(4);
   endtask
 
-  // Read-verified column write of a whole rule over a word with one error
+  // A column write of a rule into a vacant slot, then read-verified column
+  // writes of another rule over it, with one word carrying a single error
   task automatic colrv_case();
     int r = $urandom_range(ROWS - 1);
-    int s = find_slot(r, 0);
     int j = $urandom_range(STAGES - 1);
     int w = $urandom_range(WORDS - 1);
-    if (s < 0) return;
+    int s;
     while (tok_queue.size() > 0) slot_step();
+    s = find_slot(r, 0);
+    if (s < 0) return;
+    random_rule(r, s);
+    push_columns(r, s, 0);
     push_tok(tok_inj(
              ET_ARRAY, r, j, w, ($urandom_range(1) != 0) ? s : $urandom_range(ARR_CW_W - 1), 0, 0),
              1, 1);
@@ -946,18 +1022,12 @@ module bv_array_env #(
       for (int half = 0; half < 2; half++) begin
         for (int i = 0; i < STAGES; i++) new_bits[half][i] = stride_match(r, s, i, word);
       end
-      push_tok(tok_col(
-               1,
-               r / 2,
-               (r % 2 != 0) ? 2'b10 : 2'b01,
-               s,
-               word,
-               new_bits[0],
-               STAGES'($urandom()),
-               new_bits[1],
-               STAGES'($urandom())
-               ), 1);
+      push_tok(tok_colrv(r / 2, (r % 2 != 0) ? 2'b10 : 2'b01, s, word, new_bits[0], new_bits[1]),
+               1);
     end
+    record_value[r][s] = rule_value[r][s];
+    record_mask[r][s]  = rule_mask[r][s];
+    record_live[r][s]  = 1;
     push_tok(tok_valid(1, r, s, 0, 0, 0, 0, 0));
     while (tok_queue.size() > 0) slot_step();
     run_slots(8);
@@ -967,25 +1037,52 @@ module bv_array_env #(
     end
   endtask
 
-  // Injection with no quiet slot after it: the next slots carry the column
-  // writes of an insert into the same row, which hold the stage write port
-  // in the cycle the injection writes its flips. Lookups beside the writes
-  // and after them read the damaged word. Sometimes the insert writes one of
-  // the flipped bits, which then takes the written value.
+  // A rebuild that clears a vacant slot's lost record writes its bits as
+  // zero. The insert that follows sends old-live low.
+  task automatic cleared_slot_case();
+    int r = $urandom_range(ROWS - 1);
+    int s;
+    while (tok_queue.size() > 0) slot_step();
+    s = find_slot(r, 0);
+    if (s < 0 || !record_live[r][s]) return;
+    for (int j = 0; j < STAGES; j++) begin
+      for (int w = 0; w < WORDS; w++) begin
+        if (shadow_bits[r][j][w][s]) begin
+          shadow_bits[r][j][w][s] = 1'b0;
+          push_repair(r, j, w, shadow_bits[r][j][w]);
+        end
+      end
+    end
+    record_live[r][s] = 0;
+    while (tok_queue.size() > 0) slot_step();
+    drain();
+    check_clean();
+    if ((r / 2) % 2 == 0 || ROWS == 2) insert_rule(r, s, 0);
+    while (tok_queue.size() > 0) slot_step();
+    drain();
+    check_clean();
+    cleared_cases++;
+  endtask
+
+  // Injection with no quiet slot after it: the next slot carries the column
+  // write of an insert into the same row. Lookups beside the write and after
+  // it read the damaged word. Sometimes the insert writes one of the flipped
+  // bits, which then takes the written value.
   int inj_write_cases = 0;
 
   task automatic inj_write_case(bit hit_flipped);
     int r = $urandom_range(ROWS - 1);
-    int s = find_slot(r, 0);
     int j = $urandom_range(STAGES - 1);
     int w = $urandom_range(WORDS - 1);
+    int s;
     int bit0;
     int bit1;
     logic [ROWS*KEY_BITS-1:0] keys;
+    while (tok_queue.size() > 0 || quiet_next) slot_step();
+    s = find_slot(r, 0);
     if (s < 0) return;
     bit0 = hit_flipped ? s : $urandom_range(SLOTS - 1);
     bit1 = (bit0 + 1 + $urandom_range(SLOTS - 2)) % SLOTS;
-    while (tok_queue.size() > 0 || quiet_next) slot_step();
     push_tok(tok_inj(ET_ARRAY, r, j, w, bit0, bit1, 1), 1, 0);
     insert_rule(r, s, 0);
     for (int row = 0; row < ROWS; row++) keys[row*KEY_BITS+:KEY_BITS] = row_key(row);
@@ -1111,6 +1208,7 @@ module bv_array_env #(
     engine_ops(4 * SLOTS);
     drain();
     check_clean();
+    for (int n = 0; n < 3; n++) cleared_slot_case();
     slot_order_cases(40);
     drain();
     for (int n = 0; n < 12; n++) begin
@@ -1144,9 +1242,11 @@ module bv_array_env #(
         lookups_checked, hits_checked, ternary_checks, order_cases, inj_write_cases);
     $display("events %0d: array sec %0d ded %0d, valid sec %0d ded %0d, flagged lookups %0d",
              events_checked, sec_seen, ded_seen, valid_sec_seen, valid_ded_seen, ded_lookups);
+    $display("column writes into empty slots %0d, writes after a clearing rebuild %0d",
+             fresh_columns, cleared_cases);
     if (errors == 0 && lookups_checked > 1000 && hits_checked > 100 && sec_seen > 10 &&
         ded_seen > 5 && valid_sec_seen > 5 && valid_ded_seen > 3 && ded_lookups > 5 &&
-        order_cases > 20 && inj_write_cases > 8)
+        order_cases > 20 && inj_write_cases > 8 && fresh_columns > 10 && cleared_cases > 0)
       $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);

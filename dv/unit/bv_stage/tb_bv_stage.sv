@@ -12,6 +12,7 @@ module tb_bv_stage;
   localparam int STAGE_INDEX = 5;
   localparam int RANDOM_SLOTS = 40000;
   localparam int WATCHDOG_CYCLES = 200000;
+  localparam int FRESH_SLOTS = (SLOTS < 24) ? SLOTS : 24;
 
   // ==========================================================================
   // Clock, reset, DUT
@@ -30,8 +31,7 @@ module tb_bv_stage;
   logic [WB_BIT_W-1:0] bit1_s0;
   logic flag_s0;
   logic [ARR_CHK_W-1:0] column_s0;
-  logic new_s0;
-  logic flip_s0;
+  logic [TC_STR_W-1:0] stride_s0;
   logic [ARR_CW_W-1:0] rep_data;
   logic [SLOTS-1:0] vec_s1;
   logic ded_s1;
@@ -65,8 +65,7 @@ module tb_bv_stage;
       .bv_bit1_s0    (bit1_s0),
       .bv_flag_s0    (flag_s0),
       .bv_column_s0  (column_s0),
-      .bv_new_s0     (new_s0),
-      .bv_flip_s0    (flip_s0),
+      .bv_stride_s0  (stride_s0),
       .bv_rep_data   (rep_data),
       .bv_vec_s1     (vec_s1),
       .bv_ded_s1     (ded_s1),
@@ -100,8 +99,10 @@ module tb_bv_stage;
     int bit0;
     int bit1;
     bit flag;
-    bit new_bit;
-    bit flip;
+    int new_value;
+    int new_mask;
+    int old_value;
+    int old_mask;
     word_t rep;
     logic [15:0] rep_check;
     logic [SLOTS-1:0] vec_in;
@@ -124,6 +125,12 @@ module tb_bv_stage;
   logic [15:0] model_check[WORDS];
   word_t golden[WORDS];
 
+  // The stride an engine believes each slot holds, zero bits when not live
+  int record_value[SLOTS];
+  int record_mask[SLOTS];
+  bit record_live[SLOTS];
+  int rewrite_slot = -1;
+
   expect_t inflight[$];
   slot_t last_slot;
 
@@ -135,6 +142,8 @@ module tb_bv_stage;
   int corrected_lookups = 0;
   int same_cycle_writes = 0;
   int healed_moves = 0;
+  int clean_reads = 0;
+  int fresh_writes = 0;
   int cycles = 0;
 
   function automatic int error_count(int w);
@@ -144,6 +153,15 @@ module tb_bv_stage;
     for (int i = 0; i < SLOTS; i++) if (model_data[w][i] != good[i]) count++;
     for (int k = 0; k < ARR_CHK_W; k++) if (model_check[w][k] != good_check[k]) count++;
     return count;
+  endfunction
+
+  function automatic bit stride_match(int value, int mask, int w);
+    return ((w ^ value) & mask & (WORDS - 1)) == 0;
+  endfunction
+
+  // Bits of a slot's column that its record gives
+  function automatic bit record_bit(int slot, int w);
+    return record_live[slot] && stride_match(record_value[slot], record_mask[slot], w);
   endfunction
 
   function automatic expect_t model_slot(slot_t s);
@@ -174,15 +192,23 @@ module tb_bv_stage;
     // Apply the slot's token after its own read
     case (s.op)
       BV_OP_COL: begin
-        model_data[s.word][s.bit0] = s.new_bit;
-        if (s.flip) model_check[s.word] ^= column(s.bit0, SLOTS);
-        golden[s.word][s.bit0] = s.new_bit;
+        for (int w = 0; w < WORDS; w++) begin
+          bit new_bit = stride_match(s.new_value, s.new_mask, w);
+          bit old_bit = s.flag && stride_match(s.old_value, s.old_mask, w);
+          model_data[w][s.bit0] = new_bit;
+          if (new_bit != old_bit) model_check[w] ^= column(s.bit0, SLOTS);
+          golden[w][s.bit0] = new_bit;
+        end
+        record_value[s.bit0] = s.new_value;
+        record_mask[s.bit0]  = s.new_mask;
+        record_live[s.bit0]  = 1;
       end
       BV_OP_COLRV: begin
         decode_t old = decode(model_data[s.word], model_check[s.word], SLOTS);
-        model_data[s.word][s.bit0] = s.new_bit;
-        if (s.new_bit != old.fixed[s.bit0]) model_check[s.word] ^= column(s.bit0, SLOTS);
-        golden[s.word][s.bit0] = s.new_bit;
+        bit new_bit = s.new_value[0];
+        model_data[s.word][s.bit0] = new_bit;
+        if (new_bit != old.fixed[s.bit0]) model_check[s.word] ^= column(s.bit0, SLOTS);
+        golden[s.word][s.bit0] = new_bit;
       end
       BV_OP_REPAIR:
       if (target) begin
@@ -208,6 +234,7 @@ module tb_bv_stage;
         model_data[s.word] = '0;
         model_check[s.word] = '0;
         golden[s.word] = '0;
+        for (int k = 0; k < SLOTS; k++) record_live[k] = 0;
       end
       default: ;
     endcase
@@ -250,7 +277,7 @@ module tb_bv_stage;
       vec_s1 = inflight[0].slot.vec_in;
       ded_s1 = inflight[0].slot.ded_in;
     end
-    if (s.lk && s.op == BV_OP_COL && s.key == s.word) same_cycle_writes++;
+    if (s.lk && s.op == BV_OP_COL) same_cycle_writes++;
     e = model_slot(s);
     inflight.push_back(e);
     lk_s0 = s.lk;
@@ -261,8 +288,11 @@ module tb_bv_stage;
     bit0_s0 = WB_BIT_W'(s.bit0);
     bit1_s0 = WB_BIT_W'(s.bit1);
     flag_s0 = s.flag;
-    new_s0 = s.new_bit;
-    flip_s0 = s.flip;
+    stride_s0 = '0;
+    stride_s0[TC_STR_NV+:STRIDE] = STRIDE'(s.new_value);
+    stride_s0[TC_STR_NM+:STRIDE] = STRIDE'(s.new_mask);
+    stride_s0[TC_STR_OV+:STRIDE] = STRIDE'(s.old_value);
+    stride_s0[TC_STR_OM+:STRIDE] = STRIDE'(s.old_mask);
     column_s0 = (s.op == BV_OP_COL || s.op == BV_OP_COLRV) ? column(s.bit0, SLOTS) :
         ARR_CHK_W'($urandom());
     if (s.op == BV_OP_REPAIR) rep_data = {s.rep_check[ARR_CHK_W-1:0], s.rep[SLOTS-1:0]};
@@ -279,8 +309,10 @@ module tb_bv_stage;
     s.bit0 = $urandom_range(SLOTS - 1);
     s.bit1 = $urandom_range(SLOTS - 1);
     s.flag = $urandom_range(1);
-    s.new_bit = $urandom_range(1);
-    s.flip = $urandom_range(1);
+    s.new_value = $urandom_range(WORDS - 1);
+    s.new_mask = $urandom_range(WORDS - 1);
+    s.old_value = $urandom_range(WORDS - 1);
+    s.old_mask = $urandom_range(WORDS - 1);
     s.rep = '0;
     s.rep_check = '0;
     s.vec_in = random_word(SLOTS);
@@ -297,14 +329,31 @@ module tb_bv_stage;
     return s;
   endfunction
 
-  // Column write with the flip bit an engine derives from its shadow
-  function automatic slot_t col_slot(slot_t s, int w, int slot, bit value);
+  // Column write of a new stride, with the old stride and old-live bit an
+  // engine takes from its record. A slot whose record is not live gets a
+  // random old stride, which the old-live bit must override.
+  function automatic slot_t col_slot(slot_t s, int slot, int value, int mask);
     s.op = BV_OP_COL;
-    s.word = w;
     s.bit0 = slot;
-    s.new_bit = value;
-    s.flip = value ^ golden[w][slot];
+    s.new_value = value;
+    s.new_mask = mask;
+    s.flag = record_live[slot];
+    if (record_live[slot]) begin
+      s.old_value = record_value[slot];
+      s.old_mask  = record_mask[slot];
+    end
     return s;
+  endfunction
+
+  function automatic slot_t col_random(slot_t s, int slot);
+    return col_slot(s, slot, $urandom_range(WORDS - 1), $urandom_range(WORDS - 1));
+  endfunction
+
+  // A column of a slot whose record matches every word
+  function automatic int known_slot();
+    int slot;
+    do slot = $urandom_range(SLOTS - 1); while (slot == rewrite_slot);
+    return slot;
   endfunction
 
   function automatic slot_t inj_slot(int w, int bit0, int bit1, bit two);
@@ -325,10 +374,8 @@ module tb_bv_stage;
     return s;
   endfunction
 
-  // An array injection is followed by one quiet slot
   task automatic inject(int w, int bit0, int bit1, bit two);
     drive_slot(inj_slot(w, bit0, bit1, two));
-    drive_slot(empty_slot());
   endtask
 
   task automatic drain();
@@ -349,26 +396,93 @@ module tb_bv_stage;
     drain();
   endtask
 
-  task automatic fill_random();
-    for (int n = 0; n < WORDS * 64; n++) begin
-      slot_t s = lookup_slot($urandom_range(WORDS - 1));
-      s.lk = $urandom_range(1);
-      drive_slot(col_slot(s, $urandom_range(WORDS - 1), $urandom_range(SLOTS - 1), $urandom_range(1)
-                 ));
+  // Scrub reads of every word, none of which may report an error
+  task automatic read_all_clean(string name);
+    int count_before = sec_events + ded_events;
+    for (int w = 0; w < WORDS; w++) begin
+      slot_t s = empty_slot();
+      s.op   = BV_OP_SCRUB;
+      s.word = w;
+      drive_slot(s);
     end
     drain();
+    for (int w = 0; w < WORDS; w++) begin
+      if (error_count(w) != 0) begin
+        $display("ERROR %s: model word %0d holds %0d errors", name, w, error_count(w));
+        errors++;
+      end
+    end
+    if (sec_events + ded_events != count_before) begin
+      $display("ERROR %s: %0d error events on a clean read", name,
+               sec_events + ded_events - count_before);
+      errors++;
+    end
+    clean_reads++;
   endtask
 
-  // A lookup and a column write to its own word in one slot: the lookup
+  // Fresh slots after reset: the token's old stride is random and its
+  // old-live bit low
+  task automatic fresh_slot_case();
+    int start = $urandom_range(SLOTS - 1);
+    for (int n = 0; n < FRESH_SLOTS; n++) begin
+      drive_slot(col_random(lookup_slot($urandom_range(WORDS - 1)), (start + n) % SLOTS));
+      fresh_writes++;
+    end
+    drain();
+    read_all_clean("fresh slots");
+  endtask
+
+  task automatic fill_random();
+    for (int n = 0; n < SLOTS * 4; n++) begin
+      slot_t s = lookup_slot($urandom_range(WORDS - 1));
+      s.lk = $urandom_range(1);
+      drive_slot(col_random(s, known_slot()));
+    end
+    drain();
+    read_all_clean("fill");
+  endtask
+
+  // A rebuild that clears one slot's lost record leaves its bits zero, and
+  // the next column write of that slot has its old-live bit low
+  task automatic after_repair_case();
+    int slot = known_slot();
+    for (int w = 0; w < WORDS; w++) begin
+      word_t data = golden[w];
+      data[slot] = 1'b0;
+      drive_slot(repair_slot(empty_slot(), w, data));
+      drive_slot(lookup_slot(w));
+    end
+    record_live[slot] = 0;
+    drain();
+    read_all_clean("repair");
+    drive_slot(col_random(lookup_slot($urandom_range(WORDS - 1)), slot));
+    fresh_writes++;
+    drain();
+    read_all_clean("write after repair");
+  endtask
+
+  // A live record whose rule was deleted still holds its stride, which the
+  // next rule's column write replaces
+  task automatic stale_rule_case();
+    int slot = known_slot();
+    if (!record_live[slot]) drive_slot(col_random(empty_slot(), slot));
+    drive_slot(col_random(empty_slot(), slot));
+    drive_slot(col_random(lookup_slot($urandom_range(WORDS - 1)), slot));
+    drain();
+    read_all_clean("stale rule");
+  endtask
+
+  // A lookup and a column write of its own word in one slot: the lookup
   // sees the old bit, the next slot the new one
   task automatic read_first_case();
     for (int n = 0; n < 64; n++) begin
       int w = $urandom_range(WORDS - 1);
-      int slot = $urandom_range(SLOTS - 1);
+      int slot = known_slot();
       bit old_bit = golden[w][slot];
+      int value = old_bit ? (w ^ 1) : w;
       expect_t first;
       expect_t second;
-      drive_slot(col_slot(lookup_slot(w), w, slot, ~old_bit));
+      drive_slot(col_slot(lookup_slot(w), slot, value, WORDS - 1));
       first = inflight[inflight.size()-1];
       drive_slot(lookup_slot(w));
       second = inflight[inflight.size()-1];
@@ -435,13 +549,51 @@ module tb_bv_stage;
     end
   endtask
 
-  // A move writes one of two flipped data bits. The lookup in the write's own
-  // slot still reads two errors, and later lookups read one, corrected.
+  // Injections of one bit right before and right after a column write of
+  // the same slot. The second undoes the first unless the column write
+  // replaced the flipped bit. Every lookup is corrected, and a write-back
+  // leaves the words clean.
+  task automatic inj_around_column_case();
+    int w = $urandom_range(WORDS - 1);
+    int slot = known_slot();
+    int damaged = ($urandom_range(1) != 0) ? slot : $urandom_range(ARR_CW_W - 1);
+    int count_before = ded_events;
+    inject(w, damaged, 0, 0);
+    drive_slot(col_random(lookup_slot(w), slot));
+    inject(w, damaged, 0, 0);
+    repeat (3) drive_slot(lookup_slot(w));
+    drain();
+    if (error_count(w) > 1) begin
+      $display("ERROR model: injection case left %0d errors", error_count(w));
+      errors++;
+    end
+    begin
+      decode_t d = decode(model_data[w], model_check[w], SLOTS);
+      if (d.sec) begin
+        slot_t s = empty_slot();
+        s.op   = BV_OP_SECWB;
+        s.word = w;
+        s.bit0 = d.error_bit;
+        s.flag = d.value;
+        drive_slot(s);
+      end
+    end
+    drive_slot(col_random(lookup_slot(w), slot));
+    drain();
+    if (ded_events != count_before) begin
+      $display("ERROR injection around a column write gave a double error");
+      errors++;
+    end
+    read_all_clean("injection around a column write");
+  endtask
+
+  // A column write over one of two flipped data bits. The lookup in the
+  // write's own slot still reads two errors, and later lookups read one,
+  // corrected.
   task automatic move_over_double_case(int distance);
     int w = $urandom_range(WORDS - 1);
-    int a = $urandom_range(SLOTS - 1);
+    int a = known_slot();
     int b = (a + 1 + $urandom_range(SLOTS - 2)) % SLOTS;
-    bit value = $urandom_range(1);
     expect_t first_read;
     expect_t own_slot;
     expect_t later_read;
@@ -449,7 +601,7 @@ module tb_bv_stage;
     repeat (distance) drive_slot(lookup_slot(w));
     drive_slot(lookup_slot(w));
     first_read = inflight[inflight.size()-1];
-    drive_slot(col_slot(lookup_slot(w), w, a, value));
+    drive_slot(col_random(lookup_slot(w), a));
     own_slot = inflight[inflight.size()-1];
     drive_slot(lookup_slot(w));
     later_read = inflight[inflight.size()-1];
@@ -465,18 +617,34 @@ module tb_bv_stage;
     drain();
   endtask
 
-  // Read-verified column write over a word with a single error
-  task automatic colrv_case();
-    int w = $urandom_range(WORDS - 1);
-    int slot = $urandom_range(SLOTS - 1);
-    int damaged = ($urandom_range(1) != 0) ? slot : $urandom_range(ARR_CW_W - 1);
+  // Read-verified write of one word, new bit random
+  function automatic slot_t colrv_slot(int w, int slot, bit value);
     slot_t s = empty_slot();
-    inject(w, damaged, 0, 0);
     s.op = BV_OP_COLRV;
     s.word = w;
     s.bit0 = slot;
-    s.new_bit = $urandom_range(1);
-    drive_slot(s);
+    s.new_value = value;
+    return s;
+  endfunction
+
+  // A column write, then read-verified writes of a new stride into every
+  // word of the same slot, one word carrying a single error
+  task automatic colrv_case();
+    int w = $urandom_range(WORDS - 1);
+    int slot = known_slot();
+    int damaged = ($urandom_range(1) != 0) ? slot : $urandom_range(ARR_CW_W - 1);
+    int value = $urandom_range(WORDS - 1);
+    int mask = $urandom_range(WORDS - 1);
+    drive_slot(col_random(empty_slot(), slot));
+    inject(w, damaged, 0, 0);
+    rewrite_slot = slot;
+    for (int word = 0; word < WORDS; word++) begin
+      drive_slot(colrv_slot(word, slot, stride_match(value, mask, word)));
+    end
+    record_value[slot] = value;
+    record_mask[slot] = mask;
+    record_live[slot] = 1;
+    rewrite_slot = -1;
     drive_slot(lookup_slot(w));
     drive_slot(lookup_slot(w));
     drain();
@@ -486,16 +654,21 @@ module tb_bv_stage;
     end
     drive_slot(repair_slot(empty_slot(), w, golden[w]));
     drain();
+    read_all_clean("read-verified write");
   endtask
 
   // ==========================================================================
   // Random traffic
   // ==========================================================================
 
-  // The row holds a repair word until its token has left the array, and the
-  // stage writes it one cycle after its slot, so repairs are never adjacent
+  // The row holds a repair word until its token has left the array, so
+  // repairs are never adjacent. A repair writes the word the records give,
+  // as a rebuild does. Read-verified writes rewrite one slot word by word.
   task automatic random_traffic(int count);
     bit after_repair = 0;
+    int colrv_word = 0;
+    int colrv_value = 0;
+    int colrv_mask = 0;
     for (int n = 0; n < count; n++) begin
       slot_t s = empty_slot();
       int pick = $urandom_range(99);
@@ -504,22 +677,10 @@ module tb_bv_stage;
       s.key = ($urandom_range(1) != 0) ? hot_word : $urandom_range(WORDS - 1);
       s.tgt = ($urandom_range(7) == 0) ? $urandom_range(STAGES - 1) : STAGE_INDEX;
       if (pick < 30) begin
-        s = col_slot(
-            s,
-            ($urandom_range(
-                1
-            ) != 0) ? hot_word : $urandom_range(
-                WORDS - 1
-            ),
-            $urandom_range(
-                SLOTS - 1
-            ),
-            $urandom_range(
-                1)
-        );
+        s = col_random(s, known_slot());
       end else if (pick < 36 && !after_repair) begin
-        s = repair_slot(s, $urandom_range(WORDS - 1), random_word(SLOTS));
-        if ($urandom_range(1) != 0) s.rep = golden[s.word];
+        s = repair_slot(s, $urandom_range(WORDS - 1), '0);
+        s.rep = golden[s.word];
         s.rep_check = encode(s.rep, SLOTS);
       end else if (pick < 46) begin
         decode_t d;
@@ -538,15 +699,26 @@ module tb_bv_stage;
         s.op   = BV_OP_SCRUB;
         s.word = hot_word;
       end else if (pick < 60 && !s.lk) begin
-        s.op   = BV_OP_COLRV;
-        s.word = ($urandom_range(1) != 0) ? hot_word : $urandom_range(WORDS - 1);
+        if (rewrite_slot < 0) begin
+          rewrite_slot = $urandom_range(SLOTS - 1);
+          colrv_word   = 0;
+          colrv_value  = $urandom_range(WORDS - 1);
+          colrv_mask   = $urandom_range(WORDS - 1);
+        end
+        s = colrv_slot(colrv_word, rewrite_slot, stride_match(colrv_value, colrv_mask, colrv_word));
+        colrv_word++;
       end else if (pick < 64 && !s.lk) begin
         s = inj_slot(hot_word, $urandom_range(ARR_CW_W - 1), $urandom_range(ARR_CW_W - 1),
                      $urandom_range(1));
         s.tgt = ($urandom_range(7) == 0) ? $urandom_range(STAGES - 1) : STAGE_INDEX;
       end
       drive_slot(s);
-      if (s.op == BV_OP_INJ) drive_slot(empty_slot());
+      if (rewrite_slot >= 0 && colrv_word == WORDS) begin
+        record_value[rewrite_slot] = colrv_value;
+        record_mask[rewrite_slot] = colrv_mask;
+        record_live[rewrite_slot] = 1;
+        rewrite_slot = -1;
+      end
       after_repair = (s.op == BV_OP_REPAIR);
     end
     drain();
@@ -556,26 +728,23 @@ module tb_bv_stage;
   // Contents read back through the hierarchy
   // ==========================================================================
 
+  logic [SLOTS-1:0] dut_data[WORDS];
   logic [ARR_CHK_W-1:0] dut_check[WORDS];
 
   for (genvar w = 0; w < WORDS; w++) begin : g_peek
+    assign dut_data[w]  = dut.u_ram.g_word[w].ram_word_q;
     assign dut_check[w] = dut.g_check[w].bv_check_q;
   end
 
-  // The macro build keeps the words in register-file models, which are not
-  // read here; its outputs are checked as in every build.
   task automatic compare_contents();
-`ifndef DW_ASAP7_MACROS
     for (int w = 0; w < WORDS; w++) begin
-      if (dut.u_ram.g_model.ram_mem[w] !== model_data[w][SLOTS-1:0] ||
+      if (dut_data[w] !== model_data[w][SLOTS-1:0] ||
           dut_check[w] !== model_check[w][ARR_CHK_W-1:0]) begin
-        $display("ERROR contents of word %0d differ from the model: %h %h / %h %h", w,
-                 dut.u_ram.g_model.ram_mem[w], dut_check[w], model_data[w][SLOTS-1:0],
-                 model_check[w][ARR_CHK_W-1:0]);
+        $display("ERROR contents of word %0d differ from the model: %h %h / %h %h", w, dut_data[w],
+                 dut_check[w], model_data[w][SLOTS-1:0], model_check[w][ARR_CHK_W-1:0]);
         errors++;
       end
     end
-`endif
   endtask
 
   // ==========================================================================
@@ -593,17 +762,25 @@ module tb_bv_stage;
     bit1_s0 = '0;
     flag_s0 = 0;
     column_s0 = '0;
-    new_s0 = 0;
-    flip_s0 = 0;
+    stride_s0 = '0;
     rep_data = '0;
     vec_s1 = '0;
     ded_s1 = 0;
+    foreach (record_live[k]) begin
+      record_value[k] = 0;
+      record_mask[k]  = 0;
+      record_live[k]  = 0;
+    end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
 
     init_words();
+    read_all_clean("initialization");
+    fresh_slot_case();
     fill_random();
     compare_contents();
+    after_repair_case();
+    for (int n = 0; n < 8; n++) stale_rule_case();
     read_first_case();
     for (int n = 0; n < 24; n++) single_error_case($urandom_range(ARR_CW_W - 1));
     for (int k = 0; k < ARR_CHK_W; k++) single_error_case(SLOTS + k);
@@ -612,6 +789,7 @@ module tb_bv_stage;
       int b = (a + 1 + $urandom_range(ARR_CW_W - 2)) % ARR_CW_W;
       double_error_case(a, b);
     end
+    for (int n = 0; n < 16; n++) inj_around_column_case();
     for (int n = 0; n < 16; n++) colrv_case();
     for (int n = 0; n < 16; n++) move_over_double_case(n % 4);
     compare_contents();
@@ -622,8 +800,10 @@ module tb_bv_stage;
              checked_slots, checked_lookups, sec_events, ded_events, corrected_lookups);
     $display("same-slot column writes %0d moves over a double error %0d", same_cycle_writes,
              healed_moves);
+    $display("clean read passes %0d column writes into empty slots %0d", clean_reads, fresh_writes);
     if (errors == 0 && checked_lookups > 1000 && sec_events > 100 && ded_events > 20 &&
-        corrected_lookups > 100 && same_cycle_writes > 50 && healed_moves == 16)
+        corrected_lookups > 100 && same_cycle_writes > 50 && healed_moves == 16 &&
+        clean_reads > 40 && fresh_writes > FRESH_SLOTS)
       $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);

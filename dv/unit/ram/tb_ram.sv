@@ -4,7 +4,7 @@
 
 module tb_ram;
 
-  localparam int ENVS = 6;
+  localparam int ENVS = 8;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic clk = 1'b0;
@@ -14,7 +14,7 @@ module tb_ram;
 
   always #5 clk = ~clk;
 
-  // Array stage shape, forced onto macros in the macro-mapped build
+  // 16 x 256, forced onto macros in the macro-mapped build
   ram_env_1r1w #(
       .DEPTH         (16),
       .WIDTH         (256),
@@ -76,6 +76,27 @@ module tb_ram;
       .clk   (clk),
       .done  (done[5]),
       .errors(errors[5])
+  );
+
+  // Column-write arrays of the full-size and proof array stages
+  ram_env_col #(
+      .DEPTH(16),
+      .WIDTH(256),
+      .SEED (32'h0c01_0256)
+  ) u_column (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6])
+  );
+
+  ram_env_col #(
+      .DEPTH(4),
+      .WIDTH(8),
+      .SEED (32'h0c01_0008)
+  ) u_column_small (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7])
   );
 
 `ifdef DW_ASAP7_MACROS
