@@ -254,6 +254,7 @@ module dw_ue (
   wire tk_bind_wide;
   wire tk_idle;
   wire tk_free;
+  wire [NTOK_W-1:0] tk_ntok;
 
   // predecessor search
   wire pd_start;
@@ -273,6 +274,8 @@ module dw_ue (
   wire rs_take;
   wire rs_done;
   wire rs_fail;
+  wire rs_stale;
+  wire [1:0] rs_wr_banks;
   wire [PROF_W-1:0] rs_prof;
   wire rs_wide;
   wire rs_side;
@@ -284,7 +287,6 @@ module dw_ue (
   // completion
   wire cp_load;
   wire cp_resend;
-  wire [NTOK_W-1:0] cp_ntok;
   wire cp_move;
   wire cp_erase;
   wire [CPL_MOVES_W-1:0] cp_moves;
@@ -324,6 +326,7 @@ module dw_ue (
   assign ue_init_done = sh_init_done;
   assign rs_idle = ~ex_busy;
   assign rs_clear = cm_take;
+  assign rs_wr_banks = ue_sh_rec_en & (ue_sh_rec_key_we | ue_sh_rec_meta_we) & {2{ex_busy}};
 
   assign ue_busy = cm_busy | ex_busy | ~tk_idle | cp_busy;
 
@@ -456,6 +459,7 @@ module dw_ue (
       .rs_take             (rs_take),
       .rs_done             (rs_done),
       .rs_fail             (rs_fail),
+      .rs_stale            (rs_stale),
       .rs_prof             (rs_prof),
       .rs_wide             (rs_wide),
       .rs_side             (rs_side),
@@ -471,7 +475,6 @@ module dw_ue (
       .ss_bind_lost        (ss_bind_lost),
       .cp_load             (cp_load),
       .cp_resend           (cp_resend),
-      .cp_ntok             (cp_ntok),
       .cp_move             (cp_move),
       .cp_erase            (cp_erase),
       .cp_moves            (cp_moves),
@@ -566,6 +569,9 @@ module dw_ue (
       .rs_take      (rs_take),
       .rs_done      (rs_done),
       .rs_fail      (rs_fail),
+      .rs_stale     (rs_stale),
+      .rs_wr_banks  (rs_wr_banks),
+      .rs_wr_addr   (ue_sh_rec_addr),
       .rs_prof      (rs_prof),
       .rs_wide      (rs_wide),
       .rs_side      (rs_side),
@@ -599,6 +605,7 @@ module dw_ue (
       .tk_bind_wide (tk_bind_wide),
       .tk_idle      (tk_idle),
       .tk_free      (tk_free),
+      .tk_ntok      (tk_ntok),
       .ue_tok_valid (ue_tok_valid),
       .ue_tok_ready (ue_tok_ready),
       .ue_tok_data  (ue_tok_data)
@@ -609,7 +616,7 @@ module dw_ue (
       .rst_n         (rst_n),
       .cp_load       (cp_load),
       .cp_resend     (cp_resend),
-      .cp_ntok       (cp_ntok),
+      .cp_ntok       (tk_ntok),
       .cp_move       (cp_move),
       .cp_erase      (cp_erase),
       .cp_moves      (cp_moves),

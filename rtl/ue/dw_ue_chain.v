@@ -12,6 +12,7 @@ module dw_ue_chain (
     ex_pred_odd,
     cm_take,
     rs_take,
+    rs_fast,
     rs_side,
     rs_dst_row,
     rs_dst_slot,
@@ -45,6 +46,9 @@ module dw_ue_chain (
     mv_meta_q,
     mv_src_row,
     mv_src_slot,
+    mv_next_row,
+    mv_next_slot,
+    mv_pf_have,
     mv_cur_banks,
     mv_src_banks,
     mv_rd_free,
@@ -85,6 +89,7 @@ module dw_ue_chain (
   input wire cm_take;
 
   input wire rs_take;
+  input wire rs_fast;
   input wire rs_side;
   input wire [ROW_W-1:0] rs_dst_row;
   input wire [SLOT_W-1:0] rs_dst_slot;
@@ -121,6 +126,9 @@ module dw_ue_chain (
   output reg [2*SH_META_W-1:0] mv_meta_q;
   output wire [ROW_W-1:0] mv_src_row;
   output wire [SLOT_W-1:0] mv_src_slot;
+  output wire [ROW_W-1:0] mv_next_row;
+  output wire [SLOT_W-1:0] mv_next_slot;
+  output reg mv_pf_have;
   output wire [1:0] mv_cur_banks;
   output wire [1:0] mv_src_banks;
   output wire mv_rd_free;
@@ -156,6 +164,17 @@ module dw_ue_chain (
   wire [ROW_W+SLOT_W-1:0] mv_vac_step;
   wire [ROW_W-1:0] sc_next_row;
   wire [SLOT_W-1:0] sc_next_slot;
+  reg [2*KEY_BITS-1:0] pf_value_q;
+  reg [2*KEY_BITS-1:0] pf_mask_q;
+  reg [2*SH_META_W-1:0] pf_meta_q;
+  wire pf_capture;
+
+  // Source of the move after this one
+  assign {mv_next_row, mv_next_slot} = mv_src_step;
+
+  // The next move's record returns while this move's records are written
+  assign pf_capture = sh_rec_rd_valid & ((ex_state_q == EX_MV_DST) | (ex_state_q == EX_MV_OLD) |
+                                         (ex_state_q == EX_BOUND));
 
   dw_ue_move u_move (
       .ex_wide_q     (ex_wide_q),
@@ -257,6 +276,7 @@ module dw_ue_chain (
       mv_step_row_q <= {ROW_W{1'b0}};
       mv_step_slot_q <= {SLOT_W{1'b0}};
       mv_rs_slot_q <= {SLOT_W{1'b0}};
+      mv_pf_have <= 1'b0;
       sc_row_q <= {ROW_W{1'b0}};
       sc_slot_q <= {SLOT_W{1'b0}};
       sc_left_q <= SCAN_NONE;
@@ -345,12 +365,20 @@ module dw_ue_chain (
         end
       end
 
-      // moved rule, then the step to the slot it left
+      // moved rule, read now or during the move before, then the step to
+      // the slot it left
       if ((ex_state_q == EX_MV_SRC) && sh_rec_rd_valid) begin
         mv_value_q <= sh_rec_rd_value;
         mv_mask_q  <= sh_rec_rd_mask;
         mv_meta_q  <= sh_rec_rd_meta;
+      end else if (((ex_state_q == EX_MV_SRC) && mv_pf_have) || (rs_take && rs_fast)) begin
+        mv_value_q <= pf_value_q;
+        mv_mask_q  <= pf_mask_q;
+        mv_meta_q  <= pf_meta_q;
       end
+
+      if (pf_capture) mv_pf_have <= 1'b1;
+      else if ((ex_state_q == EX_MV_SRC) || cm_take || rs_take) mv_pf_have <= 1'b0;
 
       if (ex_state_q == EX_MV_OLD) begin
         if (mv_done_q != MOVES_MAX) mv_done_q <= mv_done_q + 1'b1;
@@ -358,6 +386,14 @@ module dw_ue_chain (
         mv_cur_slot_q <= mv_src_slot;
         mv_left_q <= mv_left_q - POS_ONE;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pf_capture) begin
+      pf_value_q <= sh_rec_rd_value;
+      pf_mask_q  <= sh_rec_rd_mask;
+      pf_meta_q  <= sh_rec_rd_meta;
     end
   end
 

@@ -47,9 +47,6 @@ module dw_ue_cpl (
   // delay, far inside half the counter range.
   localparam integer SEQ_W = 10;
   localparam integer NTOK_W = 5;
-  localparam integer NTOK_MOVE_COUNT = WORDS + 2;
-  localparam [SEQ_W-1:0] NTOK_MOVE = NTOK_MOVE_COUNT[SEQ_W-1:0];
-  localparam [SEQ_W-1:0] NTOK_ERASE = WORDS[SEQ_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -111,10 +108,8 @@ module dw_ue_cpl (
       cp_entered_q <= {SEQ_W{1'b0}};
       cp_entry_pipe_q <= {TOK_ENTRY_CYCLES{1'b0}};
     end else begin
-      if (cp_load) cp_queued_q <= cp_queued_q + {{(SEQ_W - NTOK_W) {1'b0}}, cp_ntok};
-      else if (cp_move) cp_queued_q <= cp_queued_q + NTOK_MOVE;
-      else if (cp_erase) cp_queued_q <= cp_queued_q + NTOK_ERASE;
-      else if (cp_resend) cp_queued_q <= cp_queued_q + 1'b1;
+      if (cp_load || cp_move || cp_erase || cp_resend)
+        cp_queued_q <= cp_queued_q + {{(SEQ_W - NTOK_W) {1'b0}}, cp_ntok};
       cp_entry_pipe_q <= {cp_entry_pipe_q[TOK_ENTRY_CYCLES-2:0], cp_tok_hs};
       if (cp_entry_pipe_q[TOK_ENTRY_CYCLES-1]) cp_entered_q <= cp_entered_q + 1'b1;
     end

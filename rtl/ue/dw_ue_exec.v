@@ -96,6 +96,7 @@ module dw_ue_exec (
     rs_take,
     rs_done,
     rs_fail,
+    rs_stale,
     rs_prof,
     rs_wide,
     rs_side,
@@ -125,7 +126,6 @@ module dw_ue_exec (
     ue_bind_err_addr,
     cp_load,
     cp_resend,
-    cp_ntok,
     cp_move,
     cp_erase,
     cp_moves,
@@ -154,7 +154,6 @@ module dw_ue_exec (
 
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
-  localparam integer NTOK_W = 5;
 
   // ==========================================================================
   // Ports
@@ -262,6 +261,7 @@ module dw_ue_exec (
   output wire rs_take;
   output wire rs_done;
   output wire rs_fail;
+  output wire rs_stale;
   input wire [PROF_W-1:0] rs_prof;
   input wire rs_wide;
   input wire rs_side;
@@ -293,7 +293,6 @@ module dw_ue_exec (
 
   output wire cp_load;
   output wire cp_resend;
-  output wire [NTOK_W-1:0] cp_ntok;
   output wire cp_move;
   output wire cp_erase;
   output wire [CPL_MOVES_W-1:0] cp_moves;
@@ -496,6 +495,11 @@ module dw_ue_exec (
   wire [2*SH_META_W-1:0] mv_meta_q;
   wire [ROW_W-1:0] mv_src_row;
   wire [SLOT_W-1:0] mv_src_slot;
+  wire [ROW_W-1:0] mv_next_row;
+  wire [SLOT_W-1:0] mv_next_slot;
+  wire mv_pf_have;
+  wire mv_prefetch;
+  wire rs_fast;
   wire [1:0] mv_cur_banks;
   wire [1:0] mv_src_banks;
   wire mv_rd_free;
@@ -534,6 +538,7 @@ module dw_ue_exec (
       .ex_pred_odd    (ex_pred_row_q[0]),
       .cm_take        (cm_take),
       .rs_take        (rs_take),
+      .rs_fast        (rs_fast),
       .rs_side        (rs_side),
       .rs_dst_row     (rs_dst_row),
       .rs_dst_slot    (rs_dst_slot),
@@ -567,6 +572,9 @@ module dw_ue_exec (
       .mv_meta_q      (mv_meta_q),
       .mv_src_row     (mv_src_row),
       .mv_src_slot    (mv_src_slot),
+      .mv_next_row    (mv_next_row),
+      .mv_next_slot   (mv_next_slot),
+      .mv_pf_have     (mv_pf_have),
       .mv_cur_banks   (mv_cur_banks),
       .mv_src_banks   (mv_src_banks),
       .mv_rd_free     (mv_rd_free),
@@ -677,6 +685,9 @@ module dw_ue_exec (
       .mv_src_slot    (mv_src_slot),
       .mv_rd_free     (mv_rd_free),
       .mv_src_live    (mv_src_live),
+      .mv_pf_have     (mv_pf_have),
+      .mv_next_row    (mv_next_row),
+      .mv_next_slot   (mv_next_slot),
       .ex_pred_live   (ex_pred_live),
       .ex_rd_rid      (ex_rd_rid),
       .ex_pred_rid    (ex_pred_rid),
@@ -694,6 +705,12 @@ module dw_ue_exec (
       .rs_take        (rs_take),
       .rs_done        (rs_done),
       .rs_fail        (rs_fail),
+      .rs_stale       (rs_stale),
+      .rs_fast        (rs_fast),
+      .rs_dst_row     (rs_dst_row),
+      .rs_dst_slot    (rs_dst_slot),
+      .rs_src_row     (rs_src_row),
+      .rs_src_slot    (rs_src_slot),
       .ue_cpl_restore (ue_cpl_restore),
       .sr_lock_req    (sr_lock_req),
       .ue_lock_ack    (ue_lock_ack),
@@ -705,6 +722,7 @@ module dw_ue_exec (
       .cp_resend      (cp_resend),
       .ex_issue       (ex_issue),
       .mv_issue       (mv_issue),
+      .mv_prefetch    (mv_prefetch),
       .ex_busy        (ex_busy),
       .ex_state_q     (ex_state_q),
       .ex_first_q     (ex_first_q),
@@ -768,6 +786,9 @@ module dw_ue_exec (
       .mv_src_row        (mv_src_row),
       .mv_src_slot       (mv_src_slot),
       .mv_src_banks      (mv_src_banks),
+      .mv_prefetch       (mv_prefetch),
+      .mv_next_row       (mv_next_row),
+      .mv_next_slot      (mv_next_slot),
       .mv_meta           (mv_meta),
       .mv_meta_q         (mv_meta_q),
       .mv_new_value      (mv_new_value),
@@ -884,7 +905,6 @@ module dw_ue_exec (
       .tk_bind_prof  (tk_bind_prof),
       .tk_bind_wide  (tk_bind_wide),
       .cp_load       (cp_load),
-      .cp_ntok       (cp_ntok),
       .cp_move       (cp_move),
       .cp_erase      (cp_erase),
       .cp_moves      (cp_moves),

@@ -91,7 +91,6 @@ module dw_ue_issue (
     tk_bind_prof,
     tk_bind_wide,
     cp_load,
-    cp_ntok,
     cp_move,
     cp_erase,
     cp_moves,
@@ -116,10 +115,6 @@ module dw_ue_issue (
 
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
-  localparam integer NTOK_W = 5;
-  localparam integer NTOK_RULE_COUNT = WORDS + 2;
-  localparam [NTOK_W-1:0] NTOK_RULE = NTOK_RULE_COUNT[NTOK_W-1:0];
-  localparam [NTOK_W-1:0] NTOK_ONE = 1;
 
   // ==========================================================================
   // Ports
@@ -216,7 +211,6 @@ module dw_ue_issue (
   output wire tk_bind_wide;
 
   output wire cp_load;
-  output reg [NTOK_W-1:0] cp_ntok;
   output wire cp_move;
   output wire cp_erase;
   output wire [CPL_MOVES_W-1:0] cp_moves;
@@ -313,12 +307,6 @@ module dw_ue_issue (
   assign cp_predv = ex_write_rule & ex_predv_q & (ex_status_q == ST_OK);
 
   always @(*) begin
-    case (ex_prog_q)
-      PRG_INSERT, PRG_MODIFY: cp_ntok = NTOK_RULE;
-      PRG_NONE: cp_ntok = {NTOK_W{1'b0}};
-      default: cp_ntok = NTOK_ONE;
-    endcase
-
     cp_pred = {CPL_PRED_W{1'b0}};
     if (cp_predv) cp_pred[RID_W-1:0] = ex_pred_q;
 

@@ -15,6 +15,9 @@ module dw_ue_rst (
     rs_take,
     rs_done,
     rs_fail,
+    rs_stale,
+    rs_wr_banks,
+    rs_wr_addr,
     rs_prof,
     rs_wide,
     rs_side,
@@ -43,6 +46,11 @@ module dw_ue_rst (
   localparam integer LAST_IN_BLOCK_INDEX = BLOCK - 1;
   localparam [BLOCK_SH_W-1:0] LAST_IN_BLOCK = LAST_IN_BLOCK_INDEX[BLOCK_SH_W-1:0];
 
+  // Restoration moves allowed between two commands
+  localparam integer QUIET_MOVES = 4 * POSITIONS;
+  localparam integer QUIET_W = $clog2(QUIET_MOVES + 1);
+  localparam [QUIET_W-1:0] QUIET_LAST = QUIET_MOVES[QUIET_W-1:0];
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -60,6 +68,9 @@ module dw_ue_rst (
   input wire rs_take;
   input wire rs_done;
   input wire rs_fail;
+  input wire rs_stale;
+  input wire [1:0] rs_wr_banks;
+  input wire [SH_ADDR_W-1:0] rs_wr_addr;
   output reg [PROF_W-1:0] rs_prof;
   output reg rs_wide;
   output reg rs_side;
@@ -404,11 +415,66 @@ module dw_ue_rst (
   assign rs_lo_ok = rs_lo_any_q & ~rs_lo_bad_q;
   assign rs_hi_ok = rs_hi_any_q & ~rs_hi_bad_q;
   assign rs_pick_lo = rs_lo_ok & (~rs_hi_ok | (rs_lo_reach <= rs_hi_reach));
+
+  // A walk that takes over a free position in a block with no other one
+  // leaves that block full, so a plan does not always reduce the number of
+  // full blocks. To bound restoration on an idle table for certain, it stops
+  // after a fixed number of moves since the last command.
+  reg [QUIET_W-1:0] rs_moves_q;
+  wire rs_spent;
+
+  assign rs_spent = (rs_moves_q == QUIET_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_moves_q <= {QUIET_W{1'b0}};
+    else if (rs_clear) rs_moves_q <= {QUIET_W{1'b0}};
+    else if (rs_done && !rs_spent) rs_moves_q <= rs_moves_q + 1'b1;
+  end
+
   // The planner reads the free bitmap in every step. While a word holds a
   // double-bit error that a rebuild will clear, no move is asked for and
   // commands are not held back, and the plan starts again after the rebuild.
-  assign rs_req = (rs_state_q == RS_REQ) & rs_idle & ~rs_occ_err;
-  assign rs_want = ((rs_state_q != RS_PICK) | rs_cand_any) & ~rs_miss_q & ~rs_occ_err;
+  assign rs_req  = (rs_state_q == RS_REQ) & rs_idle & ~rs_occ_err & ~rs_spent;
+  assign rs_want = ((rs_state_q != RS_PICK) | rs_cand_any) & ~rs_miss_q & ~rs_occ_err & ~rs_spent;
+
+  // ==========================================================================
+  // Records written by commands
+  // ==========================================================================
+
+  // A command that writes a record between the walk's vacancy and the
+  // target block ends the plan, which is made again from the new state
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [POS_W-1:0] write_pos;
+    input [SH_ADDR_W-1:0] addr;
+    input bank;
+    integer index;
+    begin
+      index = (((({{(32 - SH_ADDR_W) {1'b0}}, addr} >> SLOT_W) << 1) | {31'd0, bank}) << SLOT_W) |
+          ({{(32 - SH_ADDR_W) {1'b0}}, addr} & (SLOTS - 1));
+      write_pos = index[POS_W-1:0];
+    end
+  endfunction
+  /* verilator lint_restore */
+
+  wire [ROW_W-1:0] rs_target_row;
+  wire [POS_W-1:0] rs_target_first;
+  wire [POS_W-1:0] rs_target_last;
+  wire [POS_W-1:0] rs_range_low;
+  wire [POS_W-1:0] rs_range_high;
+  wire [POS_W-1:0] rs_wr_pos0;
+  wire [POS_W-1:0] rs_wr_pos1;
+  wire rs_wr_hit;
+
+  assign rs_target_row = block_row(rs_target_q);
+  assign rs_target_first = {rs_target_row, block_slot(rs_target_q, {BLOCK_SH_W{1'b0}})};
+  assign rs_target_last = {rs_target_row, block_slot(rs_target_q, LAST_IN_BLOCK)};
+  assign rs_range_low = rs_side ? rs_target_first : {rs_dst_row, rs_dst_slot};
+  assign rs_range_high = rs_side ? {rs_dst_row, rs_dst_slot} : rs_target_last;
+  assign rs_wr_pos0 = write_pos(rs_wr_addr, 1'b0);
+  assign rs_wr_pos1 = write_pos(rs_wr_addr, 1'b1);
+  assign rs_wr_hit = (rs_wr_banks[0] & (rs_wr_pos0 >= rs_range_low) & (rs_wr_pos0 <= rs_range_high)) |
+      (rs_wr_banks[1] & (rs_wr_pos1 >= rs_range_low) & (rs_wr_pos1 <= rs_range_high));
 
   // ==========================================================================
   // Sequence
@@ -443,7 +509,7 @@ module dw_ue_rst (
 
       case (rs_state_q)
         RS_PICK: begin
-          if (rs_cand_any && rs_idle && !rs_occ_err) begin
+          if (rs_cand_any && rs_idle && !rs_occ_err && !rs_spent) begin
             rs_target_q <= rs_cand_index;
             rs_lo_bad_q <= 1'b0;
             rs_hi_bad_q <= 1'b0;
@@ -512,6 +578,8 @@ module dw_ue_rst (
             rs_dst_row  <= rs_src_row;
             rs_dst_slot <= rs_src_slot;
             rs_state_q  <= RS_CHECK;
+          end else if (rs_stale) begin
+            rs_state_q <= RS_PICK;
           end else if (rs_fail) begin
             if (rs_side) rs_hi_bad_q <= 1'b1;
             else rs_lo_bad_q <= 1'b1;
@@ -524,6 +592,9 @@ module dw_ue_rst (
 
       // A move already taken was planned from whole words and runs on
       if (rs_occ_err && (rs_state_q != RS_WAIT)) rs_state_q <= RS_PICK;
+      if (rs_wr_hit && ((rs_state_q == RS_STEP) || (rs_state_q == RS_CHECK) ||
+                        (rs_state_q == RS_REQ)))
+        rs_state_q <= RS_PICK;
     end
   end
 

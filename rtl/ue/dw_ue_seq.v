@@ -63,6 +63,9 @@ module dw_ue_seq (
     mv_src_slot,
     mv_rd_free,
     mv_src_live,
+    mv_pf_have,
+    mv_next_row,
+    mv_next_slot,
     ex_pred_live,
     ex_rd_rid,
     ex_pred_rid,
@@ -80,6 +83,12 @@ module dw_ue_seq (
     rs_take,
     rs_done,
     rs_fail,
+    rs_stale,
+    rs_fast,
+    rs_dst_row,
+    rs_dst_slot,
+    rs_src_row,
+    rs_src_slot,
     ue_cpl_restore,
     sr_lock_req,
     ue_lock_ack,
@@ -91,6 +100,7 @@ module dw_ue_seq (
     cp_resend,
     ex_issue,
     mv_issue,
+    mv_prefetch,
     ex_busy,
     ex_state_q,
     ex_first_q,
@@ -189,6 +199,9 @@ module dw_ue_seq (
   input wire [SLOT_W-1:0] mv_src_slot;
   input wire mv_rd_free;
   input wire mv_src_live;
+  input wire mv_pf_have;
+  input wire [ROW_W-1:0] mv_next_row;
+  input wire [SLOT_W-1:0] mv_next_slot;
   input wire ex_pred_live;
   input wire [RID_W-1:0] ex_rd_rid;
   input wire [RID_W-1:0] ex_pred_rid;
@@ -206,6 +219,12 @@ module dw_ue_seq (
   output wire rs_take;
   output wire rs_done;
   output wire rs_fail;
+  output wire rs_stale;
+  output wire rs_fast;
+  input wire [ROW_W-1:0] rs_dst_row;
+  input wire [SLOT_W-1:0] rs_dst_slot;
+  input wire [ROW_W-1:0] rs_src_row;
+  input wire [SLOT_W-1:0] rs_src_slot;
   output wire ue_cpl_restore;
   input wire [ROWS-1:0] sr_lock_req;
   output reg [ROWS-1:0] ue_lock_ack;
@@ -217,6 +236,7 @@ module dw_ue_seq (
   output wire cp_resend;
   output wire ex_issue;
   output wire mv_issue;
+  output wire mv_prefetch;
   output wire ex_busy;
   output reg [4:0] ex_state_q;
   output reg ex_first_q;
@@ -323,6 +343,87 @@ module dw_ue_seq (
 
   assign mv_issue = (ex_state_q == EX_MV_ISSUE) & tk_free & ~lk_hold & ~ex_rd_err;
 
+  // A chain reads the next rule's record as it sends this move's program.
+  // So does a restoration move, whose read names the rule that the next
+  // restoration move plans to take.
+  assign mv_prefetch = mv_issue & (ex_restore_q | (mv_left_q != POS_ONE));
+
+  // ==========================================================================
+  // Restoration plan
+  // ==========================================================================
+
+  // A command may run between two restoration moves and delete or change
+  // the planned rule, so the next move drops its source if the record read
+  // there names another rule, and the planner starts again
+  reg rs_pf_out_q;
+  reg rs_plan_valid_q;
+  reg [RID_W-1:0] rs_plan_rid_q;
+  reg [ROW_W-1:0] rs_plan_row_q;
+  reg [SLOT_W-1:0] rs_plan_slot_q;
+  reg rs_fresh_q;
+  reg [ROW_W-1:0] rs_last_row_q;
+  reg [SLOT_W-1:0] rs_last_slot_q;
+  wire rs_plan_bank;
+  wire [1:0] rs_plan_banks;
+  wire [1:0] rs_rd_valid_banks;
+  wire rs_plan_live;
+  wire mv_src_bank;
+  wire [RID_W-1:0] mv_src_rid;
+
+  assign rs_plan_bank = ~ex_wide_q & rs_plan_row_q[0];
+  assign rs_plan_banks = ex_wide_q ? 2'b11 : (rs_plan_row_q[0] ? 2'b10 : 2'b01);
+  assign rs_rd_valid_banks = {
+    sh_rec_rd_meta[SH_META_W+SH_STATE_LSB+:SH_STATE_W] == SH_VALID,
+    sh_rec_rd_meta[SH_STATE_LSB+:SH_STATE_W] == SH_VALID
+  };
+  assign rs_plan_live = ((rs_rd_valid_banks & ~sh_rec_rd_ded & rs_plan_banks) == rs_plan_banks);
+  assign mv_src_bank = ~ex_wide_q & mv_src_row[0];
+  assign mv_src_rid = sh_rec_rd_meta[mv_src_bank*SH_META_W+SH_RID_LSB+:RID_W];
+  assign rs_stale = ex_restore_q & sh_rec_rd_valid & (ex_state_q == EX_MV_SRC) & mv_src_live &
+      rs_plan_valid_q & ({mv_src_row, mv_src_slot} == {rs_plan_row_q, rs_plan_slot_q}) &
+      (mv_src_rid != rs_plan_rid_q);
+
+  // With no command since the last restoration move, the next one takes its
+  // rule from that read and its vacancy from the slot the last move left,
+  // so it sends its program without reading either record again
+  assign rs_fast = rs_fresh_q & rs_plan_valid_q &
+      ({rs_src_row, rs_src_slot} == {rs_plan_row_q, rs_plan_slot_q}) &
+      ({rs_dst_row, rs_dst_slot} == {rs_last_row_q, rs_last_slot_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_pf_out_q <= 1'b0;
+      rs_plan_valid_q <= 1'b0;
+      rs_plan_rid_q <= {RID_W{1'b0}};
+      rs_plan_row_q <= {ROW_W{1'b0}};
+      rs_plan_slot_q <= {SLOT_W{1'b0}};
+      rs_fresh_q <= 1'b0;
+      rs_last_row_q <= {ROW_W{1'b0}};
+      rs_last_slot_q <= {SLOT_W{1'b0}};
+    end else begin
+      if (cm_take || bd_take || lk_hold) rs_fresh_q <= 1'b0;
+      else if (rs_pf_out_q && sh_rec_rd_valid) rs_fresh_q <= 1'b1;
+
+      if ((ex_state_q == EX_MV_OLD) && ex_restore_q) begin
+        rs_last_row_q  <= mv_src_row;
+        rs_last_slot_q <= mv_src_slot;
+      end
+
+      if (mv_prefetch && ex_restore_q) begin
+        rs_pf_out_q <= 1'b1;
+        rs_plan_valid_q <= 1'b0;
+        rs_plan_row_q <= mv_next_row;
+        rs_plan_slot_q <= mv_next_slot;
+      end else if (rs_pf_out_q && sh_rec_rd_valid) begin
+        rs_pf_out_q <= 1'b0;
+        rs_plan_valid_q <= rs_plan_live;
+        rs_plan_rid_q <= sh_rec_rd_meta[rs_plan_bank*SH_META_W+SH_RID_LSB+:RID_W];
+      end else if (rs_stale) begin
+        rs_plan_valid_q <= 1'b0;
+      end
+    end
+  end
+
   // A binding lost at the array entry is sent again from the engine's copy,
   // once per loss
   reg [PAIRS-1:0] ex_resent_q;
@@ -414,7 +515,7 @@ module dw_ue_seq (
             ex_prog_q <= PRG_NONE;
             ex_bnd_rows_q <= {ROWS{1'b0}};
             if (rs_used_q != {RS_SHARE_W{1'b1}}) rs_used_q <= rs_used_q + 1'b1;
-            ex_state_q <= EX_RS_VAC;
+            ex_state_q <= rs_fast ? EX_MV_ISSUE : EX_RS_VAC;
             ex_first_q <= 1'b1;
           end else if (cm_take) begin
             ex_resend_q <= 1'b0;
@@ -648,8 +749,11 @@ module dw_ue_seq (
         EX_MV_SRC: begin
           if (sh_rec_rd_valid) begin
             ex_first_q <= 1'b1;
-            if (ex_restore_q && !mv_src_live) ex_state_q <= EX_IDLE;
+            if (ex_restore_q && (!mv_src_live || rs_stale)) ex_state_q <= EX_IDLE;
             else ex_state_q <= EX_MV_ISSUE;
+          end else if (mv_pf_have) begin
+            ex_first_q <= 1'b1;
+            ex_state_q <= EX_MV_ISSUE;
           end
         end
 
@@ -691,6 +795,7 @@ module dw_ue_seq (
             ex_prog_q <= ex_is_insert ? PRG_INSERT : PRG_MODIFY;
             ex_state_q <= EX_ISSUE;
           end else begin
+            ex_first_q <= 1'b0;
             ex_state_q <= EX_MV_SRC;
           end
         end
@@ -761,10 +866,12 @@ module dw_ue_seq (
         end
 
         // Bounds of every row written, one row at a time
+        // A restoration move waits here for the read that plans the next one
         EX_BOUND: begin
           if (ex_first_q) begin
-            if (ex_bnd_rows_q == {ROWS{1'b0}}) ex_state_q <= EX_IDLE;
-            else ex_bnd_rows_q[pl_bnd_row] <= 1'b0;
+            if (ex_bnd_rows_q != {ROWS{1'b0}}) ex_bnd_rows_q[pl_bnd_row] <= 1'b0;
+            else if (!rs_pf_out_q || sh_rec_rd_valid) ex_state_q <= EX_IDLE;
+            else ex_first_q <= 1'b1;
           end else if (pl_done) begin
             ex_first_q <= 1'b1;
           end

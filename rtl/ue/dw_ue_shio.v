@@ -30,6 +30,9 @@ module dw_ue_shio (
     mv_src_row,
     mv_src_slot,
     mv_src_banks,
+    mv_prefetch,
+    mv_next_row,
+    mv_next_slot,
     mv_meta,
     mv_meta_q,
     mv_new_value,
@@ -87,6 +90,9 @@ module dw_ue_shio (
   input wire [ROW_W-1:0] mv_src_row;
   input wire [SLOT_W-1:0] mv_src_slot;
   input wire [1:0] mv_src_banks;
+  input wire mv_prefetch;
+  input wire [ROW_W-1:0] mv_next_row;
+  input wire [SLOT_W-1:0] mv_next_slot;
   input wire [SH_META_W-1:0] mv_meta;
   input wire [2*SH_META_W-1:0] mv_meta_q;
   input wire [2*KEY_BITS-1:0] mv_new_value;
@@ -200,6 +206,11 @@ module dw_ue_shio (
       EX_MV_SRC: begin
         ue_sh_rec_en   = {2{ex_first_q}};
         ue_sh_rec_addr = addr_of(mv_src_row, mv_src_slot);
+      end
+
+      EX_MV_ISSUE: begin
+        ue_sh_rec_en   = {2{mv_prefetch}};
+        ue_sh_rec_addr = addr_of(mv_next_row, mv_next_slot);
       end
 
       EX_MV_DST: begin

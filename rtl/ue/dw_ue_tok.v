@@ -26,6 +26,7 @@ module dw_ue_tok (
     tk_bind_wide,
     tk_idle,
     tk_free,
+    tk_ntok,
     ue_tok_valid,
     ue_tok_ready,
     ue_tok_data
@@ -35,10 +36,16 @@ module dw_ue_tok (
   `include "dw_ue_defs.vh"
 
   localparam integer STEP_W = $clog2(WORDS + 2);
-  localparam integer STEP_VALID_INDEX = WORDS + 1;
-  localparam [STEP_W-1:0] STEP_VALID = STEP_VALID_INDEX[STEP_W-1:0];
+  localparam integer NTOK_W = 5;
+  localparam integer STEP_VERIFY_VALID_INDEX = WORDS + 1;
+  localparam [STEP_W-1:0] STEP_VALID = 2;
+  localparam [STEP_W-1:0] STEP_VERIFY_VALID = STEP_VERIFY_VALID_INDEX[STEP_W-1:0];
   localparam [STEP_W-1:0] STEP_LAST_WORD = WORDS[STEP_W-1:0];
   localparam [STEP_W-1:0] STEP_FIRST_WORD = 1;
+  localparam integer NTOK_VERIFY_COUNT = WORDS + 2;
+  localparam [NTOK_W-1:0] NTOK_VERIFY = NTOK_VERIFY_COUNT[NTOK_W-1:0];
+  localparam [NTOK_W-1:0] NTOK_ERASE = WORDS[NTOK_W-1:0];
+  localparam [NTOK_W-1:0] NTOK_COLUMN = 3;
 
   // ==========================================================================
   // Ports
@@ -69,6 +76,7 @@ module dw_ue_tok (
 
   output wire tk_idle;
   output wire tk_free;
+  output reg [NTOK_W-1:0] tk_ntok;
 
   output reg ue_tok_valid;
   input wire ue_tok_ready;
@@ -98,14 +106,32 @@ module dw_ue_tok (
   reg tk_bind_bound_q;
   reg [PROF_W-1:0] tk_bind_prof_q;
   reg tk_bind_wide_q;
+  reg tk_verify_q;
 
   wire tk_advance;
+  wire tk_verify;
+  wire tk_rule;
   reg tk_last;
+
+  // A slot whose old contents are unknown is filled word by word with
+  // read-verified writes, which take their flips from the bits they read
+  assign tk_verify = |(tk_rowen & {tk_old_state[3:2] == SH_UNKNOWN, tk_old_state[1:0] == SH_UNKNOWN});
+  assign tk_rule = (tk_prog == PRG_INSERT) | (tk_prog == PRG_MODIFY) | (tk_prog == PRG_MOVE);
+
+  always @(*) begin
+    case (tk_prog)
+      PRG_INSERT, PRG_MODIFY, PRG_MOVE: tk_ntok = tk_verify ? NTOK_VERIFY : NTOK_COLUMN;
+      PRG_ERASE: tk_ntok = NTOK_ERASE;
+      PRG_NONE: tk_ntok = {NTOK_W{1'b0}};
+      default: tk_ntok = 1;
+    endcase
+  end
 
   assign tk_advance = tk_active_q & (~ue_tok_valid | ue_tok_ready);
   always @(*) begin
     case (tk_prog_q)
-      PRG_INSERT, PRG_MODIFY, PRG_MOVE: tk_last = (tk_step_q == STEP_VALID);
+      PRG_INSERT, PRG_MODIFY, PRG_MOVE:
+      tk_last = (tk_step_q == (tk_verify_q ? STEP_VERIFY_VALID : STEP_VALID));
       PRG_ERASE: tk_last = (tk_step_q == STEP_LAST_WORD);
       default: tk_last = 1'b1;
     endcase
@@ -130,33 +156,43 @@ module dw_ue_tok (
   /* verilator lint_restore */
 
   // ==========================================================================
-  // Column bits
+  // Column strides
   // ==========================================================================
 
-  // Word w of stage j holds a 1 for a slot whose rule matches nibble w there.
-  // An empty slot holds zeros; a stale one still holds its deleted rule.
+  // The column token gives each stage its new and old stride, and the stage
+  // expands them into its words. An empty slot holds zeros, which the old-live
+  // bit of its row stands for. Values are sent with their wildcard bits
+  // cleared, and the fields of a row that is not written are zero.
   wire [WORD_W-1:0] tk_word;
-  reg [2*STAGES-1:0] tk_new_bits;
-  reg [2*STAGES-1:0] tk_flip_bits;
+  reg [2*STAGES*TC_STR_W-1:0] tk_strides;
+  reg [2*STAGES-1:0] tk_word_bits;
+  reg [STRIDE-1:0] col_new_mask;
+  reg [STRIDE-1:0] col_old_mask;
   integer col_row;
   integer col_stage;
-  reg col_new;
-  reg col_old;
+  integer col_field;
 
   assign tk_word = tk_step_q[WORD_W-1:0] - 1'b1;
 
   always @(*) begin
-    tk_new_bits  = {(2 * STAGES) {1'b0}};
-    tk_flip_bits = {(2 * STAGES) {1'b0}};
+    tk_strides   = {(2 * STAGES * TC_STR_W) {1'b0}};
+    tk_word_bits = {(2 * STAGES) {1'b0}};
     for (col_row = 0; col_row < 2; col_row = col_row + 1) begin
       for (col_stage = 0; col_stage < STAGES; col_stage = col_stage + 1) begin
-        col_new = ~|((tk_word ^ tk_new_value_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]) &
-                     tk_new_mask_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]);
-        col_old = tk_old_live_q[col_row] &
-            ~|((tk_word ^ tk_old_value_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]) &
-               tk_old_mask_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]);
-        tk_new_bits[col_row*STAGES+col_stage] = tk_rowen_q[col_row] & col_new;
-        tk_flip_bits[col_row*STAGES+col_stage] = tk_rowen_q[col_row] & (col_new ^ col_old);
+        col_field = (col_row * STAGES + col_stage) * TC_STR_W;
+        col_new_mask = tk_new_mask_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE] &
+            {STRIDE{tk_rowen_q[col_row]}};
+        col_old_mask = tk_old_mask_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE] &
+            {STRIDE{tk_rowen_q[col_row] & tk_old_live_q[col_row]}};
+        tk_strides[col_field+TC_STR_NV+:STRIDE] =
+            tk_new_value_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE] & col_new_mask;
+        tk_strides[col_field+TC_STR_NM+:STRIDE] = col_new_mask;
+        tk_strides[col_field+TC_STR_OV+:STRIDE] =
+            tk_old_value_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE] & col_old_mask;
+        tk_strides[col_field+TC_STR_OM+:STRIDE] = col_old_mask;
+        tk_word_bits[col_row*STAGES+col_stage] = tk_rowen_q[col_row] &
+            ~|((tk_word ^ tk_new_value_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]) &
+               tk_new_mask_q[col_row*KEY_BITS+col_stage*STRIDE+:STRIDE]);
       end
     end
   end
@@ -179,7 +215,7 @@ module dw_ue_tok (
           tk_next[TA_POS+:POS_W]  = {tk_row_q, tk_slot_q};
           tk_next[TA_ACT+:ACT_W]  = tk_act_q;
           tk_next[TA_RID+:RID_W]  = tk_rid_q;
-        end else if (tk_step_q == STEP_VALID) begin
+        end else if (tk_last) begin
           tk_next[TOK_KIND_W-1:0] = TK_VALID;
           tk_next[TV_SET_EN] = 1'b1;
           tk_next[TV_SET_ROW+:ROW_W] = tk_row_q;
@@ -191,16 +227,21 @@ module dw_ue_tok (
           tk_next[TV_CLR_WIDE] = tk_swap & tk_wide_q;
           tk_next[TV_CTR_CLR] = (tk_prog_q == PRG_INSERT);
           tk_next[TV_RID+:RID_W] = tk_rid_q;
+        end else if (tk_verify_q) begin
+          tk_next[TOK_KIND_W-1:0] = TK_COLRV;
+          tk_next[TC_PAIR+:PAIR_W] = pair_of(tk_row_q);
+          tk_next[TC_ROWEN+:2] = tk_rowen_q;
+          tk_next[TC_SLOT+:SLOT_W] = tk_slot_q;
+          tk_next[TC_WORD+:WORD_W] = tk_word;
+          tk_next[TC_NEW0+:STAGES] = tk_word_bits[0+:STAGES];
+          tk_next[TC_NEW1+:STAGES] = tk_word_bits[STAGES+:STAGES];
         end else begin
           tk_next[TOK_KIND_W-1:0] = TK_COL;
           tk_next[TC_PAIR+:PAIR_W] = pair_of(tk_row_q);
           tk_next[TC_ROWEN+:2] = tk_rowen_q;
           tk_next[TC_SLOT+:SLOT_W] = tk_slot_q;
-          tk_next[TC_WORD+:WORD_W] = tk_word;
-          tk_next[TC_NEW0+:STAGES] = tk_new_bits[0+:STAGES];
-          tk_next[TC_FLIP0+:STAGES] = tk_flip_bits[0+:STAGES];
-          tk_next[TC_NEW1+:STAGES] = tk_new_bits[STAGES+:STAGES];
-          tk_next[TC_FLIP1+:STAGES] = tk_flip_bits[STAGES+:STAGES];
+          tk_next[TC_OLIVE+:2] = tk_old_live_q & tk_rowen_q;
+          tk_next[TC_STR+:2*STAGES*TC_STR_W] = tk_strides;
         end
       end
 
@@ -252,12 +293,14 @@ module dw_ue_tok (
       tk_active_q <= 1'b0;
       tk_prog_q <= PRG_NONE;
       tk_step_q <= {STEP_W{1'b0}};
+      tk_verify_q <= 1'b0;
       ue_tok_valid <= 1'b0;
       ue_tok_data <= {TOK_W{1'b0}};
     end else begin
       if (tk_start) begin
         tk_active_q <= (tk_prog != PRG_NONE);
         tk_prog_q   <= tk_prog;
+        tk_verify_q <= tk_verify & tk_rule;
         tk_step_q   <= (tk_prog == PRG_ERASE) ? STEP_FIRST_WORD : {STEP_W{1'b0}};
       end else if (tk_advance) begin
         tk_step_q <= tk_step_q + 1'b1;
@@ -287,6 +330,7 @@ module dw_ue_tok (
       tk_new_value_q <= tk_new_value;
       tk_new_mask_q <= tk_new_mask;
       tk_old_live_q <= {tk_old_state[3:2] != SH_EMPTY, tk_old_state[1:0] != SH_EMPTY};
+
       tk_old_value_q <= tk_old_value;
       tk_old_mask_q <= tk_old_mask;
       tk_bind_pair_q <= tk_bind_pair;

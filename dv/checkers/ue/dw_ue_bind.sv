@@ -130,3 +130,15 @@ bind dw_ue dw_ue_late_chk #(
     .ue_sh_pi_wr_en   (ue_sh_pi_wr_en),
     .ue_sh_occ_wr_en  (ue_sh_occ_wr_en)
 );
+
+bind dw_ue_rst dw_ue_quiet_chk #(
+    .Positions (POSITIONS),
+    .QuietMoves(QUIET_MOVES),
+    .PickState (RS_PICK)
+) u_quiet_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rs_clear  (rs_clear),
+    .rs_done   (rs_done),
+    .rs_state_q(rs_state_q)
+);

@@ -39,7 +39,28 @@ module dw_ue_lost_chk #(
     return rows;
   endfunction
 
-  wire [Rows-1:0] colrv_hits = (tok_hs && colrv) ? colrv_rows(ue_tok_data) : '0;
+  // A read-verified write that follows an action write to its own position
+  // fills a slot of unknown contents, and any other one clears a lost slot
+  logic fill_q;
+  logic [POS_W-1:0] fill_pos_q;
+  wire [POS_W-1:0] colrv_pos = {
+    ue_tok_data[TC_PAIR+:PAIR_W], rowen == 2'b10, ue_tok_data[TC_SLOT+:SLOT_W]
+  };
+  wire fill = fill_q && colrv_pos == fill_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= 1'b0;
+      fill_pos_q <= '0;
+    end else if (tok_hs && ue_tok_data[TOK_KIND_W-1:0] == TK_ACT) begin
+      fill_q <= 1'b1;
+      fill_pos_q <= ue_tok_data[TA_POS+:POS_W];
+    end else if (tok_hs && ue_tok_data[TOK_KIND_W-1:0] == TK_VALID) begin
+      fill_q <= 1'b0;
+    end
+  end
+
+  wire [Rows-1:0] colrv_hits = (tok_hs && colrv && !fill) ? colrv_rows(ue_tok_data) : '0;
 
   // ==========================================================================
   // Rewrite progress per row
@@ -92,9 +113,18 @@ module dw_ue_lost_chk #(
 
   a_colrv_clears :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tok_hs && colrv |-> ue_tok_data[TC_NEW0+:STAGES] == '0 &&
+      tok_hs && colrv && !fill |-> ue_tok_data[TC_NEW0+:STAGES] == '0 &&
       ue_tok_data[TC_NEW1+:STAGES] == '0 && rowen != 2'b00)
   else $error("read-verified column write that does not clear its slot");
+
+  a_fill_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tok_hs && colrv && fill |-> (rowen[0] || ue_tok_data[TC_NEW0+:STAGES] == '0) &&
+      (rowen[1] || ue_tok_data[TC_NEW1+:STAGES] == '0))
+  else $error("read-verified fill that writes a row it does not enable");
+
+  c_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) tok_hs && colrv && fill);
 
   a_colrv_unlocked :
   assert property (@(posedge clk) disable iff (!rst_n) (colrv_hits & ue_lock_ack) == '0)

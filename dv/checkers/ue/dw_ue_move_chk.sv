@@ -15,9 +15,10 @@ module dw_ue_move_chk #(
   `include "dw_acl_defs.vh"
 
   // A slot may be set valid only after an action write to its position and a
-  // column write of every word in each of its rows since it was last cleared.
-  // An insert, the new copy of a modify and the target of a move all follow
-  // this rule, so a valid set never exposes half-written contents.
+  // write of every word in each of its rows since it was last cleared. A
+  // column write covers every word of its rows, and a read-verified write
+  // covers one. An insert, the new copy of a modify and the target of a move
+  // all follow this rule, so a valid set never exposes half-written contents.
   logic [POSITIONS-1:0] act_done_q;
   logic [POSITIONS-1:0][WORDS-1:0] words_done_q;
 
@@ -47,6 +48,14 @@ module dw_ue_move_chk #(
         TK_ACT: act_done_q[int'(ue_tok_data[TA_POS+:POS_W])] <= 1'b1;
 
         TK_COL: begin
+          for (int q = 0; q < 2; q++) begin
+            if (ue_tok_data[TC_ROWEN+q])
+              words_done_q[(2*int'(ue_tok_data[TC_PAIR+:PAIR_W])+q)*SLOTS+
+                           int'(ue_tok_data[TC_SLOT+:SLOT_W])] <= '1;
+          end
+        end
+
+        TK_COLRV: begin
           for (int q = 0; q < 2; q++) begin
             if (ue_tok_data[TC_ROWEN+q])
               words_done_q[(2*int'(ue_tok_data[TC_PAIR+:PAIR_W])+q)*SLOTS+

@@ -175,4 +175,67 @@ module dw_ue_stream_chk #(
   ))
   else $error("valid set of a slot that is already valid");
 
+  // --------------------------------------------------------------------------
+  // Old strides of a column write
+  // --------------------------------------------------------------------------
+
+  // Words of each slot that hold a set bit in some stage, as the tokens
+  // leave them. A column write must give the old stride that set exactly
+  // these words, or an old-live bit of zero when none is set, because the
+  // stage flips the check bits of every word the two strides differ in.
+  logic [POSITIONS-1:0][WORDS-1:0] words_set_q;
+
+  function automatic logic [WORDS-1:0] stride_words(input logic [TOK_W-1:0] tok, input int row,
+                                                    input int offset, input int mask_offset);
+    logic [WORDS-1:0] words = '0;
+    for (int j = 0; j < STAGES; j++) begin
+      int field = TC_STR + (row * STAGES + j) * TC_STR_W;
+      for (int w = 0; w < WORDS; w++)
+      if (((STRIDE'(w) ^ tok[field+offset+:STRIDE]) & tok[field+mask_offset+:STRIDE]) == '0)
+        words[w] = 1'b1;
+    end
+    return words;
+  endfunction
+
+  function automatic logic old_matches(input logic [TOK_W-1:0] tok);
+    int   pair = int'(tok[TC_PAIR+:PAIR_W]);
+    int   slot = int'(tok[TC_SLOT+:SLOT_W]);
+    logic ok = 1'b1;
+    for (int q = 0; q < 2; q++) begin
+      if (tok[TC_ROWEN+q]) begin
+        logic [WORDS-1:0] want = words_set_q[(2*pair+q)*SLOTS+slot];
+        if (!tok[TC_OLIVE+q] && want != '0) ok = 1'b0;
+        if (tok[TC_OLIVE+q] && stride_words(tok, q, TC_STR_OV, TC_STR_OM) != want) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) words_set_q <= '0;
+    else if (tok_hs && (tok_kind == TK_COL || tok_kind == TK_COLRV)) begin
+      for (int q = 0; q < 2; q++) begin
+        if (ue_tok_data[TC_ROWEN+q]) begin
+          int pos;
+          pos = (2 * int'(ue_tok_data[TC_PAIR+:PAIR_W]) + q) * SLOTS +
+              int'(ue_tok_data[TC_SLOT+:SLOT_W]);
+          if (tok_kind == TK_COL)
+            words_set_q[pos] <= stride_words(ue_tok_data, q, TC_STR_NV, TC_STR_NM);
+          else
+            words_set_q[pos][int'(ue_tok_data[TC_WORD+:WORD_W])] <=
+                |ue_tok_data[(q ? TC_NEW1 : TC_NEW0)+:STAGES];
+        end
+      end
+    end
+  end
+
+  // Evaluated only for a column write, because the check walks every stage
+  logic col_old_ok;
+
+  always_comb col_old_ok = (tok_hs && tok_kind == TK_COL) ? old_matches(ue_tok_data) : 1'b1;
+
+  a_col_old_stride :
+  assert property (@(posedge clk) disable iff (!rst_n) col_old_ok)
+  else $error("column write whose old strides do not match the slot's contents");
+
 endmodule

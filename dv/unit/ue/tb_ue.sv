@@ -6,9 +6,13 @@ module tb_ue;
 
   `include "dw_acl_defs.vh"
 
-  localparam int WatchdogCycles = 3_000_000;
+  longint watchdog_cycles = 3_000_000;
   localparam int RandomCmds = 4000;
   localparam int BeatW = 192;
+  localparam int UpdateLimit = 850;
+  localparam int MoveCycles = 8;
+  localparam int QuietMoves = 4 * POSITIONS;
+  localparam int BlockSize = (SLOTS < 16) ? SLOTS : 16;
 
   // Loop bounds the compiler cannot unroll, to keep the model code small
   int n_stages = STAGES;
@@ -245,7 +249,7 @@ module tb_ue;
       .sh_occ_sec        (sh_occ_sec),
       .sh_occ_ded        (sh_occ_ded),
       .sh_occ_err        (sh_occ_err),
-      .sr_sh_rd_req      (2'b00),
+      .sr_sh_rd_req      ('0),
       .sr_sh_rd_addr     ('0),
       .sh_sr_rd_gnt      (),
       .sh_sr_rd_valid    (),
@@ -632,38 +636,59 @@ module tb_ue;
     return t;
   endfunction
 
-  // Column tokens of a rule written at pos; the old bits come from the
-  // records of the target slot
+  // Column token of a rule written at pos, with the old strides from the
+  // records of the target slot. A slot whose old contents are unknown is
+  // filled by one read-verified write per word instead.
+  int fills = 0;
+
   function automatic void push_columns(int pos, bit wide, logic [KEY_BITS-1:0] value[2],
                                        logic [KEY_BITS-1:0] mask[2], int cmd);
     int row = pos / SLOTS;
     int slot = pos % SLOTS;
     int pair = row / 2;
     logic [1:0] rowen = wide ? 2'b11 : (row % 2 == 1 ? 2'b10 : 2'b01);
-    for (int w = 0; w < n_words; w++) begin
-      logic [TOK_W-1:0] t;
-      t = '0;
-      t[TOK_KIND_W-1:0] = TK_COL;
-      t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
-      t[TC_ROWEN+:2] = rowen;
-      t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
-      t[TC_WORD+:WORD_W] = WORD_W'(w);
-      for (int q = 0; q < 2; q++) begin
-        if (rowen[q]) begin
-          int old_pos = (2 * pair + q) * SLOTS + slot;
-          for (int j = 0; j < n_stages; j++) begin
-            bit new_bit;
-            bit old_bit;
-            new_bit = stride_match(value[q], mask[q], j, w);
-            old_bit = (rec[old_pos].state != SH_EMPTY) &&
-                stride_match(rec[old_pos].value, rec[old_pos].mask, j, w);
-            t[TC_NEW0+q*2*STAGES+j] = new_bit;
-            t[TC_FLIP0+q*2*STAGES+j] = new_bit ^ old_bit;
-          end
+    bit unknown = 1'b0;
+    logic [TOK_W-1:0] t;
+    for (int q = 0; q < 2; q++)
+    if (rowen[q] && rec[(2*pair+q)*SLOTS+slot].state == SH_UNKNOWN) unknown = 1'b1;
+    if (unknown) begin
+      fills++;
+      for (int w = 0; w < n_words; w++) begin
+        t = '0;
+        t[TOK_KIND_W-1:0] = TK_COLRV;
+        t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
+        t[TC_ROWEN+:2] = rowen;
+        t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
+        t[TC_WORD+:WORD_W] = WORD_W'(w);
+        for (int q = 0; q < 2; q++)
+        if (rowen[q])
+          for (int j = 0; j < n_stages; j++)
+          t[TC_NEW0+q*STAGES+j] = stride_match(value[q], mask[q], j, w);
+        expect_tok(t, cmd);
+      end
+      return;
+    end
+    t = '0;
+    t[TOK_KIND_W-1:0] = TK_COL;
+    t[TC_PAIR+:PAIR_W] = PAIR_W'(pair);
+    t[TC_ROWEN+:2] = rowen;
+    t[TC_SLOT+:SLOT_W] = SLOT_W'(slot);
+    for (int q = 0; q < 2; q++) begin
+      if (rowen[q]) begin
+        int old_pos = (2 * pair + q) * SLOTS + slot;
+        bit live = rec[old_pos].state != SH_EMPTY;
+        logic [KEY_BITS-1:0] old_mask = live ? rec[old_pos].mask : '0;
+        t[TC_OLIVE+q] = live;
+        for (int j = 0; j < n_stages; j++) begin
+          int field = TC_STR + (q * STAGES + j) * TC_STR_W;
+          t[field+TC_STR_NV+:STRIDE] = (value[q] & mask[q]) >> (j * STRIDE);
+          t[field+TC_STR_NM+:STRIDE] = mask[q] >> (j * STRIDE);
+          t[field+TC_STR_OV+:STRIDE] = (rec[old_pos].value & old_mask) >> (j * STRIDE);
+          t[field+TC_STR_OM+:STRIDE] = old_mask >> (j * STRIDE);
         end
       end
-      expect_tok(t, cmd);
     end
+    expect_tok(t, cmd);
   endfunction
 
   // Rewrite of a lost record: the old slot's words cleared by read-verified
@@ -713,9 +738,10 @@ module tb_ue;
   function automatic int step_pos(int prof, int pos, bit up);
     int list[$];
     int live[$];
+    bit pair_live[PAIRS];
+    foreach (pair_live[p]) pair_live[p] = pair_has_rule(p);
     profile_positions(prof, list);
-    foreach (list[i])
-    if (pair_has_rule(list[i] / SLOTS / 2) || list[i] == pos) live.push_back(list[i]);
+    foreach (list[i]) if (pair_live[list[i]/SLOTS/2] || list[i] == pos) live.push_back(list[i]);
     foreach (live[i]) begin
       if (live[i] == pos) begin
         if (up) return (i + 1 < live.size()) ? live[i+1] : -1;
@@ -1418,11 +1444,27 @@ module tb_ue;
   // A move's swap token settles whose move it was: a restoration move has
   // asserted ue_cpl_restore in an earlier cycle, a chain move of the head
   // command has not
+  // Cycles from one chain move's swap to the next one's, for the move time
+  longint swap_prev = 0;
+  int swap_prev_cmd = -1;
+  longint move_gap_max = 0;
+
+  // Cycles between restoration moves with no command between them
+  longint restore_prev = 0;
+  int restore_gaps[int];
+
   function automatic void classify_move(int tag);
     if (restore_pulses > restore_used) begin
+      if (pend.size() == 0 && exp_cpl_cmd.size() == 0 && restore_prev != 0)
+        restore_gaps[int'(cycle-restore_prev)]++;
+      restore_prev = cycle;
       restore_used++;
       moves_restore++;
     end else if (pend.size() != 0 && pend[0] == tag && cmds[tag].prog == PrgPlace) begin
+      if (swap_prev_cmd == tag && cycle - swap_prev > move_gap_max)
+        move_gap_max = cycle - swap_prev;
+      swap_prev = cycle;
+      swap_prev_cmd = tag;
       cmds[tag].moves++;
       moves_chain++;
     end else begin
@@ -1495,32 +1537,43 @@ module tb_ue;
           if (ue_tok_data[TC_ROWEN+q]) begin
             for (int j = 0; j < n_stages; j++)
             arr[2*int'(ue_tok_data[TC_PAIR+:PAIR_W])+q][j][int'(ue_tok_data[TC_WORD+:WORD_W])]
-                [int'(ue_tok_data[TC_SLOT+:SLOT_W])] = ue_tok_data[TC_NEW0+q*2*STAGES+j];
+                [int'(ue_tok_data[TC_SLOT+:SLOT_W])] = ue_tok_data[TC_NEW0+q*STAGES+j];
           end
         end
       end
 
-      // Flips against the array contents the tokens have built
+      // The old strides must give the bits the tokens have built, or the
+      // stage would flip the check bits of words it does not change
       if (ue_tok_data[TOK_KIND_W-1:0] == TK_COL) begin
         int pair;
         int slot;
-        int word;
         pair = int'(ue_tok_data[TC_PAIR+:PAIR_W]);
         slot = int'(ue_tok_data[TC_SLOT+:SLOT_W]);
-        word = int'(ue_tok_data[TC_WORD+:WORD_W]);
         for (int q = 0; q < 2; q++) begin
           if (ue_tok_data[TC_ROWEN+q]) begin
             for (int j = 0; j < n_stages; j++) begin
-              bit new_bit;
-              bit flip;
-              new_bit = ue_tok_data[TC_NEW0+q*2*STAGES+j];
-              flip = ue_tok_data[TC_FLIP0+q*2*STAGES+j];
-              if (flip != (new_bit ^ arr[2*pair+q][j][word][slot])) begin
-                $display("ERROR: ", "flip bit wrong: row %0d stage %0d word %0d slot %0d",
-                         2 * pair + q, j, word, slot);
-                errors++;
+              int field;
+              logic [STRIDE-1:0] new_value;
+              logic [STRIDE-1:0] new_mask;
+              logic [STRIDE-1:0] old_value;
+              logic [STRIDE-1:0] old_mask;
+              field = TC_STR + (q * STAGES + j) * TC_STR_W;
+              new_value = ue_tok_data[field+TC_STR_NV+:STRIDE];
+              new_mask = ue_tok_data[field+TC_STR_NM+:STRIDE];
+              old_value = ue_tok_data[field+TC_STR_OV+:STRIDE];
+              old_mask = ue_tok_data[field+TC_STR_OM+:STRIDE];
+              for (int w = 0; w < n_words; w++) begin
+                logic [STRIDE-1:0] word;
+                bit old_bit;
+                word = w[STRIDE-1:0];
+                old_bit = ue_tok_data[TC_OLIVE+q] && ((word ^ old_value) & old_mask) == '0;
+                if (old_bit != arr[2*pair+q][j][w][slot]) begin
+                  $display("ERROR: ", "old stride wrong: row %0d stage %0d word %0d slot %0d",
+                           2 * pair + q, j, w, slot);
+                  errors++;
+                end
+                arr[2*pair+q][j][w][slot] = ((word ^ new_value) & new_mask) == '0;
               end
-              arr[2*pair+q][j][word][slot] = new_bit;
             end
           end
         end
@@ -1737,7 +1790,8 @@ module tb_ue;
   // ==========================================================================
 
   initial begin
-    repeat (WatchdogCycles) @(posedge clk);
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    repeat (watchdog_cycles) @(posedge clk);
     $display("ERROR: watchdog expired at cycle %0d", cycle);
     show_traffic();
     $display("TEST FAILED");
@@ -1968,25 +2022,49 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // Shadow record flips. Row r sits in shadow bank r mod SH_PBANKS at record
+  // (r / SH_PBANKS) x slots + slot, and each bank applies the flips queued
+  // for it in the time step of the request.
+  localparam int META_CW_BITS = SH_META_W + SH_META_CHK_W;
+
+  typedef struct {
+    int addr;
+    logic [META_CW_BITS-1:0] meta_mask;
+    logic [SH_KEY_W-1:0] key_mask;
+  } flip_t;
+
+  flip_t flip_queue[SH_PBANKS][$];
+  int flip_count = 0;
+
+  function automatic void flip_shadow(int pos, logic [META_CW_BITS-1:0] meta_mask,
+                                      logic [SH_KEY_W-1:0] key_mask);
+    int row = pos / SLOTS;
+    flip_t f;
+    f.addr = (row / SH_PBANKS) * SLOTS + pos % SLOTS;
+    f.meta_mask = meta_mask;
+    f.key_mask = key_mask;
+    flip_queue[row%SH_PBANKS].push_back(f);
+    flip_count++;
+  endfunction
+
+  for (genvar bank = 0; bank < SH_PBANKS; bank++) begin : g_flip
+    always @(flip_count) begin
+      while (flip_queue[bank].size() > 0) begin
+        flip_t f;
+        f = flip_queue[bank].pop_front();
+        u_sh.u_rec.g_bank[bank].u_meta_ram.g_model.ram_mem[f.addr] ^= f.meta_mask;
+        u_sh.u_rec.g_bank[bank].u_key_ram.g_part[0].u_ram.g_model.ram_mem[f.addr] ^= f.key_mask;
+      end
+    end
+  end
+
   // Single-bit errors in a record and a map entry are corrected on read and
   // written back, so a second flip in the same words is corrected again
   task automatic directed_sec();
     cmd_t c;
     for (int round = 0; round < 2; round++) begin
-      int pos;
-      int row;
-      int addr;
       wait_idle();
-      pos  = rid_pos[10];
-      row  = pos / SLOTS;
-      addr = (row / 2) * SLOTS + pos % SLOTS;
-      if (row % 2 == 0) begin
-        u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
-        u_sh.u_rec.g_bank[0].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
-      end else begin
-        u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][5+round] ^= 1'b1;
-        u_sh.u_rec.g_bank[1].u_key_ram.g_part[0].u_ram.g_model.ram_mem[addr][20+round] ^= 1'b1;
-      end
+      flip_shadow(rid_pos[10], META_CW_BITS'(1) << (5 + round), SH_KEY_W'(1) << (20 + round));
       u_sh.u_map.u_ram.g_part[0].u_ram.g_model.ram_mem[11][1+round] ^= 1'b1;
       c = new_cmd(OP_READ);
       c.rid = 10;
@@ -2034,15 +2112,7 @@ module tb_ue;
 
   // Double-bit error in the meta word of the record at a position
   function automatic void flip_record(int pos);
-    int row = pos / SLOTS;
-    int addr = (row / 2) * SLOTS + pos % SLOTS;
-    if (row % 2 == 0) begin
-      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
-      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
-    end else begin
-      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][3] ^= 1'b1;
-      u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr][9] ^= 1'b1;
-    end
+    flip_shadow(pos, (META_CW_BITS'(1) << 3) | (META_CW_BITS'(1) << 9), '0);
     rec[pos].lost = 1'b1;
   endfunction
 
@@ -2100,12 +2170,18 @@ module tb_ue;
     tok_ready_pct = 100;
     tok_gap_check = 1'b1;
     cmd = cmd_count;
+    move_gap_max = 0;
     issue(rule_cmd(OP_INSERT, rid_base + n, prof, 1), ST_OK, list[n-1]);
     wait_idle();
     tok_gap_check = 1'b0;
     tok_ready_pct = 70;
-    $display("worst chain: profile %0d, %0d moves, first beat to completion %0d cycles", prof,
-             cmds[cmd].moves, cmd_latency[cmd]);
+    $display(
+        "worst chain: profile %0d, %0d moves, first beat to completion %0d cycles, %0d cycles per move",
+        prof, cmds[cmd].moves, cmd_latency[cmd], move_gap_max);
+    if (move_gap_max > MoveCycles) begin
+      $display("ERROR: ", "moves %0d cycles apart, the limit is %0d", move_gap_max, MoveCycles);
+      errors++;
+    end
     if (cmds[cmd].moves != n - 1) begin
       $display("ERROR: ", "worst chain made %0d moves, want %0d", cmds[cmd].moves, n - 1);
       errors++;
@@ -2238,6 +2314,95 @@ module tb_ue;
     end
   endfunction
 
+  // Unknown slot contents: a rebuild that met the lost record of a deleted
+  // rule zeroes what it rewrote and leaves the record in state SH_UNKNOWN.
+  // Stage 0 of the slot is cleared here as that rebuild would, so a column
+  // write with the stale rule as old stride would fail the array model's
+  // old-stride check. The new rule must fill the slot with read-verified
+  // writes only.
+  logic [SH_META_W-1:0] unknown_meta;
+  logic [SH_META_CHK_W-1:0] unknown_check;
+
+  dw_secded_enc #(
+      .DATA_W(SH_META_W)
+  ) u_unknown_enc (
+      .data (unknown_meta),
+      .check(unknown_check)
+  );
+
+  task automatic mark_unknown(int pos);
+    int row = pos / SLOTS;
+    int addr = (row / 2) * SLOTS + pos % SLOTS;
+    if (row % 2 == 0) unknown_meta = u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr];
+    else unknown_meta = u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr];
+    unknown_meta[SH_STATE_LSB+:SH_STATE_W] = SH_UNKNOWN;
+    #1;
+    if (row % 2 == 0)
+      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr] = {unknown_check, unknown_meta};
+    else u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr] = {unknown_check, unknown_meta};
+    rec[pos].state = SH_UNKNOWN;
+    for (int w = 0; w < n_words; w++) arr[row][0][w][pos%SLOTS] = 1'b0;
+  endtask
+
+  task automatic directed_unknown(int prof, int rid, int new_rid);
+    int pos = rid_pos[rid];
+    int prio = rec[pos].prio;
+    int fills_before = fills;
+    delete_rule(rid);
+    quiet_engine();
+    mark_unknown(tb_bwide[pos/SLOTS/2] ? pos + SLOTS : pos);
+    lock_pause = 1'b0;
+    expect_status(rule_cmd(OP_INSERT, new_rid, prof, prio), ST_OK, pos);
+    wait_idle();
+    if (fills == fills_before) begin
+      $display("ERROR: ", "slot %0d of unknown contents was not filled by read-verified writes",
+               pos);
+      errors++;
+    end
+  endtask
+
+  // Two inserts sent back to back into neighbouring full blocks, with one
+  // free position in every other block: each takes a chain to the nearest
+  // vacancy, and both must complete within the update limit
+  task automatic back_to_back(int prof, int rid_base);
+    int list[$];
+    int order[$];
+    int n;
+    int block = BlockSize;
+    int middle;
+    int cmd;
+    profile_positions(prof, list);
+    n = list.size();
+    middle = (n / block) / 2 - 1;
+    fill_order(-1, n, 0, n - 1, order);
+    foreach (order[i])
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / n), ST_OK);
+    wait_idle();
+    for (int b = 0; b < n / block; b++)
+      if (b != middle && b != middle + 1) delete_rule(rec[list[b*block+block/2]].rid);
+    wait_idle();
+    repeat (40 * n) @(posedge clk);
+    tok_ready_pct = 100;
+    cmd_gap_max = 0;
+    cmd = cmd_count;
+    issue(rule_cmd(OP_INSERT, rid_base + n, prof, rec[list[middle*block+block/2]].prio), ST_OK);
+    issue(rule_cmd(OP_INSERT, rid_base + n + 1, prof, rec[list[(middle+1)*block+block/2]].prio),
+          ST_OK);
+    wait_idle();
+    cmd_gap_max   = 2;
+    tok_ready_pct = 70;
+    for (int c = cmd; c < cmd + 2; c++) begin
+      $display("back to back: command %0d, %0d moves, %0d cycles from its first beat", c - cmd,
+               cmds[c].moves, cmd_latency[c]);
+      if (cmd_latency[c] > UpdateLimit) begin
+        $display("ERROR: ", "back-to-back insert took %0d cycles", cmd_latency[c]);
+        errors++;
+      end
+    end
+    for (int i = 0; i <= n + 1; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
+    wait_idle();
+  endtask
+
   // Inserts at one priority into one place, then a pause for restoration
   task automatic directed_restore(int prof, int rid_base);
     int list[$];
@@ -2250,6 +2415,99 @@ module tb_ue;
     repeat (40 * n) @(posedge clk);
     check_restored(prof);
     for (int i = 0; i < (n * 3) / 4; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
+    wait_idle();
+  endtask
+
+  // Full blocks of a profile's live pairs in the model
+  function automatic int full_blocks(int prof);
+    int list[$];
+    int full = 0;
+    profile_positions(prof, list);
+    for (int b = 0; b < list.size(); b += BlockSize) begin
+      int free = 0;
+      for (int i = b; i < b + BlockSize; i++) if (rec[list[i]].state != SH_VALID) free++;
+      if (pair_has_rule(list[b] / SLOTS / 2) && free == 0) full++;
+    end
+    return full;
+  endfunction
+
+  // A burst of inserts at one priority into one place of a table 80% full,
+  // then no command: restoration must refill every full block it can and
+  // stop, within its limit of four moves per position of the block
+  localparam int BurstInserts = 200;
+  localparam int QuietWait = 4000;
+
+  task automatic burst_quiet(int prof, int rid_base);
+    int list[$];
+    int order[$];
+    int n;
+    int fill;
+    int count;
+    int prio;
+    int full;
+    int moves_before;
+    longint last_cpl;
+    longint last_move;
+    int gap_mode = 0;
+    int gap_best = 0;
+    int gap_total = 0;
+    int gap_fast = 0;
+
+    profile_positions(prof, list);
+    n = list.size();
+    fill = (n * 80) / 100;
+    count = (BurstInserts < n / 10) ? BurstInserts : n / 10;
+    fill_order(-1, n, 0, fill - 1, order);
+    foreach (order[i])
+      issue(rule_cmd(OP_INSERT, rid_base + i, prof, 65535 - (order[i] * 65536) / fill), ST_OK);
+    wait_idle();
+    repeat (40 * n) @(posedge clk);
+    for (int i = n / 2; i < n; i++) begin
+      if (rec[list[i]].state == SH_VALID) begin
+        prio = rec[list[i]].prio;
+        break;
+      end
+    end
+    tok_ready_pct = 100;
+    cmd_gap_max   = 0;
+    for (int i = 0; i < count; i++) issue(rule_cmd(OP_INSERT, rid_base + fill + i, prof, prio));
+    wait_cpl(cmd_count - 1);
+    cmd_gap_max = 2;
+    last_cpl = cycle;
+    full = full_blocks(prof);
+    moves_before = moves_restore;
+    restore_gaps.delete();
+    restore_prev = 0;
+    last_move = cycle;
+    while (cycle - last_move < QuietWait) begin
+      int seen = moves_restore;
+      @(posedge clk);
+      if (moves_restore != seen) last_move = cycle;
+    end
+    tok_ready_pct = 70;
+    foreach (restore_gaps[gap]) begin
+      gap_total += restore_gaps[gap];
+      if (gap <= MoveCycles) gap_fast += restore_gaps[gap];
+      if (restore_gaps[gap] > gap_best) begin
+        gap_best = restore_gaps[gap];
+        gap_mode = gap;
+      end
+    end
+    $display(
+        "burst: profile %0d, %0d positions, %0d inserts at priority %0d, %0d full blocks after them",
+        prof, n, count, prio, full);
+    $display("burst: %0d restoration moves after the last completion, the last %0d cycles after it",
+             moves_restore - moves_before, last_move - last_cpl);
+    $display(
+        "burst: restoration moves %0d cycles apart most often, %0d of %0d gaps within %0d cycles",
+        gap_mode, gap_fast, gap_total, MoveCycles);
+    if (moves_restore - moves_before > QuietMoves) begin
+      $display("ERROR: ", "%0d restoration moves after the burst, the limit is %0d",
+               moves_restore - moves_before, QuietMoves);
+      errors++;
+    end
+    check_restored(prof);
+    for (int i = 0; i < fill + count; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
     wait_idle();
   endtask
 
@@ -2335,7 +2593,6 @@ module tb_ue;
   // always ready
   int load_updates = 400;
   int rs_share;
-  localparam int UpdateLimit = 850;
 
   task automatic load_rate(int prof, int rid_base);
     int list[$];
@@ -2348,6 +2605,7 @@ module tb_ue;
     longint worst = 0;
     longint sum = 0;
     int timed = 0;
+    int chain = 0;
     int moves_before;
     longint next_at;
     int rid_span;
@@ -2397,6 +2655,7 @@ module tb_ue;
 
     for (int cmd = first_cmd; cmd < cmd_count; cmd++) begin
       if (!cmd_latency.exists(cmd)) continue;
+      if (cmds[cmd].moves > chain) chain = cmds[cmd].moves;
       timed++;
       sum += cmd_latency[cmd];
       if (cmd_latency[cmd] > worst) worst = cmd_latency[cmd];
@@ -2410,8 +2669,9 @@ module tb_ue;
     end
     $display("update load: profile %0d, %0d positions, %0d inserts, %0d deletes, %0d modifies",
              prof, n, count[0], count[1], count[2]);
-    $display("update load: worst %0d cycles, mean %0d, %0d over %0d, %0d restoration moves", worst,
-             timed ? sum / timed : 0, slow, UpdateLimit, moves_restore - moves_before);
+    $display(
+        "update load: worst %0d cycles, mean %0d, %0d over %0d, longest chain %0d, %0d restoration moves",
+        worst, timed ? sum / timed : 0, slow, UpdateLimit, chain, moves_restore - moves_before);
     for (int r = rid_base; r < rid_base + rid_span; r++) if (rid_used[r]) delete_rule(r);
     wait_idle();
   endtask
@@ -2652,8 +2912,10 @@ module tb_ue;
     bind_pair(0, 0);
     bind_pair(1, 1);
     directed_full(0, 1000);
+    directed_unknown(0, 1003, 1490);
     directed_moves(0, 1500);
     directed_full(1, 2000);
+    directed_unknown(1, 2003, 2490);
     directed_moves(1, 2500);
 
     reset_dut();
@@ -2689,6 +2951,18 @@ module tb_ue;
     bind_pair(0, 0);
     bind_pair(1, 0);
     full_profile_wait(0, 3800);
+
+    // Two long chains back to back
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    back_to_back(0, 3800);
+
+    // Restoration after a burst at one priority stops on an idle table
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 0);
+    burst_quiet(0, 3800);
 
     // Reset in the middle of traffic, then random commands under rebuild locks
     issue(rule_cmd(OP_INSERT, 900, 0, 1));
@@ -2773,6 +3047,17 @@ module tb_ue;
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
       $display("FULL WAIT ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    if ($test$plusargs("burst_only")) begin
+      for (int p = 0; p < PAIRS; p++) bind_pair(p, 0);
+      burst_quiet(0, 0);
+      reset_dut();
+      for (int p = 0; p < PAIRS; p++) bind_pair(p, 1);
+      burst_quiet(1, 0);
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("BURST ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
     if ($test$plusargs("load_only")) begin
