@@ -62,6 +62,7 @@ module dw_sh (
     sh_sr_rd_mask,
     sh_sr_rd_meta,
     sh_sr_rd_ded,
+    sh_sr_rd_free,
     sh_err_valid,
     sh_err_ded,
     sh_err_table,
@@ -89,7 +90,8 @@ module dw_sh (
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
   localparam integer OCC_W = VAL_DATA_W + VAL_CHK_W;
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
+  localparam integer SIDES = 2;
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
   localparam integer MAP_W = RM_DATA_W + RM_CHK_W;
@@ -168,6 +170,7 @@ module dw_sh (
   output wire [BANKS*KEY_BITS-1:0] sh_sr_rd_mask;
   output wire [BANKS*SH_META_W-1:0] sh_sr_rd_meta;
   output wire [BANKS-1:0] sh_sr_rd_ded;
+  output wire [BANKS-1:0] sh_sr_rd_free;
 
   output wire sh_err_valid;
   output wire sh_err_ded;
@@ -226,13 +229,15 @@ module dw_sh (
 
   wire [BANKS-1:0] pt_wr;
 
-  wire [BANKS-1:0] pt_mt_gnt;
-  wire [BANKS-1:0] pt_mt_rd_valid;
-  wire [BANKS-1:0] mt_req;
-  wire [BANKS-1:0] mt_raw_we;
-  wire [BANKS*SH_ADDR_W-1:0] mt_addr;
-  wire [BANKS*SH_KEY_W-1:0] mt_raw_key;
-  wire [BANKS*META_CW-1:0] mt_raw_meta;
+  wire [SIDES-1:0] pt_mt_gnt;
+  wire [SIDES-1:0] pt_mt_rd_valid;
+  wire [BANKS-1:0] pt_mt_ret;
+  wire [BANKS-1:0] pt_eng_ret;
+  wire [SIDES-1:0] mt_req;
+  wire [SIDES-1:0] mt_raw_we;
+  wire [SIDES*SH_ADDR_W-1:0] mt_addr;
+  wire [SIDES*SH_KEY_W-1:0] mt_raw_key;
+  wire [SIDES*META_CW-1:0] mt_raw_meta;
 
   wire [BANKS-1:0] rec_rd_valid;
   wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
@@ -244,13 +249,31 @@ module dw_sh (
   wire [BANKS-1:0] rec_rd_sec;
   wire [BANKS-1:0] rec_rd_ded;
   wire [BANKS-1:0] rec_ev_valid;
+  wire [BANKS-1:0] pt_wb_hold;
+  wire [BANKS-1:0] evt_rec_drop;
+  wire [BANKS-1:0] rec_rd_mded;
+  reg [BANKS-1:0] rec_rd_free;
+  wire [BANKS-1:0] ms_req;
+  wire [BANKS*SH_ADDR_W-1:0] ms_addr;
+  wire [BANKS-1:0] ms_gnt;
+  wire [BANKS-1:0] ms_ret;
+  wire [RID_W-1:0] hd_map_rid;
+  wire fs_map_pend;
+  wire fs_map_wr;
+  wire [RID_W-1:0] fs_map_wr_rid;
+  wire [RM_DATA_W-1:0] fs_map_wr_data;
   wire [BANKS-1:0] rec_ev_ded;
   wire [BANKS*3-1:0] rec_ev_word;
   wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
   wire [BANKS-1:0] rec_ev_drop;
-  wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
+  wire [2*SH_BANK_DEPTH-1:0] rec_lost;
 
   assign pt_wr = pt_en & (pt_key_we | pt_meta_we | pt_raw_we);
+
+  // A corrected record that a rebuild read while it still asks for the bank
+  // is neither reported nor written back, so the rebuild loses no cycle to
+  // it. A later read of the record finds the error again.
+  assign rec_ev_drop = evt_rec_drop | pt_wb_hold;
 
   dw_sh_port u_port (
       .clk            (clk),
@@ -264,6 +287,7 @@ module dw_sh (
       .ue_rec_mask    (ue_sh_rec_mask),
       .ue_rec_meta    (ue_sh_rec_meta),
       .pt_eng_rd_valid(sh_rec_rd_valid),
+      .pt_eng_ret     (pt_eng_ret),
 
       .rb_rd_req     (sr_sh_rd_req),
       .rb_rd_addr    (sr_sh_rd_addr),
@@ -276,6 +300,7 @@ module dw_sh (
       .mt_raw_meta   (mt_raw_meta),
       .pt_mt_gnt     (pt_mt_gnt),
       .pt_mt_rd_valid(pt_mt_rd_valid),
+      .pt_mt_ret     (pt_mt_ret),
 
       .pt_en      (pt_en),
       .pt_key_we  (pt_key_we),
@@ -295,7 +320,13 @@ module dw_sh (
       .rec_rd_meta (rec_rd_meta),
       .rec_rd_sec  (rec_rd_sec),
       .rec_rd_ded  (rec_rd_ded),
-      .rec_ev_drop (rec_ev_drop)
+      .rec_ev_drop (rec_ev_drop),
+      .pt_wb_hold  (pt_wb_hold),
+      .rec_rd_free (rec_rd_free),
+      .ms_req      (ms_req),
+      .ms_addr     (ms_addr),
+      .ms_gnt      (ms_gnt),
+      .ms_ret      (ms_ret)
   );
 
   // Index row loads of the engine and of the placement hold
@@ -336,6 +367,7 @@ module dw_sh (
       .rec_rd_raw_meta(rec_rd_raw_meta),
       .rec_rd_sec     (rec_rd_sec),
       .rec_rd_ded     (rec_rd_ded),
+      .rec_rd_mded    (rec_rd_mded),
       .rec_ev_valid   (rec_ev_valid),
       .rec_ev_ded     (rec_ev_ded),
       .rec_ev_word    (rec_ev_word),
@@ -344,15 +376,112 @@ module dw_sh (
       .rec_lost       (rec_lost)
   );
 
-  assign sh_rec_rd_value = rec_rd_value;
-  assign sh_rec_rd_mask = rec_rd_mask;
-  assign sh_rec_rd_meta = rec_rd_meta;
-  assign sh_rec_rd_sec = rec_rd_sec;
-  assign sh_rec_rd_ded = rec_rd_ded;
+  // Engine reads by row parity
+  localparam integer ENG_VIEW_W = 2 * KEY_BITS + SH_META_W + 2;
+
+  wire [BANKS*ENG_VIEW_W-1:0] eng_view_in;
+  wire [SIDES*ENG_VIEW_W-1:0] eng_view_out;
+
+  // Maintenance reads by row parity
+  localparam integer MT_VIEW_W = SH_META_W + 1 + SH_KEY_W + META_CW;
+
+  wire [BANKS*MT_VIEW_W-1:0] mt_view_in;
+  wire [SIDES*MT_VIEW_W-1:0] mt_view_out;
+  wire [SIDES*SH_META_W-1:0] mt_rd_meta;
+  wire [SIDES-1:0] mt_rd_ded;
+  wire [SIDES*SH_KEY_W-1:0] mt_rd_raw_key;
+  wire [SIDES*META_CW-1:0] mt_rd_raw_meta;
+
+  genvar view;
+  generate
+    for (view = 0; view < BANKS; view = view + 1) begin : g_view_in
+      assign eng_view_in[view*ENG_VIEW_W+:ENG_VIEW_W] = {
+        rec_rd_ded[view],
+        rec_rd_sec[view],
+        rec_rd_meta[view*SH_META_W+:SH_META_W],
+        rec_rd_mask[view*KEY_BITS+:KEY_BITS],
+        rec_rd_value[view*KEY_BITS+:KEY_BITS]
+      };
+      assign mt_view_in[view*MT_VIEW_W+:MT_VIEW_W] = {
+        rec_rd_raw_meta[view*META_CW+:META_CW],
+        rec_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
+        rec_rd_ded[view],
+        rec_rd_meta[view*SH_META_W+:SH_META_W]
+      };
+    end
+
+    for (view = 0; view < SIDES; view = view + 1) begin : g_view_out
+      assign {
+        sh_rec_rd_ded[view],
+        sh_rec_rd_sec[view],
+        sh_rec_rd_meta[view*SH_META_W+:SH_META_W],
+        sh_rec_rd_mask[view*KEY_BITS+:KEY_BITS],
+        sh_rec_rd_value[view*KEY_BITS+:KEY_BITS]
+      } = eng_view_out[view*ENG_VIEW_W+:ENG_VIEW_W];
+      assign {
+        mt_rd_raw_meta[view*META_CW+:META_CW],
+        mt_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
+        mt_rd_ded[view],
+        mt_rd_meta[view*SH_META_W+:SH_META_W]
+      } = mt_view_out[view*MT_VIEW_W+:MT_VIEW_W];
+    end
+  endgenerate
+
+  dw_sh_view #(
+      .WIDTH(ENG_VIEW_W)
+  ) u_eng_view (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vw_ret (pt_eng_ret),
+      .vw_data(eng_view_in),
+      .vw_out (eng_view_out)
+  );
+
+  dw_sh_view #(
+      .WIDTH(MT_VIEW_W)
+  ) u_mt_view (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .vw_ret (pt_mt_ret),
+      .vw_data(mt_view_in),
+      .vw_out (mt_view_out)
+  );
+
   assign sh_sr_rd_value = rec_rd_value;
-  assign sh_sr_rd_mask = rec_rd_mask;
-  assign sh_sr_rd_meta = rec_rd_meta;
-  assign sh_sr_rd_ded = rec_rd_ded;
+  assign sh_sr_rd_mask  = rec_rd_mask;
+  assign sh_sr_rd_meta  = rec_rd_meta;
+  assign sh_sr_rd_ded   = rec_rd_ded;
+  assign sh_sr_rd_free  = rec_rd_free;
+
+  // A lost record holds no valid rule when its meta word reads clean with
+  // any other state, or, with the meta word lost too, when the occupancy
+  // bits of its position and of the even row of its pair are clear and
+  // their words clean. The even row is asked too because the odd row of a
+  // wide pair keeps no occupancy bit.
+  genvar fbank;
+  genvar frec;
+  generate
+    for (fbank = 0; fbank < BANKS; fbank = fbank + 1) begin : g_free
+      wire [ SH_PDEPTH-1:0] occ_free;
+      wire [SH_PADDR_W-1:0] free_addr;
+
+      for (frec = 0; frec < SH_PDEPTH; frec = frec + 1) begin : g_rec
+        localparam integer FROW = fbank + BANKS * (frec / SLOTS);
+        localparam integer FPOS = FROW * SLOTS + frec % SLOTS;
+        localparam integer FEVEN = (FROW - FROW % 2) * SLOTS + frec % SLOTS;
+        assign occ_free[frec] = ~sh_occ_bits[FPOS] & ~sh_occ_bits[FEVEN] &
+            ~sh_occ_ded[FPOS/VAL_DATA_W] & ~sh_occ_ded[FEVEN/VAL_DATA_W];
+      end
+
+      assign free_addr = sh_paddr(rec_rd_addr[fbank*SH_ADDR_W+:SH_ADDR_W]);
+
+      always @(*) begin
+        if (!rec_rd_mded[fbank])
+          rec_rd_free[fbank] = (rec_rd_meta[fbank*SH_META_W+SH_STATE_LSB+:SH_STATE_W] != SH_VALID);
+        else rec_rd_free[fbank] = occ_free[free_addr];
+      end
+    end
+  endgenerate
 
   wire mt_map_req;
   wire mt_map_we;
@@ -538,11 +667,10 @@ module dw_sh (
       .pt_mt_rd_valid  (pt_mt_rd_valid),
       .pt_wr           (pt_wr),
       .pt_addr         (pt_addr),
-      .rec_rd_addr     (rec_rd_addr),
-      .rec_rd_meta     (rec_rd_meta),
-      .rec_rd_ded      (rec_rd_ded),
-      .rec_rd_raw_key  (rec_rd_raw_key),
-      .rec_rd_raw_meta (rec_rd_raw_meta),
+      .rec_rd_meta     (mt_rd_meta),
+      .rec_rd_ded      (mt_rd_ded),
+      .rec_rd_raw_key  (mt_rd_raw_key),
+      .rec_rd_raw_meta (mt_rd_raw_meta),
       .mt_map_req      (mt_map_req),
       .mt_map_we       (mt_map_we),
       .mt_map_raw_we   (mt_map_raw_we),
@@ -609,7 +737,18 @@ module dw_sh (
       .pi_ev_valid     (pi_ev_valid),
       .pi_ev_ded       (pi_ev_ded),
       .pi_ev_pos       (pi_ev_pos),
-      .pi_ev_syndrome  (pi_ev_syndrome)
+      .pi_ev_syndrome  (pi_ev_syndrome),
+      .ms_req          (ms_req),
+      .ms_addr         (ms_addr),
+      .ms_gnt          (ms_gnt),
+      .ms_ret          (ms_ret),
+      .ms_meta         (rec_rd_meta),
+      .ms_ded          (rec_rd_ded),
+      .hd_map_rid      (hd_map_rid),
+      .fs_map_pend     (fs_map_pend),
+      .fs_map_wr       (fs_map_wr),
+      .fs_map_wr_rid   (fs_map_wr_rid),
+      .fs_map_wr_data  (fs_map_wr_data)
   );
 
   dw_sh_evt u_evt (
@@ -617,7 +756,7 @@ module dw_sh (
       .rst_n          (rst_n),
       .mt_active      (sh_init_done),
       .rec_rd_addr    (rec_rd_addr),
-      .rec_ev_valid   (rec_ev_valid),
+      .rec_ev_valid   (rec_ev_valid & ~pt_wb_hold),
       .rec_ev_ded     (rec_ev_ded),
       .rec_ev_word    (rec_ev_word),
       .rec_ev_syndrome(rec_ev_syndrome),
@@ -642,7 +781,7 @@ module dw_sh (
       .sh_err_addr    (sh_err_addr),
       .sh_err_ready   (sh_err_ready),
       .sh_shadow_lost (sh_shadow_lost),
-      .rec_ev_drop    (rec_ev_drop),
+      .rec_ev_drop    (evt_rec_drop),
       .map_ev_drop    (map_ev_drop),
       .pi_ev_take     (pi_ev_take),
       .pb_take        (pb_take),
@@ -684,7 +823,13 @@ module dw_sh (
       .rec_lost       (rec_lost),
       .row_lost       (row_lost),
       .occ_lost       (occ_lost),
-      .hd_busy        (hd_busy)
+      .hd_busy        (hd_busy),
+      .map_rd_rid     (map_ev_rid),
+      .hd_map_rid     (hd_map_rid),
+      .fs_map_pend    (fs_map_pend),
+      .fs_map_wr      (fs_map_wr),
+      .fs_map_wr_rid  (fs_map_wr_rid),
+      .fs_map_wr_data (fs_map_wr_data)
   );
 
 endmodule

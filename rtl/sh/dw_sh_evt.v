@@ -43,14 +43,21 @@ module dw_sh_evt (
 
   `include "dw_acl_defs.vh"
 
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
   localparam integer PB_CHK_W = dw_chk_w(2 * PRIO_W);
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
 
   // Event sources, in report order
-  localparam integer EV_SOURCES = 6;
+  // Record banks first, then the rule ID map, the priority index, the row
+  // bounds and the free bitmaps
+  localparam integer EV_MAP = BANKS;
+  localparam integer EV_PRIO = BANKS + 1;
+  localparam integer EV_BOUNDS = BANKS + 2;
+  localparam integer EV_FREE = BANKS + 3;
+  localparam integer EV_SOURCES = BANKS + 4;
+  localparam integer EV_SRC_W = $clog2(EV_SOURCES);
   localparam integer EV_W = 1 + ERR_TABLE_W + LOG_SYN_W + LOG_ADDR_W;
 
   // Log address fields of the placement tables
@@ -122,10 +129,10 @@ module dw_sh_evt (
   reg [EV_SOURCES-1:0] ev_take;
   reg ev_pick_any;
   reg ev_out_free;
-  reg [2:0] ev_out_src_q;
+  reg [EV_SRC_W-1:0] ev_out_src_q;
   reg [EV_SOURCES-1:0] ev_out_held;
   reg [EV_SOURCES-1:0] ev_room;
-  reg [2:0] ev_pick;
+  reg [EV_SRC_W-1:0] ev_pick;
   reg pb_wb_any;
   reg [ROW_W-1:0] pb_wb_row;
   wire occ_wb_any;
@@ -189,8 +196,8 @@ module dw_sh_evt (
     end
 
     // Rule ID map
-    ev_in[2] = map_ev_valid;
-    ev_in_data[2] = {
+    ev_in[EV_MAP] = map_ev_valid;
+    ev_in_data[EV_MAP] = {
       map_ev_ded,
       ET_RIDMAP,
       {{(LOG_SYN_W - RM_CHK_W) {1'b0}}, map_ev_syndrome},
@@ -198,8 +205,8 @@ module dw_sh_evt (
     };
 
     // Priority index
-    ev_in[3] = pi_ev_valid;
-    ev_in_data[3] = {
+    ev_in[EV_PRIO] = pi_ev_valid;
+    ev_in_data[EV_PRIO] = {
       pi_ev_ded,
       ET_PRIO,
       {{(LOG_SYN_W - PI_CHK_W) {1'b0}}, pi_ev_syndrome},
@@ -207,11 +214,11 @@ module dw_sh_evt (
     };
 
     // Row bounds: a write-back, or a double-bit error seen for the first time
-    ev_in[4] = pb_wb_any;
+    ev_in[EV_BOUNDS] = pb_wb_any;
     addr_tmp = {LOG_ADDR_W{1'b0}};
     addr_tmp[LA_BOUNDS_BIT] = 1'b1;
     addr_tmp[LA_ROW_BIT+:ROW_W] = pb_wb_row;
-    ev_in_data[4] = {
+    ev_in_data[EV_BOUNDS] = {
       pb_new[pb_wb_row],
       ET_PRIO,
       {{(LOG_SYN_W - PB_CHK_W) {1'b0}}, pb_syndrome[pb_wb_row*PB_CHK_W+:PB_CHK_W]},
@@ -219,13 +226,13 @@ module dw_sh_evt (
     };
 
     // Free bitmaps
-    ev_in[5] = occ_wb_any;
+    ev_in[EV_FREE] = occ_wb_any;
     addr_tmp = {LOG_ADDR_W{1'b0}};
     addr_tmp[LA_FREE_BIT] = 1'b1;
     occ_wb_shift = occ_wb_word >> VWORD_SHIFT;
     addr_tmp[LA_ROW_BIT+:ROW_W] = occ_wb_shift[ROW_W-1:0];
     if (VWORDS > 1) addr_tmp[VWORD_W-1:0] = occ_wb_word[VWORD_W-1:0];
-    ev_in_data[5] = {
+    ev_in_data[EV_FREE] = {
       occ_wb_data[VAL_CHK_W],
       ET_PRIO,
       {{(LOG_SYN_W - VAL_CHK_W) {1'b0}}, occ_wb_data[VAL_CHK_W-1:0]},
@@ -233,11 +240,11 @@ module dw_sh_evt (
     };
 
     ev_pick_any = 1'b0;
-    ev_pick = 3'd0;
+    ev_pick = {EV_SRC_W{1'b0}};
     for (i = EV_SOURCES - 1; i >= 0; i = i - 1) begin
       if (ev_v_q[i]) begin
         ev_pick_any = 1'b1;
-        ev_pick = i[2:0];
+        ev_pick = i[EV_SRC_W-1:0];
       end
     end
     ev_out_free = ~sh_err_valid | sh_err_ready;
@@ -252,17 +259,17 @@ module dw_sh_evt (
     // error in place for a later read to find.
     ev_take = {EV_SOURCES{mt_active}} & ev_in & ev_room;
     for (b = 0; b < BANKS; b = b + 1) rec_ev_drop[b] = ev_in[b] & ~ev_room[b];
-    map_ev_drop = ev_in[2] & ~ev_take[2];
-    pi_ev_take = ev_take[3];
+    map_ev_drop = ev_in[EV_MAP] & ~ev_take[EV_MAP];
+    pi_ev_take = ev_take[EV_PRIO];
     pb_take = {ROWS{1'b0}};
     occ_take = {OCC_WORDS{1'b0}};
     pb_wb_take = {ROWS{1'b0}};
     occ_wb_take = {OCC_WORDS{1'b0}};
-    if (ev_take[4]) begin
+    if (ev_take[EV_BOUNDS]) begin
       pb_take[pb_wb_row] = pb_new[pb_wb_row];
       pb_wb_take[pb_wb_row] = pb_wb[pb_wb_row];
     end
-    if (ev_take[5]) begin
+    if (ev_take[EV_FREE]) begin
       occ_take[occ_wb_word] = occ_new[occ_wb_word];
       occ_wb_take[occ_wb_word] = occ_wb[occ_wb_word];
     end
@@ -276,7 +283,7 @@ module dw_sh_evt (
       sh_err_table <= {ERR_TABLE_W{1'b0}};
       sh_err_syndrome <= {LOG_SYN_W{1'b0}};
       sh_err_addr <= {LOG_ADDR_W{1'b0}};
-      ev_out_src_q <= 3'd0;
+      ev_out_src_q <= {EV_SRC_W{1'b0}};
       sh_shadow_lost <= 1'b0;
     end else begin
       sh_shadow_lost <= |(rec_ev_valid & rec_ev_ded & ~rec_ev_drop);

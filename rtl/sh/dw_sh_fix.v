@@ -36,7 +36,6 @@ module dw_sh_fix (
     fs_gnt,
     fs_rd_valid,
     fs_bank_busy,
-    rec_rd_addr,
     rec_rd_meta,
     rec_rd_ded,
     fs_map_req,
@@ -52,12 +51,24 @@ module dw_sh_fix (
     pb_fx_low,
     occ_fx_en,
     occ_fx_word,
-    occ_fx_data
+    occ_fx_data,
+    ms_req,
+    ms_addr,
+    ms_gnt,
+    ms_ret,
+    ms_meta,
+    ms_ded,
+    hd_map_rid,
+    fs_map_pend
 );
 
   `include "dw_acl_defs.vh"
 
   localparam integer BANKS = 2;
+  localparam integer PBANKS = SH_PBANKS;
+  localparam integer MS_CNT_W = SH_PADDR_W + 1;
+  localparam [MS_CNT_W-1:0] MS_END = SH_PDEPTH[MS_CNT_W-1:0];
+  localparam [31:0] SLOT_MASK = SLOTS - 1;
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
   localparam integer OCC_BIT_W = $clog2(VAL_DATA_W);
@@ -124,7 +135,6 @@ module dw_sh_fix (
   input wire [BANKS-1:0] fs_gnt;
   input wire [BANKS-1:0] fs_rd_valid;
   output wire [BANKS-1:0] fs_bank_busy;
-  input wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
   input wire [BANKS-1:0] rec_rd_ded;
 
@@ -144,6 +154,20 @@ module dw_sh_fix (
   output reg [OCC_WORD_W-1:0] occ_fx_word;
   output reg [VAL_DATA_W-1:0] occ_fx_data;
 
+  // Map scan, one reader on each physical bank
+  output reg [PBANKS-1:0] ms_req;
+  output reg [PBANKS*SH_ADDR_W-1:0] ms_addr;
+  input wire [PBANKS-1:0] ms_gnt;
+  input wire [PBANKS-1:0] ms_ret;
+  // Only the state, width and rule ID of a record are used here
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PBANKS*SH_META_W-1:0] ms_meta;
+  /* verilator lint_restore */
+  input wire [PBANKS-1:0] ms_ded;
+  input wire [RID_W-1:0] hd_map_rid;
+  output reg fs_map_pend;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -158,17 +182,6 @@ module dw_sh_fix (
     begin
       base = ({{SH_ADDR_W{1'b0}}, row} >> 1) << SLOT_W;
       rec_addr_of = base[SH_ADDR_W-1:0] | {{(SH_ADDR_W - SLOT_W) {1'b0}}, slot};
-    end
-  endfunction
-
-  function automatic [POS_W-1:0] pos_of;
-    input bank;
-    input [SH_ADDR_W-1:0] addr;
-    reg [POS_W+SH_ADDR_W-1:0] wide_pos;
-    begin
-      wide_pos = ((({{POS_W{1'b0}}, addr} >> SLOT_W) << 1) |
-                  {{(POS_W + SH_ADDR_W - 1) {1'b0}}, bank}) << SLOT_W;
-      pos_of = wide_pos[POS_W-1:0] | {{(POS_W - SLOT_W) {1'b0}}, addr[SLOT_W-1:0]};
     end
   endfunction
   /* verilator lint_restore */
@@ -376,7 +389,6 @@ module dw_sh_fix (
   reg [BANKS-1:0] fs_ret;
   reg fs_read_end;
   reg [SH_META_W-1:0] ret_meta_b[0:BANKS-1];
-  reg [POS_W-1:0] ret_pos_b[0:BANKS-1];
   reg [OCC_BIT_W-1:0] ret_slot_b[0:BANKS-1];
   integer b;
 
@@ -402,8 +414,66 @@ module dw_sh_fix (
       fs_req[b] = (fs_q == FS_READ) & fs_banks_q[b] & (fs_issue_q[b] != fs_need);
       if (fs_banks_q[b] && (fs_ret_q[b] != fs_need)) fs_read_end = 1'b0;
       ret_meta_b[b] = rec_rd_meta[b*SH_META_W+:SH_META_W];
-      ret_pos_b[b]  = pos_of(b[0], rec_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]);
       ret_slot_b[b] = fs_ret_q[b][OCC_BIT_W-1:0];
+    end
+  end
+
+  // ==========================================================================
+  // Rule ID map scan
+  // ==========================================================================
+
+  // A map entry is rebuilt from every record, read from all banks at once in
+  // the cycles that the rebuilds of rows leave free. Bank k reads rows k,
+  // k + PBANKS and so on, and its record i is slot i mod SLOTS of the i / SLOTS
+  // row among them. The valid record holding the rule ID gives the position,
+  // the even row for a wide rule.
+  reg [MS_CNT_W-1:0] ms_issue_q[0:PBANKS-1];
+  reg [MS_CNT_W-1:0] ms_ret_q[0:PBANKS-1];
+  reg [PBANKS-1:0] ms_hit;
+  reg [PBANKS*POS_W-1:0] ms_pos;
+  reg ms_end;
+  // Rows, pairs and addresses are formed wide and cut
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [31:0] ms_row_wide;
+  reg [31:0] ms_pair_wide;
+  reg [31:0] ms_addr_wide;
+  reg [31:0] ms_pos_wide;
+  reg [31:0] ms_issue_wide;
+  reg [31:0] ms_ret_wide;
+  /* verilator lint_restore */
+  reg [SH_META_W-1:0] ms_meta_b;
+  integer k;
+
+  always @(*) begin
+    ms_end = 1'b1;
+    for (k = 0; k < PBANKS; k = k + 1) begin
+      ms_req[k] = (fs_q == FS_READ) & (fs_kind_q == FX_MAP) & (ms_issue_q[k] != MS_END);
+      if (ms_ret_q[k] != MS_END) ms_end = 1'b0;
+
+      ms_issue_wide = {{(32 - MS_CNT_W) {1'b0}}, ms_issue_q[k]};
+      ms_ret_wide = {{(32 - MS_CNT_W) {1'b0}}, ms_ret_q[k]};
+      ms_pair_wide = (k >> 1) + ((ms_issue_wide >> SLOT_W) << SH_PSEL_W);
+      ms_addr_wide = (ms_pair_wide << SLOT_W) | (ms_issue_wide & SLOT_MASK);
+      ms_addr[k*SH_ADDR_W+:SH_ADDR_W] = ms_addr_wide[SH_ADDR_W-1:0];
+
+      ms_row_wide = k + ((ms_ret_wide >> SLOT_W) << SH_PBANK_W);
+      ms_pos_wide = (ms_row_wide << SLOT_W) | (ms_ret_wide & SLOT_MASK);
+      ms_pos[k*POS_W+:POS_W] = ms_pos_wide[POS_W-1:0];
+      ms_meta_b = ms_meta[k*SH_META_W+:SH_META_W];
+      ms_hit[k] = ~ms_ded[k] & (ms_meta_b[SH_RID_LSB+:RID_W] == fs_idx_q[RID_W-1:0]) &
+          (ms_meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) &
+          ~(ms_meta_b[SH_WIDE] & ms_row_wide[0]);
+    end
+  end
+
+  // A command whose map read found the entry damaged waits while its scan
+  // is queued or running
+  always @(*) begin
+    fs_map_pend = (fs_q != FS_IDLE) & (fs_kind_q == FX_MAP) & (fs_idx_q[RID_W-1:0] == hd_map_rid);
+    for (i = 0; i < FQ_DEPTH; i = i + 1) begin
+      if (fq_v_q[i] && (fq_q[i][FQ_W-1-:2] == FX_MAP) && (fq_q[i][RID_W-1:0] == hd_map_rid))
+        fs_map_pend = 1'b1;
     end
   end
 
@@ -447,6 +517,10 @@ module dw_sh_fix (
         fs_issue_q[b] <= {DEPTH_W{1'b0}};
         fs_ret_q[b]   <= {DEPTH_W{1'b0}};
       end
+      for (b = 0; b < PBANKS; b = b + 1) begin
+        ms_issue_q[b] <= {MS_CNT_W{1'b0}};
+        ms_ret_q[b]   <= {MS_CNT_W{1'b0}};
+      end
       pb_fx_en <= 1'b0;
       pb_fx_row <= {ROW_W{1'b0}};
       pb_fx_high <= {PRIO_W{1'b0}};
@@ -483,8 +557,12 @@ module dw_sh_fix (
               fs_issue_q[b] <= {DEPTH_W{1'b0}};
               fs_ret_q[b]   <= {DEPTH_W{1'b0}};
             end
+            for (b = 0; b < PBANKS; b = b + 1) begin
+              ms_issue_q[b] <= {MS_CNT_W{1'b0}};
+              ms_ret_q[b]   <= {MS_CNT_W{1'b0}};
+            end
             case (fq_q[fq_head][FQ_W-1-:2])
-              FX_MAP: fs_banks_q <= 2'b11;
+              FX_MAP: fs_banks_q <= 2'b00;
               FX_PB: fs_banks_q <= {fq_q[fq_head][0], ~fq_q[fq_head][0]};
               FX_OCC:
               fs_banks_q <= {fq_q[fq_head][SLOT_W-OCC_BIT_W], ~fq_q[fq_head][SLOT_W-OCC_BIT_W]};
@@ -498,6 +576,17 @@ module dw_sh_fix (
             if (fs_gnt[b]) fs_issue_q[b] <= fs_issue_q[b] + 1'b1;
             if (fs_ret[b]) fs_ret_q[b] <= fs_ret_q[b] + 1'b1;
           end
+          for (b = 0; b < PBANKS; b = b + 1) begin
+            if (ms_gnt[b]) ms_issue_q[b] <= ms_issue_q[b] + 1'b1;
+            if (ms_ret[b]) begin
+              ms_ret_q[b] <= ms_ret_q[b] + 1'b1;
+              if (ms_ded[b]) fs_lost_q <= 1'b1;
+              if (ms_hit[b]) begin
+                fs_found_q <= 1'b1;
+                fs_found_pos_q <= ms_pos[b*POS_W+:POS_W];
+              end
+            end
+          end
           if (fs_restart) fs_redo_q <= 1'b1;
           if (fs_read_end && (fs_redo_q || fs_restart)) begin
             for (b = 0; b < BANKS; b = b + 1) begin
@@ -508,7 +597,7 @@ module dw_sh_fix (
             fs_lost_q  <= 1'b0;
             fs_first_q <= 1'b1;
             fs_occ_q   <= {VAL_DATA_W{1'b0}};
-          end else if (fs_read_end) begin
+          end else if (fs_read_end && ((fs_kind_q != FX_MAP) || ms_end)) begin
             fs_q <= (fs_kind_q == FX_MAP) ? FS_MAP_WRITE : FS_WRITE;
           end
           for (b = 0; b < BANKS; b = b + 1) begin
@@ -527,12 +616,6 @@ module dw_sh_fix (
                   fs_occ_q[ret_slot_b[b]] <= occ_of(ret_meta_b[b], fs_row[0]);
                 end
                 default: begin
-                  if ((ret_meta_b[b][SH_RID_LSB+:RID_W] == fs_idx_q[RID_W-1:0]) &&
-                      (ret_meta_b[b][SH_STATE_LSB+:SH_STATE_W] == SH_VALID) &&
-                      ((b == 0) || !ret_meta_b[b][SH_WIDE])) begin
-                    fs_found_q <= 1'b1;
-                    fs_found_pos_q <= ret_pos_b[b];
-                  end
                 end
               endcase
             end

@@ -31,7 +31,13 @@ module dw_sh_hold (
     rec_lost,
     row_lost,
     occ_lost,
-    hd_busy
+    hd_busy,
+    map_rd_rid,
+    hd_map_rid,
+    fs_map_pend,
+    fs_map_wr,
+    fs_map_wr_rid,
+    fs_map_wr_data
 );
 
   `include "dw_acl_defs.vh"
@@ -87,11 +93,20 @@ module dw_sh_hold (
   output reg [OCC_WORDS-1:0] occ_lost;
   output wire hd_busy;
 
+  input wire [RID_W-1:0] map_rd_rid;
+  output reg [RID_W-1:0] hd_map_rid;
+  input wire fs_map_pend;
+  input wire fs_map_wr;
+  input wire [RID_W-1:0] fs_map_wr_rid;
+  input wire [RM_DATA_W-1:0] fs_map_wr_data;
+
   // ==========================================================================
   // Lost records by position
   // ==========================================================================
 
   reg [POSITIONS-1:0] pos_lost;
+  reg [ROWS-1:0] row_lost_d;
+  reg [OCC_WORDS-1:0] occ_lost_d;
   integer row;
   integer slot;
   integer word;
@@ -101,10 +116,23 @@ module dw_sh_hold (
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         pos_lost[row*SLOTS+slot] = rec_lost[(row%2)*SH_BANK_DEPTH+(row/2)*SLOTS+slot];
       end
-      row_lost[row] = |pos_lost[row*SLOTS+:SLOTS];
+      row_lost_d[row] = |pos_lost[row*SLOTS+:SLOTS];
     end
     for (word = 0; word < OCC_WORDS; word = word + 1) begin
-      occ_lost[word] = |pos_lost[word*VAL_DATA_W+:VAL_DATA_W];
+      occ_lost_d[word] = |pos_lost[word*VAL_DATA_W+:VAL_DATA_W];
+    end
+  end
+
+  // The marks of all eight banks are gathered through a register, because
+  // the path from them through the rebuild choice and the bank grants back
+  // into the marks did not meet the clock. A mark is seen one cycle late.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_lost <= {ROWS{1'b0}};
+      occ_lost <= {OCC_WORDS{1'b0}};
+    end else begin
+      row_lost <= row_lost_d;
+      occ_lost <= occ_lost_d;
     end
   end
 
@@ -148,7 +176,11 @@ module dw_sh_hold (
   assign hd_sweep_ld = (hd_state_q == HD_SWEEP);
   assign hd_ld_en = ue_sh_pi_ld_en | hd_sweep_ld;
   assign hd_ld_row = ue_sh_pi_ld_en ? ue_sh_pi_ld_row : hd_row_q;
-  assign hd_open = fs_place_busy | (|hd_pb_err) | (|hd_occ_err);
+  // A damaged map entry of the command's rule ID also holds the answer
+  // until its scan ends, so the command is answered from the rebuilt entry
+  // instead of with a lost record
+  assign hd_open = fs_place_busy | (|hd_pb_err) | (|hd_occ_err) |
+      (hd_map_q & sh_map_rd_ded & fs_map_pend);
   assign hd_busy = (hd_state_q != HD_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
@@ -217,6 +249,11 @@ module dw_sh_hold (
       sh_map_rd_data <= map_rd_data;
       sh_map_rd_sec  <= map_rd_sec;
       sh_map_rd_ded  <= map_rd_ded;
+      hd_map_rid     <= map_rd_rid;
+    end else if (hd_busy && hd_map_q && fs_map_wr && (fs_map_wr_rid == hd_map_rid)) begin
+      sh_map_rd_data <= fs_map_wr_data;
+      sh_map_rd_sec  <= 1'b0;
+      sh_map_rd_ded  <= 1'b0;
     end
   end
 

@@ -102,8 +102,8 @@ module dw_sh_inj (
   input wire ij_rec_ret;
   input wire [BANKS*SH_KEY_W-1:0] rec_rd_raw_key;
   input wire [BANKS*META_CW-1:0] rec_rd_raw_meta;
-  input wire [BANKS-1:0] pt_wr;
-  input wire [BANKS*SH_ADDR_W-1:0] pt_addr;
+  input wire [SH_PBANKS-1:0] pt_wr;
+  input wire [SH_PBANKS*SH_ADDR_W-1:0] pt_addr;
 
   output wire ij_map_own;
   output wire ij_map_we;
@@ -203,6 +203,7 @@ module dw_sh_inj (
   // ==========================================================================
 
   wire ij_rec_race;
+  wire [SH_PBANK_W-1:0] ij_rec_pbank;
   wire ij_map_race;
   wire ij_map_ret;
   reg [1:0] ij_map_rd_q;
@@ -219,8 +220,9 @@ module dw_sh_inj (
   assign ij_map_raw = ij_map_q ^ map_flip[MAP_W-1:0];
 
   // A write to the word after its raw read makes the copy stale
-  assign ij_rec_race = pt_wr[ij_rec_bank] & ~ij_rec_gnt &
-      (pt_addr[ij_rec_bank*SH_ADDR_W+:SH_ADDR_W] == ij_rec_addr);
+  assign ij_rec_pbank = sh_pbank(ij_rec_addr, ij_rec_bank);
+  assign ij_rec_race = pt_wr[ij_rec_pbank] & ~ij_rec_gnt &
+      (pt_addr[ij_rec_pbank*SH_ADDR_W+:SH_ADDR_W] == ij_rec_addr);
   assign ij_map_race = ue_sh_map_en & ue_sh_map_we & (ue_sh_map_rid == ij_map_rid);
 
   // Scrub reads of the map return on the same valid, and one granted just

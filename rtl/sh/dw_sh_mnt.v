@@ -24,7 +24,6 @@ module dw_sh_mnt (
     pt_mt_rd_valid,
     pt_wr,
     pt_addr,
-    rec_rd_addr,
     rec_rd_meta,
     rec_rd_ded,
     rec_rd_raw_key,
@@ -95,7 +94,18 @@ module dw_sh_mnt (
     pi_ev_valid,
     pi_ev_ded,
     pi_ev_pos,
-    pi_ev_syndrome
+    pi_ev_syndrome,
+    ms_req,
+    ms_addr,
+    ms_gnt,
+    ms_ret,
+    ms_meta,
+    ms_ded,
+    hd_map_rid,
+    fs_map_pend,
+    fs_map_wr,
+    fs_map_wr_rid,
+    fs_map_wr_data
 );
 
   `include "dw_acl_defs.vh"
@@ -146,9 +156,8 @@ module dw_sh_mnt (
   output wire [BANKS*META_CW-1:0] mt_raw_meta;
   input wire [BANKS-1:0] pt_mt_gnt;
   input wire [BANKS-1:0] pt_mt_rd_valid;
-  input wire [BANKS-1:0] pt_wr;
-  input wire [BANKS*SH_ADDR_W-1:0] pt_addr;
-  input wire [BANKS*SH_ADDR_W-1:0] rec_rd_addr;
+  input wire [SH_PBANKS-1:0] pt_wr;
+  input wire [SH_PBANKS*SH_ADDR_W-1:0] pt_addr;
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
   input wire [BANKS-1:0] rec_rd_ded;
   input wire [BANKS*SH_KEY_W-1:0] rec_rd_raw_key;
@@ -228,6 +237,18 @@ module dw_sh_mnt (
   output reg pi_ev_ded;
   output reg [POS_W-1:0] pi_ev_pos;
   output reg [PI_CHK_W-1:0] pi_ev_syndrome;
+
+  output wire [SH_PBANKS-1:0] ms_req;
+  output wire [SH_PBANKS*SH_ADDR_W-1:0] ms_addr;
+  input wire [SH_PBANKS-1:0] ms_gnt;
+  input wire [SH_PBANKS-1:0] ms_ret;
+  input wire [SH_PBANKS*SH_META_W-1:0] ms_meta;
+  input wire [SH_PBANKS-1:0] ms_ded;
+  input wire [RID_W-1:0] hd_map_rid;
+  output wire fs_map_pend;
+  output wire fs_map_wr;
+  output wire [RID_W-1:0] fs_map_wr_rid;
+  output wire [RM_DATA_W-1:0] fs_map_wr_data;
 
   integer b;
 
@@ -440,7 +461,6 @@ module dw_sh_mnt (
       .fs_gnt          (fs_gnt),
       .fs_rd_valid     (fs_rd_valid),
       .fs_bank_busy    (fs_bank_busy),
-      .rec_rd_addr     (rec_rd_addr),
       .rec_rd_meta     (rec_rd_meta),
       .rec_rd_ded      (rec_rd_ded),
       .fs_map_req      (fs_map_req),
@@ -456,8 +476,20 @@ module dw_sh_mnt (
       .pb_fx_low       (pb_fx_low),
       .occ_fx_en       (occ_fx_en),
       .occ_fx_word     (occ_fx_word),
-      .occ_fx_data     (occ_fx_data)
+      .occ_fx_data     (occ_fx_data),
+      .ms_req          (ms_req),
+      .ms_addr         (ms_addr),
+      .ms_gnt          (ms_gnt),
+      .ms_ret          (ms_ret),
+      .ms_meta         (ms_meta),
+      .ms_ded          (ms_ded),
+      .hd_map_rid      (hd_map_rid),
+      .fs_map_pend     (fs_map_pend)
   );
+
+  assign fs_map_wr = fs_map_req & fs_map_gnt;
+  assign fs_map_wr_rid = fs_map_rid;
+  assign fs_map_wr_data = fs_map_data;
 
   // ==========================================================================
   // Injection

@@ -26,6 +26,7 @@ module dw_sh_rec (
     rec_rd_raw_meta,
     rec_rd_sec,
     rec_rd_ded,
+    rec_rd_mded,
     rec_ev_valid,
     rec_ev_ded,
     rec_ev_word,
@@ -36,7 +37,7 @@ module dw_sh_rec (
 
   `include "dw_acl_defs.vh"
 
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
   localparam integer META_CW = SH_META_W + SH_META_CHK_W;
   localparam integer SYN_W = (SH_KW_CHK_W > SH_META_CHK_W) ? SH_KW_CHK_W : SH_META_CHK_W;
 
@@ -76,12 +77,13 @@ module dw_sh_rec (
   output reg [BANKS*META_CW-1:0] rec_rd_raw_meta;
   output reg [BANKS-1:0] rec_rd_sec;
   output reg [BANKS-1:0] rec_rd_ded;
+  output reg [BANKS-1:0] rec_rd_mded;
   output reg [BANKS-1:0] rec_ev_valid;
   output reg [BANKS-1:0] rec_ev_ded;
   output reg [BANKS*3-1:0] rec_ev_word;
   output reg [BANKS*SYN_W-1:0] rec_ev_syndrome;
   input wire [BANKS-1:0] rec_ev_drop;
-  output wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
+  output wire [2*SH_BANK_DEPTH-1:0] rec_lost;
 
   // ==========================================================================
   // Banks
@@ -97,18 +99,20 @@ module dw_sh_rec (
   wire [BANKS*META_CW-1:0] rec_raw_meta_s1;
   wire [BANKS-1:0] rec_sec_s1;
   wire [BANKS-1:0] rec_ded_s1;
+  wire [BANKS-1:0] rec_mded_s1;
   reg [BANKS-1:0] rec_ev_s1;
   reg [BANKS-1:0] rec_ev_ded_s1;
   reg [BANKS*3-1:0] rec_ev_word_s1;
   reg [BANKS*SYN_W-1:0] rec_ev_syn_s1;
   wire [BANKS-1:0] rec_known_s1;
+  wire [BANKS*SH_PDEPTH-1:0] rec_lost_bank;
 
   genvar bank;
   genvar kword;
   genvar stage;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [SH_ADDR_W-1:0] ram_addr;
+      wire [SH_PADDR_W-1:0] ram_addr;
       wire key_wr_en;
       wire meta_wr_en;
       wire rd_en;
@@ -128,7 +132,7 @@ module dw_sh_rec (
       wire [KEY_BITS-1:0] wr_mask;
 
       // Init writes zeros everywhere; a raw write stores a code word as given
-      assign ram_addr = init_en ? init_addr : rec_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign ram_addr = sh_paddr(init_en ? init_addr : rec_addr[bank*SH_ADDR_W+:SH_ADDR_W]);
       assign key_wr_en = init_en | (rec_en[bank] & (rec_key_we[bank] | rec_raw_we[bank]));
       assign meta_wr_en = init_en | (rec_en[bank] & (rec_meta_we[bank] | rec_raw_we[bank]));
       assign rd_en = ~init_en & rec_en[bank] & ~rec_key_we[bank] & ~rec_meta_we[bank] &
@@ -179,17 +183,17 @@ module dw_sh_rec (
 
       // Key parts of at most 256 records, one request copy each
       dw_ram_1p_split #(
-          .DEPTH   (SH_BANK_DEPTH),
+          .DEPTH   (SH_PDEPTH),
           .WIDTH   (SH_KEY_W),
           .PART_MAX(KEY_PART_MAX)
       ) u_key_ram (
           .clk     (clk),
           .rst_n   (rst_n),
           .clr_en  (init_en),
-          .clr_addr(init_addr),
+          .clr_addr(sh_paddr(init_addr)),
           .rd_en   (rd_en),
           .wr_en   (key_wr_en),
-          .addr    (rec_addr[bank*SH_ADDR_W+:SH_ADDR_W]),
+          .addr    (sh_paddr(rec_addr[bank*SH_ADDR_W+:SH_ADDR_W])),
           .wr_data (key_wr_word),
           .rd_data (key_rd_word)
       );
@@ -203,7 +207,7 @@ module dw_sh_rec (
       );
 
       dw_ram_1p #(
-          .DEPTH(SH_BANK_DEPTH),
+          .DEPTH(SH_PDEPTH),
           .WIDTH(META_CW)
       ) u_meta_ram (
           .clk(clk),
@@ -229,6 +233,7 @@ module dw_sh_rec (
 
       assign rec_sec_s1[bank] = meta_sec | (|key_sec);
       assign rec_ded_s1[bank] = meta_ded | (|key_ded);
+      assign rec_mded_s1[bank] = meta_ded;
       assign rec_raw_key_s1[bank*SH_KEY_W+:SH_KEY_W] = key_rd_word;
       assign rec_raw_meta_s1[bank*META_CW+:META_CW] = meta_rd_word;
 
@@ -237,9 +242,9 @@ module dw_sh_rec (
       // finds it and then marked, so later reads of the same damage stay
       // silent. Any write of the record ends the mark, and a report that the
       // event stage drops ends it too, so the next read reports again.
-      reg [SH_BANK_DEPTH-1:0] lost_q;
-      wire [SH_ADDR_W-1:0] addr_s1;
-      wire [SH_ADDR_W-1:0] addr_s2;
+      reg [SH_PDEPTH-1:0] lost_q;
+      wire [SH_PADDR_W-1:0] addr_s1;
+      wire [SH_PADDR_W-1:0] addr_s2;
       wire lost_s1;
       wire write_now;
       wire write_same;
@@ -247,8 +252,8 @@ module dw_sh_rec (
       wire mark_heal;
       wire mark_undo;
 
-      assign addr_s1 = rec_addr_s1[bank*SH_ADDR_W+:SH_ADDR_W];
-      assign addr_s2 = rec_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W];
+      assign addr_s1 = sh_paddr(rec_addr_s1[bank*SH_ADDR_W+:SH_ADDR_W]);
+      assign addr_s2 = sh_paddr(rec_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W]);
       assign lost_s1 = lost_q[addr_s1];
       assign write_now = key_wr_en | meta_wr_en;
       assign write_same = write_now & (ram_addr == addr_s1);
@@ -256,11 +261,11 @@ module dw_sh_rec (
       assign mark_heal = rec_rd_s1[bank] & ~rec_ded_s1[bank] & lost_s1;
       assign mark_undo = rec_ev_valid[bank] & rec_ev_ded[bank] & rec_ev_drop[bank];
       assign rec_known_s1[bank] = rec_ded_s1[bank] & lost_s1;
-      assign rec_lost[bank*SH_BANK_DEPTH+:SH_BANK_DEPTH] = lost_q;
+      assign rec_lost_bank[bank*SH_PDEPTH+:SH_PDEPTH] = lost_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lost_q <= {SH_BANK_DEPTH{1'b0}};
+          lost_q <= {SH_PDEPTH{1'b0}};
         end else begin
           if (mark_set) lost_q[addr_s1] <= 1'b1;
           if (mark_heal) lost_q[addr_s1] <= 1'b0;
@@ -307,6 +312,21 @@ module dw_sh_rec (
     end
   endgenerate
 
+  // Lost marks by row parity and record address
+  genvar parity;
+  genvar record;
+  generate
+    for (parity = 0; parity < 2; parity = parity + 1) begin : g_lost_parity
+      for (record = 0; record < SH_BANK_DEPTH; record = record + 1) begin : g_lost_record
+        localparam [SH_ADDR_W-1:0] RECORD_ADDR = record;
+        localparam [SH_PBANK_W-1:0] LOST_BANK = sh_pbank(RECORD_ADDR, parity);
+        localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(RECORD_ADDR);
+        localparam [SH_PBANK_W+SH_PADDR_W-1:0] LOST_INDEX = {LOST_BANK, LOST_ADDR};
+        assign rec_lost[parity*SH_BANK_DEPTH+record] = rec_lost_bank[LOST_INDEX];
+      end
+    end
+  endgenerate
+
   // ==========================================================================
   // Corrected read data
   // ==========================================================================
@@ -317,12 +337,14 @@ module dw_sh_rec (
       rec_rd_valid <= {BANKS{1'b0}};
       rec_rd_sec <= {BANKS{1'b0}};
       rec_rd_ded <= {BANKS{1'b0}};
+      rec_rd_mded <= {BANKS{1'b0}};
       rec_ev_valid <= {BANKS{1'b0}};
     end else begin
       rec_rd_s1 <= rec_rd_s0;
       rec_rd_valid <= rec_rd_s1;
       rec_rd_sec <= rec_sec_s1 & rec_rd_s1;
       rec_rd_ded <= rec_ded_s1 & rec_rd_s1;
+      rec_rd_mded <= rec_mded_s1 & rec_rd_s1;
       rec_ev_valid <= rec_ev_s1 & rec_rd_s1 & ~rec_known_s1;
     end
   end

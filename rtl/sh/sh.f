@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/sh/dw_sh_rec.v
 rtl/sh/dw_sh_port.v
+rtl/sh/dw_sh_view.v
 rtl/sh/dw_sh_map.v
 rtl/sh/dw_sh_prio_next.v
 rtl/sh/dw_sh_prio_pick.v

@@ -63,6 +63,7 @@ module dw_sr (
     sh_sr_rd_mask,
     sh_sr_rd_meta,
     sh_sr_rd_ded,
+    sh_sr_rd_free,
     sh_err_valid,
     sh_err_ded,
     sh_err_table,
@@ -84,7 +85,7 @@ module dw_sr (
   `include "dw_acl_defs.vh"
   `include "dw_sr_defs.vh"
 
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
 
   // ==========================================================================
   // Ports
@@ -158,6 +159,7 @@ module dw_sr (
   input wire [BANKS*KEY_BITS-1:0] sh_sr_rd_mask;
   input wire [BANKS*SH_META_W-1:0] sh_sr_rd_meta;
   input wire [BANKS-1:0] sh_sr_rd_ded;
+  input wire [BANKS-1:0] sh_sr_rd_free;
 
   input wire sh_err_valid;
   input wire sh_err_ded;
@@ -314,6 +316,7 @@ module dw_sr (
       .sh_rb_rd_mask      (sh_sr_rd_mask),
       .sh_rb_rd_meta      (sh_sr_rd_meta),
       .sh_rb_rd_ded       (sh_sr_rd_ded),
+      .sh_rb_rd_free      (sh_sr_rd_free),
       .sh_shadow_lost     (sh_shadow_lost),
       .rb_open            (sr_repair_open),
       .rb_stat_done       (sr_rbd_done),

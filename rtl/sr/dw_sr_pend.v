@@ -420,8 +420,11 @@ module dw_sr_pend (
         assign sn_clr_pair = {PAIR_W{1'b0}};
       end
 
-      assign sn_col = ((sn_kind == TK_COL) | (sn_kind == TK_COLRV)) & (pe_table == ET_ARRAY) &
-          (ss_slot_tok[TC_WORD+:WORD_W] == pe_word) &
+      // A column write covers every word of its slot, a read-verified one
+      // only its own word
+      assign sn_col = ((sn_kind == TK_COL) |
+                       ((sn_kind == TK_COLRV) & (ss_slot_tok[TC_WORD+:WORD_W] == pe_word))) &
+          (pe_table == ET_ARRAY) &
           (ss_slot_tok[TC_PAIR+:PAIR_W] == pe_pair) &
           ss_slot_tok[TC_ROWEN+pe_row[0]];
       assign sn_repair = (sn_kind == TK_REPAIR) & (pe_table == ET_ARRAY) &

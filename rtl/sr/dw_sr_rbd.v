@@ -37,6 +37,7 @@ module dw_sr_rbd (
     sh_rb_rd_mask,
     sh_rb_rd_meta,
     sh_rb_rd_ded,
+    sh_rb_rd_free,
     sh_shadow_lost,
     rb_open,
     rb_stat_done,
@@ -53,7 +54,7 @@ module dw_sr_rbd (
   localparam integer TARGETS = 4;
   localparam integer TGT_W = 2;
   localparam integer ALL_TGTS = JOBS * TARGETS;
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
 
   localparam integer CNT_W = SLOT_W + 1;
   localparam [CNT_W-1:0] CNT_FULL = SLOTS[CNT_W-1:0];
@@ -69,6 +70,7 @@ module dw_sr_rbd (
   localparam [1:0] TG_ARRAY = 2'd0;
   localparam [1:0] TG_VALID = 2'd1;
   localparam [1:0] TG_ACTION = 2'd2;
+  localparam [1:0] TG_CHECK = 2'd3;
 
   // Job states
   localparam [2:0] JS_FREE = 3'd0;
@@ -76,8 +78,7 @@ module dw_sr_rbd (
   localparam [2:0] JS_LOCK = 3'd2;
   localparam [2:0] JS_READ = 3'd3;
   localparam [2:0] JS_SEND = 3'd4;
-  localparam [2:0] JS_PARK = 3'd5;
-  localparam [2:0] JS_DONE = 3'd6;
+  localparam [2:0] JS_DONE = 3'd5;
 
   // ==========================================================================
   // Ports
@@ -122,6 +123,7 @@ module dw_sr_rbd (
   input wire [BANKS*KEY_BITS-1:0] sh_rb_rd_mask;
   input wire [BANKS*SH_META_W-1:0] sh_rb_rd_meta;
   input wire [BANKS-1:0] sh_rb_rd_ded;
+  input wire [BANKS-1:0] sh_rb_rd_free;
   input wire sh_shadow_lost;
 
   output wire rb_open;
@@ -136,7 +138,6 @@ module dw_sr_rbd (
   reg [2:0] js_q[0:JOBS-1];
   reg [ROW_W-1:0] jrow_q[0:JOBS-1];
   reg [JOBS-1:0] jflag_q;
-  reg [JOBS-1:0] jfixed_q;
   reg [JOBS*JOBS-1:0] older_q;
 
   reg [ALL_TGTS-1:0] tv_q;
@@ -165,6 +166,8 @@ module dw_sr_rbd (
   reg [JOBS-1:0] j_sending;
   reg [JOBS-1:0] j_need_read;
   reg [JOBS-1:0] j_lost;
+  reg [JOBS-1:0] j_clean;
+  reg [JOBS-1:0] j_set;
   reg [JOBS-1:0] j_has_tgt;
   reg [ROWS-1:0] lock_want;
   wire [ROWS-1:0] bs_lock_want;
@@ -177,6 +180,14 @@ module dw_sr_rbd (
   wire bs_tok_sent;
   wire bs_tok_taken;
   wire bs_busy;
+  wire [ROWS-1:0] lost_on;
+  wire [ROWS-1:0] row_pend;
+  wire rs_busy;
+  wire rs_tok_any;
+  wire rs_tok_lost;
+  wire [ROW_W-1:0] rs_tok_row;
+  wire rs_tok_sent;
+  wire rs_tok_set;
   reg [ALL_TGTS-1:0] t_need;
   reg [CNT_W-1:0] t_span;
   integer jx;
@@ -188,9 +199,10 @@ module dw_sr_rbd (
     input [1:0] kind;
     begin
       case (kind)
-        TG_ARRAY: span_of = CNT_FULL;
-        TG_VALID: span_of = CNT_VALID;
-        default:  span_of = CNT_ONE;
+        TG_ARRAY:  span_of = CNT_FULL;
+        TG_VALID:  span_of = CNT_VALID;
+        TG_ACTION: span_of = CNT_ONE;
+        default:   span_of = CNT_FULL;
       endcase
     end
   endfunction
@@ -213,12 +225,21 @@ module dw_sr_rbd (
           (js_q[jx] == JS_SEND);
       j_reading[jx] = (js_q[jx] == JS_READ);
       j_sending[jx] = (js_q[jx] == JS_SEND);
+      j_set[jx] = jflag_q[jx] & ((js_q[jx] == JS_LOCK) | (js_q[jx] == JS_READ) |
+          (js_q[jx] == JS_SEND));
       j_need_read[jx] = 1'b0;
       j_lost[jx] = 1'b0;
+      j_clean[jx] = 1'b0;
       j_has_tgt[jx] = 1'b0;
+      // A lost record met by an array, valid or check word flags the row. A
+      // whole-row word that met none shows that the row holds no lost record.
       for (kx = 0; kx < TARGETS; kx = kx + 1) begin
         if (t_need[jx*TARGETS+kx]) j_need_read[jx] = 1'b1;
-        if (tv_q[jx*TARGETS+kx] && tlost_q[jx*TARGETS+kx]) j_lost[jx] = 1'b1;
+        if (tv_q[jx*TARGETS+kx] && tlost_q[jx*TARGETS+kx] && (tkind_q[jx*TARGETS+kx] != TG_ACTION))
+          j_lost[jx] = 1'b1;
+        if (tv_q[jx*TARGETS+kx] && !tlost_q[jx*TARGETS+kx] &&
+            ((tkind_q[jx*TARGETS+kx] == TG_ARRAY) || (tkind_q[jx*TARGETS+kx] == TG_CHECK)))
+          j_clean[jx] = 1'b1;
         if (tv_q[jx*TARGETS+kx]) j_has_tgt[jx] = 1'b1;
       end
       if (j_locking[jx]) lock_want[jrow_q[jx]] = 1'b1;
@@ -287,6 +308,7 @@ module dw_sr_rbd (
   wire byp_v;
   wire [ALL_TGTS-1:0] t_reported;
   reg [JOBS-1:0] j_joinable;
+  reg [JOBS-1:0] j_early;
   reg [JOBS-1:0] j_free;
   reg [JOBS*ROW_W-1:0] j_row_all;
   reg [ALL_TGTS*2-1:0] t_kind_all;
@@ -298,6 +320,11 @@ module dw_sr_rbd (
   always @(*) begin
     for (jx = 0; jx < JOBS; jx = jx + 1) begin
       j_joinable[jx] = (js_q[jx] == JS_FLAG) | (js_q[jx] == JS_LOCK) | (js_q[jx] == JS_READ);
+      j_early[jx] = j_joinable[jx];
+      for (kx = 0; kx < TARGETS; kx = kx + 1) begin
+        if ((tcnt_q[jx*TARGETS+kx] != {CNT_W{1'b0}}) || cnt_inc_q[jx*TARGETS+kx])
+          j_early[jx] = 1'b0;
+      end
       j_free[jx] = (js_q[jx] == JS_FREE);
       j_row_all[jx*ROW_W+:ROW_W] = jrow_q[jx];
     end
@@ -321,6 +348,7 @@ module dw_sr_rbd (
       .pd_ded_word   (pd_ded_word),
       .pd_ded_pos    (pd_ded_pos),
       .job_joinable  (j_joinable),
+      .job_early     (j_early),
       .job_free      (j_free),
       .job_flag      (jflag_q),
       .job_row       (j_row_all),
@@ -352,7 +380,7 @@ module dw_sr_rbd (
       .rb_shadow_lost(rb_shadow_lost)
   );
 
-  assign rb_open = (|j_busy) | byp_v | bs_busy;
+  assign rb_open = (|j_busy) | byp_v | bs_busy | rs_busy;
 
   // ==========================================================================
   // Shadow readers, one per bank
@@ -370,6 +398,7 @@ module dw_sr_rbd (
   reg [BANKS*KEY_BITS-1:0] rd_mask_q;
   reg [BANKS*SH_META_W-1:0] rd_meta_q;
   reg [BANKS-1:0] rd_ded_q;
+  reg [BANKS-1:0] rd_free_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ret_valid_q <= {BANKS{1'b0}};
@@ -383,6 +412,7 @@ module dw_sr_rbd (
         rd_mask_q[bx*KEY_BITS+:KEY_BITS] <= sh_rb_rd_mask[bx*KEY_BITS+:KEY_BITS];
         rd_meta_q[bx*SH_META_W+:SH_META_W] <= sh_rb_rd_meta[bx*SH_META_W+:SH_META_W];
         rd_ded_q[bx] <= sh_rb_rd_ded[bx];
+        rd_free_q[bx] <= sh_rb_rd_free[bx];
       end
     end
   end
@@ -390,6 +420,9 @@ module dw_sr_rbd (
   // Every reading job of the row under a bank's pointer shares its reads, so
   // one record read serves every open word of that row
   reg [JOBS-1:0] bank_set;
+  reg [JOBS-1:0] bank_other;
+  reg [BANKS-1:0] other_wait;
+  wire [BANKS-1:0] own_yielded;
   reg [BANKS-1:0] rd_any;
   reg [BANKS*ROW_W-1:0] rd_row;
   wire [BANKS-1:0] own_v;
@@ -417,32 +450,39 @@ module dw_sr_rbd (
   always @(*) begin
     for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
       oj = ox[TGT_W+JOB_W-1:TGT_W];
-      obank = {31'd0, jrow_q[oj][0]};
+      obank = {{(32 - SH_PBANK_W) {1'b0}}, jrow_q[oj][SH_PBANK_W-1:0]};
       t_cur = own_cur[obank*SLOT_W+:SLOT_W];
       t_on[ox] = own_v[obank] & j_reading[oj] & (jrow_q[oj] == own_row[obank*ROW_W+:ROW_W]);
       case (tkind_q[ox])
-        TG_ARRAY: begin
-          t_want[ox]  = 1'b1;
-          t_start[ox] = t_cur;
-        end
         TG_VALID: begin
           t_want[ox] = (VWORDS == 1) | (t_vword(t_cur) == tword_q[ox][VWORD_W-1:0]);
           t_start[ox] = (VWORDS == 1) ? {SLOT_W{1'b0}} :
               {tword_q[ox][VWORD_W-1:0], {(SLOT_W - VWORD_W) {1'b0}}};
         end
-        default: begin
+        TG_ACTION: begin
           t_want[ox]  = (t_cur == tpos_q[ox][SLOT_W-1:0]);
           t_start[ox] = tpos_q[ox][SLOT_W-1:0];
+        end
+        default: begin
+          t_want[ox]  = 1'b1;
+          t_start[ox] = t_cur;
         end
       endcase
     end
 
+    // After a reader leaves a row at the end of a pass, the other row of its
+    // bank goes next, so that a word that joins late cannot keep the bank
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        bank_set[jx] = j_reading[jx] & j_need_read[jx] & (jrow_q[jx][0] == bx[0]);
+        bank_set[jx] = j_reading[jx] & j_need_read[jx] &
+            (jrow_q[jx][SH_PBANK_W-1:0] == bx[SH_PBANK_W-1:0]);
+        bank_other[jx] = bank_set[jx] & (jrow_q[jx] != own_row[bx*ROW_W+:ROW_W]);
       end
       rd_any[bx] = |bank_set;
-      rd_row[bx*ROW_W+:ROW_W] = jrow_q[index_of(oldest_of(bank_set, older_q))];
+      other_wait[bx] = |bank_other;
+      if (own_yielded[bx] && other_wait[bx])
+        rd_row[bx*ROW_W+:ROW_W] = jrow_q[index_of(oldest_of(bank_other, older_q))];
+      else rd_row[bx*ROW_W+:ROW_W] = jrow_q[index_of(oldest_of(bank_set, older_q))];
       ret_head[bx] = ret_head_all[bx*RET_W+:RET_W];
       own_join[bx] = in_join & (jrow_q[in_join_job] == own_row[bx*ROW_W+:ROW_W]);
       row_need[bx] = 1'b0;
@@ -452,7 +492,7 @@ module dw_sr_rbd (
       for (ox = 0; ox < ALL_TGTS; ox = ox + 1) begin
         oj = ox[TGT_W+JOB_W-1:TGT_W];
         take_mask[bx*ALL_TGTS+ox] = 1'b0;
-        if (t_on[ox] && t_need[ox] && (jrow_q[oj][0] == bx[0])) begin
+        if (t_on[ox] && t_need[ox] && (jrow_q[oj][SH_PBANK_W-1:0] == bx[SH_PBANK_W-1:0])) begin
           row_need[bx] = 1'b1;
           take_mask[bx*ALL_TGTS+ox] = t_want[ox];
           if (t_want[ox]) want_any[bx] = 1'b1;
@@ -495,6 +535,8 @@ module dw_sr_rbd (
       .own_v        (own_v),
       .own_row      (own_row),
       .own_cur      (own_cur),
+      .other_wait   (other_wait),
+      .own_yielded  (own_yielded),
       .row_need     (row_need),
       .want_any     (want_any),
       .jump_slot    (jump_slot),
@@ -565,6 +607,11 @@ module dw_sr_rbd (
       .fset_job    (flagset_job),
       .fset_row    (jrow_q[flagset_job]),
       .fset_sent   (flagset_sent),
+      .rs_any      (rs_tok_any),
+      .rs_row      (rs_tok_row),
+      .rs_lost     (rs_tok_lost),
+      .rs_set      (rs_tok_set),
+      .rs_sent     (rs_tok_sent),
       .bind_any    (bs_tok_valid),
       .bind_tok    (bs_tok_data),
       .bind_sent   (bs_tok_sent),
@@ -573,7 +620,8 @@ module dw_sr_rbd (
       .sd_sel      (sd_t),
       .sd_end      (sd_end),
       .cur_flag    (jflag_q[sd_job]),
-      .cur_lost    (j_lost[sd_job]),
+      .cur_lost    (j_lost[sd_job] & ~lost_on[jrow_q[sd_job]]),
+      .cur_pend    (row_pend[jrow_q[sd_job]]),
       .cur_row     (jrow_q[sd_job]),
       .sel_valid   (tv_q[sd_t]),
       .sel_rep     (trep_q[sd_t]),
@@ -597,7 +645,8 @@ module dw_sr_rbd (
 
   wire [JOBS-1:0] lock_ok;
   reg  [JOBS-1:0] job_read_end;
-  reg  [JOBS-1:0] fixed_now;
+  reg  [ROWS-1:0] lost_raise;
+  reg  [ROWS-1:0] lost_clear;
 
   genvar jg;
   generate
@@ -609,17 +658,71 @@ module dw_sr_rbd (
   // A pass ends once every word of the job has seen its slots and no read
   // for them is in flight. A word joining in this cycle keeps it open.
   always @(*) begin
+    lost_raise = {ROWS{1'b0}};
+    lost_clear = {ROWS{1'b0}};
     for (jx = 0; jx < JOBS; jx = jx + 1) begin
       job_read_end[jx] = j_reading[jx] & ~j_need_read[jx] &
           ~|ret_busy[jx*TARGETS+:TARGETS] & ~(in_join & (in_join_job == jx[JOB_W-1:0]));
-      fixed_now[jx] = ue_lost_fixed_valid & (ue_lost_fixed_row == jrow_q[jx]);
+      if (job_read_end[jx] && j_lost[jx]) lost_raise[jrow_q[jx]] = 1'b1;
+      if (job_read_end[jx] && j_clean[jx] && !j_lost[jx]) lost_clear[jrow_q[jx]] = 1'b1;
     end
   end
 
+  // Rows waiting for a place and rows left with a lost record
+  wire wait_seen;
+  wire wait_take;
+  wire check_any;
+  wire [ROW_W-1:0] check_row;
+  wire check_open;
+  reg check_free_any;
+  reg [JOB_W-1:0] check_job;
+
+  assign wait_seen = pd_ded_valid & ~pd_ded_ready & (in_kind != TG_ACTION) &
+      ((pd_ded_table == ET_ARRAY) | (pd_ded_table == ET_VALID));
+  assign wait_take = (in_join | in_open) & (in_kind != TG_ACTION);
+
+  always @(*) begin
+    check_free_any = 1'b0;
+    check_job = {JOB_W{1'b0}};
+    for (jx = JOBS - 1; jx >= 0; jx = jx - 1) begin
+      if (js_q[jx] == JS_FREE) begin
+        check_free_any = 1'b1;
+        check_job = jx[JOB_W-1:0];
+      end
+    end
+  end
+
+  // A check pass takes a free place only in a cycle that takes no error
+  assign check_open = check_any & check_free_any & ~(in_join | in_open);
+
+  dw_sr_rbd_row u_row (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .wait_seen  (wait_seen),
+      .wait_row   (in_row),
+      .wait_take  (wait_take),
+      .wait_job   (in_join ? in_join_job : in_open_job),
+      .job_set    (j_set),
+      .lost_raise (lost_raise),
+      .lost_clear (lost_clear),
+      .fixed_valid(ue_lost_fixed_valid),
+      .fixed_row  (ue_lost_fixed_row),
+      .check_take (check_open),
+      .check_any  (check_any),
+      .check_row  (check_row),
+      .lost_on    (lost_on),
+      .row_pend   (row_pend),
+      .rs_tok_any (rs_tok_any),
+      .rs_tok_row (rs_tok_row),
+      .rs_tok_lost(rs_tok_lost),
+      .rs_tok_set (rs_tok_set),
+      .rs_tok_sent(rs_tok_sent),
+      .rs_busy    (rs_busy)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jflag_q  <= {JOBS{1'b0}};
-      jfixed_q <= {JOBS{1'b0}};
+      jflag_q <= {JOBS{1'b0}};
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
         for (kx = 0; kx < JOBS; kx = kx + 1) older_q[jx*JOBS+kx] <= 1'b0;
         js_q[jx]   <= JS_FREE;
@@ -627,17 +730,13 @@ module dw_sr_rbd (
       end
     end else begin
       for (jx = 0; jx < JOBS; jx = jx + 1) begin
-        if ((js_q[jx] == JS_SEND) || (js_q[jx] == JS_PARK)) begin
-          if (fixed_now[jx]) jfixed_q[jx] <= 1'b1;
-        end
-
         case (js_q[jx])
           JS_FREE: begin
-            if (in_open && (in_open_job == jx[JOB_W-1:0])) begin
+            if ((in_open && (in_open_job == jx[JOB_W-1:0])) ||
+                (check_open && (check_job == jx[JOB_W-1:0]))) begin
               js_q[jx] <= JS_FLAG;
-              jrow_q[jx] <= in_row;
-              jflag_q[jx] <= (in_kind != TG_ACTION);
-              jfixed_q[jx] <= 1'b0;
+              jrow_q[jx] <= in_open ? in_row : check_row;
+              jflag_q[jx] <= in_open & (in_kind != TG_ACTION);
               for (kx = 0; kx < JOBS; kx = kx + 1) begin
                 older_q[kx*JOBS+jx] <= (kx != jx) & j_busy[kx];
                 older_q[jx*JOBS+kx] <= 1'b0;
@@ -655,14 +754,7 @@ module dw_sr_rbd (
             if (job_read_end[jx]) js_q[jx] <= JS_SEND;
           end
           JS_SEND: begin
-            if (sd_tgt_end[jx*TARGETS]) js_q[jx] <= j_lost[jx] ? JS_PARK : JS_DONE;
-          end
-          JS_PARK: begin
-            // A retry starts a fresh pass under the reason still set
-            if (jfixed_q[jx] || fixed_now[jx]) begin
-              js_q[jx] <= JS_LOCK;
-              jfixed_q[jx] <= 1'b0;
-            end
+            if (sd_tgt_end[jx*TARGETS]) js_q[jx] <= JS_DONE;
           end
           default: begin
             if (!j_has_tgt[jx]) js_q[jx] <= JS_FREE;
@@ -684,8 +776,8 @@ module dw_sr_rbd (
   reg [ALL_TGTS-1:0] t_bit;
   reg [ALL_TGTS-1:0] t_lost_hit;
   reg [ALL_TGTS-1:0] t_issue;
-  reg [ALL_TGTS-1:0] t_retry;
   reg [ALL_TGTS-1:0] t_open;
+  reg [ALL_TGTS-1:0] t_check;
   reg [ACT_W-1:0] t_act[0:ALL_TGTS-1];
   reg [RID_W-1:0] t_rid[0:ALL_TGTS-1];
   integer tx;
@@ -710,7 +802,7 @@ module dw_sr_rbd (
     for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
       tj = tx[TGT_W+JOB_W-1:TGT_W];
       tk = tx[TGT_W-1:0];
-      tb = {31'd0, jrow_q[tj][0]};
+      tb = {{(32 - SH_PBANK_W) {1'b0}}, jrow_q[tj][SH_PBANK_W-1:0]};
       ret_mask = ret_head[tb][SLOT_W+:ALL_TGTS];
       t_capture[tx] = ret_pop[tb] & ret_mask[tx] & tv_q[tx];
       t_slot[tx] = ret_head[tb][SLOT_W-1:0];
@@ -719,28 +811,33 @@ module dw_sr_rbd (
       meta_b = rd_meta[tb*SH_META_W+:SH_META_W];
       t_act[tx] = meta_b[SH_ACT_LSB+:ACT_W];
       t_rid[tx] = meta_b[SH_RID_LSB+:RID_W];
-      live_b = (meta_b[SH_STATE_LSB+:SH_STATE_W] != SH_EMPTY);
+      // An empty or unknown record stands for zero bits
+      live_b = (meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) |
+          (meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_STALE);
       valid_b = (meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID);
       t_bit[tx] = 1'b0;
       t_lost_hit[tx] = 1'b0;
       case (tkind_q[tx])
         TG_ARRAY: begin
           t_bit[tx] = live_b & ~|((tword_q[tx] ^ nib_value) & nib_mask) & ~rd_ded_q[tb];
-          t_lost_hit[tx] = rd_ded_q[tb];
+          t_lost_hit[tx] = rd_ded_q[tb] & ~rd_free_q[tb];
         end
         TG_VALID: begin
           t_bit[tx] = valid_b & ~rd_ded_q[tb];
-          t_lost_hit[tx] = rd_ded_q[tb] &
+          t_lost_hit[tx] = rd_ded_q[tb] & ~rd_free_q[tb] &
               ((VWORDS == 1) | (t_vword(t_slot[tx]) == tword_q[tx][VWORD_W-1:0]));
         end
-        default: begin
+        TG_ACTION: begin
           t_lost_hit[tx] = rd_ded_q[tb] & (t_slot[tx] == tpos_q[tx][SLOT_W-1:0]);
+        end
+        default: begin
+          t_lost_hit[tx] = rd_ded_q[tb] & ~rd_free_q[tb];
         end
       endcase
       t_issue[tx] = cnt_inc_q[tx];
-      t_retry[tx] = (js_q[tj] == JS_PARK) & tlost_q[tx] & (jfixed_q[tj] | fixed_now[tj]);
       t_open[tx] = (in_join & (in_join_job == tj) & (in_join_tgt == tk)) |
           (in_open & (in_open_job == tj) & (tk == {TGT_W{1'b0}}));
+      t_check[tx] = check_open & (check_job == tj) & (tk == {TGT_W{1'b0}});
     end
   end
 
@@ -773,11 +870,18 @@ module dw_sr_rbd (
           tlost_q[tx] <= 1'b0;
           trep_q[tx] <= 1'b0;
           tcyc_q[tx] <= (pd_ded_age == STAT_MAX) ? STAT_MAX : pd_ded_age + 1'b1;
-        end else if (t_retry[tx]) begin
-          tcnt_q[tx]  <= {CNT_W{1'b0}};
+        end else if (t_check[tx]) begin
+          tv_q[tx] <= 1'b1;
+          tkind_q[tx] <= TG_CHECK;
+          tcnt_q[tx] <= {CNT_W{1'b0}};
           tlost_q[tx] <= 1'b0;
+          trep_q[tx] <= 1'b0;
+          tcyc_q[tx] <= {STAT_W{1'b0}};
         end else if (sd_tgt_end[tx]) begin
-          trep_q[tx] <= tv_q[tx] & ~tlost_q[tx];
+          // Words that met a lost record are reported too, and the row
+          // keeps its lost-record reason instead
+          trep_q[tx] <= tv_q[tx] & (tkind_q[tx] != TG_CHECK);
+          if (tkind_q[tx] == TG_CHECK) tv_q[tx] <= 1'b0;
         end else if (t_reported[tx]) begin
           tv_q[tx]   <= 1'b0;
           trep_q[tx] <= 1'b0;
@@ -789,7 +893,7 @@ module dw_sr_rbd (
   // Collected bits, action and rule ID
   always @(posedge clk) begin
     for (tx = 0; tx < ALL_TGTS; tx = tx + 1) begin
-      if (t_open[tx] || t_retry[tx]) tacc_q[tx] <= {SLOTS{1'b0}};
+      if (t_open[tx] || t_check[tx]) tacc_q[tx] <= {SLOTS{1'b0}};
       else if (t_capture[tx]) tacc_q[tx][t_slot[tx]] <= t_bit[tx];
       if (t_capture[tx] && (t_slot[tx] == tpos_q[tx][SLOT_W-1:0])) begin
         tact_q[tx] <= t_act[tx];

@@ -25,7 +25,7 @@ module dw_sr_rbd_bind (
 
   `include "dw_acl_defs.vh"
 
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
   localparam integer CNT_W = SLOT_W + 1;
   localparam [CNT_W-1:0] CNT_FULL = SLOTS[CNT_W-1:0];
 
@@ -91,7 +91,8 @@ module dw_sr_rbd_bind (
   reg [PAIR_W-1:0] bs_cand_pair;
   wire bs_still;
   wire bs_lock_ok;
-  wire bs_read_end;
+  reg bs_read_end;
+  wire [BANKS-1:0] bs_banks;
   // The row and address bases are formed wide and cut
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,7 +111,6 @@ module dw_sr_rbd_bind (
   assign bs_row_odd = bs_row_base[ROW_W-1:0] | {{(ROW_W - 1) {1'b0}}, 1'b1};
   assign bs_lock_ok = sr_lock_req[bs_row_even] & ue_lock_ack[bs_row_even] &
       sr_lock_req[bs_row_odd] & ue_lock_ack[bs_row_odd];
-  assign bs_read_end = (bs_returned_q[0] == CNT_FULL) & (bs_returned_q[1] == CNT_FULL);
   assign bs_busy = (bs_state_q != BS_IDLE);
 
   always @(*) begin
@@ -129,8 +129,10 @@ module dw_sr_rbd_bind (
       bs_lock_want[bs_row_odd]  = 1'b1;
     end
 
+    bs_read_end = 1'b1;
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
-      bs_rd_want[bx] = (bs_state_q == BS_READ) & (bs_issued_q[bx] != CNT_FULL);
+      bs_rd_want[bx] = (bs_state_q == BS_READ) & bs_banks[bx] & (bs_issued_q[bx] != CNT_FULL);
+      if (bs_banks[bx] && (bs_returned_q[bx] != CNT_FULL)) bs_read_end = 1'b0;
     end
   end
 
@@ -145,6 +147,8 @@ module dw_sr_rbd_bind (
       assign bs_addr_wide = ({{SH_ADDR_W{1'b0}}, bs_pair_q} << SLOT_W) |
           {{PAIR_W{1'b0}}, {(SH_ADDR_W - SLOT_W) {1'b0}}, bs_issued_q[bank][SLOT_W-1:0]};
       assign bs_rd_addr[bank*SH_ADDR_W+:SH_ADDR_W] = bs_addr_wide[SH_ADDR_W-1:0];
+      localparam [SH_PBANK_W-1:0] BANK_INDEX = bank;
+      assign bs_banks[bank] = (sh_pbank(bs_addr_wide[SH_ADDR_W-1:0], BANK_INDEX[0]) == BANK_INDEX);
     end
   endgenerate
 

@@ -13,6 +13,7 @@ module dw_sr_rbd_pd (
     pd_ded_word,
     pd_ded_pos,
     job_joinable,
+    job_early,
     job_free,
     job_flag,
     job_row,
@@ -76,6 +77,7 @@ module dw_sr_rbd_pd (
 
   // Jobs that take another word of their row, free jobs, row flags and rows
   input wire [JOBS-1:0] job_joinable;
+  input wire [JOBS-1:0] job_early;
   input wire [JOBS-1:0] job_free;
   input wire [JOBS-1:0] job_flag;
   input wire [JOBS*ROW_W-1:0] job_row;
@@ -135,8 +137,12 @@ module dw_sr_rbd_pd (
     endcase
     in_row = (in_kind == TG_ACTION) ? pd_ded_pos[POS_W-1:SLOT_W] : pd_ded_row;
 
-    // A word joins a job of its row that has not begun sending and has a
-    // free target. Only an action word joins a job that set no row flag.
+    // A word joins a job of its row that has a free target. An array or
+    // valid word joins only before the job's reads start, and an action
+    // word until it begins sending. A late array word opens a job of its own
+    // instead, which shares the reads of the row, so that it never holds back
+    // the words found before it. Only an action word joins a job that set no
+    // row flag.
     in_join_ok = 1'b0;
     in_join_job = {JOB_W{1'b0}};
     in_join_tgt = {TGT_W{1'b0}};
@@ -151,7 +157,8 @@ module dw_sr_rbd_pd (
           free_tgt = kx[TGT_W-1:0];
         end
       end
-      if (job_joinable[jx] && (job_row[jx*ROW_W+:ROW_W] == in_row) &&
+      if ((job_early[jx] || (job_joinable[jx] && (in_kind == TG_ACTION))) &&
+          (job_row[jx*ROW_W+:ROW_W] == in_row) &&
           (job_flag[jx] || (in_kind == TG_ACTION)) && free_any) begin
         in_join_ok  = 1'b1;
         in_join_job = jx[JOB_W-1:0];

@@ -10,6 +10,8 @@ module dw_sr_rbd_rd (
     own_v,
     own_row,
     own_cur,
+    other_wait,
+    own_yielded,
     row_need,
     want_any,
     jump_slot,
@@ -34,7 +36,7 @@ module dw_sr_rbd_rd (
   localparam integer JOBS = 4;
   localparam integer TARGETS = 4;
   localparam integer ALL_TGTS = JOBS * TARGETS;
-  localparam integer BANKS = 2;
+  localparam integer BANKS = SH_PBANKS;
 
   // In-order record of the reads in flight on each bank
   localparam integer RET_DEPTH = 4;
@@ -43,6 +45,8 @@ module dw_sr_rbd_rd (
   localparam integer RET_SCAN = RET_W;
   localparam [RET_PTR_W:0] RET_FULL = RET_DEPTH[RET_PTR_W:0];
   localparam [RET_PTR_W:0] RET_EMPTY = {(RET_PTR_W + 1) {1'b0}};
+  localparam integer SLOT_LAST_INDEX = SLOTS - 1;
+  localparam [SLOT_W-1:0] SLOT_LAST = SLOT_LAST_INDEX[SLOT_W-1:0];
 
   // ==========================================================================
   // Ports
@@ -56,6 +60,8 @@ module dw_sr_rbd_rd (
   output reg [BANKS-1:0] own_v;
   output reg [BANKS*ROW_W-1:0] own_row;
   output wire [BANKS*SLOT_W-1:0] own_cur;
+  input wire [BANKS-1:0] other_wait;
+  output reg [BANKS-1:0] own_yielded;
   input wire [BANKS-1:0] row_need;
   input wire [BANKS-1:0] want_any;
   input wire [BANKS*SLOT_W-1:0] jump_slot;
@@ -92,6 +98,10 @@ module dw_sr_rbd_rd (
   reg [BANKS-1:0] scan_req;
   reg [BANKS-1:0] own_done;
   reg [BANKS-1:0] own_jump;
+  reg [BANKS-1:0] own_yield;
+  reg [BANKS-1:0] back_v_q;
+  reg [BANKS*ROW_W-1:0] back_row_q;
+  reg [BANKS-1:0] own_back;
   // The base is formed wide and cut to the address
   /* verilator lint_save */
   /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +123,11 @@ module dw_sr_rbd_rd (
     ret_busy = {ALL_TGTS{1'b0}};
     for (bx = 0; bx < BANKS; bx = bx + 1) begin
       own_take[bx] = ~own_v[bx] & rd_any[bx];
+
+      // A row left at the end of a pass resumes at slot 0, where its pass
+      // stopped, so that each word still sees every slot once
+      own_back[bx] = own_take[bx] & back_v_q[bx] &
+          (rd_row[bx*ROW_W+:ROW_W] == back_row_q[bx*ROW_W+:ROW_W]);
       ret_head[bx*RET_W+:RET_W] = ret_q[bx][ret_rd_q[bx]][RET_W-1:0];
       ret_pop[bx] = ret_valid[bx] & (ret_cnt_q[bx] != RET_EMPTY);
       bs_ret[bx] = ret_pop[bx] & ret_q[bx][ret_rd_q[bx]][RET_SCAN];
@@ -136,6 +151,10 @@ module dw_sr_rbd_rd (
       // still in flight are tracked per word, so they need not drain first.
       own_done[bx] = own_v[bx] & ~row_need[bx] & ~own_join[bx];
 
+      // At the end of a pass the reader leaves a row that still needs reads
+      // when the other row of the bank waits
+      own_yield[bx] = issue[bx] & (cur_q[bx] == SLOT_LAST) & other_wait[bx];
+
       for (ex = 0; ex < RET_DEPTH; ex = ex + 1) begin
         if (ret_live_q[bx][ex]) ret_busy = ret_busy | ret_q[bx][ex][SLOT_W+:ALL_TGTS];
       end
@@ -151,7 +170,10 @@ module dw_sr_rbd_rd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_v   <= {BANKS{1'b0}};
+      own_v <= {BANKS{1'b0}};
+      own_yielded <= {BANKS{1'b0}};
+      back_v_q <= {BANKS{1'b0}};
+      back_row_q <= {(BANKS * ROW_W) {1'b0}};
       own_row <= {(BANKS * ROW_W) {1'b0}};
       for (bx = 0; bx < BANKS; bx = bx + 1) begin
         cur_q[bx]      <= {SLOT_W{1'b0}};
@@ -164,12 +186,24 @@ module dw_sr_rbd_rd (
       for (bx = 0; bx < BANKS; bx = bx + 1) begin
         if (own_take[bx]) begin
           own_v[bx] <= 1'b1;
+          own_yielded[bx] <= 1'b0;
           own_row[bx*ROW_W+:ROW_W] <= rd_row[bx*ROW_W+:ROW_W];
         end else if (own_done[bx]) begin
           own_v[bx] <= 1'b0;
+        end else if (own_yield[bx]) begin
+          own_v[bx] <= 1'b0;
+          own_yielded[bx] <= 1'b1;
         end
 
-        if (issue[bx]) cur_q[bx] <= cur_q[bx] + 1'b1;
+        if (own_yield[bx]) begin
+          back_v_q[bx] <= 1'b1;
+          back_row_q[bx*ROW_W+:ROW_W] <= own_row[bx*ROW_W+:ROW_W];
+        end else if (own_back[bx]) begin
+          back_v_q[bx] <= 1'b0;
+        end
+
+        if (own_back[bx]) cur_q[bx] <= {SLOT_W{1'b0}};
+        else if (issue[bx]) cur_q[bx] <= cur_q[bx] + 1'b1;
         else if (own_jump[bx]) cur_q[bx] <= jump_slot[bx*SLOT_W+:SLOT_W];
 
         if (issue[bx] || bs_issue[bx]) begin

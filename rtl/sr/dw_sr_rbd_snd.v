@@ -11,6 +11,11 @@ module dw_sr_rbd_snd (
     fset_job,
     fset_row,
     fset_sent,
+    rs_any,
+    rs_row,
+    rs_lost,
+    rs_set,
+    rs_sent,
     bind_any,
     bind_tok,
     bind_sent,
@@ -20,6 +25,7 @@ module dw_sr_rbd_snd (
     sd_end,
     cur_flag,
     cur_lost,
+    cur_pend,
     cur_row,
     sel_valid,
     sel_rep,
@@ -56,6 +62,10 @@ module dw_sr_rbd_snd (
   localparam [1:0] TG_ARRAY = 2'd0;
   localparam [1:0] TG_VALID = 2'd1;
   localparam [1:0] TG_ACTION = 2'd2;
+  localparam [1:0] TG_CHECK = 2'd3;
+
+  localparam [FLAG_REASON_W-1:0] REASON_WAIT = 3'd4;
+  localparam [FLAG_REASON_W-1:0] REASON_LOST = 3'd5;
 
   localparam [1:0] SD_STAGE = 2'd0;
   localparam [1:0] SD_EMIT = 2'd1;
@@ -75,6 +85,12 @@ module dw_sr_rbd_snd (
   input wire [JOB_W-1:0] fset_job;
   input wire [ROW_W-1:0] fset_row;
   output wire fset_sent;
+
+  input wire rs_any;
+  input wire [ROW_W-1:0] rs_row;
+  input wire rs_lost;
+  input wire rs_set;
+  output wire rs_sent;
   input wire bind_any;
   input wire [TOK_W-1:0] bind_tok;
   output wire bind_sent;
@@ -85,6 +101,7 @@ module dw_sr_rbd_snd (
   output wire sd_end;
   input wire cur_flag;
   input wire cur_lost;
+  input wire cur_pend;
   input wire [ROW_W-1:0] cur_row;
 
   input wire sel_valid;
@@ -132,22 +149,34 @@ module dw_sr_rbd_snd (
       (rb_tok_valid & (rb_tok_data[TOK_KIND_W-1:0] == TK_REPAIR));
   assign sd_take = ~sd_v_q & snd_any;
   assign sd_sel = {sd_job, sd_tgt_q};
-  assign fset_sent = tok_free & fset_any;
-  assign bind_sent = tok_free & bind_any & ~fset_any;
+  assign rs_sent = tok_free & rs_any;
+  assign fset_sent = tok_free & fset_any & ~rs_any;
+  assign bind_sent = tok_free & bind_any & ~fset_any & ~rs_any;
   assign bind_taken = rb_tok_valid & rb_tok_ready & (rb_tok_data[TOK_KIND_W-1:0] == TK_BIND);
-  assign sd_end = sd_v_q & (sd_st_q == SD_DRAIN) & ~rb_tok_valid;
+  // A job ends only after the waiting and lost-record reasons of its row
+  // have gone out, so that they leave while the row is still held
+  assign sd_end = sd_v_q & (sd_st_q == SD_DRAIN) & ~rb_tok_valid & ~cur_pend;
 
-  // Action words of lost records keep their error until the retry
-  assign sd_skip = ~sel_valid | sel_rep | ((sel_kind == TG_ACTION) & sel_lost);
+  // Action words of lost records keep their error, and a check pass writes
+  // nothing
+  assign sd_skip = ~sel_valid | sel_rep | ((sel_kind == TG_ACTION) & sel_lost) |
+      (sel_kind == TG_CHECK);
 
-  // The flag set of a newly opened job goes out ahead of the sender, and a
-  // rebuilt pair binding next
+  // Waiting and lost-record reasons go out first, then the flag set of a
+  // newly opened job and then a rebuilt pair binding, all ahead of the
+  // sender
   always @(*) begin
     sd_load = 1'b0;
     sd_clear_load = 1'b0;
     tok_load = 1'b0;
     tok_next = {TOK_W{1'b0}};
-    if (tok_free && fset_any) begin
+    if (tok_free && rs_any) begin
+      tok_load = 1'b1;
+      tok_next[TOK_KIND_W-1:0] = TK_FLAG;
+      tok_next[TF_ROW+:ROW_W] = rs_row;
+      tok_next[TF_SET] = rs_set;
+      tok_next[TF_REASON+:FLAG_REASON_W] = rs_lost ? REASON_LOST : REASON_WAIT;
+    end else if (tok_free && fset_any) begin
       tok_load = 1'b1;
       tok_next[TOK_KIND_W-1:0] = TK_FLAG;
       tok_next[TF_ROW+:ROW_W] = fset_row;
@@ -276,11 +305,13 @@ module dw_sr_rbd_snd (
               end
             end
           end
+          // A job that met a lost record keeps its reason until the row's
+          // lost-record reason has gone out
           SD_CLEAR: begin
-            if (sd_clear_load || !cur_flag || cur_lost) sd_st_q <= SD_DRAIN;
+            if (sd_clear_load || (!cur_flag && !cur_lost)) sd_st_q <= SD_DRAIN;
           end
           default: begin
-            if (!rb_tok_valid) sd_v_q <= 1'b0;
+            if (!rb_tok_valid && !cur_pend) sd_v_q <= 1'b0;
           end
         endcase
       end

@@ -9,5 +9,6 @@ rtl/sr/dw_sr_rbd_rd.v
 rtl/sr/dw_sr_rbd_snd.v
 rtl/sr/dw_sr_rbd_pd.v
 rtl/sr/dw_sr_rbd_bind.v
+rtl/sr/dw_sr_rbd_row.v
 rtl/sr/dw_sr_rbd.v
 rtl/sr/dw_sr.v

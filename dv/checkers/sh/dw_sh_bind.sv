@@ -2,15 +2,18 @@
 // dw_sh_bind.sv: binds the rule shadow checkers
 // ============================================================================
 
-bind dw_sh_port dw_sh_port_chk u_port_chk (
+bind dw_sh_port dw_sh_port_chk #(
+    .BANKS(BANKS)
+) u_port_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .init_en    (init_en),
-    .write_back (pt_wb),
-    .engine_gnt (pt_en & ~pt_wb & ~pt_rb_gnt & ~pt_mt_gnt),
+    .write_back (pt_wb | uk_go),
+    .engine_gnt (pt_en & ~pt_wb & ~uk_go & ~pt_rb_gnt & ~ms_gnt & ~mt_bank_gnt),
     .repair_req (rb_rd_req),
     .repair_gnt (pt_rb_gnt),
-    .maint_gnt  (pt_mt_gnt),
+    .scan_gnt   (ms_gnt),
+    .maint_gnt  (mt_bank_gnt),
     .queue_push (eq_push),
     .queue_full (eq_full),
     .engine_wait(eq_cur_valid & ~eng_ok),
@@ -56,4 +59,13 @@ bind dw_sh_hold dw_sh_hold_chk u_hold_chk (
     .engine_index_load(ue_sh_pi_ld_en),
     .answer           (sh_map_rd_valid | hd_hold_done),
     .open_words       (hd_open)
+);
+
+bind dw_sh_view dw_sh_view_chk #(
+    .BANKS(BANKS)
+) u_view_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .returned(vw_ret),
+    .selected(vw_sel)
 );

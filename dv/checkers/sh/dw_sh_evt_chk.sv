@@ -6,14 +6,14 @@ module dw_sh_evt_chk #(
     parameter int SOURCES  = 6,
     parameter int FIELDS_W = 40
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [ SOURCES-1:0] taken,
-    input logic [ SOURCES-1:0] holding,
-    input logic [         2:0] out_src,
-    input logic                out_valid,
-    input logic                out_ready,
-    input logic [FIELDS_W-1:0] out_fields
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic [        SOURCES-1:0] taken,
+    input logic [        SOURCES-1:0] holding,
+    input logic [$clog2(SOURCES)-1:0] out_src,
+    input logic                       out_valid,
+    input logic                       out_ready,
+    input logic [       FIELDS_W-1:0] out_fields
 );
 
   // A report is held, unchanged, until the queue takes it

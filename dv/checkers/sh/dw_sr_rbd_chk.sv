@@ -25,8 +25,8 @@ module dw_sr_rbd_chk (
   input logic [ARR_CW_W-1:0] rb_rep_data;
   input logic [ROWS-1:0] sr_lock_req;
   input logic [ROWS-1:0] ue_lock_ack;
-  input logic [1:0] rb_sh_rd_req;
-  input logic [1:0] sh_rb_rd_gnt;
+  input logic [SH_PBANKS-1:0] rb_sh_rd_req;
+  input logic [SH_PBANKS-1:0] sh_rb_rd_gnt;
 
   localparam int REASONS = 1 << FLAG_REASON_W;
 
@@ -85,6 +85,13 @@ module dw_sr_rbd_chk (
       handshake && kind == TK_FLAG |-> flags_q[{tok_row, reason}] != rb_tok_data[TF_SET])
   else $error("row flag reason set or cleared twice");
 
+  // Reasons 0 to 3 belong to the rebuild places, 4 to a waiting error and 5
+  // to a lost record
+  a_reason_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rb_tok_valid && kind == TK_FLAG |-> reason <= 3'd5)
+  else $error("row flag token with an unknown reason");
+
   a_tok_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rb_tok_valid && !rb_tok_ready |=> rb_tok_valid && $stable(
@@ -97,7 +104,7 @@ module dw_sr_rbd_chk (
   else $error("repair word changed while its token is in the array");
 
   a_grant_asked :
-  assert property (@(posedge clk) disable iff (!rst_n) (sh_rb_rd_gnt & ~rb_sh_rd_req) == 2'b00)
+  assert property (@(posedge clk) disable iff (!rst_n) (sh_rb_rd_gnt & ~rb_sh_rd_req) == '0)
   else $error("shadow read granted without a request");
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row

@@ -19,29 +19,30 @@ module dw_sr_rbd_rd_chk (
   localparam int RET_DEPTH = 4;
   localparam int ALL_TGTS = 16;
   localparam int RET_W = SLOT_W + ALL_TGTS;
+  localparam int BANKS = SH_PBANKS;
 
   input logic clk;
   input logic rst_n;
-  input logic [1:0] rb_sh_rd_req;
-  input logic [1:0] sh_rb_rd_gnt;
-  input logic [1:0] ret_valid;
-  input logic [1:0] ret_pop;
-  input logic [1:0] bs_ret;
-  input logic [2*SLOT_W-1:0] own_cur;
-  input logic [2*RET_W-1:0] ret_head;
+  input logic [BANKS-1:0] rb_sh_rd_req;
+  input logic [BANKS-1:0] sh_rb_rd_gnt;
+  input logic [BANKS-1:0] ret_valid;
+  input logic [BANKS-1:0] ret_pop;
+  input logic [BANKS-1:0] bs_ret;
+  input logic [BANKS*SLOT_W-1:0] own_cur;
+  input logic [BANKS*RET_W-1:0] ret_head;
 
   // Slots granted and not yet returned, per bank, in grant order
-  int in_flight[2];
-  logic [SLOT_W-1:0] issued[2][$];
+  int in_flight[BANKS];
+  logic [SLOT_W-1:0] issued[BANKS][$];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight[0] <= 0;
-      in_flight[1] <= 0;
-      issued[0].delete();
-      issued[1].delete();
+      for (int b = 0; b < BANKS; b++) begin
+        in_flight[b] <= 0;
+        issued[b].delete();
+      end
     end else begin
-      for (int b = 0; b < 2; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         in_flight[b] <= in_flight[b] + int'(rb_sh_rd_req[b] && sh_rb_rd_gnt[b]) - int'(ret_pop[b]);
         if (ret_pop[b] && issued[b].size() > 0) begin
           if (ret_head[b*RET_W+:SLOT_W] != issued[b][0])
@@ -58,7 +59,7 @@ module dw_sr_rbd_rd_chk (
     end
   end
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     assert property (@(posedge clk) disable iff (!rst_n) in_flight[b] <= RET_DEPTH)
     else $error("bank %0d has more reads in flight than its return record holds", b);
 

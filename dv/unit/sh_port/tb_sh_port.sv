@@ -9,6 +9,8 @@ module tb_sh_port;
   localparam int SEED = 32'h5a0b_0e7d;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int BANKS = 2;
+  // Repair reads go to the shadow bank of their row, row mod RD_BANKS
+  localparam int RD_BANKS = (ROWS < 8) ? ROWS : 8;
   localparam int OCC_WORDS = POSITIONS / VAL_DATA_W;
   localparam int PB_CHK_W = dw_chk_w(2 * PRIO_W);
   localparam int PB_W = 2 * PRIO_W + PB_CHK_W;
@@ -73,14 +75,15 @@ module tb_sh_port;
   logic [OCC_WORDS-1:0] sh_occ_err;
   logic ue_sh_hold_req = 1'b0;
   logic sh_hold_done;
-  logic [1:0] sr_sh_rd_req = '0;
-  logic [2*SH_ADDR_W-1:0] sr_sh_rd_addr = '0;
-  logic [1:0] sh_sr_rd_gnt;
-  logic [1:0] sh_sr_rd_valid;
-  logic [2*KEY_BITS-1:0] sh_sr_rd_value;
-  logic [2*KEY_BITS-1:0] sh_sr_rd_mask;
-  logic [2*SH_META_W-1:0] sh_sr_rd_meta;
-  logic [1:0] sh_sr_rd_ded;
+  logic [RD_BANKS-1:0] sr_sh_rd_req = '0;
+  logic [RD_BANKS*SH_ADDR_W-1:0] sr_sh_rd_addr = '0;
+  logic [RD_BANKS-1:0] sh_sr_rd_gnt;
+  logic [RD_BANKS-1:0] sh_sr_rd_valid;
+  logic [RD_BANKS*KEY_BITS-1:0] sh_sr_rd_value;
+  logic [RD_BANKS*KEY_BITS-1:0] sh_sr_rd_mask;
+  logic [RD_BANKS*SH_META_W-1:0] sh_sr_rd_meta;
+  logic [RD_BANKS-1:0] sh_sr_rd_ded;
+  logic [RD_BANKS-1:0] sh_sr_rd_free;
   logic sh_err_valid;
   logic sh_err_ded;
   logic [ERR_TABLE_W-1:0] sh_err_table;
@@ -186,34 +189,113 @@ module tb_sh_port;
   endfunction
 
   // ==========================================================================
-  // Repair reader: random reads of pair 0 on both banks, checked in order
+  // Repair reader: random reads of every bank, checked in order. Bank b
+  // holds rows b and b + RD_BANKS, so it reads pair b / 2. Banks past the
+  // first two read records that the engine writes meanwhile, and a read that
+  // meets a queued engine write of its record may return either record.
   // ==========================================================================
 
+  localparam int WRITE_RACE_CYCLES = 64;
+
   int repair_pct = 0;
-  int rd_fifo[BANKS][$];
+  int rd_fifo[RD_BANKS][$];
+  record_t rec_old[BANKS][SH_BANK_DEPTH];
+  int rec_written[BANKS][SH_BANK_DEPTH];
+
+  // Records damaged on purpose, which the random reader leaves alone, and
+  // directed reads that stand for the passes of row rebuilds
+  bit lost_m[BANKS][SH_BANK_DEPTH];
+  int stream_q[RD_BANKS][$];
+  int unknown_marks = 0;
+
+  // A lost record holds no valid rule when its meta word reads clean with
+  // another state, or, with the meta word lost, when the occupancy bits of
+  // its position and of the even row of its pair are clear and clean
+  bit meta_lost_m[BANKS][SH_BANK_DEPTH];
+
+  function automatic bit free_model(int side, int a);
+    int row;
+    int slot;
+    int even;
+    if (!meta_lost_m[side][a]) return rec[side][a].meta[SH_STATE_LSB+:SH_STATE_W] != SH_VALID;
+    row  = (a / SLOTS) * 2 + side;
+    slot = a % SLOTS;
+    even = (row - row % 2) * SLOTS + slot;
+    return !sh_occ_bits[row*SLOTS+slot] && !sh_occ_bits[even] &&
+        !sh_occ_ded[(row*SLOTS+slot)/VAL_DATA_W] && !sh_occ_ded[even/VAL_DATA_W];
+  endfunction
+
+  function automatic record_t unknown_record();
+    record_t r;
+    r.value = '0;
+    r.mask = '0;
+    r.meta = '0;
+    r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_UNKNOWN;
+    return r;
+  endfunction
+
+  function automatic bit repair_read_ok(int b, int a);
+    int side = b % 2;
+    if (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] === rec[side][a].value &&
+        sh_sr_rd_meta[b*SH_META_W+:SH_META_W] === rec[side][a].meta)
+      return 1'b1;
+    return cycle - rec_written[side][a] < WRITE_RACE_CYCLES &&
+        sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] === rec_old[side][a].value &&
+        sh_sr_rd_meta[b*SH_META_W+:SH_META_W] === rec_old[side][a].meta;
+  endfunction
 
   always @(negedge clk) begin
-    for (int b = 0; b < BANKS; b++) begin
-      sr_sh_rd_req[b] <= rst_n && sh_init_done && ($urandom_range(0, 99) < repair_pct);
-      sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'($urandom_range(0, SLOTS - 1));
+    for (int b = 0; b < RD_BANKS; b++) begin
+      if (stream_q[b].size() > 0) begin
+        sr_sh_rd_req[b] <= rst_n && sh_init_done;
+        sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'(stream_q[b][0]);
+      end else begin
+        int a;
+        a = (b / 2) * SLOTS + $urandom_range(0, SLOTS - 1);
+        sr_sh_rd_req[b] <= rst_n && sh_init_done && ($urandom_range(
+            0, 99
+        ) < repair_pct) && !lost_m[b%2][a];
+        sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W] <= SH_ADDR_W'(a);
+      end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int b = 0; b < BANKS; b++) begin
+      for (int b = 0; b < RD_BANKS; b++) begin
         if (sh_sr_rd_gnt[b]) begin
           if (!sr_sh_rd_req[b]) fail("repair grant without a request");
           rd_fifo[b].push_back(int'(sr_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]));
+          if (stream_q[b].size() > 0) void'(stream_q[b].pop_front());
         end
         if (sh_sr_rd_valid[b]) begin
           int a;
           if (rd_fifo[b].size() == 0) fail("repair read data with no read");
           else begin
             a = rd_fifo[b].pop_front();
-            if (!sh_sr_rd_ded[b] && (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] !== rec[b][a].value ||
-                sh_sr_rd_meta[b*SH_META_W+:SH_META_W] !== rec[b][a].meta))
+            if (!sh_sr_rd_ded[b] && !repair_read_ok(b, a))
               fail($sformatf("repair read bank %0d address %0d differs from the model", b, a));
+            // A lost record of a position with no valid rule is marked unknown
+            if (sh_sr_rd_ded[b]) begin
+              if (sh_sr_rd_free[b] !== free_model(b % 2, a))
+                fail($sformatf(
+                     "lost record bank %0d address %0d: free %0d, model %0d",
+                     b,
+                     a,
+                     sh_sr_rd_free[b],
+                     free_model(
+                         b % 2, a
+                     )
+                     ));
+              if (sh_sr_rd_free[b]) begin
+                rec_old[b%2][a] = rec[b%2][a];
+                rec_written[b%2][a] = cycle;
+                rec[b%2][a] = unknown_record();
+                lost_m[b%2][a] = 1'b0;
+                meta_lost_m[b%2][a] = 1'b0;
+                unknown_marks++;
+              end
+            end
             repair_reads++;
           end
         end
@@ -234,6 +316,14 @@ module tb_sh_port;
     ue_sh_rec_value = {r1.value, r0.value};
     ue_sh_rec_mask = {r1.mask, r0.mask};
     ue_sh_rec_meta = {r1.meta, r0.meta};
+    for (int b = 0; b < BANKS; b++) begin
+      if (banks[b]) begin
+        rec_old[b][addr] = rec[b][addr];
+        rec_written[b][addr] = cycle;
+        lost_m[b][addr] = 1'b0;
+        meta_lost_m[b][addr] = 1'b0;
+      end
+    end
     if (banks[0]) rec[0][addr] = r0;
     if (banks[1]) rec[1][addr] = r1;
     @(negedge clk);
@@ -355,6 +445,10 @@ module tb_sh_port;
   task automatic inject(logic [ERR_TABLE_W-1:0] t, logic [LOG_ADDR_W-1:0] a, int b0, int b1,
                         bit two);
     int waited;
+    if (t == ET_SHADOW && two) begin
+      lost_m[a[23]][int'(a[3+:SH_ADDR_W])] = 1'b1;
+      if (a[2:0] == 3'd7) meta_lost_m[a[23]][int'(a[3+:SH_ADDR_W])] = 1'b1;
+    end
     @(negedge clk);
     sr_sh_inj_go = 1'b1;
     sr_sh_inj_table = t;
@@ -435,9 +529,10 @@ module tb_sh_port;
     void'($urandom(SEED));
     for (int b = 0; b < BANKS; b++)
     for (int a = 0; a < SH_BANK_DEPTH; a++) begin
+      rec_written[b][a] = -WRITE_RACE_CYCLES;
       rec[b][a].value = '0;
-      rec[b][a].mask  = '0;
-      rec[b][a].meta  = '0;
+      rec[b][a].mask = '0;
+      rec[b][a].meta = '0;
     end
     for (int r = 0; r < RULE_IDS; r++) map_m[r] = '0;
     repeat (3) @(negedge clk);
@@ -551,10 +646,16 @@ module tb_sh_port;
         eng_write(SLOTS + 7, 2'b01, r, r);
         map_write(rid, {1'b1, POS_W'(pos)});
         inject(ET_RIDMAP, 24'(rid), 1, 6, 1'b1);
-        map_read(rid, ded1);
-        if (!ded1) fail("map double-bit error not seen");
-        // The sweep has the lowest call on the port, after 90% repair reads
-        wait_cycles(20 * SH_BANK_DEPTH + 200);
+        // The command's read finds the damage and is answered from the
+        // rebuilt entry once the scan of every bank has ended
+        begin
+          int waited;
+          repair_pct = 0;
+          map_read_held(rid, 8 * SH_PDEPTH + 400, ded1, waited);
+          if (ded1) fail("map read answered with a lost entry while its scan could run");
+          $display("map read of a damaged entry answered after %0d cycles, scan alone", waited);
+          repair_pct = 90;
+        end
         map_read(rid, ded1);
         if (ded1) fail("map entry not rebuilt");
         if (!saw_event(1'b1, ET_RIDMAP, 24'(rid))) fail("no double-bit event for the map");
@@ -889,6 +990,143 @@ module tb_sh_port;
 
     repair_pct = 0;
     wait_cycles(20);
+
+    // A rebuild read of a lost record at a position with no valid rule marks
+    // the record unknown: all fields zero, state unknown and clean check
+    // bits. A lost record of a valid rule stays lost. A lost meta word is
+    // judged by the occupancy bits, which the engine leaves clear here.
+    begin
+      record_t r;
+      int a_stale;
+      int a_valid;
+      int a_meta;
+      bit meta_free;
+      logic [1:0] ded;
+      a_stale = (PAIRS - 1) * SLOTS + 5;
+      a_valid = (PAIRS - 1) * SLOTS + 6;
+      a_meta = (PAIRS - 1) * SLOTS + 7;
+      r = random_record(1'b0);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+      eng_write(a_stale, 2'b01, r, r);
+      r = random_record(1'b0);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+      eng_write(a_valid, 2'b01, r, r);
+      r = random_record(1'b0);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+      eng_write(a_meta, 2'b01, r, r);
+      inject(ET_SHADOW, shadow_addr(0, a_stale, 2), 3, 60, 1'b1);
+      inject(ET_SHADOW, shadow_addr(0, a_valid, 4), 1, 33, 1'b1);
+      inject(ET_SHADOW, shadow_addr(0, a_meta, 7), 0, 20, 1'b1);
+      meta_free = free_model(0, a_meta);
+      unknown_marks = 0;
+      // Bank 2 k holds pair k of the even rows
+      stream_q[((PAIRS-1)%(RD_BANKS/2))*2].push_back(a_stale);
+      stream_q[((PAIRS-1)%(RD_BANKS/2))*2].push_back(a_valid);
+      stream_q[((PAIRS-1)%(RD_BANKS/2))*2].push_back(a_meta);
+      wait_cycles(40);
+      if (unknown_marks != 1 + meta_free)
+        fail($sformatf("%0d lost records marked unknown, want %0d", unknown_marks, 1 + meta_free));
+      eng_read(a_stale, ded);
+      if (ded[0]) fail("lost record of a stale slot still lost after its rebuild read");
+      if (u_sh.sh_rec_rd_meta[SH_STATE_LSB+:SH_STATE_W] !== SH_UNKNOWN ||
+          u_sh.sh_rec_rd_value[KEY_BITS-1:0] !== '0 || u_sh.sh_rec_rd_mask[KEY_BITS-1:0] !== '0)
+        fail("lost record of a stale slot not written as unknown");
+      eng_read(a_meta, ded);
+      if (ded[0] == meta_free) fail("record with a lost meta word marked against its occupancy");
+      if (ded[0]) eng_write(a_meta, 2'b01, random_record(1'b0), random_record(1'b1));
+      eng_read(a_valid, ded);
+      if (!ded[0]) fail("lost record of a valid rule no longer lost");
+      eng_write(a_valid, 2'b01, random_record(1'b0), random_record(1'b1));
+      $display("lost records marked unknown by rebuild reads: %0d", unknown_marks);
+    end
+
+    // A corrected record read by a rebuild that still asks for its bank is
+    // neither reported nor written back, so the rebuild keeps every cycle
+    begin
+      int a;
+      int b;
+      int first;
+      int last;
+      logic [1:0] ded;
+      a = SLOTS + 9;
+      b = 2;
+      inject(ET_SHADOW, shadow_addr(0, a, 3), 7, 0, 1'b0);
+      events.delete();
+      for (int s = 0; s < SLOTS; s++) stream_q[b].push_back(SLOTS + s);
+      first = -1;
+      last  = 0;
+      while (stream_q[b].size() > 0) begin
+        @(posedge clk);
+        if (sh_sr_rd_gnt[b]) begin
+          if (first < 0) first = cycle;
+          last = cycle;
+        end
+      end
+      if (last - first != SLOTS - 1)
+        fail($sformatf("rebuild reads of %0d slots took %0d cycles", SLOTS, last - first + 1));
+      wait_cycles(10);
+      if (events.size() != 0) fail("single-bit error reported from a rebuild read in a pass");
+      eng_read(a, ded);
+      wait_cycles(4);
+      if (!saw_event(1'b0, ET_SHADOW, shadow_addr(0, a, 3)))
+        fail("single-bit error left by the rebuild not found by the engine read");
+    end
+
+    // Rule ID map scan behind the reads of two row rebuilds, in two banks and
+    // in one bank. Commands on the rule ID wait for the scan.
+    begin
+      record_t r;
+      int rid;
+      int pos;
+      int waited;
+      int scenes;
+      rid = 23;
+      pos = (ROWS - 1) * SLOTS + SLOTS - 3;
+      scenes = (ROWS > RD_BANKS) ? 3 : 2;
+      // A lost record stops a map rebuild, so the records damaged before are
+      // rewritten first
+      for (int b = 0; b < BANKS; b++)
+      for (int a = 0; a < SH_BANK_DEPTH; a++)
+      if (lost_m[b][a]) eng_write(a, 2'(1 << b), random_record(1'b0), random_record(1'b1));
+      for (int b = 0; b < BANKS; b++)
+      for (int a = 0; a < SH_BANK_DEPTH; a++)
+      if (rec[b][a].meta[SH_RID_LSB+:RID_W] == RID_W'(rid) &&
+          rec[b][a].meta[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) begin
+        record_t q;
+        q = rec[b][a];
+        q.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+        eng_write(a, 2'(1 << b), q, q);
+      end
+      r = random_record(1'b1);
+      r.meta[SH_RID_LSB+:RID_W] = RID_W'(rid);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+      eng_write(((ROWS - 1) / 2) * SLOTS + SLOTS - 3, 2'b10, r, r);
+      for (int scene = 0; scene < scenes; scene++) begin
+        map_write(rid, {1'b1, POS_W'(pos)});
+        inject(ET_RIDMAP, 24'(rid), 2, 9, 1'b1);
+        // A row rebuild reads the slots of its row once
+        if (scene >= 1) for (int s = 0; s < SLOTS; s++) stream_q[0].push_back(s);
+        if (scene == 1) for (int s = 0; s < SLOTS; s++) stream_q[1].push_back(s);
+        if (scene == 2)
+          for (int s = 0; s < SLOTS; s++) stream_q[0].push_back((RD_BANKS / 2) * SLOTS + s);
+        map_read_held(rid, 8 * SH_PDEPTH + 4 * SLOTS + 400, ded1, waited);
+        if (ded1) fail("map read answered with a lost entry");
+        case (scene)
+          0: $display("map scan: command answered after %0d cycles, no rebuild", waited);
+          1:
+          $display(
+              "map scan: command answered after %0d cycles, behind two rows of two banks", waited
+          );
+          default:
+          $display(
+              "map scan: command answered after %0d cycles, behind two rows of one bank", waited
+          );
+        endcase
+        while (stream_q[0].size() > 0 || stream_q[1].size() > 0) @(negedge clk);
+        wait_cycles(8);
+      end
+    end
+
     $display("events seen %0d, shadow-lost pulses %0d, repair reads %0d", events.size(),
              lost_pulses, repair_reads);
     if (errors == 0) $display("TEST PASSED");

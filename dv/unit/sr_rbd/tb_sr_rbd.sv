@@ -8,16 +8,20 @@ module tb_sr_rbd;
 
   localparam int SEED = 32'h5eb0_0d1e;
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam int BANKS = 2;
+  // Row r is read from shadow bank r mod BANKS
+  localparam int BANKS = (ROWS < 8) ? ROWS : 8;
   localparam int REBUILD_LIMIT = 850;
-
-  // Each row of a bank past the second waits for one more pass over a row,
-  // one read in each of 3 cycles out of 4 under full engine traffic
-  localparam int ROW_EXTRA = (4 * SLOTS + 2) / 3 + 32;
   localparam int READ_LATENCY = 2;
   localparam int REP_REACH = TOK_ENTRY_CYCLES + 2;
   localparam int REASONS = 1 << FLAG_REASON_W;
   localparam int VBIT_W = $clog2(VAL_DATA_W);
+  // Row flag reasons of an error that waits for a place and of a row left
+  // with a lost record
+  localparam int REASON_WAIT = 4;
+  localparam int REASON_LOST = 5;
+  // Cycles from the first offer of an error that finds no place to its
+  // waiting reason, with tokens taken in 85% of cycles
+  localparam int WAIT_FLAG_GRACE = 24;
 
   // ==========================================================================
   // Design under test
@@ -58,6 +62,7 @@ module tb_sr_rbd;
   logic [BANKS*KEY_BITS-1:0] sh_rb_rd_mask;
   logic [BANKS*SH_META_W-1:0] sh_rb_rd_meta;
   logic [BANKS-1:0] sh_rb_rd_ded;
+  logic [BANKS-1:0] sh_rb_rd_free;
   logic sh_shadow_lost = 1'b0;
   logic rb_open;
   logic rb_stat_done;
@@ -101,6 +106,7 @@ module tb_sr_rbd;
       .sh_rb_rd_mask      (sh_rb_rd_mask),
       .sh_rb_rd_meta      (sh_rb_rd_meta),
       .sh_rb_rd_ded       (sh_rb_rd_ded),
+      .sh_rb_rd_free      (sh_rb_rd_free),
       .sh_shadow_lost     (sh_shadow_lost),
       .rb_open            (rb_open),
       .rb_stat_done       (rb_stat_done),
@@ -190,6 +196,15 @@ module tb_sr_rbd;
     return r;
   endfunction
 
+  function automatic record_t unknown_record();
+    record_t r;
+    r = '{default: '0};
+    r.state = SH_UNKNOWN;
+    return r;
+  endfunction
+
+  int unknown_marks = 0;
+
   function automatic logic [SH_META_W-1:0] meta_of(record_t r);
     logic [SH_META_W-1:0] m;
     m = '0;
@@ -208,7 +223,7 @@ module tb_sr_rbd;
     logic [STRIDE-1:0] m;
     v = r.value[stage*STRIDE+:STRIDE];
     m = r.mask[stage*STRIDE+:STRIDE];
-    return (r.state != SH_EMPTY) && (((STRIDE'(word) ^ v) & m) == '0);
+    return (r.state == SH_VALID || r.state == SH_STALE) && (((STRIDE'(word) ^ v) & m) == '0);
   endfunction
 
   // Port grants: the engine is assumed to ask in every fourth cycle, or in
@@ -229,11 +244,19 @@ module tb_sr_rbd;
         int row;
         int slot;
         addr = int'(rb_sh_rd_addr[b*SH_ADDR_W+:SH_ADDR_W]);
-        row  = (addr / SLOTS) * 2 + b;
+        row  = (addr / SLOTS) * 2 + b % 2;
         slot = addr % SLOTS;
+        if (rst_n && row % BANKS != b)
+          fail($sformatf("record of row %0d slot %0d read from bank %0d", row, slot, b));
         if (rst_n && !(ue_lock_ack[row] && sr_lock_req[row]))
           fail($sformatf("shadow read of row %0d slot %0d without the lock", row, slot));
         rd_pipe_rec[0][b] <= rec[row][slot];
+        // The shadow side marks a lost record of a slot with no valid rule
+        // unknown after the read
+        if (rst_n && rec[row][slot].lost && rec[row][slot].state != SH_VALID) begin
+          rec[row][slot] = unknown_record();
+          unknown_marks++;
+        end
       end
     end
     rd_pipe_valid[0] <= sh_rb_rd_gnt;
@@ -254,6 +277,7 @@ module tb_sr_rbd;
       sh_rb_rd_meta[b*SH_META_W+:SH_META_W] =
           (r.lost && !r.meta_kept) ? {SH_META_W{1'bx}} : meta_of(r);
       sh_rb_rd_ded[b] = r.lost;
+      sh_rb_rd_free[b] = (r.state != SH_VALID);
     end
   end
 
@@ -312,6 +336,12 @@ module tb_sr_rbd;
     return 1'b0;
   endfunction
 
+  // A reason of an open rebuild, one per place
+  function automatic bit rebuild_flag(int row);
+    for (int i = 0; i < REASON_WAIT; i++) if (flags[row][i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic check_token(logic [TOK_W-1:0] tok);
     int row;
     case (tok[TOK_KIND_W-1:0])
@@ -323,8 +353,10 @@ module tb_sr_rbd;
           fail($sformatf("reason %0d of row %0d set twice", reason, row));
         if (!tok[TF_SET] && !flags[row][reason])
           fail($sformatf("reason %0d of row %0d cleared while clear", reason, row));
-        if (!tok[TF_SET] && !(sr_lock_req[row] && ue_lock_ack[row]))
-          fail($sformatf("flag clear of row %0d outside the lock", row));
+        if (!tok[TF_SET] && reason != REASON_WAIT && !(sr_lock_req[row] && ue_lock_ack[row]))
+          fail($sformatf("flag clear of row %0d reason %0d outside the lock", row, reason));
+        if (!tok[TF_SET] && reason == REASON_WAIT && !rebuild_flag(row))
+          fail($sformatf("waiting reason of row %0d cleared before a rebuild reason was set", row));
         flags[row][reason] = tok[TF_SET];
       end
       TK_REPAIR: begin
@@ -465,6 +497,9 @@ module tb_sr_rbd;
     bit lost_wait;
   } ded_t;
 
+  int offered_at = -1;
+  int waits_flagged = 0;
+
   ded_t to_send[$];
   ded_t open_list[$];
   int done_count = 0;
@@ -479,7 +514,23 @@ module tb_sr_rbd;
     if (rst_n) begin
       if (pd_ded_valid && pd_ded_ready) begin
         open_list.push_back(to_send.pop_front());
+        offered_at <= -1;
+      end else if (pd_ded_valid && offered_at < 0) begin
+        offered_at <= cycle;
       end
+    end else begin
+      offered_at <= -1;
+    end
+  end
+
+  // An array or valid word that finds no place flags its row while it waits
+  always @(posedge clk) begin
+    if (rst_n && pd_ded_valid && !pd_ded_ready && offered_at >= 0 &&
+        (pd_ded_table == ET_ARRAY || pd_ded_table == ET_VALID)) begin
+      if (cycle - offered_at > WAIT_FLAG_GRACE && !any_flag(int'(pd_ded_row)))
+        fail($sformatf("row %0d unflagged while its error waits for a place", pd_ded_row));
+      if (cycle - offered_at == WAIT_FLAG_GRACE + 1 && flags[int'(pd_ded_row)][REASON_WAIT])
+        waits_flagged++;
     end
   end
 
@@ -666,7 +717,7 @@ module tb_sr_rbd;
     wait_idle(5000, "single");
     check_quiet("single");
 
-    // Two rows of each bank and two stages of one row, found together
+    // Four rows and two stages of one row, found together
     begin
       int rows_used;
       rows_used = (ROWS >= 4) ? 4 : 2;
@@ -676,68 +727,83 @@ module tb_sr_rbd;
     end
     wait_idle(20000, "concurrent");
     check_quiet("concurrent");
-    $display("two rows of each bank and two words of one row: worst %0d cycles", scene_worst);
+    $display("four rows and two words of one row: worst %0d cycles", scene_worst);
 
-    // More than two rows of one bank found together. The rows past the
-    // second are read in arrival order once a reader is free.
+    // Three and four rows of one row parity, which sit in different banks,
+    // with the engine taking its turn and with the port free
     begin
-      int bank_rows[$];
-      for (int r = 0; r < ROWS && bank_rows.size() < 4; r += 2) bank_rows.push_back(r);
-      measure_limit = 1'b0;
-      for (int n = 3; n <= bank_rows.size(); n++) begin
-        worst_queued = 0;
-        for (int i = 0; i < n; i++)
-        to_send.push_back(array_ded(bank_rows[i], STAGES - 1 - i, (i + 5) % WORDS));
-        wait_idle(20000, "one bank");
-        check_quiet("one bank");
-        $display("%0d rows of one bank found together: last rebuilt after %0d cycles", n,
-                 worst_queued);
-        if (worst_queued > REBUILD_LIMIT + (n - 2) * ROW_EXTRA)
-          fail($sformatf(
-               "%0d rows of one bank took %0d cycles, over %0d",
-               n,
-               worst_queued,
-               REBUILD_LIMIT + (n - 2) * ROW_EXTRA
-               ));
+      int parity_rows[$];
+      for (int r = 0; r < ROWS && parity_rows.size() < 4; r += 2) parity_rows.push_back(r);
+      for (int free = 0; free < 2; free++) begin
+        port_free = (free == 1);
+        for (int n = 3; n <= parity_rows.size(); n++) begin
+          scene_worst = 0;
+          for (int i = 0; i < n; i++) begin
+            int stage;
+            stage = STAGES - 1 - i - free;
+            to_send.push_back(array_ded(parity_rows[i], stage, (i + 5 + free) % WORDS));
+          end
+          wait_idle(20000, "one parity");
+          check_quiet("one parity");
+          if (free) $display("%0d rows of one parity, port free: worst %0d cycles", n, scene_worst);
+          else $display("%0d rows of one parity: worst %0d cycles", n, scene_worst);
+        end
       end
-      worst_queued = 0;
-      measure_limit = 1'b1;
-
-      // The same rows with the engine leaving the port free. Three rows fit
-      // the limit then; four are only reported.
-      port_free = 1'b1;
-      scene_worst = 0;
-      for (int n = 3; n <= bank_rows.size(); n++) begin
-        measure_limit = (n == 3);
-        worst_queued  = 0;
-        for (int i = 0; i < n; i++)
-        to_send.push_back(array_ded(bank_rows[i], i + 2, (i + 7) % WORDS));
-        wait_idle(20000, "one bank, port free");
-        check_quiet("one bank, port free");
-        if (n > 3)
-          $display(
-              "%0d rows of one bank, port free: last rebuilt after %0d cycles", n, worst_queued
-          );
-      end
-      if (bank_rows.size() >= 3)
-        $display("3 rows of one bank, port free: worst %0d cycles", scene_worst);
       port_free = 1'b0;
-      measure_limit = 1'b1;
-      worst_queued = 0;
+    end
 
-      // Array words of two rows of a bank and a valid word and an action word
-      // of two more. The valid and action words read only their own slots.
-      if (bank_rows.size() >= 4) begin
-        scene_worst = 0;
-        to_send.push_back(array_ded(bank_rows[0], STAGES - 1, 4 % WORDS));
-        to_send.push_back(array_ded(bank_rows[1], 0, 6 % WORDS));
-        to_send.push_back(valid_ded(bank_rows[2], VWORDS - 1));
-        to_send.push_back(action_ded(bank_rows[3] * SLOTS + SLOTS / 2 + 1));
-        wait_idle(20000, "mixed bank");
-        check_quiet("mixed bank");
-        $display("array, valid and action words of four rows of one bank: worst %0d cycles",
-                 scene_worst);
-      end
+    // Both rows of two banks, and both rows of one bank beside a valid word
+    // and an action word of two more rows
+    if (ROWS > BANKS) begin
+      scene_worst = 0;
+      to_send.push_back(array_ded(0, STAGES - 1, 4 % WORDS));
+      to_send.push_back(array_ded(BANKS, 0, 6 % WORDS));
+      to_send.push_back(array_ded(1, 2, 1 % WORDS));
+      to_send.push_back(array_ded(BANKS + 1, STAGES / 2, 3 % WORDS));
+      wait_idle(20000, "two banks");
+      check_quiet("two banks");
+      $display("both rows of two banks: worst %0d cycles", scene_worst);
+
+      scene_worst = 0;
+      to_send.push_back(array_ded(2, STAGES - 1, 4 % WORDS));
+      to_send.push_back(array_ded(BANKS + 2, 0, 6 % WORDS));
+      to_send.push_back(valid_ded(4, VWORDS - 1));
+      to_send.push_back(action_ded((BANKS + 4) * SLOTS + SLOTS / 2 + 1));
+      wait_idle(20000, "mixed bank");
+      check_quiet("mixed bank");
+      $display(
+          "array words of both rows of a bank, a valid word and an action word: worst %0d cycles",
+          scene_worst);
+
+      // Rows r and r + 8 of one bank with one and two rows of other banks
+      scene_worst = 0;
+      to_send.push_back(array_ded(3, 5, 2 % WORDS));
+      to_send.push_back(array_ded(BANKS + 3, STAGES - 2, 8 % WORDS));
+      to_send.push_back(array_ded(4, 9, 1 % WORDS));
+      wait_idle(20000, "three rows, two of one bank");
+      check_quiet("three rows, two of one bank");
+      $display("three rows, two of one bank: worst %0d cycles", scene_worst);
+
+      scene_worst = 0;
+      to_send.push_back(array_ded(5, 11, 3 % WORDS));
+      to_send.push_back(array_ded(BANKS + 5, 1, 12 % WORDS));
+      to_send.push_back(array_ded(6, STAGES - 3, 0));
+      to_send.push_back(array_ded(BANKS + 7, 17, 5 % WORDS));
+      wait_idle(20000, "four rows, two of one bank");
+      check_quiet("four rows, two of one bank");
+      $display("four rows, two of one bank: worst %0d cycles", scene_worst);
+
+      // A word of row r that joins when its pass has read 255 slots, while
+      // row r + 8 of the same bank waits
+      scene_worst = 0;
+      to_send.push_back(array_ded(7, 4, 6 % WORDS));
+      to_send.push_back(array_ded(BANKS + 7, 20, 2 % WORDS));
+      while (!(u_rbd.u_rd.own_v[7] && u_rbd.u_rd.own_cur[7*SLOT_W+:SLOT_W] == SLOT_W'(SLOTS - 1)))
+      @(posedge clk);
+      to_send.push_back(array_ded(7, STAGES - 1, 9 % WORDS));
+      wait_idle(20000, "late join");
+      check_quiet("late join");
+      $display("late word of row r beside row r + 8: worst %0d cycles", scene_worst);
     end
 
     // More words of one row than one rebuild holds, and an action word that
@@ -774,10 +840,13 @@ module tb_sr_rbd;
     wait_idle(20000, "join");
     check_quiet("join");
 
-    // Double-bit error in the shadow during a rebuild: the row stays flagged
-    // and unlocked until the engine rewrites the lost record
+    // Double-bit error in the shadow during a rebuild. The words are written
+    // with the lost slot as 0 and reported, the row keeps a lost-record
+    // reason and the rebuild place is freed. After the rewrite a check pass
+    // finds no lost record and clears the reason.
     lost_row = 1;
     lost_slot = SLOTS / 3;
+    rec[lost_row][lost_slot].state = SH_VALID;
     rec[lost_row][lost_slot].lost = 1'b1;
     begin
       ded_t d;
@@ -790,20 +859,100 @@ module tb_sr_rbd;
     end
     to_send.push_back(action_ded(lost_row * SLOTS + lost_slot + 1));
     to_send.push_back(array_ded(0, 2 % STAGES, 2 % WORDS));
-    repeat (20 * SLOTS + 600) @(posedge clk);
-    if (!any_flag(lost_row)) fail("row with a lost record lost its flag before the rewrite");
-    if (sr_lock_req[lost_row]) fail("parked rebuild still holds the lock");
-    if (open_list.size() != 2) fail($sformatf("%0d rebuilds open, want 2", open_list.size()));
+    wait_idle(20000, "lost record");
+    if (!flags[lost_row][REASON_LOST]) fail("row with a lost record has no lost-record reason");
+    if (rebuild_flag(lost_row)) fail("rebuild reason of a row with a lost record still set");
+    if (sr_lock_req[lost_row]) fail("row with a lost record still held");
     parked_flags = 0;
     for (int i = 0; i < REASONS; i++) parked_flags += flags[lost_row][i];
-    $display("lost record parked: %0d open, %0d reasons set", open_list.size(), parked_flags);
+    $display("lost record: %0d open, %0d reasons set", open_list.size(), parked_flags);
     fix_record(lost_row, lost_slot);
-    wait_idle(20000, "lost record");
+    wait_idle(20000, "lost record rewrite");
     check_quiet("lost record");
+
+    // Four rows each left with a lost record, then a fifth row, which finds
+    // a free place and is rebuilt within the limit. A second lost record in
+    // one row keeps its reason after the first is rewritten.
+    if (ROWS > 4) begin
+      int lost_rows[4];
+      scene_worst = 0;
+      for (int i = 0; i < 4; i++) begin
+        ded_t d;
+        lost_rows[i] = 2 * i;
+        rec[lost_rows[i]][SLOTS-1-i].state = SH_VALID;
+        rec[lost_rows[i]][SLOTS-1-i].lost = 1'b1;
+        d = array_ded(lost_rows[i], (5 * i + 3) % STAGES, (i + 1) % WORDS);
+        d.lost_wait = 1'b1;
+        to_send.push_back(d);
+      end
+      rec[lost_rows[0]][3].state = SH_VALID;
+      rec[lost_rows[0]][3].lost  = 1'b1;
+      wait_idle(20000, "four lost");
+      for (int i = 0; i < 4; i++)
+      if (!flags[lost_rows[i]][REASON_LOST])
+        fail($sformatf("row %0d has no lost-record reason", lost_rows[i]));
+      to_send.push_back(array_ded(ROWS - 1, 1, 7 % WORDS));
+      wait_idle(20000, "fifth row");
+      $display("fifth row behind four lost records: %0d cycles", scene_worst);
+      if (scene_worst == 0) fail("fifth row not measured");
+      for (int i = 0; i < 4; i++) fix_record(lost_rows[i], SLOTS - 1 - i);
+      wait_idle(20000, "four lost rewrites");
+      if (!flags[lost_rows[0]][REASON_LOST])
+        fail("lost-record reason cleared while a second lost record remains");
+      for (int i = 1; i < 4; i++)
+      if (any_flag(lost_rows[i])) fail($sformatf("row %0d still flagged", lost_rows[i]));
+      fix_record(lost_rows[0], 3);
+      wait_idle(20000, "second lost rewrite");
+      check_quiet("four lost");
+    end
+
+    // A lost record of a deleted rule holds nothing: the rebuild writes its
+    // bits as zero, clears its reason and leaves the record unknown, with
+    // the meta word readable and with it lost too
+    begin
+      int stale_row;
+      stale_row = ROWS - 1;
+      scene_worst = 0;
+      unknown_marks = 0;
+      rec[stale_row][7].state = SH_STALE;
+      rec[stale_row][7].lost = 1'b1;
+      rec[stale_row][7].meta_kept = 1'b1;
+      rec[stale_row][SLOTS-2].state = SH_EMPTY;
+      rec[stale_row][SLOTS-2].lost = 1'b1;
+      to_send.push_back(array_ded(stale_row, 6 % STAGES, 3 % WORDS));
+      to_send.push_back(valid_ded(stale_row, 0));
+      wait_idle(20000, "deleted rule lost");
+      check_quiet("deleted rule lost");
+      if (unknown_marks != 2)
+        fail($sformatf("%0d lost records marked unknown, want 2", unknown_marks));
+      if (rec[stale_row][7].state != SH_UNKNOWN) fail("lost record of a deleted rule not unknown");
+      $display("lost records of deleted rules: %0d cycles, row released", scene_worst);
+      to_send.push_back(array_ded(stale_row, 2, 7 % WORDS));
+      wait_idle(20000, "unknown record");
+      check_quiet("unknown record");
+    end
+
+    // Five rows at once: the fifth waits for a place and flags its row at
+    // once with the waiting reason
+    begin
+      int five_rows;
+      five_rows = (ROWS >= 5) ? 5 : ROWS;
+      waits_flagged = 0;
+      scene_worst = 0;
+      for (int i = 0; i < five_rows; i++)
+      to_send.push_back(array_ded((3 * i) % ROWS, (7 * i + 2) % STAGES, (i + 3) % WORDS));
+      if (ROWS < 5) to_send.push_back(valid_ded(0, 0));
+      wait_idle(20000, "five rows");
+      check_quiet("five rows");
+      $display("five rows at once: worst %0d cycles, %0d errors flagged while waiting",
+               scene_worst, waits_flagged);
+      if (ROWS > 4 && waits_flagged == 0) fail("no error waited for a place");
+    end
 
     // Both copies of a pair binding damaged. The pair's valid records give
     // the binding, and stale, empty and lost records are passed over. A
-    // rebuild of another row of the pair's bank runs at the same time.
+    // rebuild of the other row of one of the pair's banks runs at the same
+    // time, or of another row where each bank holds one row.
     begin
       int pair;
       int started;
@@ -833,7 +982,8 @@ module tb_sr_rbd;
       @(negedge clk);
       ss_bind_copy_ok[pair] = 1'b0;
       ue_bind_lost[pair] = 1'b1;
-      if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
+      if (ROWS > BANKS) to_send.push_back(array_ded((2 * pair + BANKS) % ROWS, 3 % STAGES, 1));
+      else if (ROWS > 2) to_send.push_back(array_ded((2 * pair + 2) % ROWS, 3 % STAGES, 1));
       while (bind_tokens.size() == 0 && cycle - started < 8 * SLOTS + 2000) @(posedge clk);
       if (bind_tokens.size() != 1 || bind_tokens[0] != pair)
         fail($sformatf("pair %0d binding: %0d tokens", pair, bind_tokens.size()));
@@ -929,7 +1079,7 @@ module tb_sr_rbd;
         ded_t d;
         d = random_ded();
         if (measure_limit) begin
-          // Rows 0 to 3 only, two of each bank
+          // Rows 0 to 3 only, so that the four rebuilds hold them all
           d.row = d.row % ((ROWS >= 4) ? 4 : ROWS);
           if (d.table_id == ET_ACTION) d.pos = d.row * SLOTS + d.pos % SLOTS;
         end
@@ -964,7 +1114,7 @@ module tb_sr_rbd;
 
     $display("rebuilds completed %0d, measured %0d, worst %0d cycles (reported %0d), limit %0d",
              done_count, measured, worst_cycles, worst_stat, REBUILD_LIMIT);
-    $display("more than two rows per bank open: worst %0d cycles, rebuilt in order", worst_queued);
+    $display("more rows open than rebuilds held: worst %0d cycles, rebuilt in order", worst_queued);
     $display("tokens: repair %0d, valid repair %0d, action %0d; lost bits masked %0d; rewrites %0d",
              repair_tokens, vrepair_tokens, action_tokens, lost_bits_masked, rewrites);
     if (repair_tokens < 20) fail("too few repair tokens");
