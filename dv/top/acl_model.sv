@@ -1074,6 +1074,9 @@ package acl_model_pkg;
       else if (have_seen) begin
         r.pos = s[CPL_POS_LSB+:16];
         c[CPL_POS_LSB+:16] = s[CPL_POS_LSB+:16];
+        // A slot whose lost record belonged to a deleted rule is cleared by
+        // its rebuild and may be taken again, with a new record.
+        clear_lost(r);
       end
       return fault;
     endfunction

@@ -273,6 +273,7 @@ module tb_acl_top;
     `include "tests_counters.sv"
     `include "tests_netlist.sv"
     `include "tests_hunt.sv"
+    `include "tests_recovery.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -284,6 +285,7 @@ module tb_acl_top;
       if (!known) counter_test(name, known);
       if (!known) netlist_test(name, known);
       if (!known) hunt_test(name, known);
+      if (!known) recovery_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 

@@ -630,8 +630,8 @@ module dw_acl_top (
   assign ue_sr_lock_req = sr_lock_req;
 
   // shadow side of the rebuild, sweep and injection
-  wire [1:0] sr_sh_rd_req;
-  wire [2*SH_ADDR_W-1:0] sr_sh_rd_addr;
+  wire [SH_PBANKS-1:0] sr_sh_rd_req;
+  wire [SH_PBANKS*SH_ADDR_W-1:0] sr_sh_rd_addr;
   wire sr_sh_scrub_go;
   wire sr_sh_inj_go;
   wire [ERR_TABLE_W-1:0] sr_sh_inj_table;
@@ -639,12 +639,13 @@ module dw_acl_top (
   wire [15:0] sr_sh_inj_bit0;
   wire [15:0] sr_sh_inj_bit1;
   wire sr_sh_inj_two;
-  wire [1:0] sh_sr_rd_gnt;
-  wire [1:0] sh_sr_rd_valid;
-  wire [2*KEY_BITS-1:0] sh_sr_rd_value;
-  wire [2*KEY_BITS-1:0] sh_sr_rd_mask;
-  wire [2*SH_META_W-1:0] sh_sr_rd_meta;
-  wire [1:0] sh_sr_rd_ded;
+  wire [SH_PBANKS-1:0] sh_sr_rd_gnt;
+  wire [SH_PBANKS-1:0] sh_sr_rd_valid;
+  wire [SH_PBANKS*KEY_BITS-1:0] sh_sr_rd_value;
+  wire [SH_PBANKS*KEY_BITS-1:0] sh_sr_rd_mask;
+  wire [SH_PBANKS*SH_META_W-1:0] sh_sr_rd_meta;
+  wire [SH_PBANKS-1:0] sh_sr_rd_ded;
+  wire [SH_PBANKS-1:0] sh_sr_rd_free;
   wire sh_err_valid;
   wire sh_err_ded;
   wire [ERR_TABLE_W-1:0] sh_err_table;
@@ -716,6 +717,7 @@ module dw_acl_top (
       .sh_sr_rd_mask     (sh_sr_rd_mask),
       .sh_sr_rd_meta     (sh_sr_rd_meta),
       .sh_sr_rd_ded      (sh_sr_rd_ded),
+      .sh_sr_rd_free     (sh_sr_rd_free),
       .sh_err_valid      (sh_err_valid),
       .sh_err_ded        (sh_err_ded),
       .sh_err_table      (sh_err_table),
@@ -795,6 +797,7 @@ module dw_acl_top (
       .sh_sr_rd_mask      (sh_sr_rd_mask),
       .sh_sr_rd_meta      (sh_sr_rd_meta),
       .sh_sr_rd_ded       (sh_sr_rd_ded),
+      .sh_sr_rd_free      (sh_sr_rd_free),
       .sh_err_valid       (sh_err_valid),
       .sh_err_ded         (sh_err_ded),
       .sh_err_table       (sh_err_table),

@@ -102,6 +102,43 @@ each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
 
+### dr18_deleted_lost: a lost record of a deleted rule holds its row
+
+Stimulus: small build, seed 903. Profile 1 on pair 0 holds 48 rules placed
+without moves. Rule 17, whose neighbours on both sides lie in its row 0, is
+deleted. Its meta record then takes a double-bit injection (table 3, bits 0
+and 5), and 200 cycles later check bits 32 and 35 of word 0 of stage 30 of
+row 0, which every lookup reads, are flipped.
+
+Expected: the rebuild of row 0 writes the stale slot as 0, writes its record
+as empty and clears its reason within 850 cycles of the first read that
+found the error. An INSERT whose gap is that one slot then answers OK there
+with no moves (datasheet 11.6).
+
+Seen: every lookup of profile 1 flagged from the error on, 5,939 cycles to
+the end of the test, with `STATUS.REPAIR` 1 at rest and `STAT_REBUILDS` 0.
+The INSERT answered LOST_RECORD (0x07). Every result and count otherwise
+matched the models. The rebuild waits for a DELETE or full MODIFY of a rule
+that no longer exists, which is the behaviour of the earlier text.
+
+### dr19_map_scan: a command on a damaged map entry is refused
+
+Stimulus: small build, seed 904. Profile 1 on pair 0 holds 56 rules. An
+insert fills an end block so that restoration moves every rule of the next
+block. After three restoration moves, the map entry of rule 73, which
+restoration has still to move, takes a double-bit injection, and a DELETE of
+rule 73 follows at once.
+
+Expected: the DELETE is held until the map scan ends, answers OK, and rule
+73 matches no lookup accepted after its completion (datasheet 9.3 check 2
+and 11.6).
+
+Seen: the DELETE answered LOST_RECORD 31 cycles after its first beat, and
+rule 73 kept matching. In the first run of the test, which went on after the
+refusal, a READ of rule 73 about 1,200 cycles later answered OK (the entry
+had been rebuilt) and an INSERT of rule ID 73 answered RID_IN_USE. The
+test now stops its rounds after the first refused DELETE.
+
 ### err_random_stress_1: a counter single-bit error is lost
 
 Fixed in the counter pipeline. A background read or a snapshot without clear

@@ -209,8 +209,11 @@ feature read zero.
   ID gives LOST_RECORD to every INSERT, DELETE, MODIFY and READ of it (check
   2). One into a shadow record gives LOST_RECORD to READ and action-only
   MODIFY of its rule (check 5) and to an INSERT or full MODIFY placed on that
-  slot (check 8). DELETE and full MODIFY of the rule are accepted and clear
-  the loss. Lookups are not changed by either.
+    slot (check 8). DELETE and full MODIFY of the rule are accepted and clear
+  the loss. An INSERT or full MODIFY that answers OK writes a new record at
+  its reported position and clears a loss there, because a rebuild clears
+  the lost record of a deleted rule's slot (datasheet 11.6). Lookups are not
+  changed by either.
 - Shadow record errors (table 3): shadow reports are never dropped between
   the shadow side and the pending table (datasheet section 11.3), so each
   error is counted once in ERR[3] and logged once, and a double-bit error
@@ -285,8 +288,11 @@ command.
   once, so a test reads ERR and the log only after hits have read the word.
 - The datasheet does not say whether an INSERT clears the sticky counter
   error of its rule ID, so it is not compared after one.
-- A DED in the rule ID map is never cleared before reset, because every
-  command that could rewrite the entry is refused.
+- A damaged rule ID map entry answers LOST_RECORD or the answer after its
+  rebuild, whichever the block gives. The datasheet holds such commands
+  until the scan ends (section 11.6), so a test that needs the held answer
+  leaves the injection out of the model (`inject_present[ET_RIDMAP]` clear)
+  and checks the status itself, as `dr19_map_scan` does.
 
 ## 5. Hooks for the random and review tests
 
