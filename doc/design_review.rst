@@ -55,7 +55,8 @@ No.    Failing case                                  Severity  Fix              
                                                                the delay a rebuild can add.
 10     Three DEDs found together miss 2 us with one  Medium    One shadow pass rebuilds every         ``ded_two_rows``, ``sr_rbd`` unit test
        repair engine.                                          pending DED in its 8 stages, and the
-                                                               two banks rebuild two rows at once.
+                                                               shadow banks rebuild several rows at
+                                                               once (eight banks, section 5).
 =====  ============================================  ========  =====================================  ==========================================
 
 2. Second review
@@ -174,78 +175,83 @@ E5     The repair unit withdraws or changes a        Medium    Every shown token
 5. Review of the eight-bank rule shadow
 =======================================
 
-The rule shadow records were later spread over eight banks, row *r* in bank
-*r* mod 8, each bank with its own port and read path to the rebuild engine
-(datasheet section 11.6). The change was reviewed from the requirements, the
-plan and the datasheet alone, by working cases through them and recomputing
-their budgets. The change was then withdrawn, because ``make synth`` found a
+The rule shadow records are spread over eight banks, row *r* in bank *r* mod
+8, each bank with its own port and read path to the rebuild engine (datasheet
+section 11.6). The change was reviewed from the requirements, the plan and
+the datasheet alone, by working cases through them and recomputing their
+budgets. A first build of it was withdrawn because ``make synth`` found a
 path that failed setup by 1,119.3 ps at the slow corner, from the slot
-scheduler's binding registers to the per-bank lost-record registers, so the
-current build keeps two banks. Case B1 belongs to the eight banks alone.
-Cases B2 to B6 concern the four rebuild places, the waiting error, the rule
-ID map rebuild, the engine's queue and the write-backs, which the two-bank
-build shares, and they stay open for it. None of the fixes below is in the
-current build, and a covering test of none means that no test checks the
-case. The table below lists the cases that fail.
+scheduler's binding registers to the per-bank lost-record registers of the
+record RAM. In the current build the engine's record request enters the
+shadow port through a register that carries its banks, and the row and free
+bitmap lost marks leave the placement hold through a register, so neither
+path reaches the bank grants in one cycle. ``make synth`` has not been run on
+it. The table below lists the cases that failed, with the fix as built.
 
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
-B1     Array words of rows 0 and 8 (both in bank 0)  Medium    A bank reads next the row that holds   none
-       fail together, and row 0 is read first. When            the oldest waiting word. A word that
-       row 0's pass has read 255 slots, a second               joins late reads the slots it missed
-       array word of row 0 fails and joins it (step            after the other row's pass when that
-       3 of section 11.6), so bank 0 reads 511                 row's word is older, so no word needs
-       records of row 0 before the 256 of row 8. At            more than 512 reads of its bank (683
-       most three rebuilds are open, yet row 8's               cycles) after its error.
-       767 reads take at least 1,023 cycles with
+B1     Array words of rows 0 and 8 (both in bank 0)  Medium    An array or valid word found after     ``sr_rbd`` unit test (word of row *r* at
+       fail together, and row 0 is read first. When            the reads of its row have started      its last slot, row *r* + 8 waiting: 705
+       row 0's pass has read 255 slots, a second               opens a rebuild of its own, which      cycles)
+       array word of row 0 fails and joins it (step            shares the reads. A bank that reaches
+       3 of section 11.6), so bank 0 reads 511                 the last slot of a row while its
+       records of row 0 before the 256 of row 8. At            other row waits turns to that row and
+       most three rebuilds are open, yet row 8's               resumes the first at slot 0, so no
+       767 reads take at least 1,023 cycles with               word waits for more than 512 reads.
        the update engine's cycle in four, over 850.
-B2     Rows 0, 2, 4 and 6 each hold a lost shadow    High      Open. Either a rebuild that waits on   none
-       record and a failed array word, so four                 a lost record keeps only its reason
-       rebuilds wait for a rewrite and hold all                and frees its place, and the engine
-       four places. A double-bit error in row 10               holds one place per row, so no error
-       then waits, with no bound, until software               waits for a place and a bank reads at
-       deletes or rewrites one of the four rules.              most two rows (764 cycles measured).
-       Behind four rebuilds that read, with passes             Or the datasheet gives the bound of
-       grown as in B1, it takes at least 1,022                 an error that waits, and the miss is
-       cycles. Section 16 gives 850 cycles without             listed as a known issue.
-       exception, section 11.6 gives the wait no
-       bound, and no known issue lists the miss.
-B3     While the error of row 10 in B2 waits for a   Medium    An error that waits for a place sets   none
-       place, no reason of row 10 is set, because              a waiting reason in its row's repair
-       only an open rebuild sets one. A lookup of              flag with a flag token. The reason is
-       the profile that reads another word in that             cleared by the token that sets the
-       stage hits a rule of row 10 and returns HIT             reason of the rebuild that takes the
-       without the error flag, although the                    error.
-       customer requirements ask for the fail-safe
-       action on every lookup of the row until the
-       rebuild ends.
-B4     A double-bit error in the rule ID map entry   Medium    Open. Decide whether the rebuild       ``err_inject_ridmap`` (result only, no
-       of rule 7. Its rebuild reads all 4,096                  limit covers words rebuilt from many   time)
-       shadow records, and the maintenance side                records. If it does, the map rebuild
-       still reads one record address for both row             reads one record in each of the eight
-       parities, at most two records per cycle. It             banks per cycle (at least 512 cycles)
-       takes at least 2,048 cycles against the 850             and the datasheet states its bound.
-       of section 16, and every command on rule 7              If not, section 16 names the words it
-       answers LOST_RECORD meanwhile. The rebuild              covers and gives the times of the
-       of both copies of a pair binding from the               others.
-       records has no stated bound either.
-B5     Row 8 is rebuilt from bank 0 while an insert  Low       The datasheet gives the bound as a     ``rebuild_updates`` (the total bound only)
-       into row 0 reads the 16 records of its chain            rate: while a rebuild reads a bank,
-       at one per cycle. With one engine cycle in              the engine is served in one cycle in
-       four the queue of 4 fills, and the 16th read            four there, so an insert of m moves
-       is served about 48 cycles later than without            whose chain lies in that bank takes
-       the rebuild, against the 4 cycles per access            up to 3(m + 1) cycles longer (48 at
-       that section 11.6 allows.                               15 moves). It stays within the update
-                                                               limit plus one rebuild time.
-B6     The rebuild of row 2 meets 14 records with    Low       Open. The datasheet must count         ``shadow_queue_fill`` (no time check)
-       single-bit errors (as in                                write-backs in the rate and bound the
-       ``shadow_queue_fill``) while the engine asks            two-row case with them. At the
-       for the port every fourth cycle. Each                   pending table's 8 new entries per 128
-       write-back takes a cycle of bank 2, so the              cycles, about 60 write-backs can fall
-       pass needs 270 port cycles beside the                   in a two-row pass, adding about 80
-       engine's, at least 360 cycles, against 4                cycles to the measured 764 and
-       cycles for every 3 slots (341).                         leaving almost no margin.
+B2     Rows 0, 2, 4 and 6 each hold a lost shadow    High      A rebuild that meets a lost record of  ``sr_rbd`` unit test (four rows left with
+       record and a failed array word, so four                 a valid rule writes its words, sets    lost records, then a fifth row: 372
+       rebuilds wait for a rewrite and hold all                the row's lost-record reason (5),      cycles; a second lost record of one row
+       four places. A double-bit error in row 10               clears its own and frees its place.    keeps the reason)
+       then waits, with no bound, until software               After the rewrite a check pass reads
+       deletes or rewrites one of the four rules.              the row and clears reason 5 when no
+                                                               lost record is left.
+B3     While the error of row 10 in B2 waits for a   Medium    An array or valid word that finds no   ``sr_rbd`` unit test (five rows at once,
+       place, no reason of row 10 is set, because              place sets the waiting reason (4) of   every waiting cycle checked: 744 cycles)
+       only an open rebuild sets one. A lookup of              its row at once with a flag token.
+       the profile that reads another word in that             The reason is cleared after the
+       stage hits a rule of row 10 and returns HIT             rebuild that takes the word has set
+       without the error flag.                                 its own. A fifth row ends within
+                                                               1,700 cycles.
+B4     A double-bit error in the rule ID map entry   Medium    The entry is rebuilt by a scan of all  ``sh_port`` unit test (521 cycles alone,
+       of rule 7. Its rebuild reads all 4,096                  eight banks at once, behind the        772 behind two rows of two banks, 1,028
+       shadow records two at a time, at least 2,048            rebuilds of rows, with its own bound   behind rows *r* and *r* + 8)
+       cycles, and every command on rule 7 answers             in section 11.6. Commands on the rule
+       LOST_RECORD meanwhile.                                  ID wait for the scan and get the
+                                                               rebuilt entry. The binding rebuild
+                                                               stays as measured (711 cycles).
+B5     Row 8 is rebuilt from bank 0 while an insert  Low       The datasheet gives the bound as a     ``rebuild_updates`` (the total bound only,
+       into row 0 reads the 16 records of its chain            rate: an insert of *m* moves whose     not run on this build)
+       at one per cycle. With one engine cycle in              chain lies in a bank under rebuild
+       four the queue of 4 fills, and the 16th read            takes up to 3 (*m* + 1) cycles
+       is served about 48 cycles later than without            longer.
+       the rebuild.
+B6     The rebuild of row 2 meets 14 records with    Low       A corrected record read by a rebuild   ``sh_port`` unit test (a pass of one row
+       single-bit errors while the engine asks for             that still asks for the bank is        with a single-bit error reads every slot
+       the port every fourth cycle. Each write-back            neither reported nor written back. A   in consecutive cycles, and a later
+       takes a cycle of bank 2, so the pass needs              later read finds the error again, so   engine read reports it)
+       270 port cycles beside the engine's.                    write-backs take no rebuild cycle.
+=====  ============================================  ========  =====================================  ==========================================
+
+The plan review raised two more cases in the repair of shadow errors, listed
+below with their fixes as built.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+B7     The record of row 4 slot 120, a deleted       High      A rebuild that meets a lost record at  ``sr_rbd`` unit test (two deleted rules:
+       rule, takes a double-bit error. A later                 a position with no valid rule writes   373 cycles), ``sh_port`` unit test
+       rebuild of row 4 meets it and keeps the row             the slot's bits as 0 and clears its    (unknown mark of a stale slot and of a
+       flagged, and no command can clear it.                   reason. The shadow side rewrites the   lost meta word at a free position)
+                                                               record as unknown, which the engine
+                                                               fills only with read-verified column
+                                                               writes.
+B8     Rule 300's map entry takes a double-bit       High      Commands on the rule ID wait for the   ``sh_port`` unit test (commands held and
+       error. The scan reads slot 200, a                       scan. A move's own map write makes     answered from the rebuilt entry); the
+       restoration move takes the rule to slot 201             the scan drop its result, so a moved   top-level move race is not tested
+       and writes its entry, and the scan writes               position is never overwritten.
+       slot 200 over it.
 =====  ============================================  ========  =====================================  ==========================================
 
 The following cases were also worked through and hold. A record that the
@@ -256,18 +262,16 @@ use other records in its cycle in four. The log address keeps the bit values
 of the earlier bank field. Record *p* x 256 + *s* with row parity *q* names
 row 2 *p* + *q* in bank (2 *p* + *q*) mod 8, so software and injection still
 reach exactly one record. A double-bit error in a shadow record read by a
-rebuild is reported by the source of its own bank, and the rebuild writes
-the other bits and waits as before. The rebuild of both copies of a pair
-binding reads its two rows from two banks at once (709 cycles measured with
-the other rows of both banks under rebuild), and its bound belongs to the
-open question of B4. Reset clears every bank's reader and queue with the
+rebuild is reported by the source of its own bank. The rebuild of both
+copies of a pair binding reads its two rows from two banks at once (711
+cycles measured with the other rows of both banks under rebuild). Reset clears every bank's reader and queue with the
 other control state, and initialization of the 4,096 records fits inside
 16,384 cycles even at one record per cycle.
 
 A shadow scrub walk needs at least 4,096 free port cycles. The update engine
 at 1 million updates per second uses about 70 shadow accesses per 425 cycles
 with 15-move chains, and each rebuild stops the walk for at most its own
-time (about 1,100 cycles in B1), so a walk with several rebuilds stays near
+time (at most 850 cycles), so a walk with several rebuilds stays near
 10,000 cycles. Even after the array and action walks (up to 32,900 cycles), a
 pass stays far below the 425,000 cycles of 1 ms. The meta RAM of sixteen
 ``fakeram7_64x21`` per bank, 128 in all, has 7,224 µm² of macro area in the
@@ -280,3 +284,53 @@ then the stride of each open word from 48, about nine levels of 2:1
 selection after the 218 ps macro access and the bank's SECDED correction.
 From gate levels this is estimated at under 1,200 ps of the 2,353 ps cycle,
 without wire delay and without a timing run.
+
+6. Review of whole-column writes and eight banks
+================================================
+
+The plan was reviewed again after the array stage data moved to registers
+with a port that writes one slot's column in all 16 words at once, which
+brings a move to at most 8 cycles, and after the rule shadow was spread over
+eight banks with waiting errors flagged and lost records freeing their
+rebuild places. The fixes are part of the datasheet (sections 10.3, 10.4,
+11.1 and 11.6) but not of the current build. The table below lists the
+cases of that review.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+16     After reset the array words and the records   High      An empty record stands for all-zero    ``dr16_fresh_slots``
+       are zero, so an insert into a fresh slot                array bits. The column token carries
+       takes value 0, mask 0 as the old stride.                an old-live bit per row that forces
+       That stride expands to sixteen ones, so                 the old bits to 0 for such a slot.
+       fifteen words get the slot's code column                Initialization, the token and the
+       XORed into unchanged data. Every read then              rebuild encoder share this
+       corrects a bit that was right, and the                  definition.
+       write-back makes the wrong bit permanent
+       and unflagged.
+17     Restoration reads slots 110 to 120 of row 3   High      Each moved record is read during the   ``dr17_restore_chain``
+       ahead of its moves. After its first move an             move before it. A restoration move
+       action-only MODIFY of the rule in slot 113              checks that its source still holds
+       completes, and restoration later moves that             the planned rule, and restoration
+       rule to 114 with the old action. A DELETE in            plans again after any command that
+       the same window is copied back as valid.                writes a record in its range.
+18     The record of row 4 slot 120, a deleted       High      When the lost slot's valid bit is      ``dr18_deleted_lost``
+       rule, takes a double-bit error. A later                 clear, the rebuild writes its bits as
+       double-bit error in row 4 starts a rebuild              0, writes the record as empty with
+       that meets the lost record and waits for a              contents unknown, and clears its
+       DELETE or rewrite, but no live rule holds               reason. The engine fills the slot
+       slot 120, so the row stays in fail-safe                 with read-verified column writes.
+       until reset.
+19     Rule 300 sits in row 3 slot 200 when its map  High      Commands on a damaged rule ID are      ``dr19_map_scan``
+       entry takes a double-bit error. The scan                held, not refused, until the scan
+       reads slot 200, restoration moves the rule              ends. A move of a rule under scan
+       to slot 201 and writes its entry, and the               writes its position after the scan.
+       scan then writes slot 200 over it. A DELETE             The time of the scan is not bounded
+       of rule 300 misses it, and the rule keeps               yet (case B4).
+       matching.
+20     At 8 cycles per move a 51-move chain takes    Medium    The restoration share keeps chains     ``back_to_back_blocks``,
+       about 450 cycles. A second command arriving             under the stated load well below 48    ``update_rate_full_narrow``,
+       10 cycles later with an equally long chain              moves, and the worst case measured     ``update_rate_full_wide``
+       completes about 890 cycles after its first              over 10,000 updates per width at full
+       beat.                                                   size decides it.
+=====  ============================================  ========  =====================================  ==========================================

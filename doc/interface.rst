@@ -477,7 +477,8 @@ first that fails gives the status:
    a reduced build), or a PAIR of 8 or more in a BIND (of the pair count in a
    reduced build).
 2. LOST_RECORD for INSERT, DELETE, MODIFY and READ when the rule ID map entry
-   of RID holds a double-bit error.
+   of RID holds a double-bit error that its rebuild could not clear (section
+   11.6).
 3. RID_IN_USE for INSERT. RID_UNKNOWN for DELETE, MODIFY and READ.
 4. MALFORMED for a MODIFY whose PROF is not the profile of the pair that holds
    the rule.
@@ -563,12 +564,42 @@ position is damaged or still reads as valid, the other side is used. When
 neither side can be used, the command answers LOST_RECORD and changes
 nothing.
 
-Each move takes 18 cycles while the slot stream accepts a token in every
-cycle: one action write, 16 column writes and one valid swap, sent back to
-back. The shadow record of the next rule on the chain is read while these
-tokens are sent. Before the first move, the records of the whole chain are
-read at one per cycle. An insert that needs *m* moves completes about
-50 + 19 *m* cycles after its first command beat.
+Each move sends three tokens: an action write to the free position, one
+column write that carries both rows of a wide rule, and a valid swap that sets
+the free position and clears the old one. The shadow record of the free
+position, the rule ID map entry, the priority index entry and the free bitmap
+are written while these tokens are sent, and the old record is then marked
+stale. The record of the rule that moves next is read while the move before it
+sends its tokens. Before the first move, the records of the whole chain are
+checked at one read per cycle, so that a command refused for a lost record
+changes nothing.
+
+The column write gives every stage of each row the slot's new stride and its
+old stride, and the stage derives the bits it changes from the two. Values are
+sent with their wildcard bits cleared. The old stride is that of the record at
+the free position. An empty record stands for a slot whose bits are all 0,
+which the token marks by clearing the row's old-live bit. A free position
+whose record is in the unknown state (section 11.6) holds bits that no record
+describes. It is written with one read-verified column write per word instead,
+each carrying the new bit of every stage, and its valid bit is set after the
+last of them. An insert or move into such a position sends 18 tokens, and the
+16 column writes each need a slot with no lookup (section 11.3).
+
+A chain move takes 4 cycles while the slot stream accepts a token in every
+cycle and no rebuild holds the shadow port, against a limit of 8. An insert
+that needs *m* moves completes about 47 + 5 *m* cycles after its first command
+beat, which counts one check read and one move for each rule on the chain. The
+longest chains of the update engine's unit test (``make test TESTS=ue``, small
+build) are listed below.
+
+=======================  =====  ====================  ===============
+Profile                  Moves  First beat to          Cycles per move
+                                completion (cycles)
+=======================  =====  ====================  ===============
+Narrow, one pair         63     362                   4
+Wide, one pair           31     204                   4
+Narrow, two pairs        127    680                   4
+=======================  =====  ====================  ===============
 
 10.4 Restoration
 ----------------
@@ -595,8 +626,54 @@ restoration. A target that neither side can refill because of a lost record
 is not tried again until the next command, and once such a target has been
 found, a waiting command is no longer held back. A command therefore waits at
 most for the restoration move in progress and the two after the command ahead
-of it, each planned in about 7 cycles. The update limit of section 16 includes
-these waits.
+of it. The update limit of section 16 includes these waits.
+
+Commands run between restoration moves, so a plan can meet rules that a
+command has changed since it was made. The record of the rule that the next
+restoration move will take is read during the move before it. When no command
+has run since, the next move takes its rule from that read and its old bits
+from the slot the last move left, and sends its tokens without another read.
+Such moves follow each other every 5 cycles. After a command, the next move
+reads its free position and its rule again, and the plan is dropped when the
+rule read is not the one the earlier read found. A command that writes a
+record between the walk's free position and its target block ends the plan,
+and restoration plans again from the new state.
+
+On an idle table restoration ends once no full block of a profile can be
+refilled from a block with two or more free positions. A walk that takes over
+the only free position of a block on its way leaves that block full, so a
+plan does not always reduce the number of full blocks. To bound the work in
+every case, restoration makes at most 4 moves for each position of the block
+(16,384 at full size) after the last command, and then waits for the next
+command. A plan moves at most one rule per position of the block.
+
+After a burst of inserts at one priority into one place of a profile filled
+to 80%, restoration refilled every block it could and went quiet as listed
+below (``sim +burst_only`` on the small build of the unit test).
+
+=======  ========  =======  ===========  ===========  ==================
+Profile  Position  Inserts  Full blocks  Restoration  Last move after
+         s                  after them   moves        last completion
+=======  ========  =======  ===========  ===========  ==================
+Narrow   128       12       3            47           285 cycles
+Wide     64        6        1            5            38 cycles
+=======  ========  =======  ===========  ===========  ==================
+
+A command can run between two moves of one restoration and change or delete
+a rule that restoration planned to move. Each restoration move therefore
+reads its source record during the move before it and checks that the slot
+still holds the rule it planned to move, and restoration plans again after
+any command that writes a record in its range. A rule deleted between two
+restoration moves is never copied back, and an action changed by an
+action-only MODIFY is the one that moves with the rule.
+
+On a table that takes no command and has no rebuild open, restoration comes
+to rest. Moving rules between a full block and its donor leaves every block
+in between with as many rules as before, so restoration refills at most the
+blocks that were full when the last command completed, each with at most
+one move per position between the block and its donor. A move takes at
+most 16 cycles with its planning, so restoration stops within 16 cycles for
+each such move, and ``STAT_RESTORE`` then stays unchanged.
 
 The update engine's unit test measures the update time under the load of
 section 16 with the slot stream always ready. One profile is bound to every
@@ -604,34 +681,33 @@ pair and filled to 90% with its free positions spread evenly and its
 priorities spread over the whole 16-bit range. It then takes 2,000 INSERT,
 DELETE and full MODIFY commands with random priorities and rule IDs, spaced
 uniformly from 0 to 850 cycles, once narrow and once wide
-(``sim +load_only +load_updates=2000 +seed=N`` on the unit test build). The
-longest completion times, counted from the first command beat, are listed
-below with the number of commands over 850 cycles in parentheses.
+(``sim +load_only +load_updates=2000 +seed=N`` on the small build of the unit
+test). The results are listed below, with completion times counted from the
+first command beat.
 
-======  ====  ========================  ========================
-Build   Seed  Narrow (cycles)           Wide (cycles)
-======  ====  ========================  ========================
-Small   1     1,498 (6), 128 positions  849 (0), 64 positions
-Small   2     847 (0)                   1,435 (2)
-Full    1     752 (0), 4,096 positions  2,940 (37), 2,048 positions
-Full    2     610 (0)                   1,174 (2)
-======  ====  ========================  ========================
+====  =====  ============  ============  =========  =============
+Seed  Width  Worst         Mean          Over 850   Longest chain
+             (cycles)      (cycles)                 (moves)
+====  =====  ============  ============  =========  =============
+1     Narrow 204           59            0          23
+1     Wide   270           62            0          42
+2     Narrow 220           59            0          20
+2     Wide   317           61            0          47
+3     Narrow 340           59            0          34
+3     Wide   344           62            0          56
+4     Narrow 215           59            0          22
+4     Wide   307           63            0          46
+====  =====  ============  ============  =========  =============
 
-Each slow command of the small build either needs a chain of 32 to 51 moves
-or waits behind one that does. Such chains form when neighbouring blocks are
-full at once while restoration is still refilling them. The share of two moves was kept because no share from 0 to 3
-(forced with ``+rs_share``) kept every command of the small build within 850
-cycles, as listed below.
+The wide profile of the small build has only four blocks of 16, so its chains
+are longer than the full-size table would give. The same runs and the burst
+of 200 inserts on the full-size build have not been completed, so the share
+of two moves was kept and not measured again at full size.
 
-=======  ===========  ===========  ===========  ===========
-Share    Narrow,      Narrow,      Wide,        Wide,
-         seed 1       seed 2       seed 1       seed 2
-=======  ===========  ===========  ===========  ===========
-0        1,101 (4)    733 (0)      810 (0)      1,188 (4)
-1        1,500 (4)    776 (0)      762 (0)      1,516 (6)
-2        1,498 (6)    847 (0)      849 (0)      1,435 (2)
-3        1,160 (6)    1,138 (2)    951 (3)      844 (0)
-=======  ===========  ===========  ===========  ===========
+In a directed case of the unit test (``make test TESTS=ue``), two inserts
+sent back to back into two neighbouring full blocks, with one free position
+in every other block, each moved 15 rules and completed 119 and 239 cycles
+after their first beats.
 
 11. Updates, errors and repair
 ==============================
@@ -643,7 +719,17 @@ Every change to a table read by lookups enters the lookup pipeline as a token
 in one slot, and takes effect at every table when that slot passes it. A
 lookup sees the tokens of every earlier slot and not the token in its own
 slot, so it sees each update either entirely or not at all. An insert writes
-the rule's action, then its key bits, then sets its valid bit. A delete
+the rule's action, then its key bits, then sets its valid bit.
+
+The key bits of a slot are written by one column token, which writes the
+slot's bit in all 16 words of every stage, in both rows of a wide pair. The
+token carries the slot's old stride in each stage, taken from its shadow
+record, so the block updates the check bits of every word whose bit changes
+without reading the words. An empty record stands for array bits that are
+all 0, as after initialization and after the slot of a lost record has been
+cleared. An insert into a slot that has never held a rule therefore leaves
+every word with valid check bits, and no read or scrub of those words finds
+an error. A delete
 clears the valid bit. A full MODIFY writes a new copy and then sets the new
 valid bit and clears the old one in one token. When a set and a clear of one
 valid bit meet in one slot, the set wins.
@@ -827,7 +913,8 @@ offered write-back waits, is not seen, and the write-back then leaves at most
 one wrong bit, which the next read corrects.
 
 Array and action table scrub reads, injections into those tables, and column
-writes over a lost shadow record need a slot with no lookup. When such a token
+writes over a slot whose old contents are unknown (a lost record, section
+11.6) need a slot with no lookup. When such a token
 has waited 8 slots, the block holds ``s_lk_tready`` low for one cycle to make
 one. An array injection needs two empty slots in a row (section 11.4), so for
 it the block holds ``s_lk_tready`` low for two adjacent cycles. A single forced
@@ -864,13 +951,10 @@ slot whose next slot holds no lookup either, and that next slot carries no
 token. The injection starts to wait in the cycle after the write of
 ``GO``, or when a scrub read that was already waiting for an empty slot has
 taken one. When it has waited 8 slots without such a pair, the block forces
-two adjacent empty slots for it (section 11.3). The array stage reads the
-word in the injection's slot and writes the flipped data bits in the first
-cycle in which no write of a later slot holds its write port. Every read of
-the word from the next slot on sees the flipped bits, so the injection takes
-effect in its own slot whatever tokens or lookups follow it. While flipped
-bits wait for the port, a second injection into the same stage loses its
-data bits, so injections into one stage are made at least 64 cycles apart.
+two adjacent empty slots for it (section 11.3). The array stage flips the
+stored bits in the injection's own slot without reading the word, so every
+read of the word from the next slot on sees them, whatever tokens or lookups
+follow. Injections into one stage may be made in any slots.
 An injection into the rule shadow, the rule ID map or the priority index,
 including the row bounds and free bitmaps, is made by the shadow side.
 
@@ -928,9 +1012,9 @@ that binding then rewrites the lookup copy, and the engine copy is rebuilt
 from the lookup copy as above. The rows are released once the scheduler has
 taken the token. ``STATUS.REPAIR`` is set while the records are read. The
 reads take the cycles of each bank that rebuilds of rows leave free. At full
-size, with a rebuild of another row of one of the banks running and the
+size, with a rebuild of the other row of one of the two banks running and the
 update engine asking for the shadow port in every fourth cycle, the token
-was sent 696 cycles after both copies were damaged (``make test
+was sent 711 cycles after both copies were damaged (``make test
 TESTS=sr_rbd``).
 
 A pair with no valid record, or whose valid records disagree, is not
@@ -946,29 +1030,34 @@ the block is reset.
 A double-bit error in an array word, a valid word or an action word is
 rebuilt from the rule shadow. The rebuild engine holds four rebuilds at a
 time. Each rebuild covers one row and up to four words of it, and its number
-(0 to 3) is the reason it sets in the row's repair flag. The repair flag of a
-row holds one reason for each open rebuild of the row, and the row stays
-marked while any reason is set.
+(0 to 3) is the reason it sets in the row's repair flag. Reason 4 marks a row
+whose error waits for a place, and reason 5 a row left with a lost shadow
+record. The repair flag of a row holds one bit for each reason, and the row
+stays marked while any of them is set.
 
 A rebuild runs in the following order:
 
 1. For an array or valid word, a flag token sets the rebuild's reason, so
    every lookup of a profile that includes the row returns the fail-safe
-   action with the error flag.
+   action with the error flag. The token is sent when the error is handed to
+   the rebuild engine, so unless the pending table was full (section 11.3),
+   every lookup of such a profile accepted after the result of the lookup
+   that found the error is flagged.
 2. The rebuild waits until the update engine has finished the slot it is
    writing in that row, with its action, every column, its valid token and
    its shadow record. The engine then starts no write in the row until the
    rebuild releases it, so a command on a rule of that row waits for the
    rebuild.
 3. The shadow records of the row are read, one read per cycle except the
-   cycles in which the shadow port serves the update engine or writes back a
-   corrected record. An array word needs the record of every slot of the row,
-   a valid word the records of its 64 slots and an action word the record of
-   its own position, and slots that no open word needs are skipped. A record
-   holds all 48 strides of its slot, so each read serves every open word of
-   the row that needs it, in any stage and in every rebuild of that row. A
-   word of the row found after the reads have started joins them and is
-   served until it has seen each slot it needs.
+   cycles in which the shadow port serves the update engine. An array word
+   needs the record of every slot of the row, a valid word the records of its
+   64 slots and an action word the record of its own position, and slots that
+   no open word needs are skipped. A record holds all 48 strides of its slot,
+   so each read serves every open word of the row that needs it, in any stage
+   and in every rebuild of that row. An array or valid word found after the
+   reads of its row have started opens a rebuild of its own, which shares
+   the reads from then on, so that it never delays the words found before
+   it. An action word still joins a rebuild of its row until it sends.
 4. Each word is written with one token: a repair write for an array word,
    whose 256 bits and check bits are held beside the slot stream until the
    token has passed its stage, a valid repair for a valid word, and an action
@@ -980,60 +1069,116 @@ The rebuilt words are given below.
 =============  ==============================================================
 Word           Contents
 =============  ==============================================================
-Array          Bit *s* is 1 when the record of slot *s* is not empty and its
-               stride in the word's stage matches the word address
-Valid          Bit *s* is 1 when the record of slot *s* is valid
+Array          Bit *s* is 1 when the record of slot *s* is valid or stale and
+               its stride in the word's stage matches the word address. An
+               empty, unknown or lost record gives 0.
+Valid          Bit *s* is 1 when the record of slot *s* is valid and not lost
 Action         The action and rule ID of the record at the position
 =============  ==============================================================
 
-Even rows are read from one shadow bank and odd rows from the other, so an
-even and an odd row are rebuilt at the same time. Further rows of one bank
-are read in the order their errors arrived. The shadow port gives the update
-engine one cycle in four while a rebuild reads, and the engine's requests wait
-in a queue of 4 for their turn. A rebuild therefore takes at most 4 cycles for
-every 3 slots, and each shadow access of the update engine waits at most 4
-cycles longer than it would without the rebuild.
+The shadow records are held in eight banks at full size, and row *r* is read
+from bank *r* mod 8 (*r* mod 4 in the small build and *r* mod 2 at the proof
+size). A bank holds rows *r* and *r* + 8 at full size and reads one of them
+at a time, the row of the oldest rebuild first. When the pass over one row
+reaches its last slot while the other row of the bank waits, the bank turns to
+the other row and later resumes the first at slot 0. No word therefore waits
+for more than 512 reads of its bank after its error.
+
+The cycles of a bank are given out in the order of the table below. The update
+engine's requests enter the shadow port through a register and wait in a
+queue of 4, so each engine access takes one cycle more than the port itself.
+
+=============================  ===============================================
+Use of a bank cycle            Share while a rebuild reads the bank
+=============================  ===============================================
+Write-back of a corrected      One cycle for each record that the engine, the
+record, or unknown mark        scrub or a map scan reads with a single-bit
+                               error, and for each lost record marked unknown
+Update engine                  One cycle in four, and every cycle that the
+                               rebuild does not ask for
+Rebuild                        The other three cycles in four
+Rule ID map scan               Cycles that no rebuild asks for
+Shadow scrub and injection     Cycles that nothing above asks for
+=============================  ===============================================
+
+A corrected record read by a rebuild that still asks for the bank is neither
+reported nor written back, so write-backs take no cycle from a rebuild. A later
+read of the record by the scrub or the engine finds and corrects the error
+again. A rebuild therefore reads 3 slots in every 4 cycles at the least, 256
+reads in 342 cycles and the 512 reads of both rows of a bank in 683 cycles.
+Each shadow access of the update engine waits at most 4 cycles longer than it
+would without the rebuild, so an insert of *m* moves whose chain lies in a
+bank under rebuild takes up to 3 (*m* + 1) cycles longer.
 
 A rebuild ends within 850 cycles of the first read that found its error while
-at most two rows of each bank hold array words under rebuild. A record holds
-one slot of one row, so rows of one bank cannot share a read. The array
-words of a third row of one bank need another 256 reads, and the 768 reads
-of three rows take at least 1,024 cycles while the update engine takes its
-cycle in four, so such a row can miss the 850-cycle limit. Each further row
-of array words adds at most 4 cycles for every 3 slots plus 32 cycles (373
-cycles at full size). A valid word or an action word of a further row needs
-only 64 reads or one, so the case below with one of each beside the array
-words of two rows meets the limit.
+at most four rows hold errors, in any banks and with rows *r* and *r* + 8 of
+one bank among them. An array or valid word that finds all four places taken
+sets reason 4 of its row at once with a flag token, so the row answers with
+the fail-safe action from then on. Reason 4 is cleared after the rebuild that
+takes the word has set its own reason. Each of the four open rebuilds ends
+within 850 cycles of its error and a rebuild that meets a lost record frees
+its place, so the error of a fifth row waits at most 850 cycles for a place
+and its rebuild ends within 1,700 cycles of its error. Further rows take the
+places in the order their errors arrive.
 
 The time from the first read that found an error to the clearing of its
 reason was measured at full size with every error handed to the rebuild
 engine in one cycle (``make test TESTS=sr_rbd``). The update engine asked for
 the shadow port in every fourth cycle, except in the cases marked as a free
-port, where it asked in none. The results are listed below.
+port, where it asked in none. Rows *r* and *r* + 8 sit in one bank, and the
+rows of one parity are rows 0, 2, 4 and 6, which sit in four banks. The
+results are listed below.
 
-================================================  ==========================
-Errors found together                             Longest time (cycles)
-================================================  ==========================
-Two rows of each bank, two words in one row       732
-Array words of two rows of one bank, a valid      804
-word and an action word of two more of its rows
-Seven words of one row, in two rebuilds           454
-Three rows of one bank, free port                 800
-Three rows of one bank                            1,054
-Four rows of one bank, free port                  1,053
-Four rows of one bank                             1,399
-================================================  ==========================
+=================================================  ==========================
+Errors found together                              Longest time (cycles)
+=================================================  ==========================
+Four rows of four banks, two words in one row      414
+Array words of both rows of two banks              764
+Array words of both rows of one bank, a valid      706
+word and an action word of two more rows
+Three rows, two of them in one bank                707
+Four rows, two of them in one bank                 705
+A word of row *r* joining at its last slot, row    705
+*r* + 8 waiting
+Seven words of one row, in two rebuilds            474
+Three rows of one parity, free port                387
+Three rows of one parity                           473
+Four rows of one parity, free port                 454
+Four rows of one parity                            527
+Five rows of five banks, the fifth waiting         744
+A row behind four rows left with lost records      372
+Lost records of two deleted rules in one row       373
+=================================================  ==========================
+
+In the same test, random errors of up to six rows at a time, which queue for
+the four places, took up to 1,708 cycles.
 
 ``STAT_RBD_MAX`` holds the longest time from the first read that found an
 error to the end of its rebuild.
 
 A double-bit error in a shadow record loses that rule's source. The error is
-logged with its bank, record and word and sets ``IRQ_RAW.SHADOW_LOST``. Only
-DELETE and full MODIFY of the rule are accepted from then on (section 9.3). A
-rebuild whose pass meets the lost record still writes its array and valid
-words, with the bit of the lost slot as 0 and valid check bits, but keeps its
-reason set, releases the row and waits. An action word whose own record is
-lost is not written and keeps its error.
+logged with its row parity, record and word and sets
+``IRQ_RAW.SHADOW_LOST``. Only DELETE and full MODIFY of the rule are accepted
+from then on (section 9.3). A rebuild whose pass meets a lost record of a
+valid rule writes its array and valid words with the bit of the lost slot as
+0 and valid check bits and reports them rebuilt. It then sets reason 5 of the
+row, clears its own reason and frees its place, so lost records never hold
+back the rebuild of another row. An action word whose own record is lost is
+not written and keeps its error.
+
+A lost record at a position that holds no valid rule, such as the slot of a
+deleted rule, does not keep its row marked. The rebuild writes the bits of
+the slot as 0 and clears its reason as usual. The shadow side rewrites the
+record in a later cycle of its bank, while the rebuild still holds the row,
+with the unknown state, every other field 0 and valid check bits. A position
+holds no valid rule when the record's meta word reads clean with a state
+other than valid, or, when the meta word is lost too, when the occupancy bits
+of the position and of the even row of its pair are 0 and their words clean.
+The even row is read as well because the odd row of a wide pair keeps no
+occupancy bit. The free bitmaps, the occupancy, the priority index and every
+rebuild treat an unknown record as free and not valid. Its array bits are 0 in
+the words that were rebuilt and unknown in the others, so the update engine
+writes the columns of such a slot only with read-verified column writes.
 
 A DELETE or full MODIFY of a rule whose record is lost rewrites the old slot
 of the rule once its valid bit has been cleared, by the DELETE or by the valid
@@ -1045,11 +1190,14 @@ verified column write, which reads the word in a slot with no lookup (section
 is then written as empty with all key bits 0, which matches the cleared
 columns, so a later INSERT into the slot needs no read. When the last of these
 writes has entered the slot stream, the rebuild engine is told which rows held
-a lost record that was rewritten, and a waiting rebuild of such a row makes a
-new pass and then clears its reason. Until then the row stays marked and the
-waiting rebuild keeps one of the four places. The completion of the command
-does not wait for the rewrite, but the next command starts only after it, and
-the rewrite waits for a rebuild that holds the row like any other write.
+a lost record that was rewritten. A row with reason 5 then gets a check pass,
+which takes a free place, holds the row as a rebuild does and reads every
+record of the row. Reason 5 is cleared when the pass meets no lost record and
+stays set for the next rewrite otherwise. A rebuild of an array word of the
+row that meets no lost record clears it the same way. The completion of the
+command does not wait for the rewrite, but the next command starts only after
+it, and the rewrite waits for a rebuild that holds the row like any other
+write.
 
 The shadow side corrects its own tables. Every read of the rule shadow, the
 rule ID map or the priority index, by the update engine, by a rebuild or by
@@ -1062,7 +1210,9 @@ passes on one report per cycle for each of its sources (each record bank, the
 rule ID map, the priority index, the row bounds and the free bitmaps), and a
 report that finds the previous one of its source still waiting is dropped. A
 single-bit error is written back only when its report is passed on, so a
-dropped report leaves the error for a later read to find. The rule ID map
+dropped report leaves the error for a later read to find. A report of a
+record that a rebuild read is dropped this way while the rebuild still asks
+for the bank. The rule ID map
 keeps up to two corrected entries waiting for a free cycle of its port, and a
 single-bit error of a third entry read while both wait is dropped the same
 way. A load of an index row that finds several damaged entries reports one
@@ -1082,8 +1232,9 @@ bits leaves the other bits as they were.
 A double-bit error in a priority index entry, a row bound or a free bitmap
 word is rebuilt from the shadow records, reading one record for an index
 entry, the slots of the row for a row bound and the 64 slots of the word for
-a free bitmap word. A double-bit error in a rule ID map entry is rebuilt by
-reading every record of both banks, and the entry is written with the
+a free bitmap word. A double-bit error in a rule ID map entry is rebuilt by a
+scan of every shadow record, which reads all eight banks at once in the
+cycles that the rebuilds of rows leave free. The entry is written with the
 position of the valid record that holds the rule ID (the even row for a wide
 rule), or as unused when there is none. A rebuild of an index entry, a row
 bound or a map entry is dropped when the update engine writes that word
@@ -1093,8 +1244,31 @@ the word keeps its error. A row bound or free bitmap word whose slots hold a
 lost record is not rebuilt again until that record has been written. An index
 entry or map entry that stays damaged for more than 128 cycles, because its
 rebuild meets a lost record or a map rebuild takes longer, is logged again by
-a read after its pending entry has been freed. Until its rebuild a rule ID map
-entry makes commands on that rule ID answer LOST_RECORD (section 9.3).
+a read after its pending entry has been freed.
+
+A command on a rule ID whose map entry is damaged waits for the scan. The
+shadow side holds its answer to the command's map read while the scan of that
+entry is queued or running and then answers with the rebuilt entry. A move of
+the rule during the scan writes the map entry itself, and the scan then drops
+its own result, so it never writes back a position that a move has changed. A
+map entry that stays damaged, because its scan met a lost record, makes
+commands on that rule ID answer LOST_RECORD (section 9.3).
+
+The scan is not read by lookups and has its own bound, outside the 850 cycles
+of the words that lookups read. At full size it reads the 512 records of each
+bank, so it takes at least 512 cycles, plus the cycles that the rebuilds of
+rows take in its slowest bank, at most 683 for both rows of one bank, plus the
+cycles the update engine takes there. With the update engine idle, a command
+whose map read found the damage was answered after the times below (``make
+test TESTS=sh_port``).
+
+================================================  ==========================
+Reads running beside the scan                     Answer after (cycles)
+================================================  ==========================
+None                                              521
+Rebuilds of two rows in two banks                 772
+Rebuilds of rows *r* and *r* + 8 of one bank      1,028
+================================================  ==========================
 
 Placement never reads a damaged word of the priority index, the row bounds or
 the free bitmaps. Every command starts with a read of the rule ID map, and the
@@ -1135,7 +1309,7 @@ it is. A restoration move is not started while a free bitmap word holds a
 double-bit error that a rebuild will clear, and commands are not held back for
 it meanwhile. Its choice of blocks starts again after the rebuild.
 
-A scrub pass reads every shadow record of both banks, every rule ID map entry
+A scrub pass reads every shadow record, every rule ID map entry
 and every priority index entry in cycles that the update engine and the
 rebuilds leave free. A pass of the shadow side takes at least 4,096 cycles at
 full size and reports its end to the scrubber.
@@ -1396,7 +1570,7 @@ t    Table            Log address
 0    Array            [21:18] row, [9:4] stage, [3:0] word
 1    Valid matrix     [21:18] row, [1:0] word
 2    Action table     [11:0] position
-3    Rule shadow      [23] bank, [15:3] pair x slots + slot,
+3    Rule shadow      [23] row parity, [15:3] pair x slots + slot,
                       [2:0] word (key words from 0, meta 7)
 4    Rule ID map      [11:0] rule ID
 5    Priority index   [11:0] position
@@ -1409,9 +1583,9 @@ t    Table            Log address
 
 Address bits not listed for a table are zero. The row bounds and the free
 bitmaps are counted and logged under the priority index, and bits [17:16] of
-the address tell the three apart. The record of slot *s* in row *r* lies in
-bank *r* mod 2 at record *p* x slots + *s*, where *p* is the pair of the row and
-slots is 256 at full size and 32 in the small build.
+the address tell the three apart. The record of slot *s* in row *r* is logged
+with row parity *r* mod 2 and record *p* x slots + *s*, where *p* is the pair of
+the row and slots is 256 at full size and 32 in the small build.
 
 In the configuration table, the action staging register is reported at byte
 offset 0x0600. The lookup copy of the binding of pair *p* is reported at the
@@ -1544,6 +1718,13 @@ Command during a rebuild of its row            Waits for the rebuild (11.3)
 Command during a restoration move              Waits for the move (10.4)
 DELETE or MODIFY of a rule being moved by      Waits for the move, then acts
 restoration                                    on the rule at its new position
+Action-only MODIFY or DELETE of a rule         Acts on the rule where it
+between two moves of one restoration           lies, and restoration plans
+                                               again (10.4)
+Command on a rule ID whose map entry is        Held until the scan ends, then
+being rebuilt                                  done on the rebuilt entry (11.6)
+Double-bit error while four rebuilds are open  The row is flagged at once and
+                                               waits for a place (11.6)
 BIND of an empty pair of a profile under       Restoration never fills the
 restoration                                    pair, so the bind is accepted
 Two inserts of equal priority                  Order free, given by PRED
@@ -1582,19 +1763,64 @@ Lookup rate                                  297.6 Mpps sustained,
 Lookup latency                               128 cycles, fixed
 Update, moves included, at 1 M updates/s     850 cycles
 and 90% fill
-Rebuild of a double-bit error                850 cycles
+Rebuild of a double-bit error, up to four    850 cycles
+rows at a time
+Rebuild of a fifth row's double-bit error    1,700 cycles
+Rebuild of a rule ID map entry               Section 11.6
 Scrub of every word                          1 ms
 Initialization                               16,384 cycles
 Update in the proof build                    392 cycles
 ===========================================  =====================
 
-The update limit of the proof build (section 15) follows from the insert time
-of section 10.3, 50 + 19 *m* cycles, with its longest chain of *m* = 15 moves
-(one free position among the 16 of its pair) and the wait for three
-restoration moves of section 10.4 at 19 cycles each. A move of the proof
-build sends 6 tokens instead of 18, so the limit is an upper bound.
+The update limit of the proof build (section 15) was set from an insert time
+of 50 + 19 *m* cycles, with its longest chain of *m* = 15 moves (one free
+position among the 16 of its pair) and the wait for three restoration moves
+of section 10.4 at 19 cycles each. A move sends 3 tokens and takes at most 8
+cycles (section 10.3), so the limit is an upper bound.
 
-The update limit of 850 cycles is not met yet. In the update engine's unit
-test, 8 of the 8,000 commands of section 10.4 on the small build took longer,
-the slowest 1,498 cycles from its first beat, and 39 of the 4,000 wide
-commands on the full-size build, the slowest 2,940 cycles.
+The update limit of 850 cycles has not been measured again since a move
+was cut to three tokens, neither in the update engine's unit load of section
+10.4 nor at full size under the load given above.
+
+17. Array storage
+=================
+
+Each array stage holds its 16 words of 256 bits in registers, with the 10
+check bits of each word in registers beside them. The storage has one read
+port and two write ports, listed below with the storage of the whole array.
+
+==================  =======================  ===========================
+Storage             Organization             Ports
+==================  =======================  ===========================
+Stage data          768 x 16 x 256 bits      1 read, 1 column write,
+                                             1 word write
+Stage check bits    768 x 16 x 10 bits       Read with the data word,
+                                             written per word
+==================  =======================  ===========================
+
+The read port serves lookups, scrub reads and read-verified column writes.
+The column port writes the bit of one slot in all 16 words in one cycle. The
+word port takes repair writes, SEC write-backs, injections and the zero
+writes of initialization. Every write takes effect at the end of its slot's
+cycle in the stage, so a lookup in the same slot as a write of its word reads
+the word as it was before the write, and the next slot reads it after.
+
+A column write gives each stage of each enabled row the slot's new and old
+stride, each as a value and a mask in which a 1 compares the key bit, and one
+old-live bit per row. The stage expands them into one new bit and one old bit
+per word. Word *w* gets the new bit 1 when (*w* XOR value) AND mask is zero
+for the new stride, and the old bit likewise for the old stride, forced to 0
+when old-live is 0. The new bits are stored, and the check bits of every word
+whose new and old bits differ are XORed with the code column of the slot.
+The old stride must therefore describe the slot's bits as stored. A slot
+that has never been written since initialization, or whose bits a rebuild
+has cleared, holds zeros in every word and is written with old-live 0.
+
+The strides travel to the stages on a lane in each row that narrows by one
+payload per stage, because each stage takes its own payload and passes the
+rest on. A payload is the stage's key nibble and its new and old stride, 4 +
+16 = 20 bits at full size. Counting the row entry register, the lane of one
+row holds 20 x 48 x 49 / 2 = 23,520 flops (payload width x *S* (*S* + 1) / 2
+for *S* stages), and the 16 rows hold 376,320. The key nibbles take 4,704 of
+the flops of each row.
+

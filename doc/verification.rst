@@ -114,13 +114,20 @@ at         default, small, proof    Action table against a slot-order model, wit
                                     single and double errors
 bv         small, proof             Array top: token decode, initialization,
                                     sideband delay, round-robin error events,
-                                    and injections followed at once by the
-                                    column writes of an insert in their row
+                                    column writes with random strides in the
+                                    rows they do not enable, inserts into
+                                    slots that a rebuild cleared, read-verified
+                                    writes after a column write, and
+                                    injections followed at once by the column
+                                    write of an insert in their row
 bv_row     proof                    One row pair with its valid matrix and event
                                     arbitration
-bv_stage   default, proof, macro    One stage against a bit-level code word
-                                    model: column writes, read-first collisions,
-                                    injections and their quiet slot
+bv_stage   default, proof           One stage against a bit-level code word
+                                    model: column writes into fresh, cleared
+                                    and stale slots with every word read back
+                                    clean, read-first collisions, injections
+                                    and write-backs around column writes, and
+                                    read-verified writes after a column write
 ct         default                  Counters against a per-rule count model:
                                     hits at every spacing, clears under hits,
                                     snapshots, injections at distances 0 to 9
@@ -135,8 +142,10 @@ kb         default                  Key builder and range encoder against the
                                     key model, with range rewrites under traffic
 pr         default, small, proof    Priority resolver against a linear scan over
                                     narrow and wide pairs
-ram        default, macro           RAM wrappers against an array model, and the
-                                    mapping of each shape onto ASAP7 macros
+ram        default, macro           RAM wrappers against an array model, the
+                                    column array with reads beside column and
+                                    word writes, and the mapping of each shape
+                                    onto ASAP7 macros
 rg         default                  Register block against a register model:
                                     access types, strobes, SLVERR cases, damage
                                     marks, injection, log and interrupts
@@ -709,6 +718,58 @@ in each copy, and ``lost_binding_repair`` flips two bits of the lookup copy
 of the pair that holds the rules. The configuration and staging tests of
 the table run no command while they inject, and ``err_inject_binding`` runs
 updates on pair 1 meanwhile.
+
+4.7 Column write, restoration and rebuild place tests
+-----------------------------------------------------
+
+The tests below check the whole-column writes, the restoration checks and
+the rebuild places of datasheet sections 10.4, 11.1 and 11.6 with the error
+class of section 4.6. The two full-size tests need six and ten rows, so they
+run only with ``make test-full``, and they have not been run at that size
+yet. The tests are listed below.
+
+=====================  =========================================================
+Test                   Checks
+=====================  =========================================================
+dr16_fresh_slots       Inserts into never-used slots of two profiles after
+                       reset, a rebuild of row 1 from two flipped check bits,
+                       then inserts whose gaps hold never-used slots of row 1.
+                       Error counts are read after each step and after two
+                       scrub passes run back to back, and every count must be
+                       zero apart from the injected error
+dr17_restore_chain     Four rounds in which an insert fills an end block so
+                       that restoration moves every rule of the next block.
+                       Once a move is counted, an action-only MODIFY of the
+                       rule that moves last and a DELETE of the one before it
+                       are sent. Lookups aim at both, and a READ of both
+                       follows at rest
+dr18_deleted_lost      The record of a deleted rule whose neighbours are both
+                       in its row is lost, then its row takes a double-bit
+                       error. The flag must clear within 850 cycles, and an
+                       insert whose gap is that one slot must answer OK there
+                       with no moves and match
+dr19_map_scan          Four rounds in which restoration starts, the map entry
+                       of a rule it will move takes a double-bit error, and a
+                       DELETE of the rule follows at once. The DELETE must
+                       answer OK and remove the rule, and its rule ID must
+                       take a new rule
+back_to_back_blocks    One profile on both pairs at 90%. Two neighbouring
+                       blocks are left with one free position each, then four
+                       inserts go back to back: two fill those positions and
+                       two land inside the now full blocks. The last two are
+                       held to 850 cycles from their first beats
+b2_lost_fifth_full     Full size. Rows 0 to 3 each lose the record of a live
+                       rule and then an array word, and row 4 then takes a
+                       double-bit error whose rebuild must end within 850
+                       cycles. Rows 0 to 3 stay flagged until the DELETEs
+b3_waiting_flag_full   Full size. Word 5 of stage 30 fails in one row of each
+                       of five pairs, whose profiles add the VLAN tag to the
+                       key. Only one lookup per profile carries a VLAN tag
+                       (VID 20, nibble 5 at stage 30), and the five of them
+                       find the errors together. Every other lookup of each
+                       profile must be flagged from the result of its finding
+                       lookup until its rebuild ends, and never again after
+=====================  =========================================================
 
 5. Review cases
 ===============

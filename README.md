@@ -203,12 +203,13 @@ are listed in the following table.
 
 | `PNR_DESIGN` | Top              | Size                                               | Reason |
 |--------------|------------------|----------------------------------------------------|--------|
-| `block`      | `dw_acl_top`     | Proof size, 14 register-file macros                | The whole block from the same RTL |
-| `stage`      | `dw_pnr_stage`   | Full size, 16 words of 256 bits in 6 register files | The real stage: six register files feed the 266-bit correction and the 256-bit AND |
+| `block`      | `dw_acl_top`     | Proof size, register-file macros outside the array | The whole block from the same RTL |
+| `stage`      | `dw_pnr_stage`   | Full size, 16 words of 256 bits in 4,096 flops     | The real stage: the word select of the register words feeds the 266-bit correction and the 256-bit AND |
 | `encoder`    | `dw_pnr_encoder` | Full size, one row of 256 slots                    | The real row encoder: 16 groups of 16 slots and the group select |
 | `kb`, `re`, `ro` | `dw_kb`, `dw_re`, `dw_ro` | Proof size                          | Units laid out alone while the block routes |
 
-Register files are macros as in `make synth`. The flow maps cells with its
+Register files are macros as in `make synth`. The array stages hold their
+words in registers and use no macros. The flow maps cells with its
 default (speed) script, where `make synth` uses the area script to save run
 time on the full-size block.
 
@@ -235,7 +236,10 @@ the stage's injection write. The netlist figures come from one run each of
 with the RTL of commit 6cff304, the layout figures from the runs of
 `syn/pnr/run.sh` that `make pnr` makes (the block and unit layouts on
 commit 757306f, whose RTL precedes the eight-bank shadow), and the rebuild figures of the small
-build and of the `sr_rbd` unit test from commit f4f201e.
+build and of the `sr_rbd` unit test from commit f4f201e. All synthesis,
+netlist and layout figures were measured while the array stages held their
+words in register-file macros. The stages now hold them in registers and
+write whole columns, and none of these flows has been rerun since.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -321,6 +325,16 @@ build and of the `sr_rbd` unit test from commit f4f201e.
   chains of up to about 120 moves. The burst has no limit. After it, the
   test found restoration still moving rules after 20,000 idle cycles, and it
   was stopped there, after its first round.
+- The datasheet now gives moves of three tokens, restoration that checks
+  each source slot, eight shadow banks, waiting and lost-record reasons and
+  commands held during a rule ID map scan (sections 10.3, 10.4, 11.1 and
+  11.6). Two `make test` cases fail on the current build
+  (`dv/tests/FAILURES.md`). In `dr18_deleted_lost` the lost record of a
+  deleted rule's slot keeps its row flagged until reset, and in
+  `dr19_map_scan` a DELETE just after a map entry error answers LOST_RECORD
+  instead of being held. `b2_lost_fifth_full` and `b3_waiting_flag_full`
+  need six and ten rows and run only under `make test-full`, which has not
+  been run for them.
 - The full-size testbench simulates the update load at about 170 to 500
   cycles per second on the shared machine, so a 10,000-update run takes
   several hours. The scoreboard's window search now resumes where the last
