@@ -56,6 +56,7 @@ FILE_TESTS = [
     ("rtl/sr/", "sr"),
     ("rtl/ct/", "ct"),
     ("rtl/common/dw_fifo_sync.v", "fifo"),
+    ("rtl/common/dw_ram_col.v", "bv_stage_proof"),
     ("rtl/common/dw_ram_1", "ram"),
     ("rtl/common/asap7/dw_", "ram_macro"),
     ("rtl/common/dw_secded_", "ecc"),
@@ -333,7 +334,17 @@ def unit_of(path):
     return path.split("/")[1]
 
 
-def candidates(revision, units):
+def changed_lines(since, revision, path):
+    """Line numbers of path at revision that are new or changed since a commit."""
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", git(
+            "diff", "-U0", "--no-renames", since, revision, "--", path), re.M):
+        first = int(match.group(1))
+        numbers.update(range(first, first + int(match.group(2) or 1)))
+    return numbers
+
+
+def candidates(revision, units, since=None):
     pools = {"control": [], "datapath": []}
     texts = {}
     for path in git("ls-tree", "-r", "--name-only", revision, "rtl").split():
@@ -341,7 +352,10 @@ def candidates(revision, units):
             continue
         text = git("show", f"{revision}:{path}")
         texts[path] = text.split("\n")
+        fresh = changed_lines(since, revision, path) if since else None
         for number, start, kind, form in logic_lines(text):
+            if fresh is not None and number not in fresh:
+                continue
             line = texts[path][number - 1]
             if any(sites(line, start, form, operator) for operator in OPERATORS):
                 pools[kind].append(f"{path}:{number}:{start}:{form}")
@@ -378,20 +392,49 @@ def write_table(table, header, rows):
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
+def current_line(row, texts):
+    """Line of a row in the drawn revision, found as run() finds it, or None."""
+    lines = texts.get(row["file"], [])
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def removed_ids(header):
+    return [int(number) for line in header for number in re.findall(r"^# removed: row (\d+)", line)]
+
+
 def draw(options):
     if os.path.exists(options.table) and not options.add:
         print(f"{options.table} exists; lines are drawn once, so use --add to append rows")
         return 1
     header, rows = read_table(options.table) if os.path.exists(options.table) else ([], [])
     revision = git("rev-parse", options.revision).strip()
-    pools, texts = candidates(revision, options.unit or UNITS)
-    taken = {(row["file"], row["line"]) for row in rows}
+    since = git("rev-parse", options.since).strip() if options.since else None
+    pools, texts = candidates(revision, options.unit or UNITS, since)
+
+    # Rows of every table in the folder, the hand-picked one included, hold
+    # their lines and IDs. A row is found where run() would apply it.
+    others, gone = [], []
+    folder = os.path.dirname(os.path.abspath(options.table))
+    for name in sorted(os.listdir(folder)):
+        path = os.path.join(folder, name)
+        if name.endswith(".tsv") and path != os.path.abspath(options.table):
+            other_header, other_rows = read_table(path)
+            others += other_rows
+            gone += removed_ids(other_header)
+    taken = set()
+    for row in rows + others:
+        number = current_line(row, texts)
+        taken.add((row["file"], str(number or row["line"])))
     counts = {"control": options.count // 2, "datapath": options.count - options.count // 2}
     if options.add:
         counts = {options.kind: options.add}
-    # IDs of rows that left the table are never reused
-    gone = [int(number) for line in header for number in re.findall(r"^# removed: row (\d+)", line)]
-    next_id = max([int(row["id"]) for row in rows] + gone + [0]) + 1
+    # IDs of rows that left a table are never reused
+    gone += removed_ids(header)
+    next_id = max([int(row["id"]) for row in rows + others] + gone + [0]) + 1
     for kind, count in counts.items():
         pool = [item for item in pools[kind] if tuple(item.split(":")[:2]) not in taken]
         for item in shuf(pool, count, options.seed, kind):
@@ -406,6 +449,8 @@ def draw(options):
     if not header:
         header.append("# operators: " + " ".join(OPERATORS))
     units = f", units {' '.join(options.unit)}" if options.unit else ""
+    if since:
+        units += f", lines new since {since}"
     header.append(f"# draw: seed {options.seed}, commit {revision}{units}, "
                   f"{sum(counts.values())} rows, pools control {len(pools['control'])} "
                   f"datapath {len(pools['datapath'])}")
@@ -637,6 +682,7 @@ def main():
     drawing.add_argument("--add", type=int, default=0, help="append rows to the table")
     drawing.add_argument("--kind", choices=["control", "datapath"], default="datapath")
     drawing.add_argument("--unit", action="append", help="draw from these units only")
+    drawing.add_argument("--since", help="draw only lines new or changed since this commit")
     running = commands.add_parser("run")
     running.add_argument("--unit", action="append")
     running.add_argument("--id", type=int, action="append")
