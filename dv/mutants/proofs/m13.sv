@@ -14,6 +14,7 @@ module m13 (
   // Mutant token generator on the gold engine's own token inputs
   wire mutant_idle;
   wire mutant_free;
+  wire [4:0] mutant_ntok;
   wire mutant_valid;
   wire [TOK_W-1:0] mutant_data;
 
@@ -41,6 +42,7 @@ module m13 (
       .tk_bind_wide (u_gold.tk_bind_wide),
       .tk_idle      (mutant_idle),
       .tk_free      (mutant_free),
+      .tk_ntok      (mutant_ntok),
       .ue_tok_valid (mutant_valid),
       .ue_tok_ready (ue_tok_ready),
       .ue_tok_data  (mutant_data)
@@ -78,6 +80,7 @@ module m13 (
   always @(*) begin
     assert (mutant_idle == u_gold.tk_idle);
     assert (mutant_free == u_gold.tk_free);
+    assert (mutant_ntok == u_gold.tk_ntok);
     assert (mutant_valid == u_gold.ue_tok_valid);
     assert (mutant_data == u_gold.ue_tok_data);
   end
@@ -91,6 +94,7 @@ module m13 (
       assert (u_mutant.tk_active_q == u_gold.u_tok.tk_active_q);
       assert (u_mutant.tk_prog_q == u_gold.u_tok.tk_prog_q);
       assert (u_mutant.tk_step_q == u_gold.u_tok.tk_step_q);
+      assert (u_mutant.tk_verify_q == u_gold.u_tok.tk_verify_q);
       assert (u_mutant.tk_row_q == u_gold.u_tok.tk_row_q);
       assert (u_mutant.tk_slot_q == u_gold.u_tok.tk_slot_q);
       assert (u_mutant.tk_wide_q == u_gold.u_tok.tk_wide_q);

@@ -12,7 +12,6 @@ module m29 (
   // Engine sizes, as in dw_ue
   localparam integer BEAT_W = 192;
   localparam integer DATA_BEATS = 4;
-  localparam integer NTOK_W = 5;
 
   `include "ue_gold.svh"
 
@@ -69,11 +68,11 @@ module m29 (
   wire mutant_rs_take;
   wire mutant_rs_done;
   wire mutant_rs_fail;
+  wire mutant_rs_stale;
   wire [ROWS-1:0] mutant_ue_lock_ack;
   wire mutant_ue_cpl_restore;
   wire mutant_cp_load;
   wire mutant_cp_resend;
-  wire [NTOK_W-1:0] mutant_cp_ntok;
   wire mutant_cp_move;
   wire [CPL_MOVES_W-1:0] mutant_cp_moves;
   wire [CMD_OP_W-1:0] mutant_cp_op;
@@ -188,6 +187,7 @@ module m29 (
       .rs_take             (mutant_rs_take),
       .rs_done             (mutant_rs_done),
       .rs_fail             (mutant_rs_fail),
+      .rs_stale            (mutant_rs_stale),
       .rs_prof             (u_gold.rs_prof),
       .rs_wide             (u_gold.rs_wide),
       .rs_side             (u_gold.rs_side),
@@ -215,7 +215,6 @@ module m29 (
       .ue_bind_err_addr    (),
       .cp_load             (mutant_cp_load),
       .cp_resend           (mutant_cp_resend),
-      .cp_ntok             (mutant_cp_ntok),
       .cp_move             (mutant_cp_move),
       .cp_moves            (mutant_cp_moves),
       .cp_op               (mutant_cp_op),
@@ -243,7 +242,15 @@ module m29 (
 
   always @(posedge clk) first <= 1'b0;
 
-  always @(*) if (first) assume (!rst_n);
+  // The prefetched record has no reset, so both copies start from one value
+  always @(*) begin
+    if (first) begin
+      assume (!rst_n);
+      assume (u_mutant.u_chain.pf_value_q == u_gold.u_exec.u_chain.pf_value_q);
+      assume (u_mutant.u_chain.pf_mask_q == u_gold.u_exec.u_chain.pf_mask_q);
+      assume (u_mutant.u_chain.pf_meta_q == u_gold.u_exec.u_chain.pf_meta_q);
+    end
+  end
 
   // Set by the first load of ex_tgt_row_q after reset
   reg loaded = 1'b0;
@@ -321,11 +328,11 @@ module m29 (
     assert (mutant_rs_take == u_gold.rs_take);
     assert (mutant_rs_done == u_gold.rs_done);
     assert (mutant_rs_fail == u_gold.rs_fail);
+    assert (mutant_rs_stale == u_gold.rs_stale);
     assert (mutant_ue_lock_ack == u_gold.ue_lock_ack);
     assert (mutant_ue_cpl_restore == u_gold.ue_cpl_restore);
     assert (mutant_cp_resend == u_gold.cp_resend);
     assert (mutant_cp_load == u_gold.cp_load);
-    if (u_gold.cp_load) assert (mutant_cp_ntok == u_gold.cp_ntok);
     if (u_gold.cp_load) assert (mutant_cp_move == u_gold.cp_move);
     if (u_gold.cp_load) assert (mutant_cp_moves == u_gold.cp_moves);
     if (u_gold.cp_load) assert (mutant_cp_op == u_gold.cp_op);
@@ -438,6 +445,18 @@ module m29 (
       assert (!u_gold.u_exec.u_seq.ex_rd_err_q || (!u_gold.u_exec.ex_restore_q && (u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PLACE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_TARGET || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED_REC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_SCAN || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_SRC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_HOLD)));
       assert (u_mutant.ue_lock_ack == u_gold.u_exec.ue_lock_ack);
       assert (u_mutant.u_seq.ex_resent_q == u_gold.u_exec.u_seq.ex_resent_q);
+      assert (u_mutant.u_chain.mv_pf_have == u_gold.u_exec.u_chain.mv_pf_have);
+      assert (u_mutant.u_chain.pf_value_q == u_gold.u_exec.u_chain.pf_value_q);
+      assert (u_mutant.u_chain.pf_mask_q == u_gold.u_exec.u_chain.pf_mask_q);
+      assert (u_mutant.u_chain.pf_meta_q == u_gold.u_exec.u_chain.pf_meta_q);
+      assert (u_mutant.u_seq.rs_pf_out_q == u_gold.u_exec.u_seq.rs_pf_out_q);
+      assert (u_mutant.u_seq.rs_plan_valid_q == u_gold.u_exec.u_seq.rs_plan_valid_q);
+      assert (u_mutant.u_seq.rs_plan_rid_q == u_gold.u_exec.u_seq.rs_plan_rid_q);
+      assert (u_mutant.u_seq.rs_plan_row_q == u_gold.u_exec.u_seq.rs_plan_row_q);
+      assert (u_mutant.u_seq.rs_plan_slot_q == u_gold.u_exec.u_seq.rs_plan_slot_q);
+      assert (u_mutant.u_seq.rs_fresh_q == u_gold.u_exec.u_seq.rs_fresh_q);
+      assert (u_mutant.u_seq.rs_last_row_q == u_gold.u_exec.u_seq.rs_last_row_q);
+      assert (u_mutant.u_seq.rs_last_slot_q == u_gold.u_exec.u_seq.rs_last_slot_q);
       assert ((u_mutant.ex_tgt_row_q == u_gold.u_exec.ex_tgt_row_q) || (!rst_n || (!loaded && (u_gold.u_exec.ex_restore_q || (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_TARGET && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RETIRE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_SCAN && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_SRC && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_ISSUE && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_DST && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_MV_OLD && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED && u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_PRED_REC)) && u_gold.u_exec.ex_prog_q != PRG_INSERT && u_gold.u_exec.ex_prog_q != PRG_MODIFY)));
       assert (u_gold.u_exec.ex_prog_q <= PRG_BIND);
       assert (u_gold.u_exec.ex_state_q != u_gold.u_exec.EX_RS_VAC || u_gold.u_exec.ex_restore_q);
