@@ -453,7 +453,7 @@ localparam [SH_ADDR_W-1:0] SH_SLOT_MASK = SH_SLOT_MAX[SH_ADDR_W-1:0];
 /* verilator lint_off UNUSEDSIGNAL */
 
 // physical bank of a record from its address and row parity
-function [SH_PBANK_W-1:0] sh_pbank;
+function automatic [SH_PBANK_W-1:0] sh_pbank;
   input [SH_ADDR_W-1:0] addr;
   input parity;
   reg [SH_ADDR_W+SLOT_W:0] wide;
@@ -465,7 +465,7 @@ function [SH_PBANK_W-1:0] sh_pbank;
 endfunction
 
 // address of a record within its physical bank
-function [SH_PADDR_W-1:0] sh_paddr;
+function automatic [SH_PADDR_W-1:0] sh_paddr;
   input [SH_ADDR_W-1:0] addr;
   reg [SH_ADDR_W+SLOT_W+SH_PSEL_W:0] wide;
   begin

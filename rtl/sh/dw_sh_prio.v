@@ -214,7 +214,7 @@ module dw_sh_prio (
 
   // Entry as it reads with the write in flight applied, in the order of the
   // entry update below
-  function [PI_W-1:0] pi_forward;
+  function automatic [PI_W-1:0] pi_forward;
     input [PI_W-1:0] word;
     input wr_hit;
     input fx_hit;
