@@ -649,11 +649,24 @@ def run(options):
                   f"{row['file']}:{row['line']}  {row['operator']} ({seconds:.0f} s){note}")
             sys.stdout.flush()
 
+    # A survivor that waits for its new test is listed as a known issue,
+    # mutant_<id> with its reason, and fails no run. Only a survival is
+    # excused, never a build error, time-out or missing baseline.
+    issues = run_tests.known_issues()
     for row in chosen:
         if row["status"] != "equivalent" and baseline[row["test"]] != "passed":
             results[row["id"]] = "no-baseline"
-        accepted = results[row["id"]] in ("killed", "proved") or (
-            results[row["id"]] == "survived" and row["status"] == "waived")
+        outcome = results[row["id"]]
+        known = issues.get(f"mutant_{row['id']}")
+        if known and outcome == "survived":
+            print(f"KNOWN       {row['id']:>3}  survived: {known}")
+            results[row["id"]] = "known"
+            continue
+        if known and outcome in ("killed", "proved"):
+            print(f"UNEXPECTED  {row['id']:>3}  {outcome}, listed as known issue '{known}'; "
+                  f"remove it from {run_tests.KNOWN_ISSUES}")
+        accepted = outcome in ("killed", "proved") or (
+            outcome == "survived" and row["status"] == "waived")
         failures += not accepted
 
     summary = {}
@@ -666,7 +679,8 @@ def run(options):
           f", {len(rows) - len(results) - len(waived)} not run")
     if options.record:
         for row in rows:
-            if row["id"] in results and row["status"] not in ("equivalent", "waived"):
+            if row["id"] in results and row["status"] not in ("equivalent", "waived") and \
+                    results[row["id"]] != "known":
                 row["status"] = results[row["id"]]
         write_table(options.table, header, rows)
     return 1 if failures else 0
