@@ -3,7 +3,8 @@
 // ============================================================================
 
 module fault_array #(
-    parameter integer DOUBLE = 0
+    parameter integer DOUBLE = 0,
+    parameter integer COLUMN = 0
 ) (
     clk
 );
@@ -22,7 +23,8 @@ module fault_array #(
   wire [SIDE_W-1:0] fault_side;
 
   dw_fault_array_miter #(
-      .DOUBLE(DOUBLE)
+      .DOUBLE(DOUBLE),
+      .COLUMN(COLUMN)
   ) u_miter (
       .clk       (clk),
       .gold_hit  (gold_hit),
@@ -68,9 +70,25 @@ module fault_array #(
         end
       end
 
+      // With column writes, the reads come after a fault that met a column
+      // write, and a lookup result leaves after such a read
+      reg changed_read_seen;
+
+      always @(posedge clk) begin
+        changed_read_seen <= changed_read_seen ||
+            (u_miter.col_met_seen && ((|data_changed) || (|check_changed)));
+      end
+
       always @(*) begin
-        cover (|data_changed);
-        cover (|check_changed);
+        if (u_miter.first) assume (!changed_read_seen);
+        if (COLUMN == 0) begin
+          cover (|data_changed);
+          cover (|check_changed);
+        end else begin
+          cover (u_miter.col_met_seen && (|data_changed));
+          cover (u_miter.col_met_seen && (|check_changed));
+          cover (changed_read_seen && gold_side[SD_LK]);
+        end
       end
     end else begin : g_double
       // Every lookup leaves the resolver either flagged or with the
@@ -84,9 +102,11 @@ module fault_array #(
         end
       end
 
-      // Reach: a lookup is flagged by a double fault
+      // Reach: a lookup is flagged by a double fault, with column writes one
+      // whose two flips both met a column write of their word
       always @(*) begin
-        cover (gold_side[SD_LK] && fault_ded);
+        if (COLUMN == 0) cover (gold_side[SD_LK] && fault_ded);
+        else cover (u_miter.col_met_all_seen && gold_side[SD_LK] && fault_ded);
       end
     end
   endgenerate

@@ -3,9 +3,12 @@
 // ============================================================================
 
 // Copy 0 is fault-free, copy 1 takes the fault. DOUBLE selects a fault of up
-// to two bits in one word instead of one bit.
+// to two bits in one word instead of one bit. COLUMN sends free column
+// writes into both copies and faults the stored data and check bits at any
+// clock edge instead of through injection tokens.
 module dw_fault_array_miter #(
-    parameter integer DOUBLE = 0
+    parameter integer DOUBLE = 0,
+    parameter integer COLUMN = 0
 ) (
     clk,
     gold_hit,
@@ -62,6 +65,14 @@ module dw_fault_array_miter #(
   (* anyseq *) wire [WB_BIT_W-1:0] in_tok_bit1;
   (* anyseq *) wire in_tok_two;
 
+  // column write into both copies
+  (* anyseq *) wire in_col;
+  (* anyseq *) wire [PAIR_W-1:0] in_col_pair;
+  (* anyseq *) wire [1:0] in_col_rowen;
+  (* anyseq *) wire [SLOT_W-1:0] in_col_slot;
+  (* anyseq *) wire [1:0] in_col_olive;
+  (* anyseq *) wire [2*STAGES*TC_STR_W-1:0] in_col_strides;
+
   // ==========================================================================
   // Slot stream
   // ==========================================================================
@@ -108,6 +119,25 @@ module dw_fault_array_miter #(
 
   assign inj_tok = in_tok_inj ? inj_fields : {TOK_W{1'b0}};
 
+  reg  [TOK_W-1:0] col_fields;
+  wire             col_on;
+  wire [TOK_W-1:0] gold_tok;
+  wire [TOK_W-1:0] fault_tok;
+
+  always @(*) begin
+    col_fields = {TOK_W{1'b0}};
+    col_fields[TOK_KIND_W-1:0] = TK_COL;
+    col_fields[TC_PAIR+:PAIR_W] = in_col_pair;
+    col_fields[TC_ROWEN+:2] = in_col_rowen;
+    col_fields[TC_SLOT+:SLOT_W] = in_col_slot;
+    col_fields[TC_OLIVE+:2] = in_col_olive;
+    col_fields[TC_STR+:2*STAGES*TC_STR_W] = in_col_strides;
+  end
+
+  assign col_on    = (COLUMN != 0) && in_col;
+  assign gold_tok  = col_on ? col_fields : {TOK_W{1'b0}};
+  assign fault_tok = col_on ? col_fields : inj_tok;
+
   // ==========================================================================
   // Copies
   // ==========================================================================
@@ -127,7 +157,7 @@ module dw_fault_array_miter #(
           .clk            (clk),
           .rst_n          (1'b1),
           .ss_slot_row_key(in_row_key),
-          .ss_slot_tok    ((copy == FAULTY) ? inj_tok : {TOK_W{1'b0}}),
+          .ss_slot_tok    ((copy == FAULTY) ? fault_tok : gold_tok),
           .ss_slot_side   (slot_side),
           .sr_rep_data    ({ARR_CW_W{1'b0}}),
           .bv_init_done   (),
@@ -262,6 +292,47 @@ module dw_fault_array_miter #(
   endgenerate
 
   // ==========================================================================
+  // Column writes describe the stored bits
+  // ==========================================================================
+
+  // The old stride of a column write must describe the slot's bits as the
+  // fault-free copy holds them, as the update engine sends it from the
+  // shadow record. The old bits are expanded here from the stage's own
+  // token fields.
+  generate
+    if (COLUMN != 0) begin : g_col_old
+      for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+          wire col_op;
+          wire [SLOT_W-1:0] col_slot;
+          wire [TC_STR_W-1:0] col_stride;
+          wire col_live;
+
+          assign col_op = g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_col_op_s0;
+          assign col_slot =
+              g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_bit0_s0[SLOT_W-1:0];
+          assign col_stride =
+              g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_stride_s0;
+          assign col_live = g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_flag_s0;
+
+          for (word = 0; word < WORDS; word = word + 1) begin : g_word
+            localparam [STRIDE-1:0] NIBBLE = word;
+            wire old_bit;
+            wire stored_bit;
+
+            assign old_bit = col_live &&
+                ((NIBBLE ^ col_stride[TC_STR_OV+:STRIDE]) & col_stride[TC_STR_OM+:STRIDE]) == 0;
+            assign stored_bit =
+                g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.u_ram.ram_bits_q[word*SLOTS+col_slot];
+
+            always @(*) if (col_op) assume (stored_bit == old_bit);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Decoder lemma, proven on its own by the code proof
   // ==========================================================================
 
@@ -309,9 +380,14 @@ module dw_fault_array_miter #(
   // Fault
   // ==========================================================================
 
-  // Every RAM bit flip of the faulty copy, and the code word each bit is in
-  wire [ FLIP_BITS-1:0] flips;
-  wire [FLIP_WORDS-1:0] flip_words;
+  // Every bit flip of the faulty copy, data and check bits of each code
+  // word together, and the code word each bit is in
+  localparam integer CODE_BITS = SLOTS + ARR_CHK_W;
+  localparam integer CODE_FLIP_BITS = FLIP_WORDS * CODE_BITS;
+
+  wire [     FLIP_BITS-1:0] flips;
+  wire [CODE_FLIP_BITS-1:0] code_flips;
+  wire [    FLIP_WORDS-1:0] flip_words;
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_flip_row
@@ -323,11 +399,42 @@ module dw_fault_array_miter #(
         always @(*) begin
           assume (g_copy[GOLD].u_bv.g_row[row].u_row.g_stage[stage].u_stage.u_ram.ram_flip == 0);
         end
-      end
-    end
 
-    for (word = 0; word < FLIP_WORDS; word = word + 1) begin : g_flip_word
-      assign flip_words[word] = |flips[word*SLOTS+:SLOTS];
+        for (word = 0; word < WORDS; word = word + 1) begin : g_word
+          localparam integer INDEX = (row * STAGES + stage) * WORDS + word;
+          wire [ARR_CHK_W-1:0] check_flip;
+
+          if (COLUMN != 0) begin : g_check_fault
+            // The script cuts the faulty copy's check registers free. This
+            // register puts them back, with the flip applied after the
+            // write of the same edge.
+            (* anyseq *)wire [ARR_CHK_W-1:0] check_flip_in;
+            reg  [ARR_CHK_W-1:0] check_model_q;
+
+            always @(posedge clk) begin
+              check_model_q <=
+                  g_copy[FAULTY].u_bv.g_row[row].u_row.g_stage[stage].u_stage.g_check[word].bv_check_next
+                  ^ check_flip_in;
+            end
+
+            always @(*) begin
+              if (!first) begin
+                assume (g_copy[FAULTY].u_bv.g_row[row].u_row.g_stage[stage].u_stage.g_check[word].bv_check_q
+                        == check_model_q);
+              end
+            end
+
+            assign check_flip = check_flip_in;
+          end else begin : g_no_check_fault
+            assign check_flip = {ARR_CHK_W{1'b0}};
+          end
+
+          assign code_flips[INDEX*CODE_BITS+:CODE_BITS] = {
+            check_flip, flips[BASE+word*SLOTS+:SLOTS]
+          };
+          assign flip_words[INDEX] = |code_flips[INDEX*CODE_BITS+:CODE_BITS];
+        end
+      end
     end
   endgenerate
 
@@ -337,13 +444,13 @@ module dw_fault_array_miter #(
   wire [1:0] flip_count;
   wire [1:0] word_count;
 
-  assign event_ram = |flips;
+  assign event_ram = |code_flips;
   assign event_tok = in_tok_inj;
 
   dw_fault_count #(
-      .WIDTH(FLIP_BITS)
+      .WIDTH(CODE_FLIP_BITS)
   ) u_flip_count (
-      .bits (flips),
+      .bits (code_flips),
       .count(flip_count)
   );
 
@@ -389,6 +496,42 @@ module dw_fault_array_miter #(
   always @(*) begin
     if (event_tok) assume (!in_lk);
     if (arr_inj_q) assume (!in_lk);
+    if (COLUMN != 0) assume (!in_tok_inj);
+  end
+
+  // ==========================================================================
+  // Fault meeting a column write
+  // ==========================================================================
+
+  // A stage of the faulty copy takes a column write that changes check bits
+  // at the same edge as the fault lands in that stage. The second flag also
+  // needs both flips of a double fault at that edge.
+  wire [ROWS*STAGES-1:0] col_met;
+  reg col_met_seen;
+  reg col_met_all_seen;
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_met_row
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_met_stage
+        localparam integer FIRST = (row * STAGES + stage) * WORDS * CODE_BITS;
+        assign col_met[row*STAGES+stage] =
+            g_copy[FAULTY].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_col_op_s0 &&
+            (|g_copy[FAULTY].u_bv.g_row[row].u_row.g_stage[stage].u_stage.bv_col_flip_s0) &&
+            (|code_flips[FIRST+:WORDS*CODE_BITS]);
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    col_met_seen <= col_met_seen | (|col_met);
+    col_met_all_seen <= col_met_all_seen | ((|col_met) && (flip_count == ((DOUBLE != 0) ? 2'd2 : 2'd1)));
+  end
+
+  always @(*) begin
+    if (first) begin
+      assume (!col_met_seen);
+      assume (!col_met_all_seen);
+    end
   end
 
 endmodule
