@@ -10,7 +10,9 @@ module fv_update_bound #(
     parameter integer ONLY_KIND  = -1,
     parameter integer ONLY_RID   = -1,
     parameter integer LATE_CHECK = 0,
-    parameter integer LIMIT      = 392
+    parameter integer LIMIT      = 392,
+    parameter integer WATCH_BEAT = 0,
+    parameter integer CHECK_BY   = 0
 ) (
     input wire        clk,
     input wire [ 1:0] cmd_kind,
@@ -31,6 +33,10 @@ module fv_update_bound #(
 
   // Slots an update token may wait for a slot
   localparam integer TOKEN_WAIT_MAX = 4;
+
+  // WATCH_BEAT counts first beats from the bind (1) and names the command
+  // whose limit the depth must reach. CHECK_BY is the last cycle the depth
+  // checks. Both 0 leave the reach check out.
 
   // ==========================================================================
   // Reset and environment
@@ -181,6 +187,39 @@ module fv_update_bound #(
       // token wait under lookups in every cycle
       always @(posedge clk) begin
         if (rst_done) assert (token_wait_q <= TOKEN_WAIT_MAX);
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Depth reaches the watched command's limit
+  // ==========================================================================
+
+  // The watched command's first beat moves with the engine's timing. A run
+  // too short to reach its limit fails here instead of passing unchecked.
+  reg [11:0] cycle_q = 12'd0;
+  reg [ 5:0] beat_count_q;
+  reg        watch_done_q;
+
+  always @(posedge clk) begin
+    if (cycle_q != 12'hfff) cycle_q <= cycle_q + 12'd1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_done) begin
+      beat_count_q <= 6'd0;
+      watch_done_q <= 1'b0;
+    end else begin
+      if (cmd_first && (beat_count_q != 6'h3f)) beat_count_q <= beat_count_q + 6'd1;
+      if ((beat_count_q == WATCH_BEAT) && (cmd_elapsed == LIMIT + 1)) watch_done_q <= 1'b1;
+      if (beat_count_q > WATCH_BEAT) watch_done_q <= 1'b1;
+    end
+  end
+
+  generate
+    if (WATCH_BEAT != 0) begin : g_reach
+      always @(posedge clk) begin
+        if (rst_done && (cycle_q == CHECK_BY)) assert (watch_done_q);
       end
     end
   endgenerate
