@@ -1063,13 +1063,16 @@ added to the RTL.
 =================  ===========================================================
 Word               Fault
 =================  ===========================================================
-Array data bits    A proof model of ``dw_ram_1r1w`` (``dv/formal/fault_common``)
-                   replaces the RAM wrapper and flips free stored bits at any
-                   clock edge
+Array data bits    A proof model of ``dw_ram_col`` (``dv/formal/fault_common``)
+                   replaces the storage wrapper and flips free stored bits at
+                   any clock edge, after the writes of that edge
 Array check bits   An injection token of the block (``TK_INJ``) in a slot with
                    no lookup, followed by a slot with no lookup and no token
                    (datasheet section 11.4). Its two bit positions are free
-                   over the whole code word
+                   over the whole code word. In the ``_column`` jobs the
+                   faulty copy's check registers are cut free instead and
+                   driven by a harness register that applies free flips
+                   after the write of the same edge
 Valid words        An injection token in a slot with no lookup, any bits
 Action words       The RAM model, data and check bits at any clock edge
 Configuration      The register injection path of ``dw_rg_cfg`` at any cycle,
@@ -1094,7 +1097,8 @@ The harnesses constrain the following and leave everything else free.
   which it does not finish in the time allowed.
 * The slot stream carries lookups with free keys, profiles, lengths, row
   masks and pair modes, and no update, scrub, write-back, flag or repair
-  token. The action table takes free profile actions and damage marks.
+  token, apart from the column writes of the ``_column`` jobs. The action
+  table takes free profile actions and damage marks.
 * The configuration copies leave reset in the first cycle and take no
   register write, so every register holds its reset value. The event stall
   is held, so no error is reported or written back.
@@ -1137,10 +1141,42 @@ to three lookups in flight and not beyond. The ``_code`` proofs are
 combinational and complete at depth 1.
 
 The engines, depths and run times of these jobs are listed in section 8.3.
+On the column storage the two double-bit array jobs did not finish within
+their time. The double-bit property of the array is therefore shown on it
+only to step 12 without column writes (``fault_double_array``) and to step
+11 with them (``fault_double_column``).
 
 The ``_reach`` runs are cover runs of the same harnesses. They show a lookup
 reading a changed data bit and a changed check bit, a flagged lookup, and a
 changed or damaged register, so the assumptions leave the faults reachable.
+
+The ``fault_single_column`` and ``fault_double_column`` jobs add the case of
+a fault that meets a column write of its word in the same cycle. They read
+``fault_array.sv`` with ``-G COLUMN=1``. Both copies take the same column
+writes (``TK_COL``) in any slot, with or without a lookup, with a free pair,
+row enables, slot, old-live bits and new and old strides in every stage.
+The old stride of each write must describe the slot's bits as the
+fault-free copy holds them (datasheet section 17), which the harness
+assumes word by word from the token fields that reach each stage, expanded
+by its own code. No injection token is sent. The fault is one free flip
+(single) or up to two free flips in one code word (double), data or check
+bits, at any clock edge from step 0 on, and each flip takes effect after
+the writes of that edge. The assertions are those of the other ``_array``
+jobs. Because the fault-free copy's words now change, its clean reads rest
+on the column write keeping every word a code word, which these jobs assume
+and do not prove. The concurrent checker ``dw_bv_col_code_chk`` checks in
+simulation that a column write leaves the syndrome of every word as it was,
+apart from an error on the written bit (section 7.2).
+
+Their depth of 14 covers every stage. A column write in the slot of step
+*k* reaches stage *s* at step *k* + 1 + *s* and lands at the end of that
+step. A lookup that enters at a later step reads stage *s* after the write,
+and from step 1 it leaves the resolver at step 12, so the write of step 0
+meets a fault at every stage within the depth. The cover runs show, to the
+same depth, a lookup reading a changed data bit and a changed check bit after a fault
+that met a column write changing that stage's check bits, a result leaving
+after such a read (single), and a flagged result after both flips of a
+double fault met such a column write (double).
 
 The following are not covered by these proofs. The pair bindings read by
 lookups sit in the slot scheduler, which the harnesses leave out. The row
@@ -1174,6 +1210,20 @@ passed it, a decoder with its correction removed failed the read check, and
 an action table that ignores the resolver's flag failed the double-bit
 check. The top-level tests have
 not yet been run with the checker bound.
+
+``dv/checkers/bv/dw_bv_col_code_chk.sv`` is bound into every ``dw_bv_stage``
+of the stage unit test (``dv/unit/bv_stage/sim.f``). It encodes every stored
+word of the stage with the same reference code around each column write,
+and asserts that the write changes the syndrome of a word only by the
+slot's code column, and only where the stored bit differs from the old bit
+that the token names (``a_col_keeps_syndrome``). An error already in a word
+therefore keeps its syndrome through the write, unless it sat on the
+written bit, which the write removes. This is the step on which the
+``_column`` proofs and their assumption of clean fault-free reads rest. In
+simulation a fault reaches a word only through an injection token, so the
+fault and the column write never land at the same edge there. Its cover
+points show a column write over a word that holds an error and one over a
+bit that differs from the token's old bit.
 
 8. Update proofs
 ================
@@ -1330,11 +1380,18 @@ takes the cycles before. An assertion in a clocked block is reported one
 step after the values it reads, so a run of depth *d* checks the values of
 cycles 0 to *d* - 2.
 
+The cycles given in the list below were read from traces of the engine
+that wrote a column in one token per word. They were not measured again
+after moves became three tokens (an action write, one column write and a
+valid swap), so they describe the runs only roughly. The program and chain
+runs are still checked by their ``_reach`` jobs, and the bound jobs by the
+reach check described after the list.
+
 * ``update_atomic``: the source sends one free command after the bind. Its
   first beat is taken at cycle 30, and on the empty table it can only be an
   INSERT, with any rule ID, priority, value, mask and action. Its tokens
-  (an action write, four column writes and the valid set) enter the slot
-  stream in cycles 71 to 76, the slots of the lookups accepted four cycles
+  (then an action write, four column writes and the valid set) entered the
+  slot stream in cycles 71 to 76, the slots of the lookups accepted four cycles
   earlier. A result leaves 20 cycles after its lookup, so a depth of 92
   checks every lookup accepted up to cycle 70, which sees none or part of
   the action and column writes of the free rule but not its valid set, and
@@ -1395,6 +1452,25 @@ cycles 0 to *d* - 2.
   completed breaks the limit of 335 cycles. A depth of 1,158 reaches that
   check.
 
+Each job of the bound harness that watches one command (``update_bound``,
+``update_bound_moves``, ``update_bound_full_*`` and ``update_full_*``) also
+asserts that its depth reaches that command's limit. ``WATCH_BEAT`` names
+the command by its first beat, counted from the bind's, and at cycle
+``CHECK_BY`` (the depth less two) the command must have run for its limit
+plus one cycle or have been followed by the next command. A change in the
+engine's timing that moves the command past the depth then fails the job,
+instead of leaving its limit unchecked. The values set by each job are
+listed below.
+
+=============================  ==========  ========
+Jobs                           WATCH_BEAT  CHECK_BY
+=============================  ==========  ========
+update_bound                   2           118
+update_bound_moves             7           408
+update_bound_full_*,           17          1,156
+update_full_*
+=============================  ==========  ========
+
 ``update_program_reach`` shows that the run of program 0 contains the cases
 that matter. It asserts the negation of the following and must fail within
 the depth (SymbiYosys ``expect fail``): an INSERT with 2 or more moves, a full
@@ -1447,56 +1523,72 @@ the top-level tests and the checker below.
 8.3 Run times
 -------------
 
-The jobs of ``make formal`` are listed below with their wall times in two
-runs of ``make formal JOBS=2`` on the shared eight-core machine: one on the
-harnesses before the 15-move jobs were added (20 jobs) and one on the
-present ones (26 jobs). Both runs passed every job. The load average was
-about 22 to 27 during the first run and about 20 to 25 during the second.
+The jobs of ``make formal`` were run on the present RTL one at a time
+through ``make formal-<job>``, two jobs at once, on the shared eight-core
+machine at a load average of about 20 to 23. ``make formal`` itself was not
+run as one target. The 14 fault jobs that existed before the ``_column``
+jobs ran with the default timeout of 1,800 seconds, and the other jobs with
+``FORMAL_TIMEOUT=3600``. The results and wall times are listed below. A job
+marked Undecided ran out of time, or was stopped, before its last step was
+answered, and it counts as failed. A job marked Not run was left out for
+lack of time.
 
-==========================  =================  =====  ============  ===========
-Job                         Engine             Depth  Earlier (s)   Present (s)
-==========================  =================  =====  ============  ===========
-fault_single_code           smtbmc bitwuzla    1      43            63
-fault_single_array          smtbmc bitwuzla    14     193           142
-fault_single_action         smtbmc bitwuzla    6      52            154
-fault_single_cfg            smtbmc yices       4      72            56
-fault_double_code           smtbmc bitwuzla    1      34            40
-fault_double_array          abc bmc3           14     527           786
-fault_double_action         smtbmc yices       6      163           109
-fault_double_cfg            smtbmc bitwuzla    4      144           102
-fault_single_array_reach    smtbmc yices       8      49            32
-fault_single_action_reach   smtbmc yices       6      102           77
-fault_single_cfg_reach      smtbmc yices       6      63            41
-fault_double_array_reach    smtbmc yices       12     61            42
-fault_double_action_reach   smtbmc yices       6      62            32
-fault_double_cfg_reach      smtbmc yices       6      60            51
-update_atomic               abc bmc3           92     170           132
-update_program              abc bmc3           1,215  259           197
-update_program_reach        abc bmc3           1,215  124           123
-update_chain                abc bmc3           1,480  (new)         243
-update_chain_reach          abc bmc3           1,480  (new)         114
-update_bound                abc bmc3           120    89            79
-update_bound_moves          abc bmc3           410    322           462
-update_bound_full_insert    abc bmc3           1,158  (new)         295
-update_bound_full_delete    abc bmc3           1,158  (new)         115
-update_bound_full_action    abc bmc3           1,158  (new)         215
-update_bound_full_modify14  abc bmc3           1,158  (new)         112
-update_token                abc pdr            any    45            48
-Whole run, JOBS=2                                     1,272         2,078
-==========================  =================  =====  ============  ===========
+==========================  ===============  =====  =========  ========
+Job                         Engine           Depth  Result     Time (s)
+==========================  ===============  =====  =========  ========
+fault_single_code           smtbmc bitwuzla  1      PASS       114
+fault_single_array          smtbmc bitwuzla  14     PASS       356
+fault_single_column         smtbmc bitwuzla  14     PASS       976
+fault_single_action         smtbmc bitwuzla  6      PASS       230
+fault_single_cfg            smtbmc yices     4      PASS       110
+fault_double_code           smtbmc bitwuzla  1      PASS       142
+fault_double_array          abc bmc3         14     Undecided  1,801
+fault_double_column         abc bmc3         14     Undecided  3,600
+fault_double_action         smtbmc yices     6      PASS       224
+fault_double_cfg            smtbmc bitwuzla  4      PASS       381
+fault_single_array_reach    smtbmc yices     8      PASS       74
+fault_single_column_reach   smtbmc yices     14     PASS       380
+fault_single_action_reach   smtbmc yices     6      PASS       160
+fault_single_cfg_reach      smtbmc yices     6      PASS       82
+fault_double_array_reach    smtbmc yices     12     PASS       128
+fault_double_column_reach   smtbmc yices     14     PASS       185
+fault_double_action_reach   smtbmc yices     6      PASS       88
+fault_double_cfg_reach      smtbmc yices     6      PASS       102
+update_atomic               abc bmc3         92     Undecided  2,211
+update_program              abc bmc3         1,215  Not run
+update_program_reach        abc bmc3         1,215  Not run
+update_chain                abc bmc3         1,480  Not run
+update_chain_reach          abc bmc3         1,480  Not run
+update_bound                abc bmc3         120    PASS       382
+update_bound_moves          abc bmc3         410    Not run
+update_bound_full_insert    abc bmc3         1,158  Not run
+update_bound_full_delete    abc bmc3         1,158  Not run
+update_bound_full_action    abc bmc3         1,158  Not run
+update_bound_full_modify14  abc bmc3         1,158  Not run
+update_token                abc pdr          any    PASS       213
+==========================  ===============  =====  =========  ========
 
-Two earlier engine changes cut time at the same depth and claim:
-``fault_double_array`` and ``fault_single_action`` moved from yices to
-bitwuzla. Run side by side on the loaded machine, bitwuzla took 659 seconds
-against 981 for the first and 278 against 518 for the second. A trial of
-bitwuzla on ``fault_single_action_reach`` (331 against 382 seconds) and of
-yices on ``fault_double_cfg`` (slower) brought no change. The update jobs
-read and map the whole update path, which takes one to four minutes of each
-job's time.
+``fault_double_array`` answered every step up to 12 and ran out of time in
+step 13, after 530 seconds for step 11 alone. On the earlier storage of one
+RAM wrapper per stage it passed depth 14 in 527 to 786 seconds.
+``fault_double_column`` answered every step up to 11 and ran out of time in
+step 12. Neither double-bit array proof has therefore been completed to its
+depth on the column storage, and ``make formal`` fails until they are.
+``fault_double_array`` and ``fault_double_array_reach`` ran on the harness
+before its ``COLUMN`` parameter was added, which builds the same model with
+``COLUMN`` at 0, and were not run again on the committed one.
+
+``update_atomic`` answered every step up to 89 within about four minutes and
+was then stopped after 2,211 seconds in step 90, to leave time for the other
+update jobs. Earlier runs on the engine before three-token moves passed
+depth 92 in 132 to 170 seconds. The cause of the slow step was not looked
+into.
 
 The jobs of ``make formal-full`` took the wall times below in one run of
 ``make formal-full JOBS=1`` (2,274 seconds in all) on the same machine, with
-one other proof job beside it for most of the run. Every job passed.
+one other proof job beside it for most of the run. Every job passed. That
+run was made on the engine before three-token moves, and the jobs have not
+been run on the present RTL.
 
 ======================  =================  =====  ========
 Job                     Engine             Depth  Time (s)
@@ -1518,10 +1610,8 @@ update_full_modify13    abc bmc3           1,158  102
 ======================  =================  =====  ========
 
 ``fault_double_array`` runs ``abc bmc3`` on a model whose undefined bits
-are free inputs (section 7.1). Its earlier row gives the time of one run of
-that job alone, at a load average of about 9, and the earlier whole-run
-figure still holds the 228 seconds of the previous ``smtbmc bitwuzla`` job. An earlier trial of ``abc
-bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
+are free inputs (section 7.1), and ``fault_double_column`` does the same. An
+earlier trial of ``abc bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
 uninitialized registers were given free initial values. The optimizer then
 folded every valid word of the fault-free copy, which takes no token and so
 never changes, to the constant x, and ``setundef -anyseq`` turned each use
