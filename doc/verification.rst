@@ -1485,7 +1485,7 @@ and a full MODIFY whose completions report 15 moves after the watch opens,
 a watched lookup accepted during a command that reports 15 moves, whose two
 tables give different answers and whose result leaves within the depth, and
 a restoration move that completes while a command is offered or in flight.
-It failed at step 1,354 as required, with the watched lookup accepted at
+On the earlier engine it failed at step 1,354 as required, with the watched lookup accepted at
 cycle 1,133 during the 15-move MODIFY. Because the cases are taken from the
 completions, the job still tells whether the run holds a 15-move chain when
 placement changes.
@@ -1555,10 +1555,10 @@ fault_double_column_reach   smtbmc yices     14     PASS       185
 fault_double_action_reach   smtbmc yices     6      PASS       88
 fault_double_cfg_reach      smtbmc yices     6      PASS       102
 update_atomic               abc bmc3         92     Undecided  2,211
-update_program              abc bmc3         1,215  Not run
-update_program_reach        abc bmc3         1,215  Not run
-update_chain                abc bmc3         1,480  Not run
-update_chain_reach          abc bmc3         1,480  Not run
+update_program              abc bmc3         1,215  PASS       1,129
+update_program_reach        abc bmc3         1,215  PASS       430
+update_chain                abc bmc3         1,480  PASS       1,234
+update_chain_reach          abc bmc3         1,480  PASS       315
 update_bound                abc bmc3         120    PASS       382
 update_bound_moves          abc bmc3         410    Not run
 update_bound_full_insert    abc bmc3         1,158  Not run
@@ -1577,6 +1577,10 @@ depth on the column storage, and ``make formal`` fails until they are.
 ``fault_double_array`` and ``fault_double_array_reach`` ran on the harness
 before its ``COLUMN`` parameter was added, which builds the same model with
 ``COLUMN`` at 0, and were not run again on the committed one.
+
+``update_program_reach`` and ``update_chain_reach`` found their negated
+cases, as required, at steps 942 and 1,287. ``update_bound_moves`` and the
+four ``update_bound_full_*`` jobs were not run on the present RTL.
 
 ``update_atomic`` answered every step up to 89 within about four minutes and
 was then stopped after 2,211 seconds in step 90, to leave time for the other
