@@ -2330,16 +2330,32 @@ module tb_ue;
       .check(unknown_check)
   );
 
+  // Record banks are reached by constant index only, so each bank serves
+  // its own requests
+  int unknown_addr = 0;
+  int unknown_bank = 0;
+  int unknown_count = 0;
+  logic [META_CW_BITS-1:0] unknown_read[SH_PBANKS];
+
+  for (genvar bank = 0; bank < SH_PBANKS; bank++) begin : g_unknown
+    assign unknown_read[bank] = u_sh.u_rec.g_bank[bank].u_meta_ram.g_model.ram_mem[unknown_addr];
+    always @(unknown_count)
+      if (unknown_bank == bank)
+        u_sh.u_rec.g_bank[bank].u_meta_ram.g_model.ram_mem[unknown_addr] = {
+          unknown_check, unknown_meta
+        };
+  end
+
   task automatic mark_unknown(int pos);
     int row = pos / SLOTS;
-    int addr = (row / 2) * SLOTS + pos % SLOTS;
-    if (row % 2 == 0) unknown_meta = u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr];
-    else unknown_meta = u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr];
+    unknown_bank = row % SH_PBANKS;
+    unknown_addr = (row / SH_PBANKS) * SLOTS + pos % SLOTS;
+    #1;
+    unknown_meta = unknown_read[unknown_bank][SH_META_W-1:0];
     unknown_meta[SH_STATE_LSB+:SH_STATE_W] = SH_UNKNOWN;
     #1;
-    if (row % 2 == 0)
-      u_sh.u_rec.g_bank[0].u_meta_ram.g_model.ram_mem[addr] = {unknown_check, unknown_meta};
-    else u_sh.u_rec.g_bank[1].u_meta_ram.g_model.ram_mem[addr] = {unknown_check, unknown_meta};
+    unknown_count++;
+    #1;
     rec[pos].state = SH_UNKNOWN;
     for (int w = 0; w < n_words; w++) arr[row][0][w][pos%SLOTS] = 1'b0;
   endtask
@@ -2506,6 +2522,10 @@ module tb_ue;
                moves_restore - moves_before, QuietMoves);
       errors++;
     end
+    if (u_ue.u_rst.rs_want || u_ue.u_rst.rs_state_q != 3'd0) begin
+      $display("ERROR: ", "restoration still planning %0d cycles after its last move", QuietWait);
+      errors++;
+    end
     check_restored(prof);
     for (int i = 0; i < fill + count; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
     wait_idle();
@@ -2661,8 +2681,9 @@ module tb_ue;
       if (cmd_latency[cmd] > worst) worst = cmd_latency[cmd];
       if (cmd_latency[cmd] > UpdateLimit) begin
         slow++;
+        errors++;
         $display(
-            "update load: command %0d (op %0d) took %0d cycles with %0d moves, %0d cycles after the one before (%0d cycles, %0d moves)",
+            "ERROR: update load: command %0d (op %0d) took %0d cycles with %0d moves, %0d cycles after the one before (%0d cycles, %0d moves)",
             cmd, cmds[cmd].c.op, cmd_latency[cmd], cmds[cmd].moves,
             cmd_first_hs[cmd] - cmd_first_hs[cmd-1], cmd_latency[cmd-1], cmds[cmd-1].moves);
       end
@@ -3064,7 +3085,7 @@ module tb_ue;
       load_sequence();
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
-      $display("LOAD ONLY: no TEST PASSED line");
+      $display("LOAD ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
     if (PAIRS > 1) full_sequence();
