@@ -48,7 +48,6 @@ module dw_ue_chain (
     mv_src_slot,
     mv_next_row,
     mv_next_slot,
-    mv_pf_have,
     mv_cur_banks,
     mv_src_banks,
     mv_rd_free,
@@ -128,7 +127,6 @@ module dw_ue_chain (
   output wire [SLOT_W-1:0] mv_src_slot;
   output wire [ROW_W-1:0] mv_next_row;
   output wire [SLOT_W-1:0] mv_next_slot;
-  output reg mv_pf_have;
   output wire [1:0] mv_cur_banks;
   output wire [1:0] mv_src_banks;
   output wire mv_rd_free;
@@ -276,7 +274,6 @@ module dw_ue_chain (
       mv_step_row_q <= {ROW_W{1'b0}};
       mv_step_slot_q <= {SLOT_W{1'b0}};
       mv_rs_slot_q <= {SLOT_W{1'b0}};
-      mv_pf_have <= 1'b0;
       sc_row_q <= {ROW_W{1'b0}};
       sc_slot_q <= {SLOT_W{1'b0}};
       sc_left_q <= SCAN_NONE;
@@ -371,14 +368,11 @@ module dw_ue_chain (
         mv_value_q <= sh_rec_rd_value;
         mv_mask_q  <= sh_rec_rd_mask;
         mv_meta_q  <= sh_rec_rd_meta;
-      end else if (((ex_state_q == EX_MV_SRC) && mv_pf_have) || (rs_take && rs_fast)) begin
+      end else if (rs_take && rs_fast) begin
         mv_value_q <= pf_value_q;
         mv_mask_q  <= pf_mask_q;
         mv_meta_q  <= pf_meta_q;
       end
-
-      if (pf_capture) mv_pf_have <= 1'b1;
-      else if ((ex_state_q == EX_MV_SRC) || cm_take || rs_take) mv_pf_have <= 1'b0;
 
       if (ex_state_q == EX_MV_OLD) begin
         if (mv_done_q != MOVES_MAX) mv_done_q <= mv_done_q + 1'b1;

@@ -497,7 +497,6 @@ module dw_ue_exec (
   wire [SLOT_W-1:0] mv_src_slot;
   wire [ROW_W-1:0] mv_next_row;
   wire [SLOT_W-1:0] mv_next_slot;
-  wire mv_pf_have;
   wire mv_prefetch;
   wire rs_fast;
   wire [1:0] mv_cur_banks;
@@ -574,7 +573,6 @@ module dw_ue_exec (
       .mv_src_slot    (mv_src_slot),
       .mv_next_row    (mv_next_row),
       .mv_next_slot   (mv_next_slot),
-      .mv_pf_have     (mv_pf_have),
       .mv_cur_banks   (mv_cur_banks),
       .mv_src_banks   (mv_src_banks),
       .mv_rd_free     (mv_rd_free),
@@ -685,7 +683,6 @@ module dw_ue_exec (
       .mv_src_slot    (mv_src_slot),
       .mv_rd_free     (mv_rd_free),
       .mv_src_live    (mv_src_live),
-      .mv_pf_have     (mv_pf_have),
       .mv_next_row    (mv_next_row),
       .mv_next_slot   (mv_next_slot),
       .ex_pred_live   (ex_pred_live),

@@ -63,7 +63,6 @@ module dw_ue_seq (
     mv_src_slot,
     mv_rd_free,
     mv_src_live,
-    mv_pf_have,
     mv_next_row,
     mv_next_slot,
     ex_pred_live,
@@ -199,7 +198,6 @@ module dw_ue_seq (
   input wire [SLOT_W-1:0] mv_src_slot;
   input wire mv_rd_free;
   input wire mv_src_live;
-  input wire mv_pf_have;
   input wire [ROW_W-1:0] mv_next_row;
   input wire [SLOT_W-1:0] mv_next_slot;
   input wire ex_pred_live;
@@ -751,9 +749,6 @@ module dw_ue_seq (
             ex_first_q <= 1'b1;
             if (ex_restore_q && (!mv_src_live || rs_stale)) ex_state_q <= EX_IDLE;
             else ex_state_q <= EX_MV_ISSUE;
-          end else if (mv_pf_have) begin
-            ex_first_q <= 1'b1;
-            ex_state_q <= EX_MV_ISSUE;
           end
         end
 
