@@ -100,6 +100,7 @@ bind dw_ue dw_ue_late_chk #(
     .ScanState     (EX_SCAN),
     .MoveSrcState  (EX_MV_SRC),
     .MoveIssueState(EX_MV_ISSUE),
+    .MoveOldState  (EX_MV_OLD),
     .PredState     (EX_PRED),
     .PredRecState  (EX_PRED_REC)
 ) u_late_chk (
@@ -132,13 +133,15 @@ bind dw_ue dw_ue_late_chk #(
 );
 
 bind dw_ue_rst dw_ue_quiet_chk #(
-    .Positions (POSITIONS),
-    .QuietMoves(QUIET_MOVES),
-    .PickState (RS_PICK)
+    .Positions(POSITIONS),
+    .Blocks   (NBLK),
+    .PickState(RS_PICK)
 ) u_quiet_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .rs_clear  (rs_clear),
+    .rs_idle   (rs_idle),
+    .rs_want   (rs_want),
     .rs_done   (rs_done),
     .rs_state_q(rs_state_q)
 );

@@ -1,5 +1,5 @@
 // ============================================================================
-// dw_ue_late_chk.sv: no write after a placement read met a double-bit error
+// dw_ue_late_chk.sv: writes after placement errors, chain record reads
 // ============================================================================
 
 module dw_ue_late_chk #(
@@ -12,6 +12,7 @@ module dw_ue_late_chk #(
     parameter logic [4:0] ScanState = 5'd11,
     parameter logic [4:0] MoveSrcState = 5'd12,
     parameter logic [4:0] MoveIssueState = 5'd13,
+    parameter logic [4:0] MoveOldState = 5'd15,
     parameter logic [4:0] PredState = 5'd16,
     parameter logic [4:0] PredRecState = 5'd17,
     parameter logic [2:0] RsPickState = 3'd0,
@@ -128,6 +129,21 @@ module dw_ue_late_chk #(
   a_no_restore_after_error :
   assert property (@(posedge clk) disable iff (!rst_n) rs_take |-> !plan_err_q && !(|sh_occ_err))
   else $error("restoration move taken after its plan met a double-bit error");
+
+  // A chain move after the first takes its rule from the read sent with the
+  // move before it, so it sends no record read of its own
+  logic [4:0] ex_state_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_state_prev_q <= '0;
+    else ex_state_prev_q <= ex_state_q;
+  end
+
+  a_one_read_per_move :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ex_state_prev_q == MoveOldState && ex_state_q == MoveSrcState |->
+                   !(|(ue_sh_rec_en & ~ue_sh_rec_key_we & ~ue_sh_rec_meta_we)))
+  else $error("chain move read its source record again");
 
   c_restarted :
   cover property (@(posedge clk) disable iff (!rst_n) err_q && pl_start && !pl_bounds);
