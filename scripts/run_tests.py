@@ -5,7 +5,9 @@
 """Unit tests are the folders dv/unit/<name>/ with a sim.f and top module
 tb_<name>. An optional `defines` file adds +define+ lines to the build, and an
 optional `variants` file adds further builds, one per line as
-`<suffix> <arguments...>`, named <name>_<suffix>.
+`<suffix> <arguments...>`, named <name>_<suffix>. A variant whose suffix is
+`full` is built at full size without the `defines` file and runs only with
+--full, like the full-size top-level tests.
 
 Top-level tests are the lines `<name> <config> <plusargs...>` of
 dv/tests/top_tests.txt. dv/top/tb_acl_top.sv is built once per config from
@@ -91,6 +93,8 @@ COVERAGE_FILE = "coverage.dat"
 UNIT_OPTIONS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
 
 SKIPPED_FULL = "full-size top-level test, run by make test-full"
+SKIPPED_FULL_UNIT = "full-size unit test, run by make test-full"
+FULL_VARIANT = "full"
 
 NETLIST_SIM = "dv/netlist/sim.f"
 NETLIST = None
@@ -243,7 +247,7 @@ def config_of(defines):
     return "full"
 
 
-def unit_tests():
+def unit_tests(with_full):
     tests = []
     for name in sorted(os.listdir(UNIT_DIR)):
         folder = os.path.join(UNIT_DIR, name)
@@ -271,6 +275,15 @@ def unit_tests():
             for line in read_lines(variants_file):
                 suffix, *arguments = line.split()
                 variant = f"{name}_{suffix}"
+                if suffix == FULL_VARIANT:
+                    # Optimized, because its run is bound by the full-size tables
+                    test = Test(variant, Build(variant, "full", top, ["-f", sim_file] + arguments),
+                                [])
+                    if not with_full:
+                        test.build = None
+                        test.skipped = SKIPPED_FULL_UNIT
+                    tests.append(test)
+                    continue
                 variant_config = config_of(defines + arguments)
                 tests.append(Test(variant, Build(variant, variant_config, top, base + arguments),
                                   []))
@@ -450,7 +463,7 @@ def main():
             return 1
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-    tests = [] if NETLIST else unit_tests()
+    tests = [] if NETLIST else unit_tests(options.full)
     if not options.unit_only:
         tests += top_tests(options.full)
     tests = [test for test in tests

@@ -13,6 +13,7 @@ module tb_ue;
   localparam int MoveCycles = 8;
   localparam int QuietMoves = 4 * POSITIONS;
   localparam int BlockSize = (SLOTS < 16) ? SLOTS : 16;
+  localparam int FullSizeFrom = 1024;
 
   // Loop bounds the compiler cannot unroll, to keep the model code small
   int n_stages = STAGES;
@@ -3086,6 +3087,22 @@ module tb_ue;
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
       $display("LOAD ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    // The directed and random cases assume the rule IDs of a small table, so
+    // the full-size build runs the update load and the burst
+    if (POSITIONS > FullSizeFrom) begin
+      load_sequence();
+      reset_dut();
+      for (int p = 0; p < PAIRS; p++) bind_pair(p, 0);
+      burst_quiet(0, 0);
+      reset_dut();
+      for (int p = 0; p < PAIRS; p++) bind_pair(p, 1);
+      burst_quiet(1, 0);
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
       $finish;
     end
     if (PAIRS > 1) full_sequence();
