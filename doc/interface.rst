@@ -585,20 +585,21 @@ each carrying the new bit of every stage, and its valid bit is set after the
 last of them. An insert or move into such a position sends 18 tokens, and the
 16 column writes each need a slot with no lookup (section 11.3).
 
-A chain move takes 4 cycles while the slot stream accepts a token in every
-cycle and no rebuild holds the shadow port, against a limit of 8. An insert
-that needs *m* moves completes about 47 + 5 *m* cycles after its first command
-beat, which counts one check read and one move for each rule on the chain. The
-longest chains of the update engine's unit test (``make test TESTS=ue``, small
-build) are listed below.
+A chain move takes 4 cycles from one valid swap to the next while the slot
+stream accepts a token in every cycle and no rebuild holds the shadow port,
+against a limit of 8. An insert that needs *m* moves completes about
+55 + 5.5 *m* cycles after its first command beat, which counts one check read
+and one move for each rule on the chain. The longest chains of the update
+engine's unit test are listed below (``make test TESTS=ue``, small build). The
+test fails when two moves of a chain are more than 8 cycles apart.
 
 =======================  =====  ====================  ===============
-Profile                  Moves  First beat to          Cycles per move
+Profile                  Moves  First beat to         Cycles per move
                                 completion (cycles)
 =======================  =====  ====================  ===============
-Narrow, one pair         63     362                   4
-Wide, one pair           31     204                   4
-Narrow, two pairs        127    680                   4
+Narrow, one pair         63     393                   4
+Wide, one pair           31     223                   4
+Narrow, two pairs        127    747                   4
 =======================  =====  ====================  ===============
 
 10.4 Restoration
@@ -628,86 +629,84 @@ found, a waiting command is no longer held back. A command therefore waits at
 most for the restoration move in progress and the two after the command ahead
 of it. The update limit of section 16 includes these waits.
 
-Commands run between restoration moves, so a plan can meet rules that a
-command has changed since it was made. The record of the rule that the next
-restoration move will take is read during the move before it. When no command
-has run since, the next move takes its rule from that read and its old bits
-from the slot the last move left, and sends its tokens without another read.
-Such moves follow each other every 5 cycles. After a command, the next move
-reads its free position and its rule again, and the plan is dropped when the
-rule read is not the one the earlier read found. A command that writes a
-record between the walk's free position and its target block ends the plan,
-and restoration plans again from the new state.
-
-On an idle table restoration ends once no full block of a profile can be
-refilled from a block with two or more free positions. A walk that takes over
-the only free position of a block on its way leaves that block full, so a
-plan does not always reduce the number of full blocks. To bound the work in
-every case, restoration makes at most 4 moves for each position of the block
-(16,384 at full size) after the last command, and then waits for the next
-command. A plan moves at most one rule per position of the block.
-
-After a burst of inserts at one priority into one place of a profile filled
-to 80%, restoration refilled every block it could and went quiet as listed
-below (``sim +burst_only`` on the small build of the unit test).
-
-=======  ========  =======  ===========  ===========  ==================
-Profile  Position  Inserts  Full blocks  Restoration  Last move after
-         s                  after them   moves        last completion
-=======  ========  =======  ===========  ===========  ==================
-Narrow   128       12       3            47           285 cycles
-Wide     64        6        1            5            38 cycles
-=======  ========  =======  ===========  ===========  ==================
-
-A command can run between two moves of one restoration and change or delete
-a rule that restoration planned to move. Each restoration move therefore
-reads its source record during the move before it and checks that the slot
-still holds the rule it planned to move, and restoration plans again after
-any command that writes a record in its range. A rule deleted between two
-restoration moves is never copied back, and an action changed by an
+Commands run between restoration moves, so a command can change or delete a
+rule that restoration planned to move. The record of the rule that the next
+restoration move takes is read during the move before it, and the move checks
+that its source slot still holds that rule. When no command has run since the
+last move, the next move takes its rule from that read and its old bits from
+the slot the last move left, and sends its tokens without another read. Such
+moves follow each other every 5 cycles. After a command, the next move reads
+its free position and its rule again, and the plan is dropped when the rule
+read is not the one the earlier read found. A command that writes a record
+between the walk's free position and its target block ends the plan, and
+restoration plans again from the new state. A rule deleted between two
+restoration moves is therefore never copied back, and an action changed by an
 action-only MODIFY is the one that moves with the rule.
 
-On a table that takes no command and has no rebuild open, restoration comes
-to rest. Moving rules between a full block and its donor leaves every block
-in between with as many rules as before, so restoration refills at most the
-blocks that were full when the last command completed, each with at most
-one move per position between the block and its donor. A move takes at
-most 16 cycles with its planning, so restoration stops within 16 cycles for
-each such move, and ``STAT_RESTORE`` then stays unchanged.
+On an idle table restoration ends once no full block of a profile can be
+refilled from a block with two or more free positions. A plan does not always
+reduce the number of full blocks, because a walk that meets the only free
+position of a block at the edge of that block takes it over without a move and
+carries it on to the target. That block is left full, and the block behind it
+gains a free position. The fill alone does not bound the number of such plans,
+so the block counts restoration moves and makes at most 4 for each position of
+the table after the last command, 16,384 at full size, 512 in the small build
+and 64 in the proof build. Restoration then stops until the next command,
+which starts the count again. Between two moves, and after the last one,
+restoration holds the engine for at most 8 cycles per block of 16 and 4
+cycles per position, plus 4,096 cycles for moves that wait for a rebuild of
+their row, without completing a move. Restoration therefore always goes quiet
+after the last command, and ``STAT_RESTORE`` then stays unchanged.
+
+After a burst of 200 inserts at one priority into one place of a profile
+filled to 80% (one tenth of the positions in the small build), restoration
+went quiet as listed below. Each run binds every pair to the profile and keeps
+the slot stream always ready. The small case is part of ``make test TESTS=ue``
+and the full-size case is ``sim +burst_only`` of the unit test's full-size
+build (``ue_full``).
+
+=====  ======  =========  =======  ===========  ===========  ===============
+Build  Width   Positions  Inserts  Full blocks  Restoration  Last move after
+                                   after them   moves        last completion
+=====  ======  =========  =======  ===========  ===========  ===============
+Small  Narrow  128        12       3            47           294 cycles
+Full   Narrow  4,096      200      62           16,384       89,100 cycles
+=====  ======  =========  =======  ===========  ===========  ===============
+
+The full blocks after such a burst form a run, and each is refilled from a
+block beyond those refilled before it, so the moves needed grow with the
+square of the run's length. At full size the bound ended restoration with 22
+of the 62 full blocks still full, although other blocks held two or more free
+positions. They are refilled after the next command. The wide full-size burst
+was not run to its end.
 
 The update engine's unit test measures the update time under the load of
 section 16 with the slot stream always ready. One profile is bound to every
 pair and filled to 90% with its free positions spread evenly and its
-priorities spread over the whole 16-bit range. It then takes 2,000 INSERT,
-DELETE and full MODIFY commands with random priorities and rule IDs, spaced
-uniformly from 0 to 850 cycles, once narrow and once wide
-(``sim +load_only +load_updates=2000 +seed=N`` on the small build of the unit
-test). The results are listed below, with completion times counted from the
-first command beat.
+priorities spread over the whole 16-bit range. It then takes INSERT, DELETE
+and full MODIFY commands with random priorities and rule IDs, spaced
+uniformly from 0 to 850 cycles, once narrow and once wide. The test fails
+when a command completes more than 850 cycles after its first beat.
+``make test TESTS=ue`` runs 400 commands per width on the small build, and
+``sim +load_only +load_updates=2000 +seed=N`` runs 2,000 on any build. The
+results are listed below.
 
-====  =====  ============  ============  =========  =============
-Seed  Width  Worst         Mean          Over 850   Longest chain
-             (cycles)      (cycles)                 (moves)
-====  =====  ============  ============  =========  =============
-1     Narrow 204           59            0          23
-1     Wide   270           62            0          42
-2     Narrow 220           59            0          20
-2     Wide   317           61            0          47
-3     Narrow 340           59            0          34
-3     Wide   344           62            0          56
-4     Narrow 215           59            0          22
-4     Wide   307           63            0          46
-====  =====  ============  ============  =========  =============
+=====  ========  ======  ========  ========  ========  =============  ===========
+Build  Commands  Width   Worst     Mean      Over 850  Longest chain  Restoration
+                         (cycles)  (cycles)            (moves)        moves
+=====  ========  ======  ========  ========  ========  =============  ===========
+Small  400       Narrow  207       64        0         15             2,007
+Small  400       Wide    224       67        0         22             1,264
+=====  ========  ======  ========  ========  ========  =============  ===========
 
-The wide profile of the small build has only four blocks of 16, so its chains
-are longer than the full-size table would give. The same runs and the burst
-of 200 inserts on the full-size build have not been completed, so the share
-of two moves was kept and not measured again at full size.
+The 2,000-command runs on seeds 1 to 4 have not been made since a move was cut
+to three tokens, at either size. The wide profile of the small build has only
+four blocks of 16, so its chains are longer than the full-size table gives.
 
-In a directed case of the unit test (``make test TESTS=ue``), two inserts
-sent back to back into two neighbouring full blocks, with one free position
-in every other block, each moved 15 rules and completed 119 and 239 cycles
-after their first beats.
+In a directed case of the unit test (``make test TESTS=ue``, small build), two
+inserts sent back to back into two neighbouring full blocks, with one free
+position in every other block, each moved 15 rules and completed 128 and 258
+cycles after their first beats.
 
 11. Updates, errors and repair
 ==============================
