@@ -671,14 +671,14 @@ Build  Width   Positions  Inserts  Full blocks  Restoration  Last move after
 =====  ======  =========  =======  ===========  ===========  ===============
 Small  Narrow  128        12       3            47           294 cycles
 Full   Narrow  4,096      200      62           16,384       89,100 cycles
+Full   Wide    2,048      200      62           16,384       91,358 cycles
 =====  ======  =========  =======  ===========  ===========  ===============
 
 The full blocks after such a burst form a run, and each is refilled from a
 block beyond those refilled before it, so the moves needed grow with the
 square of the run's length. At full size the bound ended restoration with 22
-of the 62 full blocks still full, although other blocks held two or more free
-positions. They are refilled after the next command. The wide full-size burst
-was not run to its end.
+of the 62 full blocks still full at both widths, although other blocks held two
+or more free positions. They are refilled after the next command.
 
 The update engine's unit test measures the update time under the load of
 section 16 with the slot stream always ready. One profile is bound to every
