@@ -661,15 +661,16 @@ after the last command, and ``STAT_RESTORE`` then stays unchanged.
 After a burst of 200 inserts at one priority into one place of a profile
 filled to 80% (one tenth of the positions in the small build), restoration
 went quiet as listed below. Each run binds every pair to the profile and keeps
-the slot stream always ready. The small case is part of ``make test TESTS=ue``
-and the full-size case is ``sim +burst_only`` of the unit test's full-size
-build (``ue_full``).
+the slot stream always ready. Every case is ``sim +burst_only`` of the unit
+test's small build or its full-size build (``ue_full``), and the narrow small
+case is also part of ``make test TESTS=ue``.
 
 =====  ======  =========  =======  ===========  ===========  ===============
 Build  Width   Positions  Inserts  Full blocks  Restoration  Last move after
                                    after them   moves        last completion
 =====  ======  =========  =======  ===========  ===========  ===============
 Small  Narrow  128        12       3            47           294 cycles
+Small  Wide    64         6        1            5            40 cycles
 Full   Narrow  4,096      200      62           16,384       89,100 cycles
 Full   Wide    2,048      200      62           16,384       91,358 cycles
 =====  ======  =========  =======  ===========  ===========  ===============
