@@ -227,15 +227,36 @@ module tb_sr_rbd;
   endfunction
 
   // Port grants: the engine is assumed to ask in every fourth cycle, or in
-  // none while port_free is set
+  // none while port_free is set. The engine's first reads in a bank during
+  // a scene each find a single-bit error, whose write-back takes the next
+  // cycle of the bank (WRITEBACKS per bank and scene).
+  localparam int WRITEBACKS = 16;
   logic [BANKS-1:0] rd_pipe_valid[READ_LATENCY];
   record_t rd_pipe_rec[READ_LATENCY][BANKS];
   bit port_free = 1'b0;
+  int wb_left[BANKS];
+  int wb_taken = 0;
+  logic [BANKS-1:0] wb_steal;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++)
-    sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && (port_free || ((cycle % 4) != 3));
+    for (int b = 0; b < BANKS; b++) begin
+      wb_steal[b] = !port_free && ((cycle % 4) == 0) && (wb_left[b] > 0);
+      sh_rb_rd_gnt[b] = rb_sh_rd_req[b] && (port_free || ((cycle % 4) != 3)) && !wb_steal[b];
+    end
   end
+
+  always @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (rst_n && wb_steal[b] && rb_sh_rd_req[b]) begin
+        wb_left[b] <= wb_left[b] - 1;
+        wb_taken   <= wb_taken + 1;
+      end
+    end
+  end
+
+  task automatic arm_writebacks();
+    for (int b = 0; b < BANKS; b++) wb_left[b] = WRITEBACKS;
+  endtask
 
   always @(posedge clk) begin
     for (int b = 0; b < BANKS; b++) begin
@@ -494,6 +515,7 @@ module tb_sr_rbd;
     int word;
     int pos;
     int found;
+    int limit;
     bit lost_wait;
   } ded_t;
 
@@ -599,9 +621,13 @@ module tb_sr_rbd;
                   open_list[hit].found
               );
             if (int'(rb_stat_cycles) > worst_stat) worst_stat = int'(rb_stat_cycles);
-            if (took > REBUILD_LIMIT)
+            if (took > open_list[hit].limit)
               fail($sformatf(
-                   "rebuild of table %0d row %0d took %0d cycles", rb_done_table, rb_done_row, took
+                   "rebuild of table %0d row %0d took %0d cycles, limit %0d",
+                   rb_done_table,
+                   rb_done_row,
+                   took,
+                   open_list[hit].limit
                    ));
           end
         end
@@ -625,6 +651,7 @@ module tb_sr_rbd;
     d.word = word;
     d.pos = 0;
     d.found = cycle;
+    d.limit = REBUILD_LIMIT;
     d.lost_wait = 1'b0;
     return d;
   endfunction
@@ -704,6 +731,11 @@ module tb_sr_rbd;
   int lost_slot;
   int parked_flags;
 
+  task automatic scene_start();
+    scene_worst = 0;
+    arm_writebacks();
+  endtask
+
   initial begin
     void'($urandom(SEED));
     for (int i = 0; i < READ_LATENCY; i++) rd_pipe_valid[i] = '0;
@@ -712,7 +744,7 @@ module tb_sr_rbd;
     reset_all();
 
     // One array word
-    scene_worst = 0;
+    scene_start();
     to_send.push_back(array_ded(0, STAGES - 1, 3 % WORDS));
     wait_idle(5000, "single");
     check_quiet("single");
@@ -737,7 +769,7 @@ module tb_sr_rbd;
       for (int free = 0; free < 2; free++) begin
         port_free = (free == 1);
         for (int n = 3; n <= parity_rows.size(); n++) begin
-          scene_worst = 0;
+          scene_start();
           for (int i = 0; i < n; i++) begin
             int stage;
             stage = STAGES - 1 - i - free;
@@ -755,7 +787,7 @@ module tb_sr_rbd;
     // Both rows of two banks, and both rows of one bank beside a valid word
     // and an action word of two more rows
     if (ROWS > BANKS) begin
-      scene_worst = 0;
+      scene_start();
       to_send.push_back(array_ded(0, STAGES - 1, 4 % WORDS));
       to_send.push_back(array_ded(BANKS, 0, 6 % WORDS));
       to_send.push_back(array_ded(1, 2, 1 % WORDS));
@@ -764,7 +796,7 @@ module tb_sr_rbd;
       check_quiet("two banks");
       $display("both rows of two banks: worst %0d cycles", scene_worst);
 
-      scene_worst = 0;
+      scene_start();
       to_send.push_back(array_ded(2, STAGES - 1, 4 % WORDS));
       to_send.push_back(array_ded(BANKS + 2, 0, 6 % WORDS));
       to_send.push_back(valid_ded(4, VWORDS - 1));
@@ -776,7 +808,7 @@ module tb_sr_rbd;
           scene_worst);
 
       // Rows r and r + 8 of one bank with one and two rows of other banks
-      scene_worst = 0;
+      scene_start();
       to_send.push_back(array_ded(3, 5, 2 % WORDS));
       to_send.push_back(array_ded(BANKS + 3, STAGES - 2, 8 % WORDS));
       to_send.push_back(array_ded(4, 9, 1 % WORDS));
@@ -784,7 +816,7 @@ module tb_sr_rbd;
       check_quiet("three rows, two of one bank");
       $display("three rows, two of one bank: worst %0d cycles", scene_worst);
 
-      scene_worst = 0;
+      scene_start();
       to_send.push_back(array_ded(5, 11, 3 % WORDS));
       to_send.push_back(array_ded(BANKS + 5, 1, 12 % WORDS));
       to_send.push_back(array_ded(6, STAGES - 3, 0));
@@ -795,7 +827,7 @@ module tb_sr_rbd;
 
       // A word of row r that joins when its pass has read 255 slots, while
       // row r + 8 of the same bank waits
-      scene_worst = 0;
+      scene_start();
       to_send.push_back(array_ded(7, 4, 6 % WORDS));
       to_send.push_back(array_ded(BANKS + 7, 20, 2 % WORDS));
       while (!(u_rbd.u_rd.own_v[7] && u_rbd.u_rd.own_cur[7*SLOT_W+:SLOT_W] == SLOT_W'(SLOTS - 1)))
@@ -804,12 +836,53 @@ module tb_sr_rbd;
       wait_idle(20000, "late join");
       check_quiet("late join");
       $display("late word of row r beside row r + 8: worst %0d cycles", scene_worst);
+
+      // A fifth row behind four open rows, in a bank of its own and in a
+      // bank that one of the four rows reads. The fifth waits for a place
+      // and is held to twice the limit, the others to the limit.
+      for (int fifth = 0; fifth < 2; fifth++) begin
+        ded_t d;
+        int   fifth_worst;
+        scene_start();
+        to_send.push_back(array_ded(0, 3, 1 % WORDS));
+        to_send.push_back(array_ded(BANKS, STAGES - 1, 2 % WORDS));
+        to_send.push_back(array_ded(1, 7, 3 % WORDS));
+        if (fifth == 0) begin
+          to_send.push_back(array_ded(BANKS + 1, 9, 4 % WORDS));
+          d = array_ded(2, STAGES - 2, 5 % WORDS);
+        end else begin
+          to_send.push_back(array_ded(2, 9, 4 % WORDS));
+          d = array_ded(BANKS + 1, STAGES - 2, 5 % WORDS);
+        end
+        d.limit = 2 * REBUILD_LIMIT;
+        to_send.push_back(d);
+        fifth_worst = 0;
+        while (to_send.size() > 0 || open_list.size() > 0 || rb_open) begin
+          @(posedge clk);
+          foreach (open_list[i])
+          if (open_list[i].limit > REBUILD_LIMIT && cycle - open_list[i].found > fifth_worst)
+            fifth_worst = cycle - open_list[i].found;
+        end
+        check_quiet("fifth row");
+        if (fifth == 0)
+          $display(
+              "fifth row in a bank of its own behind four rows: worst %0d cycles, fifth %0d",
+              scene_worst,
+              fifth_worst + 1
+          );
+        else
+          $display(
+              "fifth row in a bank under rebuild behind four rows: worst %0d cycles, fifth %0d",
+              scene_worst,
+              fifth_worst + 1
+          );
+      end
     end
 
     // More words of one row than one rebuild holds, and an action word that
     // opens its own rebuild of the row: every rebuild of the row shares the
     // reads of the row
-    scene_worst = 0;
+    scene_start();
     for (int i = 0; i < 6; i++)
     to_send.push_back(array_ded(1 % ROWS, (3 * i + 1) % STAGES, i % WORDS));
     to_send.push_back(action_ded((1 % ROWS) * SLOTS + 2));
@@ -875,7 +948,7 @@ module tb_sr_rbd;
     // one row keeps its reason after the first is rewritten.
     if (ROWS > 4) begin
       int lost_rows[4];
-      scene_worst = 0;
+      scene_start();
       for (int i = 0; i < 4; i++) begin
         ded_t d;
         lost_rows[i] = 2 * i;
@@ -912,7 +985,7 @@ module tb_sr_rbd;
     begin
       int stale_row;
       stale_row = ROWS - 1;
-      scene_worst = 0;
+      scene_start();
       unknown_marks = 0;
       rec[stale_row][7].state = SH_STALE;
       rec[stale_row][7].lost = 1'b1;
@@ -938,7 +1011,7 @@ module tb_sr_rbd;
       int five_rows;
       five_rows = (ROWS >= 5) ? 5 : ROWS;
       waits_flagged = 0;
-      scene_worst = 0;
+      scene_start();
       for (int i = 0; i < five_rows; i++)
       to_send.push_back(array_ded((3 * i) % ROWS, (7 * i + 2) % STAGES, (i + 3) % WORDS));
       if (ROWS < 5) to_send.push_back(valid_ded(0, 0));
@@ -1117,6 +1190,8 @@ module tb_sr_rbd;
     $display("more rows open than rebuilds held: worst %0d cycles, rebuilt in order", worst_queued);
     $display("tokens: repair %0d, valid repair %0d, action %0d; lost bits masked %0d; rewrites %0d",
              repair_tokens, vrepair_tokens, action_tokens, lost_bits_masked, rewrites);
+    $display("record write-back cycles taken from rebuilds: %0d", wb_taken);
+    if (wb_taken < WRITEBACKS) fail("no record write-back took a rebuild cycle");
     if (repair_tokens < 20) fail("too few repair tokens");
     if (vrepair_tokens < 3) fail("too few valid repairs");
     if (action_tokens < 3) fail("too few action writes");
