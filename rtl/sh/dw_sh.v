@@ -259,6 +259,7 @@ module dw_sh (
   wire [BANKS-1:0] ms_ret;
   wire [RID_W-1:0] hd_map_rid;
   wire fs_map_pend;
+  wire hd_map_want;
   wire fs_map_wr;
   wire [RID_W-1:0] fs_map_wr_rid;
   wire [RM_DATA_W-1:0] fs_map_wr_data;
@@ -745,6 +746,7 @@ module dw_sh (
       .ms_meta         (rec_rd_meta),
       .ms_ded          (rec_rd_ded),
       .hd_map_rid      (hd_map_rid),
+      .hd_map_want     (hd_map_want),
       .fs_map_pend     (fs_map_pend),
       .fs_map_wr       (fs_map_wr),
       .fs_map_wr_rid   (fs_map_wr_rid),
@@ -829,7 +831,12 @@ module dw_sh (
       .fs_map_pend    (fs_map_pend),
       .fs_map_wr      (fs_map_wr),
       .fs_map_wr_rid  (fs_map_wr_rid),
-      .fs_map_wr_data (fs_map_wr_data)
+      .fs_map_wr_data (fs_map_wr_data),
+      .hd_map_want    (hd_map_want),
+      .ue_sh_map_en   (ue_sh_map_en),
+      .ue_sh_map_we   (ue_sh_map_we),
+      .ue_sh_map_rid  (ue_sh_map_rid),
+      .ue_sh_map_data (ue_sh_map_data)
   );
 
 endmodule

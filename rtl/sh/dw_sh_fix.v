@@ -59,6 +59,7 @@ module dw_sh_fix (
     ms_meta,
     ms_ded,
     hd_map_rid,
+    hd_map_want,
     fs_map_pend
 );
 
@@ -78,6 +79,8 @@ module dw_sh_fix (
   localparam [SLOT_W:0] OCC_END = VAL_DATA_W[SLOT_W:0];
 
   localparam integer FQ_DEPTH = 4;
+  localparam integer MW_DEPTH = 4;
+  localparam integer MW_PTR_W = $clog2(MW_DEPTH);
   localparam integer FQ_PTR_W = $clog2(FQ_DEPTH);
   localparam integer FQ_IDX_W = (POS_W > RID_W) ? POS_W : RID_W;
   localparam integer FQ_W = 2 + FQ_IDX_W;
@@ -166,6 +169,7 @@ module dw_sh_fix (
   /* verilator lint_restore */
   input wire [PBANKS-1:0] ms_ded;
   input wire [RID_W-1:0] hd_map_rid;
+  input wire hd_map_want;
   output reg fs_map_pend;
 
   // ==========================================================================
@@ -259,8 +263,6 @@ module dw_sh_fix (
     else if (occ_new_any) fq_push_data = {FX_OCC, occ_new_idx};
     else if (ld_ded_any) fq_push_data = {FX_PI, {(FQ_IDX_W - POS_W) {1'b0}}, ld_ded_pos};
     else if (sc_ded) fq_push_data = {FX_PI, {(FQ_IDX_W - POS_W) {1'b0}}, sc_ded_pos};
-    else if (map_ev_valid && map_ev_ded)
-      fq_push_data = {FX_MAP, {(FQ_IDX_W - RID_W) {1'b0}}, map_ev_rid};
 
     fq_free_any = 1'b0;
     fq_free = {FQ_PTR_W{1'b0}};
@@ -277,9 +279,8 @@ module dw_sh_fix (
       end
       if (fq_v_q[i] && (fq_q[i] == fq_push_data)) fq_dup = 1'b1;
     end
-    fq_push = mt_active & fq_free_any & ~fq_dup &
-        (pb_new_any | occ_new_any | ld_ded_any | sc_ded | (map_ev_valid & map_ev_ded));
-    fq_pop = (fs_q == FS_IDLE) & fq_head_any & mt_active;
+    fq_push = mt_active & fq_free_any & ~fq_dup & (pb_new_any | occ_new_any | ld_ded_any | sc_ded);
+    fq_pop  = (fs_q == FS_IDLE) & fq_head_any & mt_active;
   end
 
   always @(posedge clk) begin
@@ -319,16 +320,7 @@ module dw_sh_fix (
   end
 
   // Jobs of the placement words; a map rebuild is not waited for
-  reg fq_place_any;
-
-  always @(*) begin
-    fq_place_any = 1'b0;
-    for (i = 0; i < FQ_DEPTH; i = i + 1) begin
-      if (fq_v_q[i] && (fq_q[i][FQ_W-1-:2] != FX_MAP)) fq_place_any = 1'b1;
-    end
-  end
-
-  assign fs_place_busy = ((fs_q != FS_IDLE) & (fs_kind_q != FX_MAP)) | fq_place_any |
+  assign fs_place_busy = ((fs_q != FS_IDLE) & (fs_kind_q != FX_MAP)) | fq_head_any |
       (|(pb_redo_q & ~row_lost));
 
   // ==========================================================================
@@ -341,8 +333,6 @@ module dw_sh_fix (
   reg fs_lost_q;
   reg fs_drop_q;
   reg fs_redo_q;
-  reg fs_found_q;
-  reg [POS_W-1:0] fs_found_pos_q;
   reg fs_first_q;
   reg [PRIO_W-1:0] fs_high_q;
   reg [PRIO_W-1:0] fs_low_q;
@@ -429,7 +419,7 @@ module dw_sh_fix (
   // the even row for a wide rule.
   reg [MS_CNT_W-1:0] ms_issue_q[0:PBANKS-1];
   reg [MS_CNT_W-1:0] ms_ret_q[0:PBANKS-1];
-  reg [PBANKS-1:0] ms_hit;
+  reg [PBANKS*MW_DEPTH-1:0] ms_hit;
   reg [PBANKS*POS_W-1:0] ms_pos;
   reg ms_end;
   // Rows, pairs and addresses are formed wide and cut
@@ -443,7 +433,93 @@ module dw_sh_fix (
   reg [31:0] ms_ret_wide;
   /* verilator lint_restore */
   reg [SH_META_W-1:0] ms_meta_b;
+  reg ms_live;
   integer k;
+  integer e;
+  integer mk;
+  integer me;
+
+  // Damaged map entries wait in a list of their own, apart from the jobs of
+  // the placement words, so a full job queue never loses one. A scan serves
+  // every entry listed when it starts. An engine write of a listed entry
+  // leaves it whole and takes it off the list, so a scan never writes back
+  // a position that a move has changed. An event of a read that an engine
+  // write of the entry has overtaken is not listed either.
+  reg [MW_DEPTH-1:0] mw_v_q;
+  reg [MW_DEPTH-1:0] mw_run_q;
+  reg [MW_DEPTH-1:0] mw_found_q;
+  reg [RID_W-1:0] mw_rid_q[0:MW_DEPTH-1];
+  reg [POS_W-1:0] mw_pos_q[0:MW_DEPTH-1];
+  reg ue_map_wr_d1_q;
+  reg [RID_W-1:0] ue_map_rid_d1_q;
+  reg [RID_W-1:0] mw_push_rid;
+  reg [MW_DEPTH-1:0] mw_drop;
+  reg mw_dup;
+  reg mw_stale;
+  reg mw_push;
+  reg mw_free_any;
+  reg [MW_PTR_W-1:0] mw_free;
+  reg mw_wait_any;
+  reg mw_sel_any;
+  reg [MW_PTR_W-1:0] mw_sel;
+  reg mw_start;
+  reg [MW_DEPTH-1:0] mw_add;
+  reg [MW_DEPTH-1:0] mw_done;
+  wire ue_map_wr;
+
+  assign ue_map_wr = ue_sh_map_en & ue_sh_map_we;
+
+  always @(*) begin
+    mw_push_rid = (map_ev_valid & map_ev_ded) ? map_ev_rid : hd_map_rid;
+    mw_stale = (ue_map_wr & (ue_sh_map_rid == mw_push_rid)) |
+        (ue_map_wr_d1_q & (ue_map_rid_d1_q == mw_push_rid));
+    mw_dup = 1'b0;
+    mw_free_any = 1'b0;
+    mw_free = {MW_PTR_W{1'b0}};
+    mw_wait_any = 1'b0;
+    mw_sel_any = 1'b0;
+    mw_sel = {MW_PTR_W{1'b0}};
+    for (e = MW_DEPTH - 1; e >= 0; e = e - 1) begin
+      mw_drop[e] = mw_v_q[e] & ue_map_wr & (ue_sh_map_rid == mw_rid_q[e]);
+      if (!mw_v_q[e]) begin
+        mw_free_any = 1'b1;
+        mw_free = e[MW_PTR_W-1:0];
+      end
+      if (mw_v_q[e] && (mw_rid_q[e] == mw_push_rid)) mw_dup = 1'b1;
+      if (mw_v_q[e] && !mw_run_q[e]) mw_wait_any = 1'b1;
+      if (mw_v_q[e] && mw_run_q[e]) begin
+        mw_sel_any = 1'b1;
+        mw_sel = e[MW_PTR_W-1:0];
+      end
+    end
+    mw_push = mt_active & mw_free_any & ~mw_dup & ~mw_stale &
+        ((map_ev_valid & map_ev_ded) | hd_map_want);
+    mw_start = (fs_q == FS_IDLE) & ~fq_head_any & mw_wait_any & mt_active;
+    for (e = 0; e < MW_DEPTH; e = e + 1) begin
+      mw_add[e] = mw_push & (mw_free == e[MW_PTR_W-1:0]);
+      mw_done[e] = (fs_q == FS_MAP_WRITE) &
+          (fs_lost_q ? mw_run_q[e] : (fs_map_gnt & fs_map_req & (mw_sel == e[MW_PTR_W-1:0])));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ue_map_wr_d1_q <= 1'b0;
+    end else begin
+      ue_map_wr_d1_q <= ue_map_wr;
+    end
+  end
+
+  always @(posedge clk) begin
+    ue_map_rid_d1_q <= ue_sh_map_rid;
+    if (mw_push) mw_rid_q[mw_free] <= mw_push_rid;
+    for (mk = 0; mk < PBANKS; mk = mk + 1) begin
+      for (me = 0; me < MW_DEPTH; me = me + 1) begin
+        if ((fs_q == FS_READ) && ms_ret[mk] && ms_hit[mk*MW_DEPTH+me])
+          mw_pos_q[me] <= ms_pos[mk*POS_W+:POS_W];
+      end
+    end
+  end
 
   always @(*) begin
     ms_end = 1'b1;
@@ -461,19 +537,20 @@ module dw_sh_fix (
       ms_pos_wide = (ms_row_wide << SLOT_W) | (ms_ret_wide & SLOT_MASK);
       ms_pos[k*POS_W+:POS_W] = ms_pos_wide[POS_W-1:0];
       ms_meta_b = ms_meta[k*SH_META_W+:SH_META_W];
-      ms_hit[k] = ~ms_ded[k] & (ms_meta_b[SH_RID_LSB+:RID_W] == fs_idx_q[RID_W-1:0]) &
-          (ms_meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) &
+      ms_live = ~ms_ded[k] & (ms_meta_b[SH_STATE_LSB+:SH_STATE_W] == SH_VALID) &
           ~(ms_meta_b[SH_WIDE] & ms_row_wide[0]);
+      for (e = 0; e < MW_DEPTH; e = e + 1) begin
+        ms_hit[k*MW_DEPTH+e] = ms_live & (ms_meta_b[SH_RID_LSB+:RID_W] == mw_rid_q[e]);
+      end
     end
   end
 
   // A command whose map read found the entry damaged waits while its scan
   // is queued or running
   always @(*) begin
-    fs_map_pend = (fs_q != FS_IDLE) & (fs_kind_q == FX_MAP) & (fs_idx_q[RID_W-1:0] == hd_map_rid);
-    for (i = 0; i < FQ_DEPTH; i = i + 1) begin
-      if (fq_v_q[i] && (fq_q[i][FQ_W-1-:2] == FX_MAP) && (fq_q[i][RID_W-1:0] == hd_map_rid))
-        fs_map_pend = 1'b1;
+    fs_map_pend = 1'b0;
+    for (e = 0; e < MW_DEPTH; e = e + 1) begin
+      if (mw_v_q[e] && (mw_rid_q[e] == hd_map_rid)) fs_map_pend = 1'b1;
     end
   end
 
@@ -481,9 +558,9 @@ module dw_sh_fix (
   // Writes of the rebuilt word
   // ==========================================================================
 
-  assign fs_map_req = (fs_q == FS_MAP_WRITE) & ~fs_lost_q & ~fs_drop_q;
-  assign fs_map_rid = fs_idx_q[RID_W-1:0];
-  assign fs_map_data = {fs_found_q, fs_found_pos_q};
+  assign fs_map_req = (fs_q == FS_MAP_WRITE) & ~fs_lost_q & mw_sel_any;
+  assign fs_map_rid = mw_rid_q[mw_sel];
+  assign fs_map_data = {mw_found_q[mw_sel], mw_pos_q[mw_sel]};
 
   // A lost record leaves the word as it is, still flagged
   assign fs_pi_wr = (fs_q == FS_WRITE) & (fs_kind_q == FX_PI) & ~fs_lost_q & ~fs_drop_q;
@@ -506,8 +583,9 @@ module dw_sh_fix (
       fs_lost_q <= 1'b0;
       fs_drop_q <= 1'b0;
       fs_redo_q <= 1'b0;
-      fs_found_q <= 1'b0;
-      fs_found_pos_q <= {POS_W{1'b0}};
+      mw_v_q <= {MW_DEPTH{1'b0}};
+      mw_run_q <= {MW_DEPTH{1'b0}};
+      mw_found_q <= {MW_DEPTH{1'b0}};
       fs_first_q <= 1'b0;
       fs_high_q <= {PRIO_W{1'b0}};
       fs_low_q <= {PRIO_W{1'b0}};
@@ -548,7 +626,6 @@ module dw_sh_fix (
             fs_lost_q  <= 1'b0;
             fs_drop_q  <= 1'b0;
             fs_redo_q  <= 1'b0;
-            fs_found_q <= 1'b0;
             fs_first_q <= 1'b1;
             fs_high_q  <= {PRIO_W{1'b0}};
             fs_low_q   <= {PRIO_W{1'b0}};
@@ -562,12 +639,21 @@ module dw_sh_fix (
               ms_ret_q[b]   <= {MS_CNT_W{1'b0}};
             end
             case (fq_q[fq_head][FQ_W-1-:2])
-              FX_MAP: fs_banks_q <= 2'b00;
               FX_PB: fs_banks_q <= {fq_q[fq_head][0], ~fq_q[fq_head][0]};
               FX_OCC:
               fs_banks_q <= {fq_q[fq_head][SLOT_W-OCC_BIT_W], ~fq_q[fq_head][SLOT_W-OCC_BIT_W]};
               default: fs_banks_q <= {fq_q[fq_head][SLOT_W], ~fq_q[fq_head][SLOT_W]};
             endcase
+            fs_q <= FS_READ;
+          end else if (mw_start) begin
+            fs_kind_q  <= FX_MAP;
+            fs_lost_q  <= 1'b0;
+            fs_banks_q <= {BANKS{1'b0}};
+            mw_found_q <= {MW_DEPTH{1'b0}};
+            for (b = 0; b < PBANKS; b = b + 1) begin
+              ms_issue_q[b] <= {MS_CNT_W{1'b0}};
+              ms_ret_q[b]   <= {MS_CNT_W{1'b0}};
+            end
             fs_q <= FS_READ;
           end
         end
@@ -581,9 +667,8 @@ module dw_sh_fix (
             if (ms_ret[b]) begin
               ms_ret_q[b] <= ms_ret_q[b] + 1'b1;
               if (ms_ded[b]) fs_lost_q <= 1'b1;
-              if (ms_hit[b]) begin
-                fs_found_q <= 1'b1;
-                fs_found_pos_q <= ms_pos[b*POS_W+:POS_W];
+              for (e = 0; e < MW_DEPTH; e = e + 1) begin
+                if (ms_hit[b*MW_DEPTH+e]) mw_found_q[e] <= 1'b1;
               end
             end
           end
@@ -639,18 +724,21 @@ module dw_sh_fix (
           fs_q <= FS_IDLE;
         end
         default: begin
-          if (fs_lost_q || fs_drop_q || fs_map_gnt) fs_q <= FS_IDLE;
+          if (fs_lost_q || !mw_sel_any) fs_q <= FS_IDLE;
         end
       endcase
+
+      // Map list: a lost record ends the scan of every entry with the entry
+      // still damaged, and the entry is listed again by a later read
+      mw_v_q <= (mw_v_q & ~mw_drop & ~mw_done) | mw_add;
+      if (mw_start) mw_run_q <= mw_v_q & ~mw_drop;
+      else mw_run_q <= mw_run_q & ~mw_drop & ~mw_done;
 
       // Engine writes that make a rebuild unnecessary
       if (fs_q != FS_IDLE) begin
         if ((fs_kind_q == FX_PI) && ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == fs_idx_q[POS_W-1:0]))
           fs_drop_q <= 1'b1;
         if ((fs_kind_q == FX_PB) && ue_sh_pb_wr_en && (ue_sh_pb_wr_row == fs_idx_q[ROW_W-1:0]))
-          fs_drop_q <= 1'b1;
-        if ((fs_kind_q == FX_MAP) && ue_sh_map_en && ue_sh_map_we &&
-            (ue_sh_map_rid == fs_idx_q[RID_W-1:0]))
           fs_drop_q <= 1'b1;
       end
     end

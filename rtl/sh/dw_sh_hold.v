@@ -34,10 +34,15 @@ module dw_sh_hold (
     hd_busy,
     map_rd_rid,
     hd_map_rid,
+    hd_map_want,
     fs_map_pend,
     fs_map_wr,
     fs_map_wr_rid,
-    fs_map_wr_data
+    fs_map_wr_data,
+    ue_sh_map_en,
+    ue_sh_map_we,
+    ue_sh_map_rid,
+    ue_sh_map_data
 );
 
   `include "dw_acl_defs.vh"
@@ -95,10 +100,15 @@ module dw_sh_hold (
 
   input wire [RID_W-1:0] map_rd_rid;
   output reg [RID_W-1:0] hd_map_rid;
+  output wire hd_map_want;
   input wire fs_map_pend;
   input wire fs_map_wr;
   input wire [RID_W-1:0] fs_map_wr_rid;
   input wire [RM_DATA_W-1:0] fs_map_wr_data;
+  input wire ue_sh_map_en;
+  input wire ue_sh_map_we;
+  input wire [RID_W-1:0] ue_sh_map_rid;
+  input wire [RM_DATA_W-1:0] ue_sh_map_data;
 
   // ==========================================================================
   // Lost records by position
@@ -170,8 +180,10 @@ module dw_sh_hold (
   reg hd_sweep_ld_q;
   reg hd_sweep_err_q;
   reg hd_found_q;
+  reg hd_scan_seen_q;
   wire hd_sweep_ld;
   wire hd_open;
+  wire hd_ue_map_wr;
 
   assign hd_sweep_ld = (hd_state_q == HD_SWEEP);
   assign hd_ld_en = ue_sh_pi_ld_en | hd_sweep_ld;
@@ -180,7 +192,13 @@ module dw_sh_hold (
   // until its scan ends, so the command is answered from the rebuilt entry
   // instead of with a lost record
   assign hd_open = fs_place_busy | (|hd_pb_err) | (|hd_occ_err) |
-      (hd_map_q & sh_map_rd_ded & fs_map_pend);
+      (hd_map_q & sh_map_rd_ded & (fs_map_pend | ~hd_scan_seen_q));
+
+  // A damaged entry that found the scan list full asks for a place until it
+  // is listed. Once its scan has been listed it is not asked for again, so
+  // a scan that meets a lost record ends the hold with the entry damaged.
+  assign hd_map_want = hd_busy & hd_map_q & sh_map_rd_ded & ~fs_map_pend & ~hd_scan_seen_q;
+  assign hd_ue_map_wr = ue_sh_map_en & ue_sh_map_we & (ue_sh_map_rid == hd_map_rid);
   assign hd_busy = (hd_state_q != HD_IDLE);
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,6 +209,7 @@ module dw_sh_hold (
       hd_sweep_ld_q <= 1'b0;
       hd_sweep_err_q <= 1'b0;
       hd_found_q <= 1'b0;
+      hd_scan_seen_q <= 1'b0;
       hd_ld_mask <= {SLOTS{1'b0}};
       hd_map_q <= 1'b0;
       sh_map_rd_valid <= 1'b0;
@@ -203,14 +222,16 @@ module dw_sh_hold (
       sh_map_rd_valid <= 1'b0;
       hd_hold_done <= 1'b0;
       if (hd_sweep_err_q && ld_ded_found) hd_found_q <= 1'b1;
+      if (hd_busy && fs_map_pend) hd_scan_seen_q <= 1'b1;
 
       case (hd_state_q)
         HD_IDLE: begin
           if (map_rd_valid || ue_hold_req) begin
-            hd_map_q   <= map_rd_valid;
-            hd_row_q   <= {ROW_W{1'b0}};
-            hd_found_q <= 1'b0;
-            hd_state_q <= HD_SWEEP;
+            hd_map_q       <= map_rd_valid;
+            hd_row_q       <= {ROW_W{1'b0}};
+            hd_found_q     <= 1'b0;
+            hd_scan_seen_q <= 1'b0;
+            hd_state_q     <= HD_SWEEP;
           end
         end
 
@@ -250,6 +271,10 @@ module dw_sh_hold (
       sh_map_rd_sec  <= map_rd_sec;
       sh_map_rd_ded  <= map_rd_ded;
       hd_map_rid     <= map_rd_rid;
+    end else if (hd_busy && hd_map_q && hd_ue_map_wr) begin
+      sh_map_rd_data <= ue_sh_map_data;
+      sh_map_rd_sec  <= 1'b0;
+      sh_map_rd_ded  <= 1'b0;
     end else if (hd_busy && hd_map_q && fs_map_wr && (fs_map_wr_rid == hd_map_rid)) begin
       sh_map_rd_data <= fs_map_wr_data;
       sh_map_rd_sec  <= 1'b0;

@@ -102,6 +102,7 @@ module dw_sh_mnt (
     ms_meta,
     ms_ded,
     hd_map_rid,
+    hd_map_want,
     fs_map_pend,
     fs_map_wr,
     fs_map_wr_rid,
@@ -245,6 +246,7 @@ module dw_sh_mnt (
   input wire [SH_PBANKS*SH_META_W-1:0] ms_meta;
   input wire [SH_PBANKS-1:0] ms_ded;
   input wire [RID_W-1:0] hd_map_rid;
+  input wire hd_map_want;
   output wire fs_map_pend;
   output wire fs_map_wr;
   output wire [RID_W-1:0] fs_map_wr_rid;
@@ -484,6 +486,7 @@ module dw_sh_mnt (
       .ms_meta         (ms_meta),
       .ms_ded          (ms_ded),
       .hd_map_rid      (hd_map_rid),
+      .hd_map_want     (hd_map_want),
       .fs_map_pend     (fs_map_pend)
   );
 

@@ -69,3 +69,22 @@ bind dw_sh_view dw_sh_view_chk #(
     .returned(vw_ret),
     .selected(vw_sel)
 );
+
+bind dw_sh_fix dw_sh_fix_chk #(
+    .DEPTH(MW_DEPTH),
+    .RID_W(RID_W)
+) u_fix_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .listed      (mw_v_q),
+    .running     (mw_run_q),
+    .rids        ({mw_rid_q[3], mw_rid_q[2], mw_rid_q[1], mw_rid_q[0]}),
+    .report      (map_ev_valid & map_ev_ded),
+    .report_rid  (map_ev_rid),
+    .push        (mw_push),
+    .hold_want   (hd_map_want),
+    .engine_write(ue_map_wr),
+    .engine_rid  (ue_sh_map_rid),
+    .scan_write  (fs_map_req & fs_map_gnt),
+    .scan_rid    (fs_map_rid)
+);

@@ -16,6 +16,10 @@ module tb_sh_port;
   localparam int PB_W = 2 * PRIO_W + PB_CHK_W;
   localparam int PI_W = PRIO_W + PI_CHK_W;
   localparam int MAP_W = RM_DATA_W + RM_CHK_W;
+  // Map scan bound of the datasheet: the reads of two rows of one bank and
+  // then the scan's own reads of a bank, each at three cycles in four, plus
+  // the placement hold
+  localparam int MAP_SCAN_LIMIT = ((2 * SLOTS + SH_PDEPTH) * 4 + 2) / 3 + 4 * ROWS + 70;
 
   // The engine writes records of pair 1 and up; repair reads pair 0
   localparam int ENGINE_PAIR_FIRST = (PAIRS > 1) ? 1 : 0;
@@ -515,6 +519,63 @@ module tb_sh_port;
 
   task automatic wait_cycles(int n);
     repeat (n) @(negedge clk);
+  endtask
+
+  // Rules placed and moved as the engine does, with the map entry written
+  // after the records
+  function automatic record_t valid_record(int rid, int row);
+    record_t r;
+    r = random_record(1'b1);
+    r.meta[SH_RID_LSB+:RID_W] = RID_W'(rid);
+    r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_VALID;
+    return r;
+  endfunction
+
+  task automatic stale_rule(int rid, int row, int slot);
+    record_t q;
+    int a;
+    a = (row / 2) * SLOTS + slot;
+    q = rec[row%2][a];
+    q.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+    eng_write(a, 2'(1 << (row % 2)), q, q);
+  endtask
+
+  task automatic place_rule(int rid, int row, int slot);
+    record_t r;
+    for (int b = 0; b < BANKS; b++)
+      for (int a = 0; a < SH_BANK_DEPTH; a++)
+        if (rec[b][a].meta[SH_RID_LSB+:RID_W] == RID_W'(rid) &&
+        rec[b][a].meta[SH_STATE_LSB+:SH_STATE_W] == SH_VALID)
+          stale_rule(rid, (a / SLOTS) * 2 + b, a % SLOTS);
+    r = valid_record(rid, row);
+    eng_write((row / 2) * SLOTS + slot, 2'(1 << (row % 2)), r, r);
+    map_write(rid, {1'b1, POS_W'(row * SLOTS + slot)});
+  endtask
+
+  task automatic move_rule(int rid, int from_row, int from_slot, int to_row, int to_slot);
+    record_t r;
+    r = valid_record(rid, to_row);
+    eng_write((to_row / 2) * SLOTS + to_slot, 2'(1 << (to_row % 2)), r, r);
+    stale_rule(rid, from_row, from_slot);
+    map_write(rid, {1'b1, POS_W'(to_row * SLOTS + to_slot)});
+  endtask
+
+  function automatic bit map_listed(int rid);
+    for (int e = 0; e < 4; e++)
+    if (u_sh.u_mnt.u_fix.mw_v_q[e] && u_sh.u_mnt.u_fix.mw_rid_q[e] == RID_W'(rid)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic wait_until_listed(int rid);
+    int waited;
+    waited = 0;
+    while (!map_listed(
+        rid
+    ) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!map_listed(rid)) fail($sformatf("damaged map entry %0d never listed for a scan", rid));
   endtask
 
   // ==========================================================================
@@ -1080,9 +1141,10 @@ module tb_sh_port;
       int pos;
       int waited;
       int scenes;
+      bit answered;
       rid = 23;
       pos = (ROWS - 1) * SLOTS + SLOTS - 3;
-      scenes = (ROWS > RD_BANKS) ? 3 : 2;
+      scenes = (ROWS > RD_BANKS) ? 4 : 2;
       // A lost record stops a map rebuild, so the records damaged before are
       // rewritten first
       for (int b = 0; b < BANKS; b++)
@@ -1107,24 +1169,230 @@ module tb_sh_port;
         // A row rebuild reads the slots of its row once
         if (scene >= 1) for (int s = 0; s < SLOTS; s++) stream_q[0].push_back(s);
         if (scene == 1) for (int s = 0; s < SLOTS; s++) stream_q[1].push_back(s);
-        if (scene == 2)
+        if (scene >= 2)
           for (int s = 0; s < SLOTS; s++) stream_q[0].push_back((RD_BANKS / 2) * SLOTS + s);
-        map_read_held(rid, 8 * SH_PDEPTH + 4 * SLOTS + 400, ded1, waited);
+        // In the last scene the engine reads records of the same bank all
+        // along, as often as its share of the port allows
+        answered = 1'b0;
+        fork
+          begin
+            map_read_held(rid, 8 * SH_PDEPTH + 4 * SLOTS + 400, ded1, waited);
+            answered = 1'b1;
+          end
+          if (scene == 3) begin
+            while (!answered) begin
+              logic [1:0] ded_e;
+              eng_read($urandom_range(0, SLOTS - 1), ded_e);
+            end
+          end
+        join
         if (ded1) fail("map read answered with a lost entry");
+        if (waited > MAP_SCAN_LIMIT)
+          fail($sformatf("map scan answered after %0d cycles, over %0d", waited, MAP_SCAN_LIMIT));
         case (scene)
           0: $display("map scan: command answered after %0d cycles, no rebuild", waited);
           1:
           $display(
               "map scan: command answered after %0d cycles, behind two rows of two banks", waited
           );
-          default:
+          2:
           $display(
               "map scan: command answered after %0d cycles, behind two rows of one bank", waited
+          );
+          default:
+          $display(
+              "map scan: command answered after %0d cycles, behind two rows of one bank, engine reading",
+              waited
           );
         endcase
         while (stream_q[0].size() > 0 || stream_q[1].size() > 0) @(negedge clk);
         wait_cycles(8);
       end
+    end
+
+    // Rule ID map entries damaged while the queue of placement-word rebuilds
+    // is full, and more of them than the scan list holds. Repair reads in
+    // every cycle of every bank hold the rebuilds back meanwhile.
+    begin
+      int rids[5];
+      int waited;
+      for (int n = 0; n < 5; n++) begin
+        rids[n] = 200 + 7 * n;
+        place_rule(rids[n], (2 * n + 1) % ROWS, 10 + n);
+      end
+      wait_cycles(20);
+      events.delete();
+      repair_pct = 100;
+      wait_cycles(4);
+      for (int n = 0; n < 5; n++) begin
+        if (n < ROWS) inject(ET_PRIO, bounds_addr(n), 1, 8, 1'b1);
+        else inject(ET_PRIO, bitmap_addr(n % ROWS), 2, 9, 1'b1);
+      end
+      wait_cycles(10);
+      if (u_sh.u_mnt.u_fix.fq_v_q != '1) fail("placement rebuild queue not full for the map case");
+      inject(ET_RIDMAP, 24'(rids[0]), 3, 11, 1'b1);
+      fork
+        begin
+          wait_cycles(60);
+          if (u_sh.u_mnt.u_fix.fq_v_q != '1) fail("placement rebuild queue drained too early");
+          repair_pct = 0;
+        end
+        map_read_held(rids[0], 8 * SH_PDEPTH + 20 * SLOTS + 2000, ded1, waited);
+      join
+      if (ded1) fail("map entry damaged while the rebuild queue was full answered as lost");
+      $display("map scan with the rebuild queue full: command answered after %0d cycles", waited);
+      wait_cycles(20 * SLOTS + 200);
+
+      // Five damaged entries found by a scrub pass fill the list of four. A
+      // command on the fifth waits for a place and then for its own scan.
+      repair_pct = 100;
+      wait_cycles(4);
+      for (int n = 0; n < 5; n++) inject(ET_RIDMAP, 24'(rids[n]), n, n + 6, 1'b1);
+      scrub_start();
+      waited = 0;
+      while (u_sh.u_mnt.sc_map_q <= RID_W'(rids[4]) && waited < 20000) begin
+        @(negedge clk);
+        waited++;
+      end
+      wait_cycles(4);
+      if (u_sh.u_mnt.u_fix.mw_v_q != '1) fail("map scan list not full after the scrub reads");
+      if (map_listed(rids[4])) fail("map scan list holds more entries than its places");
+      fork
+        begin
+          wait_cycles(60);
+          repair_pct = 0;
+        end
+        map_read_held(rids[4], 16 * SH_PDEPTH + 2000, ded1, waited);
+      join
+      if (ded1) fail("map entry that found the scan list full answered as lost");
+      $display("map scan with the list full: command on the fifth entry answered after %0d cycles",
+               waited);
+      for (int n = 0; n < 4; n++) begin
+        map_read_held(rids[n], 8 * SH_PDEPTH + 2000, ded1, waited);
+        if (ded1) fail($sformatf("listed map entry %0d not rebuilt", rids[n]));
+      end
+      while (!sh_scrub_done) @(negedge clk);
+      wait_cycles(10);
+    end
+
+    // A move of a rule under scan writes the map entry itself, and the scan
+    // then leaves the entry alone. The final entry is the move's position in
+    // every order of the move against the scan: listed but not started,
+    // during the reads, after the reads before the scan's own write, after
+    // the scan, and while a command on the rule waits for the scan.
+    begin
+      int rid;
+      int waited;
+      int row_a;
+      int row_b;
+      rid   = 310;
+      row_a = ROWS - 1;
+      row_b = ROWS - 2;
+      for (int order = 0; order < 5; order++) begin
+        int from_row;
+        int to_row;
+        from_row = (order % 2 == 0) ? row_a : row_b;
+        to_row   = (order % 2 == 0) ? row_b : row_a;
+        place_rule(rid, from_row, 40 + order);
+        wait_cycles(4);
+        case (order)
+          0: begin
+            // Listed behind a row bound rebuild that repair reads hold back,
+            // and moved before its scan starts
+            repair_pct = 100;
+            wait_cycles(4);
+            inject(ET_PRIO, bounds_addr(0), 1, 8, 1'b1);
+            inject(ET_RIDMAP, 24'(rid), 0, 7, 1'b1);
+            scrub_start();
+            wait_until_listed(rid);
+            if (u_sh.u_mnt.u_fix.mw_run_q != '0)
+              fail("map scan started before the move of order 0");
+            move_rule(rid, from_row, 40 + order, to_row, 50 + order);
+            if (map_listed(rid)) fail("map entry written by a move still listed for its scan");
+            repair_pct = 0;
+          end
+          1: begin
+            inject(ET_RIDMAP, 24'(rid), 1, 7, 1'b1);
+            scrub_start();
+            wait_until_listed(rid);
+            waited = 0;
+            while (!(u_sh.u_mnt.u_fix.fs_q == 1 && u_sh.u_mnt.u_fix.ms_issue_q[0] > 2) &&
+                   waited < 20000) begin
+              @(negedge clk);
+              waited++;
+            end
+            // Repair reads hold the scan in the middle of its reads
+            repair_pct = 100;
+            move_rule(rid, from_row, 40 + order, to_row, 50 + order);
+            if (u_sh.u_mnt.u_fix.fs_q != 1) fail("map scan reads ended before the move of order 1");
+            repair_pct = 0;
+          end
+          2: begin
+            inject(ET_RIDMAP, 24'(rid), 2, 7, 1'b1);
+            scrub_start();
+            wait_until_listed(rid);
+            // The records move first, and the map write meets the scan's own
+            eng_write((to_row / 2) * SLOTS + 50 + order, 2'(1 << (to_row % 2)), valid_record(
+                      rid, to_row), valid_record(rid, to_row));
+            stale_rule(rid, from_row, 40 + order);
+            waited = 0;
+            while (u_sh.u_mnt.u_fix.fs_q != 3 && waited < 20000) begin
+              @(negedge clk);
+              waited++;
+            end
+            ue_sh_map_en = 1'b1;
+            ue_sh_map_we = 1'b1;
+            ue_sh_map_rid = RID_W'(rid);
+            ue_sh_map_data = {1'b1, POS_W'(to_row * SLOTS + 50 + order)};
+            map_m[rid] = ue_sh_map_data;
+            @(negedge clk);
+            ue_sh_map_en = 1'b0;
+            ue_sh_map_we = 1'b0;
+          end
+          3: begin
+            inject(ET_RIDMAP, 24'(rid), 3, 7, 1'b1);
+            scrub_start();
+            wait_until_listed(rid);
+            waited = 0;
+            while (u_sh.u_mnt.u_fix.mw_v_q != '0 && waited < 20000) begin
+              @(negedge clk);
+              waited++;
+            end
+            move_rule(rid, from_row, 40 + order, to_row, 50 + order);
+          end
+          default: begin
+            // A command on the rule waits for the scan, and the move's write
+            // answers it
+            inject(ET_RIDMAP, 24'(rid), 4, 7, 1'b1);
+            repair_pct = 100;
+            fork
+              begin
+                wait_cycles(40);
+                if (!u_sh.u_hold.hd_busy) fail("command of order 4 not held");
+                move_rule(rid, from_row, 40 + order, to_row, 50 + order);
+                repair_pct = 0;
+              end
+              map_read_held(rid, 8 * SH_PDEPTH + 2000, ded1, waited);
+            join
+            if (ded1) fail("command held for the scan answered as lost after the move");
+          end
+        endcase
+        while (sh_scrub_done === 1'b0 && u_sh.u_mnt.sc_on_q) @(negedge clk);
+        wait_cycles(8 * SH_PDEPTH + 200);
+        map_read_held(rid, 100, ded1, waited);
+        if (ded1) fail($sformatf("map entry still damaged after the move of order %0d", order));
+        if (sh_map_rd_data !== {1'b1, POS_W'(to_row * SLOTS + 50 + order)})
+          fail($sformatf(
+               "map entry after the move of order %0d reads %h, the move wrote %h",
+               order,
+               sh_map_rd_data,
+               {
+                 1'b1, POS_W'(to_row * SLOTS + 50 + order)
+               }
+               ));
+        stale_rule(rid, to_row, 50 + order);
+      end
+      $display("map scan against a move: five orders checked");
     end
 
     $display("events seen %0d, shadow-lost pulses %0d, repair reads %0d", events.size(),
