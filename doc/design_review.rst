@@ -192,7 +192,7 @@ it. The table below lists the cases that failed, with the fix as built.
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
 B1     Array words of rows 0 and 8 (both in bank 0)  Medium    An array or valid word found after     ``sr_rbd`` unit test (word of row *r* at
-       fail together, and row 0 is read first. When            the reads of its row have started      its last slot, row *r* + 8 waiting: 705
+       fail together, and row 0 is read first. When            the reads of its row have started      its last slot, row *r* + 8 waiting: 727
        row 0's pass has read 255 slots, a second               opens a rebuild of its own, which      cycles)
        array word of row 0 fails and joins it (step            shares the reads. A bank that reaches
        3 of section 11.6), so bank 0 reads 511                 the last slot of a row while its
@@ -201,26 +201,29 @@ B1     Array words of rows 0 and 8 (both in bank 0)  Medium    An array or valid
        767 reads take at least 1,023 cycles with               word waits for more than 512 reads.
        the update engine's cycle in four, over 850.
 B2     Rows 0, 2, 4 and 6 each hold a lost shadow    High      A rebuild that meets a lost record of  ``sr_rbd`` unit test (four rows left with
-       record and a failed array word, so four                 a valid rule writes its words, sets    lost records, then a fifth row: 372
+       record and a failed array word, so four                 a valid rule writes its words, sets    lost records, then a fifth row: 390
        rebuilds wait for a rewrite and hold all                the row's lost-record reason (5),      cycles; a second lost record of one row
        four places. A double-bit error in row 10               clears its own and frees its place.    keeps the reason)
        then waits, with no bound, until software               After the rewrite a check pass reads
        deletes or rewrites one of the four rules.              the row and clears reason 5 when no
                                                                lost record is left.
 B3     While the error of row 10 in B2 waits for a   Medium    An array or valid word that finds no   ``sr_rbd`` unit test (five rows at once,
-       place, no reason of row 10 is set, because              place sets the waiting reason (4) of   every waiting cycle checked: 744 cycles)
+       place, no reason of row 10 is set, because              place sets the waiting reason (4) of   every waiting cycle checked: 771 cycles)
        only an open rebuild sets one. A lookup of              its row at once with a flag token.
        the profile that reads another word in that             The reason is cleared after the
        stage hits a rule of row 10 and returns HIT             rebuild that takes the word has set
        without the error flag.                                 its own. A fifth row ends within
                                                                1,700 cycles.
-B4     A double-bit error in the rule ID map entry   Medium    The entry is rebuilt by a scan of all  ``sh_port`` unit test (521 cycles alone,
-       of rule 7. Its rebuild reads all 4,096                  eight banks at once, behind the        772 behind two rows of two banks, 1,028
-       shadow records two at a time, at least 2,048            rebuilds of rows, with its own bound   behind rows *r* and *r* + 8)
-       cycles, and every command on rule 7 answers             in section 11.6. Commands on the rule
-       LOST_RECORD meanwhile.                                  ID wait for the scan and get the
-                                                               rebuilt entry. The binding rebuild
-                                                               stays as measured (711 cycles).
+B4     A double-bit error in the rule ID map entry   Medium    The entry is rebuilt by a scan of all  ``sh_port`` unit test (scan alone, behind
+       of rule 7. Its rebuild reads all 4,096                  eight banks at once, behind the        two rows of two banks and behind rows *r*
+       shadow records two at a time, at least 2,048            rebuilds of rows, with its own bound   and *r* + 8 with engine reads, each within
+       cycles, and every command on rule 7 answers             in section 11.6. Commands on the rule  1,500 cycles; a damaged entry found with
+       LOST_RECORD meanwhile.                                  ID wait for the scan and get the       the rebuild queue full, and a fifth with
+                                                               rebuilt entry. Damaged entries wait    the scan list full)
+                                                               in a list of four of their own, so a
+                                                               full rebuild queue never loses one.
+                                                               The binding rebuild stays as measured
+                                                               (711 cycles).
 B5     Row 8 is rebuilt from bank 0 while an insert  Low       The datasheet gives the bound as a     ``rebuild_updates`` (the total bound only,
        into row 0 reads the 16 records of its chain            rate: an insert of *m* moves whose     not run on this build)
        at one per cycle. With one engine cycle in              chain lies in a bank under rebuild
@@ -230,8 +233,11 @@ B5     Row 8 is rebuilt from bank 0 while an insert  Low       The datasheet giv
 B6     The rebuild of row 2 meets 14 records with    Low       A corrected record read by a rebuild   ``sh_port`` unit test (a pass of one row
        single-bit errors while the engine asks for             that still asks for the bank is        with a single-bit error reads every slot
        the port every fourth cycle. Each write-back            neither reported nor written back. A   in consecutive cycles, and a later
-       takes a cycle of bank 2, so the pass needs              later read finds the error again, so   engine read reports it)
-       270 port cycles beside the engine's.                    write-backs take no rebuild cycle.
+       takes a cycle of bank 2, so the pass needs              later read finds the error again, so   engine read reports it), ``sr_rbd`` unit
+       270 port cycles beside the engine's.                    the rebuild's own reads cause no       test (16 write-backs of engine reads per
+                                                               write-back. Write-backs of records     bank in every case)
+                                                               that the engine reads are counted in
+                                                               the rebuild times.
 =====  ============================================  ========  =====================================  ==========================================
 
 The plan review raised two more cases in the repair of shadow errors, listed
@@ -241,16 +247,16 @@ below with their fixes as built.
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
 B7     The record of row 4 slot 120, a deleted       High      A rebuild that meets a lost record at  ``sr_rbd`` unit test (two deleted rules:
-       rule, takes a double-bit error. A later                 a position with no valid rule writes   373 cycles), ``sh_port`` unit test
+       rule, takes a double-bit error. A later                 a position with no valid rule writes   386 cycles), ``sh_port`` unit test
        rebuild of row 4 meets it and keeps the row             the slot's bits as 0 and clears its    (unknown mark of a stale slot and of a
        flagged, and no command can clear it.                   reason. The shadow side rewrites the   lost meta word at a free position)
                                                                record as unknown, which the engine
                                                                fills only with read-verified column
                                                                writes.
-B8     Rule 300's map entry takes a double-bit       High      Commands on the rule ID wait for the   ``sh_port`` unit test (commands held and
-       error. The scan reads slot 200, a                       scan. A move's own map write makes     answered from the rebuilt entry); the
-       restoration move takes the rule to slot 201             the scan drop its result, so a moved   top-level move race is not tested
-       and writes its entry, and the scan writes               position is never overwritten.
+B8     Rule 300's map entry takes a double-bit       High      Commands on the rule ID wait for the   ``sh_port`` unit test (five orders of a
+       error. The scan reads slot 200, a                       scan. A move's own map write takes     move against the scan, commands held and
+       restoration move takes the rule to slot 201             the entry off the scan list, so a      answered), ``dr19_map_scan``
+       and writes its entry, and the scan writes               moved position is never overwritten.
        slot 200 over it.
 =====  ============================================  ========  =====================================  ==========================================
 
@@ -321,13 +327,17 @@ No.    Failing case                                  Severity  Fix              
        DELETE or rewrite, but no live rule holds               reason. The engine fills the slot
        slot 120, so the row stays in fail-safe                 with read-verified column writes.
        until reset.
-19     Rule 300 sits in row 3 slot 200 when its map  High      Commands on a damaged rule ID are      ``dr19_map_scan``
-       entry takes a double-bit error. The scan                held, not refused, until the scan
-       reads slot 200, restoration moves the rule              ends. A move of a rule under scan
-       to slot 201 and writes its entry, and the               writes its position after the scan.
-       scan then writes slot 200 over it. A DELETE             The time of the scan is not bounded
-       of rule 300 misses it, and the rule keeps               yet (case B4).
-       matching.
+19     Rule 300 sits in row 3 slot 200 when its map  High      Commands on a damaged rule ID are      ``dr19_map_scan``, ``sh_port`` unit test
+       entry takes a double-bit error. The scan                held, not refused, until the scan      (five orders of a move against the scan,
+       reads slot 200, restoration moves the rule              ends. The move's map write is not      scan times within 1,500 cycles)
+       to slot 201 and writes its entry, and the               held until after the scan, as
+       scan then writes slot 200 over it. A DELETE             planned. It takes the entry off the
+       of rule 300 misses it, and the rule keeps               scan list instead, so the scan never
+       matching.                                               writes it. The final entry is the
+                                                               move's position in every order, and
+                                                               the entry is whole from the move on.
+                                                               The scan ends within 1,500 cycles
+                                                               (datasheet 11.6).
 20     At 8 cycles per move a 51-move chain takes    Medium    The restoration share keeps chains     ``back_to_back_blocks``,
        about 450 cycles. A second command arriving             under the stated load well below 48    ``update_rate_full_narrow``,
        10 cycles later with an equally long chain              moves, and the worst case measured     ``update_rate_full_wide``

@@ -1102,10 +1102,13 @@ Shadow scrub and injection     Cycles that nothing above asks for
 =============================  ===============================================
 
 A corrected record read by a rebuild that still asks for the bank is neither
-reported nor written back, so write-backs take no cycle from a rebuild. A later
-read of the record by the scrub or the engine finds and corrects the error
-again. A rebuild therefore reads 3 slots in every 4 cycles at the least, 256
-reads in 342 cycles and the 512 reads of both rows of a bank in 683 cycles.
+reported nor written back, so the rebuild's own reads cause no write-back. A
+later read of the record by the scrub or the engine finds and corrects the
+error again. A record that the engine reads with a single-bit error is
+written back in the next cycle of its bank, which the rebuild loses. A
+rebuild therefore reads 3 slots in every 4 cycles, less one cycle for each
+such write-back, so 256 reads take 342 cycles and the 512 reads of both rows
+of a bank 683 cycles, plus the write-backs.
 Each shadow access of the update engine waits at most 4 cycles longer than it
 would without the rebuild, so an insert of *m* moves whose chain lies in a
 bank under rebuild takes up to 3 (*m* + 1) cycles longer.
@@ -1124,34 +1127,41 @@ places in the order their errors arrive.
 The time from the first read that found an error to the clearing of its
 reason was measured at full size with every error handed to the rebuild
 engine in one cycle (``make test TESTS=sr_rbd``). The update engine asked for
-the shadow port in every fourth cycle, except in the cases marked as a free
-port, where it asked in none. Rows *r* and *r* + 8 sit in one bank, and the
-rows of one parity are rows 0, 2, 4 and 6, which sit in four banks. The
-results are listed below.
+the shadow port in every fourth cycle, and in each case its first 16 reads of
+every bank found a single-bit error whose write-back took the next cycle of
+the bank from the rebuild. In the cases marked as a free port it asked in no
+cycle. Rows *r* and *r* + 8 sit in one bank, and the rows of one parity are
+rows 0, 2, 4 and 6, which sit in four banks. The test fails a rebuild that
+takes more than 850 cycles, or more than 1,700 for the fifth row of the two
+cases that have one. The results are listed below.
 
 =================================================  ==========================
 Errors found together                              Longest time (cycles)
 =================================================  ==========================
-Four rows of four banks, two words in one row      414
-Array words of both rows of two banks              764
-Array words of both rows of one bank, a valid      706
+Four rows of four banks, two words in one row      436
+Array words of both rows of two banks              785
+Array words of both rows of one bank, a valid      728
 word and an action word of two more rows
-Three rows, two of them in one bank                707
-Four rows, two of them in one bank                 705
-A word of row *r* joining at its last slot, row    705
+Three rows, two of them in one bank                727
+Four rows, two of them in one bank                 727
+A word of row *r* joining at its last slot, row    727
 *r* + 8 waiting
-Seven words of one row, in two rebuilds            474
-Three rows of one parity, free port                387
-Three rows of one parity                           473
-Four rows of one parity, free port                 454
-Four rows of one parity                            527
-Five rows of five banks, the fifth waiting         744
-A row behind four rows left with lost records      372
-Lost records of two deleted rules in one row       373
+Seven words of one row, in two rebuilds            491
+Three rows of one parity, free port                392
+Three rows of one parity                           498
+Four rows of one parity, free port                 447
+Four rows of one parity                            554
+Both rows of two banks, then a fifth row in a      809
+third bank
+Rows *r* and *r* + 8 and two more rows, then a     768
+fifth row in the bank of one of the two
+Five rows of five banks, the fifth waiting         771
+A row behind four rows left with lost records      390
+Lost records of two deleted rules in one row       386
 =================================================  ==========================
 
 In the same test, random errors of up to six rows at a time, which queue for
-the four places, took up to 1,708 cycles.
+the four places, took up to 825 cycles.
 
 ``STAT_RBD_MAX`` holds the longest time from the first read that found an
 error to the end of its rebuild.
@@ -1246,21 +1256,44 @@ entry or map entry that stays damaged for more than 128 cycles, because its
 rebuild meets a lost record or a map rebuild takes longer, is logged again by
 a read after its pending entry has been freed.
 
+Damaged map entries wait for their scan in a list of four rule IDs. The list
+is kept apart from the queue of four rebuilds of index entries, row bounds and
+free bitmap words, so a full queue never loses a map entry. One scan serves
+every rule ID on the list when it starts, and a rule ID listed while a scan
+runs waits for the next scan. The rebuilds of the queue go before a waiting
+scan. A damaged entry read while the list holds four other rule IDs is not
+listed by that read. Any later read lists it, such as the read of the next
+scrub pass. A command whose map read found it holds its answer until the rule
+ID has been listed.
+
 A command on a rule ID whose map entry is damaged waits for the scan. The
-shadow side holds its answer to the command's map read while the scan of that
-entry is queued or running and then answers with the rebuilt entry. A move of
-the rule during the scan writes the map entry itself, and the scan then drops
-its own result, so it never writes back a position that a move has changed. A
-map entry that stays damaged, because its scan met a lost record, makes
-commands on that rule ID answer LOST_RECORD (section 9.3).
+shadow side holds its answer to the command's map read until the rule ID
+leaves the list and then answers with the rebuilt entry. A map entry that
+stays damaged, because its scan met a lost record, makes commands on that
+rule ID answer LOST_RECORD (section 9.3).
+
+A write of a listed entry by the update engine, such as the map write of a
+move, leaves the entry whole and takes it off the list. The scan then never
+writes that entry, so it cannot write back a position that the move has
+changed, and a command that waits for the scan is answered with the entry
+the engine wrote. The move's write is not held until the scan ends. The final
+entry is the move's position in every order of the two, and the entry is
+whole from the move on. The ``sh_port`` unit test checks five orders: the
+move while the rule ID is listed and its scan has not started, during the
+scan's reads, in the cycle of the scan's own write, after the scan, and while
+a command on the rule waits for the scan.
 
 The scan is not read by lookups and has its own bound, outside the 850 cycles
 of the words that lookups read. At full size it reads the 512 records of each
-bank, so it takes at least 512 cycles, plus the cycles that the rebuilds of
-rows take in its slowest bank, at most 683 for both rows of one bank, plus the
-cycles the update engine takes there. With the update engine idle, a command
-whose map read found the damage was answered after the times below (``make
-test TESTS=sh_port``).
+bank in the cycles that the bank has free. In a bank under rebuild the
+rebuilds take three cycles in four and the update engine the fourth, so the
+scan can wait 683 cycles for the reads of rows *r* and *r* + 8 and then take
+683 cycles for its own reads while the engine takes its share. A command whose
+map read found the damage is answered within 1,500 cycles of the read while
+at most two rows of each bank rebuild and no rebuild of the queue waits, and
+within the time of one more scan when its rule ID was listed while a scan
+ran. The test fails an answer later than this bound. The times below were measured
+(``make test TESTS=sh_port``).
 
 ================================================  ==========================
 Reads running beside the scan                     Answer after (cycles)
@@ -1268,7 +1301,16 @@ Reads running beside the scan                     Answer after (cycles)
 None                                              521
 Rebuilds of two rows in two banks                 772
 Rebuilds of rows *r* and *r* + 8 of one bank      1,028
+Rebuilds of rows *r* and *r* + 8 of one bank,     1,368
+engine reads of that bank
 ================================================  ==========================
+
+In the same test a damaged entry found while the queue held four row bound
+rebuilds behind a fifth was listed at once. Rebuild reads held every bank for
+its first 60 cycles, and its command was answered after 2,925 cycles, once
+the five rebuilds of 256 reads and the scan had ended. A fifth damaged entry, found by a scrub read while four others were
+listed, was listed by its command once the first scan had ended, and the
+command was answered after 1,094 cycles.
 
 Placement never reads a damaged word of the priority index, the row bounds or
 the free bitmaps. Every command starts with a read of the rule ID map, and the
@@ -1723,6 +1765,9 @@ between two moves of one restoration           lies, and restoration plans
                                                again (10.4)
 Command on a rule ID whose map entry is        Held until the scan ends, then
 being rebuilt                                  done on the rebuilt entry (11.6)
+Move of a rule whose map entry is being        The move's write stands and
+rebuilt                                        the scan leaves the entry
+                                               alone (11.6)
 Double-bit error while four rebuilds are open  The row is flagged at once and
                                                waits for a place (11.6)
 BIND of an empty pair of a profile under       Restoration never fills the
