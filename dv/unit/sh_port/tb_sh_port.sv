@@ -1395,6 +1395,40 @@ module tb_sh_port;
       $display("map scan against a move: five orders checked");
     end
 
+    // A lost record keeps the free bitmap word over its slot from a rebuild,
+    // and the hold lets the engine go so that it can rewrite the record. The
+    // word is rebuilt once the record has been written.
+    begin
+      int row;
+      int slot;
+      int addr;
+      int waited;
+      record_t r;
+      row = 1;
+      slot = 9;
+      addr = (row / 2) * SLOTS + slot;
+      r = valid_record(77, row);
+      eng_write(addr, 2'(1 << (row % 2)), r, r);
+      wait_cycles(4);
+      events.delete();
+      inject(ET_SHADOW, shadow_addr(row % 2, addr, 1), 2, 30, 1'b1);
+      inject(ET_PRIO, bitmap_addr(row), 4, 9, 1'b1);
+      map_read_held(21, 20 * SLOTS + 400, ded1, waited);
+      $display(
+          "map read with a free bitmap word blocked by a lost record answered after %0d cycles",
+          waited);
+      if (!sh_occ_ded[row*VWORDS]) fail("free bitmap word rebuilt over a lost record");
+      wait_cycles(4 * SLOTS);
+      if (u_sh.u_mnt.u_fix.occ_pend_q[row*VWORDS] || u_sh.u_mnt.u_fix.fs_q != 0)
+        fail("free bitmap word over a lost record still given rebuild jobs");
+      eng_write(addr, 2'(1 << (row % 2)), r, r);
+      wait_cycles(20 * SLOTS + 200);
+      if (sh_occ_ded[row*VWORDS])
+        fail("free bitmap word not rebuilt after the lost record was rewritten");
+      if (sh_occ_bits[row*SLOTS+slot] !== occ_model(row, slot))
+        fail("free bitmap bit of the rewritten record differs from the record");
+    end
+
     $display("events seen %0d, shadow-lost pulses %0d, repair reads %0d", events.size(),
              lost_pulses, repair_reads);
     if (errors == 0) $display("TEST PASSED");

@@ -104,6 +104,10 @@ code with a different random stream.
 
 ### dr18_deleted_lost: a lost record of a deleted rule holds its row
 
+Passes on the build with eight shadow banks and lost records of free
+positions marked unknown: the flag of row 0 cleared 89 cycles after the
+first flagged lookup, and the INSERT was placed in the slot with no moves.
+
 Stimulus: small build, seed 903. Profile 1 on pair 0 holds 48 rules placed
 without moves. Rule 17, whose neighbours on both sides lie in its row 0, is
 deleted. Its meta record then takes a double-bit injection (table 3, bits 0
@@ -122,6 +126,12 @@ matched the models. The rebuild waits for a DELETE or full MODIFY of a rule
 that no longer exists, which is the behaviour of the earlier text.
 
 ### dr19_map_scan: a command on a damaged map entry is refused
+
+Passes since damaged map entries wait in a scan list of their own, a
+command's map read holds its answer until its rule ID has been listed and
+scanned, and an engine map write of a listed entry answers a held command
+(datasheet 11.6). All four rounds deleted the rule between restoration
+moves.
 
 Stimulus: small build, seed 904. Profile 1 on pair 0 holds 56 rules. An
 insert fills an end block so that restoration moves every rule of the next
