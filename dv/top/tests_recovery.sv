@@ -13,6 +13,9 @@ localparam int RC_BLOCK = 16;
 localparam int RC_HIDDEN_WORD = 5;
 localparam bit [11:0] RC_HIDDEN_VID = 12'(RC_HIDDEN_WORD << 2);
 
+// holds the background lookups while finding lookups are timed
+bit rc_hold;
+
 task automatic rc_restores(output bit [31:0] count);
   er_read(REG_STAT_RESTORE, count);
 endtask
@@ -487,23 +490,24 @@ task automatic rc_places_setup(int pairs);
   er_read_pct = 0;
 endtask
 
-// Four rows each lose the record of a live rule and then have an array
-// word fail, so four rebuilds meet lost records. A double-bit error in a
-// fifth row must still be rebuilt within the limit. The four rows stay
-// flagged until their rules are deleted.
-task automatic rc_lost_fifth();
-  string        name = "b2_lost_fifth";
-  acl_rule      skip                   [$];
-  acl_rule      victims                [$];
-  acl_err_event e                      [$];
+// Rows each lose the record of a live rule and then have array words fail,
+// one rebuild per word, so four rebuilds meet lost records. A double-bit
+// error in the next row must still be rebuilt within the limit. The rows
+// with lost records stay flagged until their rules are deleted. At full
+// size four rows take one rebuild each. The small build has four rows, so
+// two rows take two each, the second word failing after the first rebuild
+// of its row has read the row, which gives it a rebuild of its own.
+task automatic rc_lost_fifth(string name, int lost_rows, int words);
+  acl_rule      skip       [$];
+  acl_rule      victims    [$];
+  acl_err_event e          [$];
   acl_err_event fifth;
   acl_err_event lost;
   longint       release_at;
   longint       span;
-  int           lost_rows = 4;
 
-  if (ROWS < 6) begin
-    env_fail($sformatf("%s needs six rows, the build has %0d", name, ROWS));
+  if (ROWS < lost_rows + 2) begin
+    env_fail($sformatf("%s needs %0d rows, the build has %0d", name, lost_rows + 2, ROWS));
     return;
   end
   model.inject_present[ET_SHADOW] = 1'b1;
@@ -531,15 +535,19 @@ task automatic rc_lost_fifth();
       end
       env_idle(400);
 
-      for (int row = 0; row < lost_rows; row++) begin
-        acl_err_event x;
-        er_inject($sformatf("array error in row %0d", row), ET_ARRAY, er_array_addr(
-                  row, ER_STAGE_ALL, 0), er_check_bit(row % 3), er_check_bit(3 + row % 3), 2, x);
-        er.reach_word(x, row, ER_STAGE_ALL, 0);
-        e.push_back(x);
+      for (int w = 0; w < words; w++) begin
+        int stage = (w == 0) ? ER_STAGE_ALL : ER_STAGE_ALL2;
+        for (int row = 0; row < lost_rows; row++) begin
+          acl_err_event x;
+          er_inject($sformatf("array error %0d in row %0d", w, row), ET_ARRAY, er_array_addr(
+                    row, stage, 0), er_check_bit(row % 3), er_check_bit(3 + row % 3), 2, x);
+          er.reach_word(x, row, stage, 0);
+          e.push_back(x);
+        end
+        foreach (e[i]) er_wait_flag(e[i]);
+        env_idle(ER_RBD_LIMIT);
       end
-      foreach (e[i]) er_wait_flag(e[i]);
-      env_idle(2 * ER_RBD_LIMIT);
+      env_idle(ER_RBD_LIMIT);
 
       er_inject($sformatf("array error in row %0d", lost_rows), ET_ARRAY, er_array_addr(
                 lost_rows, ER_STAGE_ALL, 0), er_check_bit(1), er_check_bit(4), 2, fifth);
@@ -580,7 +588,7 @@ task automatic rc_lookups();
     int         prof = er_profiles[rnd_pick(er_profiles.size())];
     lk_beat_t   d;
     acl_lk_item item;
-    while (lk.outstanding() > 16) @(posedge clk);
+    while (lk.outstanding() > 16 || rc_hold) @(posedge clk);
     if ($urandom_range(99, 0) < 80) r = rnd_some_rule(prof);
     if (r != null) d = rnd_beat_for(r, model.prof_ctrl(prof), $urandom_range(99, 0) < 5);
     else d = hdr_pack(hdr_random());
@@ -716,6 +724,184 @@ task automatic rc_waiting_flag();
   er_finish(name, 1'b0);
 endtask
 
+// Flags of one profile between a finding result and the end of a round:
+// flagged first, then clean, and never flagged again. Returns the first
+// clean accept cycle, -1 when none.
+function automatic longint rc_flag_window(string what, int prof, longint detect, longint upto);
+  int     late = 0;
+  int     seen = 0;
+  bit     first_flagged = 1'b0;
+  longint first_clean = -1;
+  longint last_flag = -1;
+  foreach (er_kept[i]) begin
+    acl_lk_item l = er_kept[i];
+    if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
+    if (l.accept <= detect || l.accept >= upto) continue;
+    if (seen++ == 0) first_flagged = l.result[RS_FAILSAFE];
+    if (l.result[RS_FAILSAFE]) begin
+      last_flag = l.accept;
+      if (first_clean >= 0) late++;
+    end else if (first_clean < 0) first_clean = l.accept;
+  end
+  checks++;
+  if (seen == 0)
+    env_fail($sformatf("%s: no lookup of profile %0d after cycle %0d", what, prof, detect));
+  else if (!first_flagged)
+    env_fail($sformatf(
+             "%s: profile %0d answered without the error flag at cycle %0d, after the finding result at %0d",
+             what,
+             prof,
+             first_clean,
+             detect
+             ));
+  else if (late > 0)
+    env_fail($sformatf(
+             "%s: profile %0d clean from cycle %0d, then %0d flagged lookups up to cycle %0d",
+             what,
+             prof,
+             first_clean,
+             late,
+             last_flag
+             ));
+  return first_clean;
+endfunction
+
+// one lookup of a profile with the VLAN flag set, reading word w of stage 30
+task automatic rc_trigger_word(int prof, int word, output acl_lk_item item);
+  hdr_t h = hdr_random();
+  h.hvalid[HV_VLAN] = 1'b1;
+  h.vlan[11:0] = 12'(word << 2);
+  item = lk.send(hdr_pack(h), lk_user(prof, 64));
+endtask
+
+// The small build has two pairs, so the five rebuilds of B3 come from four
+// words of pair 0 and one of row 2. Rows 0 and 1 each get a word found by
+// one lookup, and after a gap each a second word, which takes a rebuild of
+// its own when its row's reads have started. Row 2's word is found right
+// after, as the fifth. Only lookups with the VLAN flag read these words, so
+// profile B's flags come from row 2's reasons alone. The gap is swept over
+// the rounds, and round 0, with row 2's word alone, gives the time of a
+// rebuild that does not wait. The rounds in which row 2 took longer than
+// that show a wait for a place, and at least one must.
+task automatic rc_waiting_flag_small(int rounds);
+  string  name = "b3_waiting_flag_small";
+  int     words_a                        [4] = '{5, 6, 7, 8};
+  int     rows_a                         [4] = '{0, 1, 0, 1};
+  int     alone = -1;
+  int     waited = 0;
+  longint slowest = 0;
+
+  if (PAIRS < 2) begin
+    env_fail($sformatf("%s needs two pairs, the build has %0d", name, PAIRS));
+    return;
+  end
+  rc_hold = 1'b0;
+  rc_places_setup(2);
+  for (int q = 0; q < 2; q++)
+    reg_wr(reg_prof(rc_row_prof(2 * q), REG_PROF_CTRL), {24'd0, 8'h10 | 8'(KTYPE_IPV4)});
+
+  env_set_line_rate();
+  fork
+    rc_lookups();
+    begin
+      env_idle(300);
+      for (int n = 0; n < rounds; n++) begin
+        int           gap = (n == 0) ? 0 : 4 * (n - 1);
+        acl_err_event a                                [$];
+        acl_err_event b;
+        acl_lk_item   t                                [4];
+        acl_lk_item   tb;
+        longint       round_end;
+        longint       clean_a;
+        longint       clean_b;
+        longint       took;
+
+        if (n > 0)
+          for (int i = 0; i < 4; i++) begin
+            acl_err_event x;
+            er_inject($sformatf("round %0d, word %0d of row %0d", n, words_a[i], rows_a[i]),
+                      ET_ARRAY, er_array_addr(rows_a[i], ER_STAGE_ALL, words_a[i]), er_check_bit(
+                      i % 3), er_check_bit(3 + i % 3), 2, x);
+            er.reach_word(x, rows_a[i], ER_STAGE_ALL, words_a[i]);
+            a.push_back(x);
+          end
+        er_inject($sformatf("round %0d, word 5 of row 2", n), ET_ARRAY, er_array_addr(
+                  2, ER_STAGE_ALL, 5), er_check_bit(1), er_check_bit(4), 2, b);
+        er.reach_word(b, 2, ER_STAGE_ALL, 5);
+        env_idle(300);
+        foreach (a[i])
+        expect_eq({a[i].name, ": flagged lookups before the trigger"}, a[i].fails, 0);
+        expect_eq({b.name, ": flagged lookups before the trigger"}, b.fails, 0);
+
+        rc_hold = 1'b1;
+        while (lk.outstanding() > 0) @(posedge clk);
+        if (n > 0) begin
+          rc_trigger_word(ER_PROF_A, words_a[0], t[0]);
+          rc_trigger_word(ER_PROF_A, words_a[1], t[1]);
+          while (t[1].accept < 0) @(posedge clk);
+          repeat (gap) @(posedge clk);
+          rc_trigger_word(ER_PROF_A, words_a[2], t[2]);
+          rc_trigger_word(ER_PROF_A, words_a[3], t[3]);
+        end
+        rc_trigger_word(ER_PROF_B, 5, tb);
+        while (tb.accept < 0) @(posedge clk);
+        rc_hold = 1'b0;
+        env_idle(4 * ER_RBD_LIMIT);
+        while (!tb.done || (n > 0 && !t[3].done)) @(posedge clk);
+        round_end = sys.cycle;
+
+        checks++;
+        if (!tb.result[RS_FAILSAFE])
+          env_fail($sformatf("%s: round %0d, row 2's finding lookup not flagged", name, n));
+        clean_b = rc_flag_window($sformatf("%s round %0d", name, n), ER_PROF_B, tb.result_cycle,
+                                 round_end);
+        took = (clean_b < 0) ? round_end - tb.accept : clean_b - tb.accept;
+        if (n > 0) begin
+          for (int i = 0; i < 4; i++) begin
+            checks++;
+            if (!t[i].result[RS_FAILSAFE])
+              env_fail($sformatf(
+                       "%s: round %0d, finding lookup %0d of profile A not flagged", name, n, i));
+          end
+          clean_a = rc_flag_window($sformatf("%s round %0d", name, n), ER_PROF_A, t[3].result_cycle,
+                                   round_end);
+          if (clean_a < 0)
+            env_fail($sformatf("%s: round %0d, pair 0 never seen repaired", name, n));
+          else begin
+            foreach (a[i]) a[i].closed = clean_a;
+            measure_count($sformatf("%s_pair0_round%0d", name, n), clean_a - t[0].accept, "cycles",
+                          longint'(ER_RBD_LIMIT), clean_a - t[0].accept <= longint'(ER_RBD_LIMIT));
+          end
+        end
+        if (clean_b < 0) env_fail($sformatf("%s: round %0d, row 2 never seen repaired", name, n));
+        else b.closed = clean_b;
+        if (n == 0) alone = took;
+        else begin
+          $display(
+              "%s: round %0d, gap %0d cycles between the finding lookups, row 2 %0d cycles (%0d alone)",
+              name, n, t[2].accept - t[1].accept, took, alone);
+          if (took > alone + 16) waited++;
+          if (took > slowest) slowest = took;
+        end
+        er_check_counts($sformatf("round %0d", n));
+        foreach (a[i]) a[i].reach = ER_READ_NONE;
+        b.reach = ER_READ_NONE;
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  measure_count({name, "_fifth_row"}, slowest, "cycles", 2 * longint'(ER_RBD_LIMIT),
+                slowest <= 2 * longint'(ER_RBD_LIMIT));
+  $display("%s: row 2 waited for a place in %0d of %0d rounds", name, waited, rounds - 1);
+  checks++;
+  if (waited == 0) env_fail($sformatf("%s: no round made row 2 wait for a place", name));
+  er_expect_idle_repair(name);
+  er_readback();
+  er_finish(name, 1'b0);
+endtask
+
 // ============================================================================
 // Back-to-back inserts into neighbouring full blocks
 // ============================================================================
@@ -833,13 +1019,15 @@ endtask
 task automatic recovery_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "dr16_fresh_slots":    rc_fresh_slots();
-    "dr17_restore_chain":  rc_restore_chain(4);
-    "dr18_deleted_lost":   rc_deleted_lost();
-    "dr19_map_scan":       rc_map_scan(4);
-    "b2_lost_fifth":       rc_lost_fifth();
-    "b3_waiting_flag":     rc_waiting_flag();
-    "back_to_back_blocks": rc_back_to_back();
-    default:               known = 1'b0;
+    "dr16_fresh_slots":      rc_fresh_slots();
+    "dr17_restore_chain":    rc_restore_chain(4);
+    "dr18_deleted_lost":     rc_deleted_lost();
+    "dr19_map_scan":         rc_map_scan(4);
+    "b2_lost_fifth":         rc_lost_fifth("b2_lost_fifth", 4, 1);
+    "b2_lost_fifth_small":   rc_lost_fifth("b2_lost_fifth_small", 2, 2);
+    "b3_waiting_flag":       rc_waiting_flag();
+    "b3_waiting_flag_small": rc_waiting_flag_small(12);
+    "back_to_back_blocks":   rc_back_to_back();
+    default:                 known = 1'b0;
   endcase
 endtask
