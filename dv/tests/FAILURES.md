@@ -104,6 +104,12 @@ code with a different random stream.
 
 ### dr18_deleted_lost: a lost record of a deleted rule holds its row
 
+Passes on the build with the eight-bank rule shadow. With seed 903 the flag
+of profile 1 cleared 89 cycles after the first flagged lookup
+(`STAT_RBD_MAX` 51), `STATUS.REPAIR` read 0 at rest, and the INSERT whose gap
+is the cleared slot answered OK there with no moves and matched its lookups.
+The record of the failure on the earlier build follows.
+
 Stimulus: small build, seed 903. Profile 1 on pair 0 holds 48 rules placed
 without moves. Rule 17, whose neighbours on both sides lie in its row 0, is
 deleted. Its meta record then takes a double-bit injection (table 3, bits 0
@@ -122,6 +128,14 @@ matched the models. The rebuild waits for a DELETE or full MODIFY of a rule
 that no longer exists, which is the behaviour of the earlier text.
 
 ### dr19_map_scan: a command on a damaged map entry is refused
+
+Passes on the build with the eight-bank rule shadow. With seed 904 all four
+rounds ran: each DELETE answered OK with restoration moves counted both
+before and after it, the rule matched no later lookup, a READ answered
+RID_UNKNOWN and the rule ID took a new rule. Whether restoration moved the
+rule while its entry was being rebuilt cannot be seen at the ports, so the
+test does not show that the race of the scan's write with a move was met.
+The record of the failure on the earlier build follows.
 
 Stimulus: small build, seed 904. Profile 1 on pair 0 holds 56 rules. An
 insert fills an end block so that restoration moves every rule of the next
