@@ -527,8 +527,9 @@ task automatic review_lost_record();
 endtask
 
 // Double-bit error in the rule ID map entry of a rule in use and of a free
-// rule ID: every rule command on either answers LOST_RECORD, while lookups
-// keep hitting the rule. A single-bit error changes nothing.
+// rule ID: every rule command on either waits for the map scan and is
+// answered from the rebuilt entry, while lookups keep hitting the rule. A
+// single-bit error changes nothing.
 task automatic review_lost_rid_map();
   int           prof = 1;
   int           rid_a = 301;
@@ -580,12 +581,10 @@ task automatic review_lost_rid_map();
       rv_inject(ET_RIDMAP, 24'(rid_free), 0, 12, 1'b1);
       env_idle(100);
       value = rv_sip_rule(h[1], mask);
-      rv_command("READ of the lost entry", rnd_simple_cmd(OP_READ, rid_x), ST_LOST_RECORD);
-      rv_command("INSERT of a free rule ID with a lost entry", rnd_rule_cmd(
-                 OP_INSERT, rid_free, prof, 1'b0, 16'd50, 64'h1, value, mask), ST_LOST_RECORD);
+      rv_command("READ of the damaged entry", rnd_simple_cmd(OP_READ, rid_x), ST_OK);
+      rv_command("INSERT of a free rule ID with a damaged entry", rnd_rule_cmd(
+                 OP_INSERT, rid_free, prof, 1'b0, 16'd50, 64'h1, value, mask), ST_OK);
 
-      // The first read of an entry starts its rebuild, so the commands that
-      // follow may find it rebuilt, and the model checks either answer
       rv_command_any(rv_action_only(rid_x, prof, 64'h0000_00B1_0000_0302), lost_seen);
       rv_command_any(rnd_rule_cmd(OP_MODIFY, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask),
                      lost_seen);
@@ -593,8 +592,7 @@ task automatic review_lost_rid_map();
       rv_command_any(rnd_rule_cmd(OP_INSERT, rid_x, prof, 1'b0, 16'd100, 64'h1, value, mask),
                      lost_seen);
       rv_command("READ of the healthy rule", rnd_simple_cmd(OP_READ, rid_a), ST_OK);
-      $display("lost_rid_map: %0d of 4 later commands on the lost entry answered LOST_RECORD",
-               lost_seen);
+      expect_eq("later commands on the rebuilt entry answering LOST_RECORD", lost_seen, 0);
 
       // both entries rebuilt well within the wait
       env_idle(2000);

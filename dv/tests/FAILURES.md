@@ -153,6 +153,19 @@ refusal, a READ of rule 73 about 1,200 cycles later answered OK (the entry
 had been rebuilt) and an INSERT of rule ID 73 answered RID_IN_USE. The
 test now stops its rounds after the first refused DELETE.
 
+### lost_rid_map: settled, a fault of the test
+
+Stimulus: small build, seed 309. Double-bit errors are injected into the
+rule ID map entries of rule 302, which is in use, and of the free rule ID
+333, and a READ of 302 and an INSERT of 333 follow 100 cycles later.
+
+Seen: both answered OK, as the reference model expected, and the test
+failed because it still expected LOST_RECORD. Datasheet sections 9.3 and
+11.6 now hold a command on a damaged map entry until the map scan has
+rebuilt it and answer LOST_RECORD only when the scan could not clear the
+error. The test now expects OK for both and LOST_RECORD for none of the
+commands on the rebuilt entry.
+
 ### err_random_stress_1: a counter single-bit error is lost
 
 Fixed in the counter pipeline. A background read or a snapshot without clear
