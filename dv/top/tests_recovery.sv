@@ -713,7 +713,8 @@ task automatic rc_waiting_flag();
   if (ended.size() == 5) begin
     measure_count({name, "_four_rows"}, ended[3], "cycles", longint'(ER_RBD_LIMIT),
                   ended[3] <= longint'(ER_RBD_LIMIT));
-    $display("MEASURE %s_fifth_row %0d cycles (no limit)", name, ended[4]);
+    measure_count({name, "_fifth_row"}, ended[4], "cycles", 2 * longint'(ER_RBD_LIMIT),
+                  ended[4] <= 2 * longint'(ER_RBD_LIMIT));
   end
   er_check_counts("rows found together");
   er_expect_idle_repair(name);
