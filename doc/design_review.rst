@@ -202,16 +202,16 @@ B1     Array words of rows 0 and 8 (both in bank 0)  Medium    An array or valid
        the update engine's cycle in four, over 850.
 B2     Rows 0, 2, 4 and 6 each hold a lost shadow    High      A rebuild that meets a lost record of  ``sr_rbd`` unit test (four rows left with
        record and a failed array word, so four                 a valid rule writes its words, sets    lost records, then a fifth row: 372
-       rebuilds wait for a rewrite and hold all                the row's lost-record reason (5),      cycles; a second lost record of one row
-       four places. A double-bit error in row 10               clears its own and frees its place.    keeps the reason)
-       then waits, with no bound, until software               After the rewrite a check pass reads
-       deletes or rewrites one of the four rules.              the row and clears reason 5 when no
-                                                               lost record is left.
+       rebuilds wait for a rewrite and hold all                the row's lost-record reason (5),      cycles, and a second lost record of one
+       four places. A double-bit error in row 10               clears its own and frees its place.    row keeps the reason),
+       then waits, with no bound, until software               After the rewrite a check pass reads   ``b2_lost_fifth_small`` (passes, fifth row
+       deletes or rewrites one of the four rules.              the row and clears reason 5 when no    90 cycles), ``b2_lost_fifth_full`` (full
+                                                               lost record is left.                   size, no result yet)
 B3     While the error of row 10 in B2 waits for a   Medium    An array or valid word that finds no   ``sr_rbd`` unit test (five rows at once,
-       place, no reason of row 10 is set, because              place sets the waiting reason (4) of   every waiting cycle checked: 744 cycles)
-       only an open rebuild sets one. A lookup of              its row at once with a flag token.
-       the profile that reads another word in that             The reason is cleared after the
-       stage hits a rule of row 10 and returns HIT             rebuild that takes the word has set
+       place, no reason of row 10 is set, because              place sets the waiting reason (4) of   every waiting cycle checked: 744 cycles),
+       only an open rebuild sets one. A lookup of              its row at once with a flag token.     ``b3_waiting_flag_small`` (passes, fifth
+       the profile that reads another word in that             The reason is cleared after the        row 242 cycles), ``b3_waiting_flag_full``
+       stage hits a rule of row 10 and returns HIT             rebuild that takes the word has set    (full size, no result yet)
        without the error flag.                                 its own. A fifth row ends within
                                                                1,700 cycles.
 B4     A double-bit error in the rule ID map entry   Medium    The entry is rebuilt by a scan of all  ``sh_port`` unit test (521 cycles alone,
@@ -243,15 +243,15 @@ No.    Failing case                                  Severity  Fix              
 B7     The record of row 4 slot 120, a deleted       High      A rebuild that meets a lost record at  ``sr_rbd`` unit test (two deleted rules:
        rule, takes a double-bit error. A later                 a position with no valid rule writes   373 cycles), ``sh_port`` unit test
        rebuild of row 4 meets it and keeps the row             the slot's bits as 0 and clears its    (unknown mark of a stale slot and of a
-       flagged, and no command can clear it.                   reason. The shadow side rewrites the   lost meta word at a free position)
-                                                               record as unknown, which the engine
+       flagged, and no command can clear it.                   reason. The shadow side rewrites the   lost meta word at a free position),
+                                                               record as unknown, which the engine    ``dr18_deleted_lost`` (passes)
                                                                fills only with read-verified column
                                                                writes.
 B8     Rule 300's map entry takes a double-bit       High      Commands on the rule ID wait for the   ``sh_port`` unit test (commands held and
-       error. The scan reads slot 200, a                       scan. A move's own map write makes     answered from the rebuilt entry); the
-       restoration move takes the rule to slot 201             the scan drop its result, so a moved   top-level move race is not tested
-       and writes its entry, and the scan writes               position is never overwritten.
-       slot 200 over it.
+       error. The scan reads slot 200, a                       scan. A move's own map write makes     answered from the rebuilt entry),
+       restoration move takes the rule to slot 201             the scan drop its result, so a moved   ``dr19_map_scan`` (passes, but a move
+       and writes its entry, and the scan writes               position is never overwritten.         during the scan cannot be seen at the
+       slot 200 over it.                                                                              ports)
 =====  ============================================  ========  =====================================  ==========================================
 
 The following cases were also worked through and hold. A record that the
@@ -293,13 +293,14 @@ with a port that writes one slot's column in all 16 words at once, which
 brings a move to at most 8 cycles, and after the rule shadow was spread over
 eight banks with waiting errors flagged and lost records freeing their
 rebuild places. The fixes are part of the datasheet (sections 10.3, 10.4,
-11.1 and 11.6) but not of the current build. The table below lists the
-cases of that review.
+11.1 and 11.6) and of the current build. The table below lists the cases of
+that review with the result of each covering test on the small build
+(``make test``). Case 20 is settled by the update figures at full size.
 
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
 =====  ============================================  ========  =====================================  ==========================================
-16     After reset the array words and the records   High      An empty record stands for all-zero    ``dr16_fresh_slots``
+16     After reset the array words and the records   High      An empty record stands for all-zero    ``dr16_fresh_slots`` (passes)
        are zero, so an insert into a fresh slot                array bits. The column token carries
        takes value 0, mask 0 as the old stride.                an old-live bit per row that forces
        That stride expands to sixteen ones, so                 the old bits to 0 for such a slot.
@@ -308,29 +309,29 @@ No.    Failing case                                  Severity  Fix              
        corrects a bit that was right, and the                  definition.
        write-back makes the wrong bit permanent
        and unflagged.
-17     Restoration reads slots 110 to 120 of row 3   High      Each moved record is read during the   ``dr17_restore_chain``
+17     Restoration reads slots 110 to 120 of row 3   High      Each moved record is read during the   ``dr17_restore_chain`` (passes)
        ahead of its moves. After its first move an             move before it. A restoration move
        action-only MODIFY of the rule in slot 113              checks that its source still holds
        completes, and restoration later moves that             the planned rule, and restoration
        rule to 114 with the old action. A DELETE in            plans again after any command that
        the same window is copied back as valid.                writes a record in its range.
-18     The record of row 4 slot 120, a deleted       High      When the lost slot's valid bit is      ``dr18_deleted_lost``
+18     The record of row 4 slot 120, a deleted       High      When the lost slot's valid bit is      ``dr18_deleted_lost`` (passes)
        rule, takes a double-bit error. A later                 clear, the rebuild writes its bits as
        double-bit error in row 4 starts a rebuild              0, writes the record as empty with
        that meets the lost record and waits for a              contents unknown, and clears its
        DELETE or rewrite, but no live rule holds               reason. The engine fills the slot
        slot 120, so the row stays in fail-safe                 with read-verified column writes.
        until reset.
-19     Rule 300 sits in row 3 slot 200 when its map  High      Commands on a damaged rule ID are      ``dr19_map_scan``
-       entry takes a double-bit error. The scan                held, not refused, until the scan
-       reads slot 200, restoration moves the rule              ends. A move of a rule under scan
+19     Rule 300 sits in row 3 slot 200 when its map  High      Commands on a damaged rule ID are      ``dr19_map_scan`` (passes, but a move
+       entry takes a double-bit error. The scan                held, not refused, until the scan      during the scan cannot be seen at the
+       reads slot 200, restoration moves the rule              ends. A move of a rule under scan      ports)
        to slot 201 and writes its entry, and the               writes its position after the scan.
        scan then writes slot 200 over it. A DELETE             The time of the scan is not bounded
        of rule 300 misses it, and the rule keeps               yet (case B4).
        matching.
-20     At 8 cycles per move a 51-move chain takes    Medium    The restoration share keeps chains     ``back_to_back_blocks``,
-       about 450 cycles. A second command arriving             under the stated load well below 48    ``update_rate_full_narrow``,
-       10 cycles later with an equally long chain              moves, and the worst case measured     ``update_rate_full_wide``
-       completes about 890 cycles after its first              over 10,000 updates per width at full
+20     At 8 cycles per move a 51-move chain takes    Medium    The restoration share keeps chains     ``back_to_back_blocks`` (passes, 154 and
+       about 450 cycles. A second command arriving             under the stated load well below 48    234 cycles), ``update_rate_full_narrow``
+       10 cycles later with an equally long chain              moves, and the worst case measured     and ``update_rate_full_wide`` (fail,
+       completes about 890 cycles after its first              over 10,000 updates per width at full  listed as known issues)
        beat.                                                   size decides it.
 =====  ============================================  ========  =====================================  ==========================================

@@ -318,8 +318,9 @@ lost_record           Double-bit injection into the shadow records of two
                       lost rule must be accepted. Lookups keep their answers.
 lost_rid_map          Double-bit injection into the rule ID map entries of a
                       rule in use and of a free rule ID. Every INSERT,
-                      DELETE, MODIFY and READ of either must answer
-                      LOST_RECORD while lookups keep hitting the rule. A
+                      DELETE, MODIFY and READ of either must be answered
+                      from the rebuilt entry as the model expects, none with
+                      LOST_RECORD, while lookups keep hitting the rule. A
                       single-bit error changes nothing.
 bind_under_traffic    Pair 1 bound in turn to an IPv6, an L2, an IPv4 profile,
                       to the profile of pair 0 and to none, 14 times, each
@@ -724,9 +725,12 @@ updates on pair 1 meanwhile.
 
 The tests below check the whole-column writes, the restoration checks and
 the rebuild places of datasheet sections 10.4, 11.1 and 11.6 with the error
-class of section 4.6. The two full-size tests need six and ten rows, so they
-run only with ``make test-full``, and they have not been run at that size
-yet. The tests are listed below.
+class of section 4.6. As written, case B2 of the design review needs six
+rows and case B3 five pairs, so ``b2_lost_fifth_full`` and
+``b3_waiting_flag_full`` run only with ``make test-full``. The small build
+has four rows in four banks, so its variants fill the four rebuild places
+with two rebuilds in each row of pair 0. Rows *r* and *r* + 8 of one bank
+are met only at full size. The tests are listed below.
 
 =====================  =========================================================
 Test                   Checks
@@ -758,6 +762,23 @@ back_to_back_blocks    One profile on both pairs at 90%. Two neighbouring
                        inserts go back to back: two fill those positions and
                        two land inside the now full blocks. The last two are
                        held to 850 cycles from their first beats
+b2_lost_fifth_small    Small build. Rows 0 and 1 each lose the record of a
+                       live rule. Word 0 of stage 30 then fails in both rows,
+                       and after 850 cycles word 0 of stage 38, so four
+                       rebuilds meet lost records. Row 2 then takes a
+                       double-bit error whose rebuild must end within 850
+                       cycles. Pair 0 stays flagged until the DELETEs
+b3_waiting_flag_small  Small build, twelve rounds. Words 5 and 7 of stage 30
+                       fail in row 0, words 6 and 8 in row 1 and word 5 in
+                       row 2, and only lookups with a VLAN VID chosen for
+                       them read these words. Two lookups find the first
+                       words of rows 0 and 1, two more the second words after
+                       a gap of 0 to 40 cycles, and one then finds row 2's
+                       word. Profile 2 must be flagged from the result of its
+                       finding lookup until row 2 is repaired and never
+                       after, pair 0 must be repaired within 850 cycles and
+                       row 2 within 1,700. Round 0 times row 2 alone, and at
+                       least one round must take over 16 cycles longer
 b2_lost_fifth_full     Full size. Rows 0 to 3 each lose the record of a live
                        rule and then an array word, and row 4 then takes a
                        double-bit error whose rebuild must end within 850
@@ -770,6 +791,36 @@ b3_waiting_flag_full   Full size. Word 5 of stage 30 fails in one row of each
                        profile must be flagged from the result of its finding
                        lookup until its rebuild ends, and never again after
 =====================  =========================================================
+
+The small-build tests were run with ``make test`` on their fixed seeds, and
+every one of them passes. Their results are given below. The full-size
+tests are not part of these runs.
+
+=====================  =========================================================
+Test                   Result
+=====================  =========================================================
+dr16_fresh_slots       32 inserts into fresh slots after reset and 8 into fresh
+                       slots of row 1 after its rebuild. Two scrub passes in
+                       8,573 cycles counted no error beyond the injected one
+dr17_restore_chain     Restoration moved rules both before the MODIFY and after
+                       the DELETE in all 4 rounds
+dr18_deleted_lost      Flag cleared 89 cycles after the first flagged lookup
+                       (``STAT_RBD_MAX`` 51), and the insert was placed in the
+                       cleared slot with no moves
+dr19_map_scan          The DELETE answered OK in all 4 rounds, with restoration
+                       moves before and after it
+back_to_back_blocks    154 and 234 cycles from the first beat (8 and 11 moves)
+b2_lost_fifth_small    Row 2 repaired 90 cycles after its first flagged lookup,
+                       ``STAT_REBUILDS`` 5
+b3_waiting_flag_small  Row 2 waited for a place in all 11 rounds with other
+                       errors, 202 to 242 cycles from its finding lookup to
+                       the first clean lookup of profile 2 against 88 cycles
+                       alone. Pair 0 was repaired within 216 cycles
+=====================  =========================================================
+
+Whether restoration moved the rule of ``dr19_map_scan`` while its map entry
+was being rebuilt cannot be seen at the ports, so the test does not show that
+the race of case B8 was met.
 
 5. Review cases
 ===============
