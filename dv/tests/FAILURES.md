@@ -40,6 +40,25 @@ given with each, and the tests named depend on it.
    the datasheet: section 12.3 now names the clearing snapshot beside the
    hit and tells software to write `SNAP_CTRL` only after GO reads 0.
 
+## Weaknesses
+
+1. **Commands on a damaged rule ID map entry.** The reference model takes
+   either LOST_RECORD or the rebuilt answer for a command on a rule ID whose
+   map entry took a double-bit injection, until the block first answers
+   otherwise (`map_lost` in `acl_model::command_cpl`). Datasheet sections
+   9.3 and 11.6 now allow LOST_RECORD only when the map scan met a lost
+   shadow record. `dr19_map_scan`, `lost_rid_map` and `ridmap_sec_writeback`
+   expect OK themselves, but the random error tests would accept a wrong
+   LOST_RECORD. The model's own test (`acl_model_test.sv`) still expects the
+   model to predict LOST_RECORD for every command on a damaged entry, so the
+   model and that test have to change together.
+2. **A map scan that meets a lost record.** No top-level test damages a map
+   entry while a shadow record is lost, so the LOST_RECORD of check 2 in
+   section 9.3, the only LOST_RECORD a DELETE can give, is not reached.
+3. **The scan's race with a move (case B8).** `dr19_map_scan` cannot see at
+   the ports whether restoration moved the rule while its map entry was
+   being rebuilt.
+
 ## Failing tests
 
 ### update_rate_small: updates over 850 cycles at the stated load
