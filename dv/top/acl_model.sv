@@ -232,6 +232,8 @@ package acl_model_pkg;
     // lost records and the tables whose injection the test treats as built
     bit                             inject_present           [ERR_TABLES];
     bit                             rid_lost[int unsigned];
+    // damaged map entries whose scan may have met a lost record
+    bit                             rid_stuck[int unsigned];
     bit                             rec_lost                 [ POSITIONS];
     bit              [IRQ_BITS-1:0] irq_unknown;
     bit                             log_unknown;
@@ -315,6 +317,7 @@ package acl_model_pkg;
       staging_dmg        = 1'b0;
       last_ambiguous     = 1'b0;
       rid_lost.delete();
+      rid_stuck.delete();
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
       irq_unknown = '0;
       log_unknown = 1'b0;
@@ -801,6 +804,11 @@ package acl_model_pkg;
       return position_lost(r.pos, r.wide);
     endfunction
 
+    function bit any_record_lost();
+      foreach (rec_lost[i]) if (rec_lost[i]) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // A wide pair lists only its even row, so the odd row's records are
     // looked up beside it.
     function bit profile_has_lost(int prof);
@@ -870,12 +878,14 @@ package acl_model_pkg;
       cver_now++;
       last_ambiguous = 1'b0;
 
-      // A damaged map entry answers LOST_RECORD until its rebuild, which the
-      // first read of the entry starts, by a command or by the scrubber, so
-      // the rebuilt answer is taken whenever the block gives it
-      map_lost = (op inside {OP_INSERT, OP_DELETE, OP_MODIFY, OP_READ}) && rid_lost.exists(rid) &&
-          !(have_seen && s[CPL_STATUS_LSB+:8] != ST_LOST_RECORD);
+      // A command on a damaged map entry is answered from the entry that the
+      // scan rebuilds. Only a scan that meets a lost record leaves it damaged,
+      // and once that may have happened the block's answer is taken until it
+      // answers otherwise.
       uses_rid = op inside {OP_INSERT, OP_DELETE, OP_MODIFY, OP_READ};
+      if (uses_rid && rid_lost.exists(rid) && any_record_lost()) rid_stuck[rid] = 1'b1;
+      map_lost = uses_rid && rid_stuck.exists(rid) &&
+          !(have_seen && s[CPL_STATUS_LSB+:8] != ST_LOST_RECORD);
       keyed = (op == OP_INSERT) || (op == OP_MODIFY && !actonly);
       need = keyed ? (wide ? 5 : 3) : 1;
       if (uses_rid && rid_rule.exists(rid)) cur = rid_rule[rid];
@@ -907,8 +917,10 @@ package acl_model_pkg;
       end
       if (have_seen && s[CPL_STATUS_LSB+:8] != st)
         foreach (alt_st[i]) if (alt_st[i] == s[CPL_STATUS_LSB+:8]) st = alt_st[i];
-      if (uses_rid && rid_lost.exists(rid) && !(st inside {ST_LOST_RECORD, ST_MALFORMED}))
+      if (uses_rid && rid_lost.exists(rid) && !(st inside {ST_LOST_RECORD, ST_MALFORMED})) begin
         rid_lost.delete(rid);
+        rid_stuck.delete(rid);
+      end
       last_ambiguous       = (alt_st.size() > 0);
 
       // header
@@ -1321,7 +1333,10 @@ package acl_model_pkg;
       end
       if (table_id == ET_RIDMAP) begin
         int rid = inj_addr[11:0];
-        if (flips == 2 && rid < RULE_IDS) rid_lost[rid] = 1'b1;
+        if (flips == 2 && rid < RULE_IDS) begin
+          rid_lost[rid] = 1'b1;
+          if (any_record_lost()) rid_stuck[rid] = 1'b1;
+        end
       end else begin
         int row = 2 * (inj_addr[15:3] / SLOTS) + inj_addr[23];
         int slot = inj_addr[15:3] % SLOTS;
@@ -1336,6 +1351,7 @@ package acl_model_pkg;
         if (flips == 2) begin
           rec_lost[row*SLOTS+slot] = 1'b1;
           irq_raw[IRQ_SHADOW_LOST] = 1'b1;
+          foreach (rid_lost[rid]) rid_stuck[rid] = 1'b1;
         end
         log_error(ET_SHADOW, flips == 2, inj_addr[23:0], 24'hFFFFFF);
         shadow_unread++;

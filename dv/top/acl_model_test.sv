@@ -873,6 +873,7 @@ module tb_acl_model;
 
   task automatic case_lost_records();
     cmd_beats_t cpl;
+    cmd_beat_t  refused;
     lk_beat_t   d = v4(32'h0A00_0001, 0, 0, 0, 0);
 
     m.reset();
@@ -888,7 +889,8 @@ module tb_acl_model;
     wr(16'h0900, 32'h8000_0014);
     void'(send("read 70, injection absent", one(OP_READ, 70), ST_OK, 31));
 
-    // rule ID map: one bit is corrected, two bits refuse every rule command
+    // rule ID map: one bit is corrected, and two bits are rebuilt by the
+    // scan before the command is answered
     m.inject_present[ET_RIDMAP] = 1'b1;
     m.inject_present[ET_SHADOW] = 1'b1;
     wr(16'h0908, 32'h0000_0005);
@@ -896,27 +898,20 @@ module tb_acl_model;
     void'(send("read 70 after one bit", one(OP_READ, 70), ST_OK, 31));
     wr(16'h0908, 32'h0012_0005);
     wr(16'h0900, 32'h8000_0014);
-    void'(send("read 70, map lost", one(OP_READ, 70), ST_LOST_RECORD));
-    void'(send("delete 70, map lost", one(OP_DELETE, 70), ST_LOST_RECORD));
-    void'(send("action-only 70, map lost", one(OP_MODIFY, 70, 1, 0, 0, 1, 64'h1), ST_LOST_RECORD));
-    void'(send(
-        "modify 70 other profile, map lost",
-        narrow_cmd(
-            OP_MODIFY, 70, 3, 1, 1, 0, 0
-        ),
-        ST_LOST_RECORD
-    ));
-    void'(send("insert 70, map lost", narrow_cmd(OP_INSERT, 70, 1, 1, 1, 0, 0), ST_LOST_RECORD));
     cpl = one(OP_READ, 70);
     cpl.push_back('0);
     void'(send("malformed first", cpl, ST_MALFORMED));
-    look("map loss leaves lookups alone", d, 1, 9, res(64'h70, 70, 1, "hit", 9));
+    // a refused READ still gives the model its position
+    cpl = one(OP_READ, 70);
+    refused = block_cpl(cpl[0], ST_LOST_RECORD);
+    refused[79:64] = 16'd31;
+    void'(answer_one("map rebuilt, not lost", cpl, refused, 1'b0));
+    wr(16'h0900, 32'h8000_0014);
+    void'(send("read 70, map rebuilt", one(OP_READ, 70), ST_OK, 31));
     wr(16'h0904, 32'd900);
     wr(16'h0900, 32'h8000_0014);
-    void'(send(
-        "insert unused, map lost", narrow_cmd(OP_INSERT, 900, 1, 1, 1, 0, 0), ST_LOST_RECORD
-    ));
     void'(send("bind is not a rule command", one(OP_BIND, 900, 1, 0), ST_PAIR_NOT_EMPTY));
+    void'(send("read unused, map rebuilt", one(OP_READ, 900), ST_RID_UNKNOWN));
 
     // shadow record of rule 71 (row 1, slot 15)
     wr(16'h0904, {8'd0, acl_model::shadow_addr(1, 15)});
@@ -933,6 +928,24 @@ module tb_acl_model;
         "wrong width before the record", wide_cmd(OP_MODIFY, 71, 1, 5, 64'h2, 0, 0), ST_WRONG_WIDTH
     ));
     look("record loss leaves lookups alone", d, 1, 9, res(64'h70, 70, 1, "hit", 9));
+
+    // a map scan that meets a lost record leaves the entry damaged
+    wr(16'h0904, 32'd70);
+    wr(16'h0908, 32'h0012_0005);
+    wr(16'h0900, 32'h8000_0014);
+    void'(send("read 70, map lost", one(OP_READ, 70), ST_LOST_RECORD));
+    void'(send("delete 70, map lost", one(OP_DELETE, 70), ST_LOST_RECORD));
+    void'(send("action-only 70, map lost", one(OP_MODIFY, 70, 1, 0, 0, 1, 64'h1), ST_LOST_RECORD));
+    void'(send(
+        "modify 70 other profile, map lost",
+        narrow_cmd(
+            OP_MODIFY, 70, 3, 1, 1, 0, 0
+        ),
+        ST_LOST_RECORD
+    ));
+    void'(send("insert 70, map lost", narrow_cmd(OP_INSERT, 70, 1, 1, 1, 0, 0), ST_LOST_RECORD));
+    look("map loss leaves lookups alone", d, 1, 9, res(64'h70, 70, 1, "hit", 9));
+    wr(16'h0908, 32'h0003_0000);
     // full modify rewrites it: A = 31, B = 64 -> 47 is its own copy -> 48
     void'(send("full modify 71", narrow_cmd(OP_MODIFY, 71, 1, 50, 64'h72, 0, 0), ST_OK, 48));
     void'(send("read 71 restored", one(OP_READ, 71), ST_OK, 48));

@@ -206,8 +206,12 @@ feature read zero.
   checker, every profile) damaged until the register is rewritten, so lookups
   give the fail-safe action with the error flag.
 - Lost records: a double-bit injection into the rule ID map entry of a rule
-  ID gives LOST_RECORD to every INSERT, DELETE, MODIFY and READ of it (check
-  2). One into a shadow record gives LOST_RECORD to READ and action-only
+  ID leaves the answers to INSERT, DELETE, MODIFY and READ of it unchanged,
+  because the map scan rebuilds the entry before the command is answered.
+  Only while a shadow record is lost, or once one has been lost while the
+  entry was damaged, may the scan fail, and then LOST_RECORD (check 2) or
+  the rebuilt answer is taken until the block gives the rebuilt one. One
+  into a shadow record gives LOST_RECORD to READ and action-only
   MODIFY of its rule (check 5) and to an INSERT or full MODIFY placed on that
     slot (check 8). DELETE and full MODIFY of the rule are accepted and clear
   the loss. An INSERT or full MODIFY that answers OK writes a new record at
@@ -288,11 +292,9 @@ command.
   once, so a test reads ERR and the log only after hits have read the word.
 - The datasheet does not say whether an INSERT clears the sticky counter
   error of its rule ID, so it is not compared after one.
-- A damaged rule ID map entry answers LOST_RECORD or the answer after its
-  rebuild, whichever the block gives. The datasheet holds such commands
-  until the scan ends (section 11.6), so a test that needs the held answer
-  leaves the injection out of the model (`inject_present[ET_RIDMAP]` clear)
-  and checks the status itself, as `dr19_map_scan` does.
+- The datasheet does not say whether a command on a map entry whose scan met
+  a lost record, after that record has been rewritten, starts a new scan or
+  answers LOST_RECORD. The model takes either answer there.
 
 ## 5. Hooks for the random and review tests
 
