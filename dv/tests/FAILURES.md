@@ -42,16 +42,14 @@ given with each, and the tests named depend on it.
 
 ## Weaknesses
 
-1. **Commands on a damaged rule ID map entry.** The reference model takes
-   either LOST_RECORD or the rebuilt answer for a command on a rule ID whose
-   map entry took a double-bit injection, until the block first answers
-   otherwise (`map_lost` in `acl_model::command_cpl`). Datasheet sections
-   9.3 and 11.6 now allow LOST_RECORD only when the map scan met a lost
-   shadow record. `dr19_map_scan`, `lost_rid_map` and `ridmap_sec_writeback`
-   expect OK themselves, but the random error tests would accept a wrong
-   LOST_RECORD. The model's own test (`acl_model_test.sv`) still expects the
-   model to predict LOST_RECORD for every command on a damaged entry, so the
-   model and that test have to change together.
+1. **Commands on a damaged rule ID map entry.** Settled. Earlier, the
+   reference model took LOST_RECORD or the rebuilt answer for any command on
+   a rule ID whose map entry took a double-bit injection. It now takes
+   LOST_RECORD only when a shadow record was lost while the entry was
+   damaged (datasheet 9.3 check 2 and 11.6). Run on the small build with
+   `lost_rid_map`, `err_inject_ridmap`, `dr19_map_scan`, `err_random_stress_1`
+   to `_4`, `lost_record`, `restore_lost`, `err_inject_shadow` and the
+   model's own test.
 2. **A map scan that meets a lost record.** No top-level test damages a map
    entry while a shadow record is lost, so the LOST_RECORD of check 2 in
    section 9.3, the only LOST_RECORD a DELETE can give, is not reached.
@@ -120,6 +118,26 @@ in a run of five commands offered within 1,072 cycles at 114 to 118 rules,
 each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
+
+### ridmap_sec_writeback: record single-bit error counts differ
+
+Stimulus: small build, seed 635. In each round a single-bit error is
+injected into the meta record of a rule of profile B in row 2 or 3, an array
+word of that row takes a double-bit error so that its rebuild reads the
+record, and the map entry of a rule of profile A takes a single-bit error 0
+to 4 cycles later, read by a READ.
+
+Expected by the test: the record's error counted once in `ERR[3].SEC` and
+logged once in each round.
+
+Seen: round 0 found no count within 20,000 cycles (`ERR[3].SEC` 0, two of
+three log entries), round 1 counted it twice with a second log entry of
+record address 0x00013f, and round 2 again found no count. Not analysed
+further. Datasheet section 11.6 now neither reports nor writes back a
+corrected record read by a rebuild that still asks for the bank, and leaves
+it to a later read by the scrub or the engine, so the test's count may need
+to wait for the scrub pass. The test was not run on this build before the
+change of the reference model's map handling, which it does not use.
 
 ### dr18_deleted_lost: a lost record of a deleted rule holds its row
 
