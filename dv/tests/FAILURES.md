@@ -40,6 +40,23 @@ given with each, and the tests named depend on it.
    the datasheet: section 12.3 now names the clearing snapshot beside the
    hit and tells software to write `SNAP_CTRL` only after GO reads 0.
 
+## Weaknesses
+
+1. **Commands on a damaged rule ID map entry.** Settled. Earlier, the
+   reference model took LOST_RECORD or the rebuilt answer for any command on
+   a rule ID whose map entry took a double-bit injection. It now takes
+   LOST_RECORD only when a shadow record was lost while the entry was
+   damaged (datasheet 9.3 check 2 and 11.6). Run on the small build with
+   `lost_rid_map`, `err_inject_ridmap`, `dr19_map_scan`, `err_random_stress_1`
+   to `_4`, `lost_record`, `restore_lost`, `err_inject_shadow` and the
+   model's own test.
+2. **A map scan that meets a lost record.** No top-level test damages a map
+   entry while a shadow record is lost, so the LOST_RECORD of check 2 in
+   section 9.3, the only LOST_RECORD a DELETE can give, is not reached.
+3. **The scan's race with a move (case B8).** `dr19_map_scan` cannot see at
+   the ports whether restoration moved the rule while its map entry was
+   being rebuilt.
+
 ## Failing tests
 
 ### update_rate_small: updates over 850 cycles at the stated load
@@ -102,11 +119,33 @@ each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
 
+### ridmap_sec_writeback: record single-bit error counts differ
+
+Stimulus: small build, seed 635. In each round a single-bit error is
+injected into the meta record of a rule of profile B in row 2 or 3, an array
+word of that row takes a double-bit error so that its rebuild reads the
+record, and the map entry of a rule of profile A takes a single-bit error 0
+to 4 cycles later, read by a READ.
+
+Expected by the test: the record's error counted once in `ERR[3].SEC` and
+logged once in each round.
+
+Seen: round 0 found no count within 20,000 cycles (`ERR[3].SEC` 0, two of
+three log entries), round 1 counted it twice with a second log entry of
+record address 0x00013f, and round 2 again found no count. Not analysed
+further. Datasheet section 11.6 now neither reports nor writes back a
+corrected record read by a rebuild that still asks for the bank, and leaves
+it to a later read by the scrub or the engine, so the test's count may need
+to wait for the scrub pass. The test was not run on this build before the
+change of the reference model's map handling, which it does not use.
+
 ### dr18_deleted_lost: a lost record of a deleted rule holds its row
 
-Passes on the build with eight shadow banks and lost records of free
-positions marked unknown: the flag of row 0 cleared 89 cycles after the
-first flagged lookup, and the INSERT was placed in the slot with no moves.
+Passes on the build with the eight-bank rule shadow. With seed 903 the flag
+of profile 1 cleared 89 cycles after the first flagged lookup
+(`STAT_RBD_MAX` 51), `STATUS.REPAIR` read 0 at rest, and the INSERT whose gap
+is the cleared slot answered OK there with no moves and matched its lookups.
+The record of the failure on the earlier build follows.
 
 Stimulus: small build, seed 903. Profile 1 on pair 0 holds 48 rules placed
 without moves. Rule 17, whose neighbours on both sides lie in its row 0, is
@@ -127,11 +166,13 @@ that no longer exists, which is the behaviour of the earlier text.
 
 ### dr19_map_scan: a command on a damaged map entry is refused
 
-Passes since damaged map entries wait in a scan list of their own, a
-command's map read holds its answer until its rule ID has been listed and
-scanned, and an engine map write of a listed entry answers a held command
-(datasheet 11.6). All four rounds deleted the rule between restoration
-moves.
+Passes on the build with the eight-bank rule shadow. With seed 904 all four
+rounds ran: each DELETE answered OK with restoration moves counted both
+before and after it, the rule matched no later lookup, a READ answered
+RID_UNKNOWN and the rule ID took a new rule. Whether restoration moved the
+rule while its entry was being rebuilt cannot be seen at the ports, so the
+test does not show that the race of the scan's write with a move was met.
+The record of the failure on the earlier build follows.
 
 Stimulus: small build, seed 904. Profile 1 on pair 0 holds 56 rules. An
 insert fills an end block so that restoration moves every rule of the next
@@ -148,6 +189,19 @@ rule 73 kept matching. In the first run of the test, which went on after the
 refusal, a READ of rule 73 about 1,200 cycles later answered OK (the entry
 had been rebuilt) and an INSERT of rule ID 73 answered RID_IN_USE. The
 test now stops its rounds after the first refused DELETE.
+
+### lost_rid_map: settled, a fault of the test
+
+Stimulus: small build, seed 309. Double-bit errors are injected into the
+rule ID map entries of rule 302, which is in use, and of the free rule ID
+333, and a READ of 302 and an INSERT of 333 follow 100 cycles later.
+
+Seen: both answered OK, as the reference model expected, and the test
+failed because it still expected LOST_RECORD. Datasheet sections 9.3 and
+11.6 now hold a command on a damaged map entry until the map scan has
+rebuilt it and answer LOST_RECORD only when the scan could not clear the
+error. The test now expects OK for both and LOST_RECORD for none of the
+commands on the rebuilt entry.
 
 ### err_random_stress_1: a counter single-bit error is lost
 
