@@ -25,13 +25,15 @@ export CORE_UTILIZATION = 40
 export SYNTH_CANONICALIZE_TCL = $(PNR_REPO)/syn/top/keep.tcl
 endif
 
+# The stage holds its words and check bits in registers and has no macros
 ifeq ($(PNR_DESIGN),stage)
 export DESIGN_NAME      = dw_pnr_stage
 export DESIGN_NICKNAME  = stage_pnr
-PNR_LISTS               = rtl/common/common.f rtl/common/asap7/asap7.f rtl/bv/bv.f
-export VERILOG_DEFINES  = -DDW_ASAP7_MACROS
+PNR_LISTS               = rtl/common/common.f rtl/bv/bv.f
+export VERILOG_DEFINES  =
 PNR_WRAPPER             = syn/pnr/dw_pnr_stage.v
 export CORE_UTILIZATION = 40
+PNR_MACROS              =
 endif
 
 ifeq ($(PNR_DESIGN),encoder)
@@ -74,7 +76,7 @@ export ADDER_MAP_FILE     =
 # Macros and corners
 # ----------------------------------------------------------------------------
 
-PNR_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+PNR_MACROS ?= fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
     fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_128x64 \
     fakeram7_256x32 fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 \
     fakeram7_2048x39

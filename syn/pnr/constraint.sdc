@@ -15,8 +15,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Register-file write clock
 # ----------------------------------------------------------------------------
 
-# Each 1R1W RAM wrapper writes its macros on the inverted clock, so the path
-# from its write registers to the macro pins has half a cycle. The synthesis
+# Each 1R1W RAM wrapper of the block writes its macros on the inverted clock,
+# so the path from its write registers to the macro pins has half a cycle.
+# The array stage and the row encoder have no such RAM. The synthesis
 # constraints declare a generated clock on the inverter output for its own
 # path group. It is left out here, because clock tree synthesis first clones
 # that inverter next to its loads and deletes the pin the clock is declared

@@ -14,8 +14,7 @@ module dw_syn_row (
     syn_bit1,
     syn_flag,
     syn_column,
-    syn_new,
-    syn_flip,
+    syn_stride,
     syn_vop,
     syn_vset_en,
     syn_vset_slot,
@@ -57,8 +56,7 @@ module dw_syn_row (
   input wire [WB_BIT_W-1:0] syn_bit1;
   input wire syn_flag;
   input wire [ARR_CHK_W-1:0] syn_column;
-  input wire [STAGES-1:0] syn_new;
-  input wire [STAGES-1:0] syn_flip;
+  input wire [STAGES*TC_STR_W-1:0] syn_stride;
   input wire [BV_OP_W-1:0] syn_vop;
   input wire syn_vset_en;
   input wire [SLOT_W-1:0] syn_vset_slot;
@@ -91,8 +89,7 @@ module dw_syn_row (
   reg [WB_BIT_W-1:0] syn_bit1_q;
   reg syn_flag_q;
   reg [ARR_CHK_W-1:0] syn_column_q;
-  reg [STAGES-1:0] syn_new_q;
-  reg [STAGES-1:0] syn_flip_q;
+  reg [STAGES*TC_STR_W-1:0] syn_stride_q;
   reg [BV_OP_W-1:0] syn_vop_q;
   reg syn_vset_en_q;
   reg [SLOT_W-1:0] syn_vset_slot_q;
@@ -125,8 +122,7 @@ module dw_syn_row (
     syn_bit1_q      <= syn_bit1;
     syn_flag_q      <= syn_flag;
     syn_column_q    <= syn_column;
-    syn_new_q       <= syn_new;
-    syn_flip_q      <= syn_flip;
+    syn_stride_q    <= syn_stride;
     syn_vset_slot_q <= syn_vset_slot;
     syn_vclr_slot_q <= syn_vclr_slot;
     syn_vrep_q      <= syn_vrep;
@@ -159,8 +155,7 @@ module dw_syn_row (
       .bv_bit1_s0             (syn_bit1_q),
       .bv_flag_s0             (syn_flag_q),
       .bv_column_s0           (syn_column_q),
-      .bv_new_s0              (syn_new_q),
-      .bv_flip_s0             (syn_flip_q),
+      .bv_stride_s0           (syn_stride_q),
       .bv_vop_s0              (syn_vop_q),
       .bv_vset_en_s0          (syn_vset_en_q),
       .bv_vset_slot_s0        (syn_vset_slot_q),

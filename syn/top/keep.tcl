@@ -12,3 +12,7 @@ setattr -mod -set keep_hierarchy 1 dw_* {$paramod*dw_*}
 # RAM wrappers are flattened into their users, so that the write clock
 # inverter and the macros sit in the module that uses the RAM.
 setattr -mod -unset keep_hierarchy dw_ram_* dw_asap7_* {$paramod*dw_ram_*} {$paramod*dw_asap7_*}
+
+# The column storage of the array stages has no clock inverter and stays a
+# module of its own, so that the statistics give its area apart.
+setattr -mod -set keep_hierarchy 1 dw_ram_col {$paramod*dw_ram_col*}
