@@ -50,8 +50,10 @@ close $stat
 
 set summary [open $summary_file w]
 puts $summary [format "%-28s %.1f ps" "clock period" [get_property [get_clocks clk] period]]
-path_line $summary "setup slack, WC" [worst_path WC max]
-path_line $summary "hold slack, BC" [worst_path BC min]
+foreach corner {WC BC} {
+  path_line $summary "setup slack, $corner" [worst_path $corner max]
+  path_line $summary "hold slack, $corner" [worst_path $corner min]
+}
 puts $summary [format "%-28s %d" "cells" $cells]
 puts $summary [format "%-28s %d" "macros" $macros]
 puts $summary [format "%-28s %.0f um^2" "area" $area]

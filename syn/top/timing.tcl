@@ -98,8 +98,10 @@ if { $step eq "row" } {
 
   set summary [open $reports/row_summary.txt w]
   puts $summary [format "%-28s %s" "design" "dw_bv_row, reg to reg"]
-  path_line $summary "setup slack, WC" [worst_path WC max]
-  path_line $summary "hold slack, BC" [worst_path BC min]
+  foreach scene {WC BC} {
+    path_line $summary "setup slack, $scene" [worst_path $scene max]
+    path_line $summary "hold slack, $scene" [worst_path $scene min]
+  }
   close $summary
 
   foreach scene {WC BC} {
@@ -129,17 +131,22 @@ if { $step eq "top" } {
     -fields {slew cap fanout} -digits 1 > $reports/top_setup.rpt
   report_checks -scenes BC -path_delay min -group_path_count 5 -format full_clock_expanded \
     -fields {slew cap fanout} -digits 1 > $reports/top_hold.rpt
-  report_checks -scenes WC -path_delay max -group_path_count 200 -endpoint_path_count 1 \
-    -slack_max 0 -format end > $reports/top_setup_failing.rpt
-  report_checks -scenes BC -path_delay min -group_path_count 200 -endpoint_path_count 1 \
-    -slack_max 0 -format end > $reports/top_hold_failing.rpt
+  foreach scene {WC BC} {
+    set name [string tolower $scene]
+    report_checks -scenes $scene -path_delay max -group_path_count 200 -endpoint_path_count 1 \
+      -slack_max 0 -format end > $reports/top_setup_failing_$name.rpt
+    report_checks -scenes $scene -path_delay min -group_path_count 200 -endpoint_path_count 1 \
+      -slack_max 0 -format end > $reports/top_hold_failing_$name.rpt
+  }
 
   set summary [open $reports/top_summary.txt w]
   puts $summary [format "%-28s %s" "design" "dw_acl_top, rows as extracted models"]
   puts $summary [format "%-28s %d" "row models" [llength $row_cells]]
   puts $summary [format "%-28s %d" "write clock sources" $write_sources]
-  path_line $summary "setup slack, WC" [worst_path WC max]
+  foreach scene {WC BC} {
+    path_line $summary "setup slack, $scene" [worst_path $scene max]
+    path_line $summary "hold slack, $scene" [worst_path $scene min]
+  }
   path_line $summary "write half-cycle slack, WC" [worst_path WC max [get_clocks clk_wr]]
-  path_line $summary "hold slack, BC" [worst_path BC min]
   close $summary
 }
