@@ -1831,15 +1831,15 @@ column and word ports, their 16-to-1 read select and the 256-bit read
 register. The token lane holds flops only, so its area is its flop count
 times the area of the one data flop the mapping uses (0.3645 µm²).
 
-======================================  ===========  ============
-Part                                    Cells        Area (µm²)
-======================================  ===========  ============
-Stage words, one stage                  43,118       5,533
-Check bits, correction, AND, one stage  9,709        1,126
-One stage                               52,827       6,659
-Token lane, one row                     23,520       8,573
-One row with its encoder                2,572,599    329,953
-Stages of the whole array (768)         40,571,136   5,113,994
-Token lanes of the whole array (16)     376,320      137,169
-======================================  ===========  ============
+============================================  ===========  ============
+Part                                          Cells        Area (µm²)
+============================================  ===========  ============
+Stage words, one stage                        43,118       5,533
+Check bits, correction, AND, one stage        9,709        1,126
+One stage                                     52,827       6,659
+Token lane, one row                           23,520       8,573
+One row with its encoder and input registers  2,572,599    329,953
+Stages of the whole array (768)               40,571,136   5,113,994
+Token lanes of the whole array (16)           376,320      137,169
+============================================  ===========  ============
 
