@@ -127,7 +127,7 @@ synth-row:
 
 # NETLIST_CFG names the reduced config (proof for dw_acl_cfg_proof.vh). The
 # netlist comes from ORFS synthesis with the block's settings, which takes
-# about 6 minutes and 0.5 GB for the 284,000 cells of the proof build. The
+# about 11 minutes and 0.5 GB for the 296,000 cells of the proof build. The
 # checks run outside make check because of their build times.
 NETLIST_CFG ?= proof
 NETLIST      = build/netlist/$(NETLIST_CFG)/dw_acl_top.v
@@ -143,10 +143,12 @@ $(NETLIST): $(RTL_SOURCES) syn/netlist/config.mk syn/netlist/run.sh syn/top/conf
 	NETLIST_CFG=$(NETLIST_CFG) syn/netlist/run.sh
 
 # The top-level tests named netlist_* on the netlist, with the platform's
-# combinational cell models and two-state flop models
+# combinational cell models and two-state flop models. The build gets three
+# hours, because on a loaded shared machine Verilator alone took 45 minutes
+# and the C++ did not compile within the rest of an hour.
 netlist-sim: $(NETLIST)
 	python3 scripts/run_tests.py -j 2 --netlist $(NETLIST) --netlist-config $(NETLIST_CFG) \
-	  --build-timeout 3600 --run-timeout 14400 --filter 'netlist_*'
+	  --build-timeout 10800 --run-timeout 14400 --filter 'netlist_*'
 
 # Reset from X in Icarus: every flop and memory starts X. A second run that
 # never asserts the reset must find X, which shows that the checks work.

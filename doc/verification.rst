@@ -1565,9 +1565,8 @@ with the ORFS synthesis step on ASAP7 and the settings of the block synthesis
 netlist in ``build/netlist/<config>/dw_acl_top.v``. The macro mapping is needed
 in the proof build as well: the result FIFO holds 128 words of 128 bits
 (16,384 bits, over the flow's 4,096-bit limit for inferred memories) and
-takes two ``fakeregfile_128x64``, and every array stage takes a
-``fakeregfile_32x46`` because the stage wrapper asks for a macro at any size.
-Every other RAM of the build becomes flops.
+takes two ``fakeregfile_128x64``. Every other RAM of the build, the array
+stage storage included, becomes flops.
 
 Both checks read the platform's ASAP7 cell models
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``) and the macro models of
@@ -1627,31 +1626,32 @@ target then runs the testbench again with ``+no_reset``, which never asserts
 -----------
 
 The runs below were made once each on the proof build with the RTL of
-commit 6cff304, on a shared machine.
+commit 9b819e3, on a shared machine.
 
 ==================  ==========================================================
 Run                 Result
 ==================  ==========================================================
-make netlist        283,932 cells with 14 macros (two ``fakeregfile_128x64``
-                    and twelve ``fakeregfile_32x46``), 38,802 µm², in 6
-                    minutes at 0.5 GB
-make netlist-sim    ``netlist_ops`` passed with 1,645 results and 49
-                    completions checked, an insert with one move and a flag
-                    time of 34 cycles, the same figures as on the RTL. The
-                    build took 14 minutes at 4.9 GB and the run 8 seconds
+make netlist        296,345 cells with 2 macros (two ``fakeregfile_128x64``),
+                    39,399 µm², in 11 minutes at 0.5 GB
+make netlist-sim    ``netlist_ops`` passed with 1,662 results and 49
+                    completions checked, an insert with one move in 49
+                    cycles and a flag time of 34 cycles, the same figures as
+                    on the RTL. Verilator took 45 minutes and the C++ did not
+                    compile within the one-hour build limit of that run, so
+                    the build was finished with its own make command and the
+                    test run with the arguments of ``scripts/run_tests.py``.
+                    The run took 21 seconds
 make netlist-x      Passed. No control output was X or high from the second
-                    cycle of reset, and none was X up to the end of the run,
-                    950 cycles after the start. Initialization ended 17
-                    cycles after the logic left reset, and 171 register
-                    reads returned no X bit. The run without reset reported
-                    523 failures, all of them X. It took 7.5 minutes at 3.4
-                    GB, most of it in the Icarus compile
+                    cycle of reset, and none was X up to the end of the run.
+                    Initialization ended 17 cycles after the logic left
+                    reset, and 171 register reads returned no X bit. The run
+                    without reset reported 523 failures, all of them X
 RTL                 ``netlist_ops`` passed with the same figures, run alone
                     with ``scripts/run_tests.py --filter netlist_ops``
-Faulty netlist      A copy of the netlist with one inverter cell added on
-                    bit 64 of the result data (the low bit of the rule ID)
-                    failed ``netlist_ops`` on the first lookup results, run
-                    once by hand with ``--netlist`` on that copy
+Faulty netlist      Not run on this netlist. On the netlist of commit
+                    6cff304, a copy with one inverter cell added on bit 64 of
+                    the result data (the low bit of the rule ID) failed
+                    ``netlist_ops`` on the first lookup results
 ==================  ==========================================================
 
 Because no X was found, no control flop without reset was traced to the
