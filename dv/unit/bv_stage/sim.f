@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/common/common.f
 -f rtl/bv/bv.f
+-f dv/checkers/common/checkers.f
 dv/checkers/bv/dw_bv_stage_chk.sv
 dv/checkers/bv/dw_bv_stage_bind.sv
 dv/unit/bv/bv_tb_pkg.sv

@@ -144,6 +144,7 @@ module tb_bv_stage;
   int healed_moves = 0;
   int clean_reads = 0;
   int fresh_writes = 0;
+  int pending_meets = 0;
   int cycles = 0;
 
   function automatic int error_count(int w);
@@ -657,6 +658,138 @@ module tb_bv_stage;
     read_all_clean("read-verified write");
   endtask
 
+  // A column write that flips every word of its slot, checked in the stored
+  // words and check bits one cycle later
+  task automatic whole_column_case();
+    int slot = known_slot();
+    logic [WORDS-1:0] flipped = '0;
+    slot_t s;
+    if (record_live[slot]) begin
+      for (int w = 0; w < WORDS; w++) begin
+        word_t data = golden[w];
+        data[slot] = 1'b0;
+        drive_slot(repair_slot(empty_slot(), w, data));
+        drive_slot(empty_slot());
+      end
+      record_live[slot] = 0;
+    end
+    drain();
+    s = col_slot(lookup_slot($urandom_range(WORDS - 1)), slot, $urandom_range(WORDS - 1), 0);
+    for (int w = 0; w < WORDS; w++) flipped[w] = golden[w][slot] ^ 1'b1;
+    drive_slot(s);
+    drive_slot(empty_slot());
+    compare_contents();
+    if (flipped != '1) begin
+      $display("ERROR model: whole-column case flipped only %b", flipped);
+      errors++;
+    end
+    drain();
+    read_all_clean("whole column");
+  endtask
+
+  // Word-port writes beside a lookup of the same word: the lookup reads the
+  // word before the write and the next slot reads it after
+  task automatic word_beside_lookup_case();
+    int w = $urandom_range(WORDS - 1);
+    int slot = known_slot();
+    expect_t first;
+    expect_t second;
+
+    // repair to different contents, then back to what the records give
+    begin
+      word_t data = golden[w];
+      data[slot] = ~data[slot];
+      drive_slot(repair_slot(lookup_slot(w), w, data));
+      first = inflight[inflight.size()-1];
+      drive_slot(lookup_slot(w));
+      second = inflight[inflight.size()-1];
+      if (first.vec[slot] === second.vec[slot]) begin
+        $display("ERROR model: repair beside a lookup changed nothing");
+        errors++;
+      end
+      data[slot] = ~data[slot];
+      drive_slot(repair_slot(lookup_slot(w), w, data));
+      drive_slot(lookup_slot(w));
+    end
+
+    // write-back beside a lookup of the damaged word
+    begin
+      decode_t d;
+      slot_t   s;
+      inject(w, $urandom_range(ARR_CW_W - 1), 0, 0);
+      d = decode(model_data[w], model_check[w], SLOTS);
+      s = lookup_slot(w);
+      s.op = BV_OP_SECWB;
+      s.word = w;
+      s.bit0 = d.error_bit;
+      s.flag = d.value;
+      drive_slot(s);
+      first = inflight[inflight.size()-1];
+      drive_slot(lookup_slot(w));
+      second = inflight[inflight.size()-1];
+      if (!first.ev_valid || first.ev_ded || second.ev_valid) begin
+        $display("ERROR model: write-back beside a lookup not formed");
+        errors++;
+      end
+    end
+    drain();
+    read_all_clean("word write beside a lookup");
+  endtask
+
+  // Read-verified writes of one slot, each followed at once by a column
+  // write of another slot with a lookup of the same word, or by a word-port
+  // write of that word. The late check-bit change of the read-verified write
+  // meets the next write in the check register.
+  task automatic pending_meets_write_case();
+    int slot = known_slot();
+    int value = $urandom_range(WORDS - 1);
+    int mask = $urandom_range(WORDS - 1);
+    rewrite_slot = slot;
+    for (int w = 0; w < WORDS; w++) begin
+      bit new_bit = stride_match(value, mask, w);
+      bit pending = (new_bit != golden[w][slot]);
+      int follower = $urandom_range(3);
+      drive_slot(colrv_slot(w, slot, new_bit));
+      case (follower)
+        0: begin
+          slot_t s = col_random(lookup_slot(w), known_slot());
+          bit old_bit = s.flag && stride_match(s.old_value, s.old_mask, w);
+          if (pending && (stride_match(s.new_value, s.new_mask, w) != old_bit)) pending_meets++;
+          drive_slot(s);
+        end
+        1: begin
+          slot_t s = empty_slot();
+          s.op   = BV_OP_SECWB;
+          s.word = w;
+          s.bit0 = SLOTS + $urandom_range(ARR_CHK_W - 1);
+          s.flag = encode(golden[w], SLOTS) [s.bit0-SLOTS];
+          drive_slot(s);
+        end
+        2: begin
+          decode_t d;
+          slot_t   s;
+          inject(w, $urandom_range(ARR_CW_W - 1), 0, 0);
+          d = decode(model_data[w], model_check[w], SLOTS);
+          s = empty_slot();
+          s.op = BV_OP_SECWB;
+          s.word = w;
+          s.bit0 = d.error_bit;
+          s.flag = d.value;
+          drive_slot(s);
+        end
+        default: drive_slot(repair_slot(lookup_slot(w), w, golden[w]));
+      endcase
+      drive_slot(lookup_slot(w));
+    end
+    record_value[slot] = value;
+    record_mask[slot] = mask;
+    record_live[slot] = 1;
+    rewrite_slot = -1;
+    drain();
+    compare_contents();
+    read_all_clean("read-verified writes met by other writes");
+  endtask
+
   // ==========================================================================
   // Random traffic
   // ==========================================================================
@@ -792,6 +925,9 @@ module tb_bv_stage;
     for (int n = 0; n < 16; n++) inj_around_column_case();
     for (int n = 0; n < 16; n++) colrv_case();
     for (int n = 0; n < 16; n++) move_over_double_case(n % 4);
+    for (int n = 0; n < 8; n++) whole_column_case();
+    for (int n = 0; n < 16; n++) word_beside_lookup_case();
+    for (int n = 0; n < 256 / WORDS; n++) pending_meets_write_case();
     compare_contents();
     random_traffic(RANDOM_SLOTS);
     compare_contents();
@@ -801,9 +937,10 @@ module tb_bv_stage;
     $display("same-slot column writes %0d moves over a double error %0d", same_cycle_writes,
              healed_moves);
     $display("clean read passes %0d column writes into empty slots %0d", clean_reads, fresh_writes);
+    $display("read-verified check-bit changes met by a column write %0d", pending_meets);
     if (errors == 0 && checked_lookups > 1000 && sec_events > 100 && ded_events > 20 &&
         corrected_lookups > 100 && same_cycle_writes > 50 && healed_moves == 16 &&
-        clean_reads > 40 && fresh_writes > FRESH_SLOTS)
+        clean_reads > 40 && fresh_writes > FRESH_SLOTS && pending_meets > 4)
       $display("TEST PASSED");
     else begin
       $display("TEST FAILED (%0d errors)", errors);
