@@ -136,6 +136,35 @@ module ram_env_col #(
       cycle(1'b0, 0, WORD, address, 0, '0, '1, random_word(), '0);
     end
 
+    // Every column inverted in all words at once, beside a read of a word
+    // that flips, then read back word by word
+    for (int index = 0; index < WIDTH; index++) begin
+      logic [DEPTH-1:0] bits;
+      for (int w = 0; w < DEPTH; w++) bits[w] = ~model[w][index];
+      cycle(1'b1, int'(next_rand() % DEPTH), COLUMN, 0, index, bits, '0, '0, '0);
+    end
+    for (int address = 0; address < DEPTH; address++)
+    cycle(1'b1, address, NONE, 0, 0, '0, '0, '0, '0);
+
+    // A column write and a word write of one word in back-to-back cycles,
+    // in both orders, with the word read beside each
+    for (int count = 0; count < 4 * DEPTH; count++) begin
+      int address = int'(next_rand() % DEPTH);
+      int index = int'(next_rand() % WIDTH);
+      logic [DEPTH-1:0] bits = DEPTH'(next_rand());
+      logic [WIDTH-1:0] mask = random_mask();
+      logic [WIDTH-1:0] data = random_word();
+      logic [WIDTH-1:0] flip = ((next_rand() % 2) == 0) ? random_mask() : '0;
+      if ((count % 2) == 0) begin
+        cycle(1'b1, address, COLUMN, 0, index, bits, '0, '0, '0);
+        cycle(1'b1, address, WORD, address, 0, '0, mask, data, flip);
+      end else begin
+        cycle(1'b1, address, WORD, address, 0, '0, mask, data, flip);
+        cycle(1'b1, address, COLUMN, 0, index, bits, '0, '0, '0);
+      end
+      cycle(1'b1, address, NONE, 0, 0, '0, '0, '0, '0);
+    end
+
     for (int count = 0; count < CYCLES; count++) begin
       kind = int'(next_rand() % 3);
       cycle((next_rand() % 8) != 0, int'(next_rand() % DEPTH), kind, int'(next_rand() % DEPTH),
