@@ -28,4 +28,17 @@ module dw_common_ram_col_chk #(
   assert property (@(posedge clk) !(col_en && word_en))
   else $error("column RAM column and word writes in one cycle");
 
+  // Read-first collisions and writes of both ports back to back
+  c_read_beside_column :
+  cover property (@(posedge clk) rd_en && col_en);
+
+  c_read_beside_word :
+  cover property (@(posedge clk) rd_en && word_en && rd_addr == word_addr);
+
+  c_column_after_word :
+  cover property (@(posedge clk) $past(word_en) && col_en);
+
+  c_word_after_column :
+  cover property (@(posedge clk) $past(col_en) && word_en);
+
 endmodule
