@@ -1823,9 +1823,10 @@ position among the 16 of its pair) and the wait for three restoration moves
 of section 10.4 at 19 cycles each. A move sends 3 tokens and takes at most 8
 cycles (section 10.3), so the limit is an upper bound.
 
-The update limit of 850 cycles has not been measured again since a move
-was cut to three tokens, neither in the update engine's unit load of section
-10.4 nor at full size under the load given above.
+Since a move was cut to three tokens, the update limit of 850 cycles has been
+measured on the small build only, in the update engine's unit load of section
+10.4 and in the small-build load tests. It has not been measured at full size
+under the load given above.
 
 17. Array storage
 =================
