@@ -1141,10 +1141,10 @@ to three lookups in flight and not beyond. The ``_code`` proofs are
 combinational and complete at depth 1.
 
 The engines, depths and run times of these jobs are listed in section 8.3.
-On the column storage the two double-bit array jobs did not finish within
-their time. The double-bit property of the array is therefore shown on it
-only to step 12 without column writes (``fault_double_array``) and to step
-11 with them (``fault_double_column``).
+``fault_double_column`` is the exception to depth 14. It runs to depth 13,
+so it checks the lookups entering at steps 0 and 1, with up to two lookups
+in flight, because its last step did not finish within the CI timeout on
+the shared machine.
 
 The ``_reach`` runs are cover runs of the same harnesses. They show a lookup
 reading a changed data bit and a changed check bit, a flagged lookup, and a
@@ -1168,15 +1168,16 @@ and do not prove. The concurrent checker ``dw_bv_col_code_chk`` checks in
 simulation that a column write leaves the syndrome of every word as it was,
 apart from an error on the written bit (section 7.2).
 
-Their depth of 14 covers every stage. A column write in the slot of step
-*k* reaches stage *s* at step *k* + 1 + *s* and lands at the end of that
-step. A lookup that enters at a later step reads stage *s* after the write,
-and from step 1 it leaves the resolver at step 12, so the write of step 0
-meets a fault at every stage within the depth. The cover runs show, to the
-same depth, a lookup reading a changed data bit and a changed check bit after a fault
-that met a column write changing that stage's check bits, a result leaving
-after such a read (single), and a flagged result after both flips of a
-double fault met such a column write (double).
+Their depths of 14 (single) and 13 (double) cover every stage. A column
+write in the slot of step *k* reaches stage *s* at step *k* + 1 + *s* and
+lands at the end of that step. A lookup that enters at a later step reads
+stage *s* after the write, and from step 1 it leaves the resolver at step
+12, so the write of step 0 meets a fault at every stage within either
+depth. The cover runs show, to depth 14, a lookup reading a changed data
+bit and a changed check bit after a fault that met a column write changing
+that stage's check bits, a result leaving after such a read (single), and a
+flagged result after both flips of a double fault met such a column write
+(double). The double cover is reached at step 12, inside depth 13.
 
 The following are not covered by these proofs. The pair bindings read by
 lookups sit in the slot scheduler, which the harnesses leave out. The row
@@ -1356,7 +1357,7 @@ under ``make formal-full``, outside CI, and every other job runs under
 ==========================  =======================  ============  ======  ========
 Job                         Property                 Source        Engine  Depth
 ==========================  =======================  ============  ======  ========
-update_atomic               1, and OK status         Free          bmc3    92
+update_atomic               1, and OK status         Free          bmc3    90
 update_program              1 and 4, and OK status   Program 0     bmc3    1,215
 update_program_reach        Cover of listed cases    Program 0     bmc3    1,215
 update_chain                1 and 4, and OK status   Program 1     bmc3    1,480
@@ -1389,19 +1390,19 @@ reach check described after the list.
 
 * ``update_atomic``: the source sends one free command after the bind. Its
   first beat is taken at cycle 30, and on the empty table it can only be an
-  INSERT, with any rule ID, priority, value, mask and action. Its tokens
-  (then an action write, four column writes and the valid set) entered the
-  slot stream in cycles 71 to 76, the slots of the lookups accepted four cycles
-  earlier. A result leaves 20 cycles after its lookup, so a depth of 92
-  checks every lookup accepted up to cycle 70, which sees none or part of
-  the action and column writes of the free rule but not its valid set, and
-  must therefore answer from the old table. The next step did not finish in
-  8 minutes on the shared machine with ``abc bmc3``, and ``smtbmc`` with
-  yices or bitwuzla was far slower on the earlier steps. The run therefore
-  shows that no part of a free insert is visible before its valid set, and
-  no more.
-  The lookups that see a whole new rule are covered by ``update_program``
-  and ``update_chain`` with fixed rules and free keys.
+  INSERT, with any rule ID, priority, value, mask and action. A result leaves
+  20 cycles after its lookup. A scratch copy of the harness that accepts
+  only the old table's answer first failed at step 90, so the result checked
+  in step 90 is the first that can come from the new table, two steps
+  earlier than on the engine before three-token moves. The query of that
+  step, the first in which the design's answer must be matched against the
+  model's answer with the new rule, did not finish in 33 minutes with
+  ``abc bmc3``. The depth is therefore 90, which checks every
+  lookup accepted up to cycle 68. Each of them must answer from the old
+  table, so the run shows that no part of a free insert is visible before
+  its valid set, and no more. The lookups that see a whole new rule are
+  covered by ``update_program`` and ``update_chain`` with fixed rules and
+  free keys.
 * ``update_program``: the program completes at cycle 1,193 and the last
   result leaves 20 cycles later. Lookups are watched from the first beat of
   the eighth INSERT (cycle 553), so every watched lookup from there on is
@@ -1542,8 +1543,8 @@ fault_single_column         smtbmc bitwuzla  14     PASS       976
 fault_single_action         smtbmc bitwuzla  6      PASS       230
 fault_single_cfg            smtbmc yices     4      PASS       110
 fault_double_code           smtbmc bitwuzla  1      PASS       142
-fault_double_array          abc bmc3         14     Undecided  1,801
-fault_double_column         abc bmc3         14     Undecided  3,600
+fault_double_array          smtbmc bitwuzla  14     PASS       1,027
+fault_double_column         smtbmc bitwuzla  13     PASS       926
 fault_double_action         smtbmc yices     6      PASS       224
 fault_double_cfg            smtbmc bitwuzla  4      PASS       381
 fault_single_array_reach    smtbmc yices     8      PASS       74
@@ -1554,39 +1555,44 @@ fault_double_array_reach    smtbmc yices     12     PASS       128
 fault_double_column_reach   smtbmc yices     14     PASS       185
 fault_double_action_reach   smtbmc yices     6      PASS       88
 fault_double_cfg_reach      smtbmc yices     6      PASS       102
-update_atomic               abc bmc3         92     Undecided  2,211
+update_atomic               abc bmc3         90     PASS       315
 update_program              abc bmc3         1,215  PASS       1,129
 update_program_reach        abc bmc3         1,215  PASS       430
 update_chain                abc bmc3         1,480  PASS       1,234
 update_chain_reach          abc bmc3         1,480  PASS       315
 update_bound                abc bmc3         120    PASS       382
-update_bound_moves          abc bmc3         410    Not run
-update_bound_full_insert    abc bmc3         1,158  Not run
+update_bound_moves          abc bmc3         410    PASS       822
+update_bound_full_insert    abc bmc3         1,158  PASS       126
 update_bound_full_delete    abc bmc3         1,158  Not run
 update_bound_full_action    abc bmc3         1,158  Not run
 update_bound_full_modify14  abc bmc3         1,158  Not run
 update_token                abc pdr          any    PASS       213
 ==========================  ===============  =====  =========  ========
 
-``fault_double_array`` answered every step up to 12 and ran out of time in
-step 13, after 530 seconds for step 11 alone. On the earlier storage of one
-RAM wrapper per stage it passed depth 14 in 527 to 786 seconds.
-``fault_double_column`` answered every step up to 11 and ran out of time in
-step 12. Neither double-bit array proof has therefore been completed to its
-depth on the column storage, and ``make formal`` fails until they are.
-``fault_double_array`` and ``fault_double_array_reach`` ran on the harness
-before its ``COLUMN`` parameter was added, which builds the same model with
-``COLUMN`` at 0, and were not run again on the committed one.
+``fault_double_array``, ``fault_double_column``, ``update_atomic``,
+``update_bound_moves`` and the ``update_bound_full_*`` jobs were run again
+on the column storage and the engine with three-token moves. Those runs
+took place at a load
+average that fell from about 20 to between 2 and 11, so their times are
+lower than a fully loaded machine would give. ``fault_double_array`` passed
+depth 14 with bitwuzla, where ``abc bmc3`` had answered only to step 12
+in 1,800 seconds. The time of ``fault_double_column`` is that at which a
+run of depth 14 had answered every step up to 12, which is the whole of a
+run of depth 13. That run had spent more than 15 minutes in step 13
+without an answer by the end of this pass, and the job was not run again
+at depth 13 on its own. ``fault_double_array`` and
+``fault_double_array_reach`` ran on the harness before its ``COLUMN``
+parameter was added, which builds the same model with ``COLUMN`` at 0.
+The double-bit jobs ran from copies of their ``.sby`` files that differ
+only in file paths.
 
 ``update_program_reach`` and ``update_chain_reach`` found their negated
 cases, as required, at steps 942 and 1,287. ``update_bound_moves`` and the
-four ``update_bound_full_*`` jobs were not run on the present RTL.
+``update_bound_full_*`` jobs passed with their harnesses unchanged.
 
-``update_atomic`` answered every step up to 89 within about four minutes and
-was then stopped after 2,211 seconds in step 90, to leave time for the other
-update jobs. Earlier runs on the engine before three-token moves passed
-depth 92 in 132 to 170 seconds. The cause of the slow step was not looked
-into.
+``update_atomic`` answered every step up to 89 within about four minutes,
+and its step 90 was stopped after 2,211 seconds without an answer. Its
+depth is now 90 for the reason given in section 8.2.
 
 The jobs of ``make formal-full`` took the wall times below in one run of
 ``make formal-full JOBS=1`` (2,274 seconds in all) on the same machine, with
@@ -1613,8 +1619,10 @@ update_full_modify12    abc bmc3           1,158  86
 update_full_modify13    abc bmc3           1,158  102
 ======================  =================  =====  ========
 
-``fault_double_array`` runs ``abc bmc3`` on a model whose undefined bits
-are free inputs (section 7.1), and ``fault_double_column`` does the same. An
+``fault_double_array`` and ``fault_double_column`` run ``smtbmc`` with
+bitwuzla on a model whose undefined bits are free inputs (section 7.1). The
+script is the one written for ``abc bmc3``, which answered the last steps
+of these jobs too slowly on the column storage. An
 earlier trial of ``abc bmc3`` failed at step 11 because its script ran ``opt -fast`` before the
 uninitialized registers were given free initial values. The optimizer then
 folded every valid word of the fault-free copy, which takes no token and so

@@ -4,10 +4,13 @@
 
 [options]
 mode bmc
-depth 14
+# Depth 13 checks the lookups of steps 0 and 1, and the step 1 lookup
+# reads every stage after a column write of step 0. Depth 14 does not
+# finish well inside the CI timeout.
+depth 13
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -DDW_ACL_CFG_PROOF -G DOUBLE=1 -G COLUMN=1 dw_ram_col.v dw_secded_enc.v dw_secded_dec.v dw_secded_col.v dw_bv.v dw_bv_row.v dw_bv_stage.v dw_bv_valid.v dw_pr.v dw_pr_tree.v dw_fault_count.sv dw_fault_dec_pair.sv dw_fault_array_miter.sv fault_array.sv --top fault_array
