@@ -1563,9 +1563,9 @@ update_chain_reach          abc bmc3         1,480  PASS       315
 update_bound                abc bmc3         120    PASS       382
 update_bound_moves          abc bmc3         410    PASS       822
 update_bound_full_insert    abc bmc3         1,158  PASS       126
-update_bound_full_delete    abc bmc3         1,158  Not run
-update_bound_full_action    abc bmc3         1,158  Not run
-update_bound_full_modify14  abc bmc3         1,158  Not run
+update_bound_full_delete    abc bmc3         1,158  PASS       141
+update_bound_full_action    abc bmc3         1,158  PASS       121
+update_bound_full_modify14  abc bmc3         1,158  PASS       173
 update_token                abc pdr          any    PASS       213
 ==========================  ===============  =====  =========  ========
 
@@ -1578,8 +1578,8 @@ lower than a fully loaded machine would give. ``fault_double_array`` passed
 depth 14 with bitwuzla, where ``abc bmc3`` had answered only to step 12
 in 1,800 seconds. The time of ``fault_double_column`` is that at which a
 run of depth 14 had answered every step up to 12, which is the whole of a
-run of depth 13. That run had spent more than 15 minutes in step 13
-without an answer by the end of this pass, and the job was not run again
+run of depth 13. That run was stopped after 13 minutes in step 13
+without an answer, and the job was not run again
 at depth 13 on its own. ``fault_double_array`` and
 ``fault_double_array_reach`` ran on the harness before its ``COLUMN``
 parameter was added, which builds the same model with ``COLUMN`` at 0.
