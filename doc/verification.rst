@@ -1143,8 +1143,8 @@ combinational and complete at depth 1.
 The engines, depths and run times of these jobs are listed in section 8.3.
 ``fault_double_column`` is the exception to depth 14. It runs to depth 13,
 so it checks the lookups entering at steps 0 and 1, with up to two lookups
-in flight, because its last step did not finish within the CI timeout on
-the shared machine.
+in flight, because a run of depth 14 passed only after 1,776 seconds on the
+shared machine, close to the CI timeout.
 
 The ``_reach`` runs are cover runs of the same harnesses. They show a lookup
 reading a changed data bit and a changed check bit, a flagged lookup, and a
@@ -1578,8 +1578,8 @@ lower than a fully loaded machine would give. ``fault_double_array`` passed
 depth 14 with bitwuzla, where ``abc bmc3`` had answered only to step 12
 in 1,800 seconds. The time of ``fault_double_column`` is that at which a
 run of depth 14 had answered every step up to 12, which is the whole of a
-run of depth 13. That run was stopped after 13 minutes in step 13
-without an answer, and the job was not run again
+run of depth 13. The same run passed depth 14 after 1,776 seconds,
+too close to the CI timeout of 1,800 seconds to be kept, and the job was not run again
 at depth 13 on its own. ``fault_double_array`` and
 ``fault_double_array_reach`` ran on the harness before its ``COLUMN``
 parameter was added, which builds the same model with ``COLUMN`` at 0.

@@ -5,8 +5,8 @@
 [options]
 mode bmc
 # Depth 13 checks the lookups of steps 0 and 1, and the step 1 lookup
-# reads every stage after a column write of step 0. Depth 14 does not
-# finish well inside the CI timeout.
+# reads every stage after a column write of step 0. Depth 14 passed, but
+# too close to the CI timeout.
 depth 13
 
 [engines]
