@@ -1580,11 +1580,10 @@ in 1,800 seconds. The time of ``fault_double_column`` is that at which a
 run of depth 14 had answered every step up to 12, which is the whole of a
 run of depth 13. The same run passed depth 14 after 1,776 seconds,
 too close to the CI timeout of 1,800 seconds to be kept, and the job was not run again
-at depth 13 on its own. ``fault_double_array`` and
-``fault_double_array_reach`` ran on the harness before its ``COLUMN``
-parameter was added, which builds the same model with ``COLUMN`` at 0.
-The double-bit jobs ran from copies of their ``.sby`` files that differ
-only in file paths.
+at depth 13 on its own. ``fault_double_array_reach`` ran on the harness
+before its ``COLUMN`` parameter was added, which builds the same model with
+``COLUMN`` at 0. The two double-bit jobs and ``update_atomic`` ran from
+copies of their ``.sby`` files that differ only in file paths and comments.
 
 ``update_program_reach`` and ``update_chain_reach`` found their negated
 cases, as required, at steps 942 and 1,287. ``update_bound_moves`` and the
