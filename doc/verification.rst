@@ -421,9 +421,12 @@ registers                 An access in the first cycle after reset, the reset
 stall_saturation          Completions held for 70,000 cycles with lookups
                           running, so that ``STAT_UPD_MAX`` must saturate at
                           0xFFFF once a queued command waited that long. A
-                          rebuild held open by a lost record for 70,000
-                          cycles, so that ``STAT_RBD_MAX`` must saturate and
-                          ``STAT_REBUILDS`` read 1. Results held with the
+                          row left with reason 5 by a rebuild that met a lost
+                          record, held for 70,000 cycles. Every lookup of the
+                          profile must stay flagged until the DELETE of the
+                          lost rule, while ``STATUS.REPAIR`` reads 0,
+                          ``STAT_REBUILDS`` reads 1 and ``STAT_RBD_MAX`` lies
+                          from 1 to 850. Results held with the
                           input at full rate while 16 commands each finish
                           within 850 cycles and a single-bit error is counted
                           once. Three seeds
@@ -502,12 +505,15 @@ rebuild_mid_insert     Eight inserts, each with double-bit errors injected
                        into word 0 of stage 30 of both rows of the pair at a
                        varied delay after the command, so a rebuild opens
                        between the insert's column writes
-second_rebuild_flag    A lost shadow record holds the first rebuild of a row
-                       open after its pass, and a second double-bit error in
-                       the row is injected while it waits. The profile must
-                       stay flagged from 64 cycles after its first flagged
-                       lookup until a DELETE rewrites the record, and both
-                       words must then be rebuilt
+second_rebuild_flag    Ten rounds of two double-bit errors in one row, the
+                       second injected 0 to 45 cycles after the first, so
+                       that it is found while the first rebuild reads the
+                       row. The profile must stay flagged from 64 cycles
+                       after its first flagged lookup until both words read
+                       clean, and each round must end one or two rebuilds
+                       (``STAT_REBUILDS``). At least one round must have had
+                       two rebuilds of the row open at once, seen as no
+                       rebuild ended when the second word was flagged
 ded_move_chain         Inserts into a pair filled to its last free positions
                        next to a rule of equal priority, with a double-bit
                        error in that rule's row while the moves run
@@ -562,7 +568,11 @@ pending_table_fill     Eight double-bit errors in array words of rows 0 and 1,
                        rules each refused word is logged and counted once
                        more, within the range the reads allow, the double-bit
                        action word is flagged and rebuilt, and a second flip
-                       in each single-bit word counts as single-bit again
+                       in each single-bit word counts as single-bit again.
+                       The lost records no longer hold their rebuilds
+                       (datasheet 11.6), so the table does not stay full and
+                       the test is listed as a known issue until it fills the
+                       table another way
 shadow_queue_fill      Three lost records, two rule ID map and two index
                        single-bit errors read by READs while a rebuild of
                        row 3 shares the shadow port, then single-bit errors
@@ -584,9 +594,12 @@ late_ded_placement     36 INSERTs, each with a double-bit error in the
                        within the update limit plus one rebuild time (1,700
                        cycles)
 ridmap_sec_writeback   Twelve rounds of a single-bit error in a rule ID map
-                       entry read by a READ 0 to 44 cycles into the rebuild
-                       of a row whose shadow record also holds a single-bit
-                       error. The map error is counted once, READs more than
+                       entry read by a READ 0 to 44 cycles after a READ of a
+                       rule whose shadow record holds a single-bit error,
+                       while the rebuild of that rule's row reads the bank.
+                       The rebuild's own reads do not report the record, so
+                       the engine's read must count and log it once within
+                       the round. The map error is counted once, READs more than
                        128 cycles later find nothing, and a second flip in the
                        entry is a single-bit error again
 shadow_sec_moves       Single-bit errors in 4 to 10 shadow records of one row,

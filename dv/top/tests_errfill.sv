@@ -588,9 +588,11 @@ endtask
 // ridmap_sec_writeback
 // ============================================================================
 
-// A single-bit error in a rule ID map entry is read by a READ while the
-// write-back of a single-bit error in a shadow record, read by the rebuild
-// of its row, waits for the shadow port. The delay between the two is swept.
+// A single-bit error in a rule ID map entry is read by a READ just after a
+// READ of a rule whose shadow record holds a single-bit error, while the
+// rebuild of that rule's row reads the same bank. The rebuild's own reads
+// neither report nor write back the record, so the engine's read finds it
+// and its write-back competes with the map entry's. The delay is swept.
 // The map entry must be written back: the error is counted once, later reads
 // of the entry more than 128 cycles on find nothing, and a second flip in
 // the entry is a single-bit error again, not a lost entry.
@@ -621,14 +623,14 @@ task automatic er_ridmap_writeback(int rounds);
         int           delay = 4 * n;
         acl_err_event e;
         acl_err_event rb;
-        acl_cmd_item  item;
+        acl_cmd_item  record_read;
 
         model.rules_of(ER_PROF_A, all);
         target = all[rnd_pick(all.size())];
         er_rule_in_row(ER_PROF_B, row, skip, other, other_pos);
         if (other == null) continue;
 
-        // a record error that the rebuild of its row finds and writes back
+        // a record error that an engine read finds during the rebuild
         er_inject($sformatf("round %0d: record of rule %0d", n, other.rid), ET_SHADOW,
                   er_shadow_addr(row, other_pos % SLOTS), 4 + n, 4 + n, 1, e);
         er_inject($sformatf("round %0d: rebuild of row %0d", n, row), ET_ARRAY, er_array_addr(
@@ -637,10 +639,12 @@ task automatic er_ridmap_writeback(int rounds);
         er.reach_word(rb, row, ER_STAGE_ZERO_LO + n % 14, 0);
         er_inject_prep(24'(target.rid), n % 8, n % 8);
         er_wait_flag(rb, 2000);
+        env_cmd_start(rnd_simple_cmd(OP_READ, other.rid), record_read);
         env_idle(delay);
         er_inject_go($sformatf("round %0d: map entry of rule %0d", n, target.rid), ET_RIDMAP,
                      24'(target.rid), n % 8, n % 8, 1, e);
         rv_command("READ over the map error", rnd_simple_cmd(OP_READ, target.rid), ST_OK);
+        rv_status("READ of the record with the single-bit error", record_read, ST_OK);
         er_wait_clean(rb);
         er_wait_counts($sformatf("round %0d", n), ER_REPAIR_WAIT);
         env_idle(300);

@@ -822,78 +822,81 @@ endtask
 // Review case: a second rebuild of a row while the first's flag is set
 // ============================================================================
 
-// A rebuild of a small row ends in about 100 cycles, before a second
-// injection can follow it. The shadow record of a rule in the row is lost
-// first, so the first rebuild keeps its reason after its pass and the second
-// error always finds it open. A DELETE of the rule then lets both end.
+// A word found after the reads of its row have started opens a second
+// rebuild of the row, which must keep the row flagged after the first one
+// clears its own reason. The reads of a small row take about 45 cycles, so
+// the second word is injected at a delay swept over the rounds. A round
+// counts as two open rebuilds when no rebuild had ended by the time the
+// second word was flagged and two ended in all.
 task automatic er_second_rebuild();
-  acl_rule             all        [$];
-  acl_rule             victim;
-  int                  pos;
-  int                  row;
-  acl_err_event        lost;
+  string               name = "second_rebuild_flag";
   acl_err_event        e1;
   acl_err_event        e2;
   bit           [31:0] data;
-  longint              release_at;
+  bit           [31:0] rebuilds_start;
+  bit           [31:0] at_second;
+  bit           [23:0] second_addr;
+  longint              upto;
+  int                  overlapped = 0;
+  int                  joined = 0;
 
   er_begin();
-  model.inject_present[ET_SHADOW] = 1'b1;
   er_profile(ER_PROF_A, 0);
   er_fill(ER_PROF_A, 20);
-  model.rules_of(ER_PROF_A, all);
-  victim = all[rnd_pick(all.size())];
-  er_pos_of(victim.rid, pos);
-  row = pos / SLOTS;
-  er_keep = 1'b1;
+  er_keep     = 1'b1;
   er_read_pct = 0;
 
   env_set_line_rate();
   fork
     er_lookups();
     begin
-      env_idle(300);
-      er_inject($sformatf("lost record of rule %0d", victim.rid), ET_SHADOW, er_shadow_addr(
-                row, pos % SLOTS), 0, 5, 2, lost);
-      env_idle(200);
-      er_inject("first rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0), (pos + 1) % SLOTS,
-                (pos + 4) % SLOTS, 2, e1);
-      er.reach_word(e1, row, ER_STAGE_ALL, 0);
-      er_wait_flag(e1);
-      env_idle(2 * ER_RBD_LIMIT);
+      for (int n = 0; n < 10; n++) begin
+        int row = n % 2;
+        int delay = 5 * n;
 
-      er_read(REG_STATUS, data);
-      checks++;
-      if (!data[STATUS_REPAIR])
-        env_fail("the first rebuild was over before the second error was injected");
-      er_inject("second rebuild", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL2, 0), (pos + 2) % SLOTS,
-                (pos + 7) % SLOTS, 2, e2);
-      er.reach_word(e2, row, ER_STAGE_ALL2, 0);
-      er_wait_flag(e2);
-      env_idle(2 * ER_RBD_LIMIT);
-      er_read(REG_STATUS, data);
-      checks++;
-      if (!data[STATUS_REPAIR]) env_fail("no rebuild open while the lost record is unwritten");
+        env_idle(300);
+        er_read(REG_STAT_REBUILDS, rebuilds_start);
+        second_addr = er_array_addr(row, ER_STAGE_ALL2, 0);
+        er_inject($sformatf("round %0d: first word of row %0d", n, row), ET_ARRAY, er_array_addr(
+                  row, ER_STAGE_ALL, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e1);
+        er.reach_word(e1, row, ER_STAGE_ALL, 0);
+        er_inject_prep(second_addr, er_check_bit(1 + n % 3), er_check_bit(4 + n % 3));
+        env_idle(delay);
+        er_inject_go($sformatf("round %0d: second word of row %0d", n, row), ET_ARRAY, second_addr,
+                     er_check_bit(1 + n % 3), er_check_bit(4 + n % 3), 2, e2);
+        er.reach_word(e2, row, ER_STAGE_ALL2, 0);
+        er_wait_flag(e2);
+        er_read(REG_STAT_REBUILDS, at_second);
 
-      release_at = sys.cycle;
-      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
-      er_wait_clean(e1);
-      er_wait_clean(e2);
-      env_idle(1000);
-      er_check_counts("two rebuilds of one row");
+        er_wait_clean(e1);
+        er_wait_clean(e2);
+        env_idle(500);
+        er_read(REG_STAT_REBUILDS, data);
+        $display("%s: round %0d, delay %0d, rebuilds ended %0d by the second flag and %0d in all",
+                 name, n, delay, at_second - rebuilds_start, data - rebuilds_start);
+        expect_range($sformatf("%s: rebuilds of round %0d", name, n),
+                     longint'(data - rebuilds_start), 1, 2);
+        if (at_second == rebuilds_start && data - rebuilds_start == 2) overlapped++;
+        if (data - rebuilds_start == 1) joined++;
+
+        // flagged from the first error until both words read clean
+        upto = (e1.clean_read > e2.clean_read) ? e1.clean_read : e2.clean_read;
+        er_expect_flagged($sformatf("%s: round %0d", name, n), ER_PROF_A, e1.first_fail + 64, upto);
+        er_check_counts($sformatf("%s: round %0d", name, n));
+        er_kept.delete();
+      end
       er_stop = 1'b1;
     end
   join
   env_drain();
 
-  // once flagged, the profile stays flagged until the record is rewritten
-  $display("second_rebuild_flag: profile flagged from %0d, record rewritten from %0d",
-           e1.first_fail, release_at);
-  er_expect_flagged("second_rebuild_flag", ER_PROF_A, e1.first_fail + 64, release_at);
-  er_expect_idle_repair("second_rebuild_flag");
+  $display("%s: %0d rounds with two open rebuilds, %0d with the words in one rebuild", name,
+           overlapped, joined);
+  checks++;
+  if (overlapped == 0) env_fail($sformatf("%s: no round had two rebuilds of the row open", name));
+  er_expect_idle_repair(name);
   er_readback();
-  er_finish("second_rebuild_flag", 1'b0);
-  model.inject_present[ET_SHADOW] = 1'b0;
+  er_finish(name, 1'b0);
 endtask
 
 // ============================================================================

@@ -374,8 +374,8 @@ endtask
 // ============================================================================
 
 // Completions held for longer than STAT_UPD_MAX can count, lookups flowing
-// meanwhile; a rebuild held open by a lost record for longer than
-// STAT_RBD_MAX can count; results held while commands run.
+// meanwhile; a row left flagged by a lost record for longer than a 16-bit
+// maximum can count; results held while commands run.
 task automatic hunt_stall_saturation();
   acl_cmd_item         items          [$];
   acl_rule             all            [$];
@@ -386,6 +386,7 @@ task automatic hunt_stall_saturation();
   bit           [31:0] data;
   longint              longest = 0;
   longint              results_before;
+  longint              release_at;
   longint              hold = 70_000;
   int                  pos;
   int                  row;
@@ -443,12 +444,15 @@ task automatic hunt_stall_saturation();
   join
   env_drain();
 
-  // a rebuild held open by a lost record for longer than 16 bits count
+  // A rebuild that meets the lost record of a valid rule ends at once and
+  // leaves reason 5 on the row, so no rebuild is open during the hold, the
+  // row stays flagged and STAT_RBD_MAX keeps the short rebuild time.
   model.rules_of(ER_PROF_A, all);
   victim = all[rnd_pick(all.size())];
   er_pos_of(victim.rid, pos);
   row = pos / SLOTS;
   er_stop = 1'b0;
+  er_keep = 1'b1;
   fork
     er_lookups();
     begin
@@ -456,27 +460,36 @@ task automatic hunt_stall_saturation();
       er_inject($sformatf("lost record of rule %0d", victim.rid), ET_SHADOW, er_shadow_addr(
                 row, pos % SLOTS), 0, 5, 2, lost);
       env_idle(100);
-      er_inject("rebuild held by the lost record", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
+      er_inject("rebuild meeting the lost record", ET_ARRAY, er_array_addr(row, ER_STAGE_ALL, 0),
                 er_check_bit(0), er_check_bit(5), 2, e);
       er.reach_word(e, row, ER_STAGE_ALL, 0);
       er_wait_flag(e);
       env_idle(int'(hold));
+
       er_read(REG_STATUS, data);
-      expect_eq("STATUS.REPAIR while the rebuild waits", longint'(data[STATUS_REPAIR]), 1);
+      expect_eq("STATUS.REPAIR with only the lost-record reason set", longint'(data[STATUS_REPAIR]),
+                0);
+      er_read(REG_STAT_REBUILDS, data);
+      expect_eq("STAT_REBUILDS after the rebuild that met the lost record", longint'(data), 1);
+      er_read(REG_STAT_RBD_MAX, data);
+      $display("stall_saturation: STAT_RBD_MAX %0d, row flagged for %0d cycles", data,
+               sys.cycle - e.first_fail);
+      expect_range("STAT_RBD_MAX of the rebuild that met the lost record", longint'(data), 1,
+                   ER_RBD_LIMIT);
+
+      release_at = sys.cycle;
       rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
       er_wait_clean(e);
+      er_expect_flagged("row flag held by the lost record", ER_PROF_A, e.first_fail + 64,
+                        release_at);
       env_idle(500);
-      er_check_counts("rebuild held by a lost record");
-      er_read(REG_STAT_RBD_MAX, data);
-      $display("stall_saturation: STAT_RBD_MAX %0d after a rebuild of about %0d cycles", data,
-               e.last_fail - e.first_fail);
-      expect_eq("STAT_RBD_MAX saturated", longint'(data), HN_STAT_MAX);
-      er_read(REG_STAT_REBUILDS, data);
-      expect_eq("STAT_REBUILDS after one rebuild", longint'(data), 1);
+      er_check_counts("row flag held by a lost record");
       er_stop = 1'b1;
     end
   join
   env_drain();
+  er_keep = 1'b0;
+  er_kept.delete();
 
   // results held with the input at full rate while commands run and an
   // injection goes in: every update within its limit, every result in order

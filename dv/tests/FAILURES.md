@@ -40,6 +40,22 @@ given with each, and the tests named depend on it.
    the datasheet: section 12.3 now names the clearing snapshot beside the
    hit and tells software to write `SNAP_CTRL` only after GO reads 0.
 
+7. **STATUS.REPAIR while only reason 4 or 5 is set.** Section 13.3 defines
+   `STATUS.REPAIR` as "A rebuild is open", and section 11.6 names reason 4
+   (an error waiting for a place) and reason 5 (a row left with a lost
+   record) beside the four rebuild reasons. The datasheet does not say
+   whether a row flagged by reason 4 or 5 alone sets `STATUS.REPAIR`. The
+   tests take the literal reading: a rebuild or a check pass that holds a
+   place sets it, and reasons 4 and 5 alone do not. Reason 4 never stands
+   alone, because four rebuilds are open while it is set. `stall_saturation`
+   expects 0 while reason 5 alone holds the row, which the design gives.
+   Software that wants to know whether any row is flagged cannot learn it
+   from `STATUS` under this reading, so the datasheet should say so.
+8. **Check passes in STAT_REBUILDS.** Section 11.6 does not say whether the
+   check pass that clears reason 5 after a rewrite counts as a rebuild in
+   `STAT_REBUILDS`. No test depends on it: `stall_saturation` reads the
+   count before the DELETE that starts the check pass.
+
 ## Weaknesses
 
 1. **Commands on a damaged rule ID map entry.** Settled. Earlier, the
@@ -56,6 +72,16 @@ given with each, and the tests named depend on it.
 3. **The scan's race with a move (case B8).** `dr19_map_scan` cannot see at
    the ports whether restoration moved the rule while its map entry was
    being rebuilt.
+4. **Saturation of STAT_RBD_MAX.** A rebuild that meets a lost record now
+   ends at once (section 11.6), and every other rebuild ends within 1,700
+   cycles, so no top-level test can make a rebuild last 65,535 cycles.
+   `stall_saturation` no longer checks that `STAT_RBD_MAX` saturates.
+5. **A second rebuild of a row that lookups do not see.** In
+   `second_rebuild_flag` every lookup of the profile reads both damaged
+   words, so a lookup would be flagged by the damaged word itself even if
+   the first rebuild cleared the second one's reason. The test shows that
+   two rebuilds of one row were open and that every lookup was flagged, but
+   not that the flag was held by the second rebuild's reason.
 
 ## Failing tests
 
@@ -119,7 +145,26 @@ each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
 
+### pending_table_fill: the table is no longer held full
+
+Open, a fault of the test. The test fills the pending table with double-bit
+errors whose rebuilds were held by lost records of valid rules. Datasheet
+11.6 (review B2) now has such a rebuild set reason 5, clear its own reason
+and free its place, and its entries are freed 128 cycles later, so the ninth
+word is logged instead of refused (reported for seed 632 from a run of make
+test on another branch: no dropped entry and one log entry at the first
+check). The test has not been rewritten yet. A way that the datasheet allows
+is to inject the eight double-bit errors and the refused word into words
+that no running lookup reads, with the scrubber stopped, and then start
+lookups that read all of them, so that the reports of eight words reach the
+table within a few cycles, before any rebuild ends.
+
 ### ridmap_sec_writeback: record single-bit error counts differ
+
+Rewritten. Each round now sends a READ of the rule whose record holds the
+single-bit error while the rebuild of its row runs, so the engine's read
+reports and writes back the record within the round, and the map entry's
+READ follows 0 to 44 cycles later. The earlier record follows.
 
 Stimulus: small build, seed 635. In each round a single-bit error is
 injected into the meta record of a rule of profile B in row 2 or 3, an array
