@@ -82,6 +82,10 @@ given with each, and the tests named depend on it.
    the first rebuild cleared the second one's reason. The test shows that
    two rebuilds of one row were open and that every lookup was flagged, but
    not that the flag was held by the second rebuild's reason.
+   The margin for the overlap is small. With seed 610 only the rounds
+   with delays of 0 and 5 cycles had both rebuilds open at once. In the
+   other eight the first rebuild had ended before the second word was
+   flagged, and no round put both words in one rebuild.
 
 ## Failing tests
 
