@@ -881,8 +881,7 @@ R4     An insert must move a rule whose record was lost    move_past_lost_record
                                                            the blocked chains
 R5     A bind after a delete lets a new profile see the    bind_after_delete
        deleted rule
-R6     A second rebuild clears a flag still needed         second_rebuild_flag, not
-                                                           written
+R6     A second rebuild clears a flag still needed         second_rebuild_flag
 C1     Reported positions go stale after moves             equal_prio_restore, random
                                                            tests, acl_model unit test
 C2     Restoration in idle time misses the update limit    update_rate_small,
