@@ -596,7 +596,8 @@ def run(options):
         subprocess.run(["tar", "-x", "-C", source], input=archive, check=True)
     here = os.getcwd()
     os.chdir(source)
-    tests = {test.name: test for test in run_tests.unit_tests()}
+    # Rows run at the proof and small sizes, never the full-size unit builds
+    tests = {test.name: test for test in run_tests.unit_tests(False) if test.build}
     os.chdir(here)
     chosen = [row for row in rows
               if (options.id is None or int(row["id"]) in options.id) and
