@@ -436,6 +436,7 @@ module dw_sh_fix (
   reg ms_live;
   integer k;
   integer e;
+  integer entry;
   integer mk;
   integer me;
 
@@ -585,12 +586,12 @@ module dw_sh_fix (
       fs_redo_q <= 1'b0;
       mw_v_q <= {MW_DEPTH{1'b0}};
       mw_run_q <= {MW_DEPTH{1'b0}};
-      mw_found_q <= {MW_DEPTH{1'b0}};
+      for (entry = 0; entry < MW_DEPTH; entry = entry + 1) mw_found_q[entry] <= 1'b0;
       fs_first_q <= 1'b0;
-      fs_high_q <= {PRIO_W{1'b0}};
-      fs_low_q <= {PRIO_W{1'b0}};
-      fs_occ_q <= {VAL_DATA_W{1'b0}};
-      fs_prio_q <= {PRIO_W{1'b0}};
+      fs_high_q  <= {PRIO_W{1'b0}};
+      fs_low_q   <= {PRIO_W{1'b0}};
+      fs_occ_q   <= {VAL_DATA_W{1'b0}};
+      fs_prio_q  <= {PRIO_W{1'b0}};
       for (b = 0; b < BANKS; b = b + 1) begin
         fs_issue_q[b] <= {DEPTH_W{1'b0}};
         fs_ret_q[b]   <= {DEPTH_W{1'b0}};
@@ -667,8 +668,8 @@ module dw_sh_fix (
             if (ms_ret[b]) begin
               ms_ret_q[b] <= ms_ret_q[b] + 1'b1;
               if (ms_ded[b]) fs_lost_q <= 1'b1;
-              for (e = 0; e < MW_DEPTH; e = e + 1) begin
-                if (ms_hit[b*MW_DEPTH+e]) mw_found_q[e] <= 1'b1;
+              for (entry = 0; entry < MW_DEPTH; entry = entry + 1) begin
+                if (ms_hit[b*MW_DEPTH+entry]) mw_found_q[entry] <= 1'b1;
               end
             end
           end

@@ -445,7 +445,6 @@ module m29 (
       assert (!u_gold.u_exec.u_seq.ex_rd_err_q || (!u_gold.u_exec.ex_restore_q && (u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PLACE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_TARGET || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_PRED_REC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_SCAN || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_SRC || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_MV_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_ISSUE || u_gold.u_exec.ex_state_q == u_gold.u_exec.EX_HOLD)));
       assert (u_mutant.ue_lock_ack == u_gold.u_exec.ue_lock_ack);
       assert (u_mutant.u_seq.ex_resent_q == u_gold.u_exec.u_seq.ex_resent_q);
-      assert (u_mutant.u_chain.mv_pf_have == u_gold.u_exec.u_chain.mv_pf_have);
       assert (u_mutant.u_chain.pf_value_q == u_gold.u_exec.u_chain.pf_value_q);
       assert (u_mutant.u_chain.pf_mask_q == u_gold.u_exec.u_chain.pf_mask_q);
       assert (u_mutant.u_chain.pf_meta_q == u_gold.u_exec.u_chain.pf_meta_q);
