@@ -555,12 +555,45 @@ def prove(row, directory, options):
     return "proved" if passed else "not-proved", time.time() - start, log
 
 
+def error_text(error):
+    """One line for an exception, the first file of a copy error only."""
+    if isinstance(error, shutil.Error) and error.args and isinstance(error.args[0], list):
+        first = error.args[0][0]
+        more = len(error.args[0]) - 1
+        return f"copy failed: {first[2]} ({first[0]})" + (f" and {more} more" if more else "")
+    return f"{type(error).__name__}: {error}"
+
+
+def prune(directory):
+    """Delete a finished build's products and keep its logs."""
+    # What cannot be deleted now is removed when its row runs again
+    for folder, _, names in os.walk(directory, topdown=False):
+        for name in names:
+            if not name.endswith(".log"):
+                try:
+                    os.remove(os.path.join(folder, name))
+                except OSError:
+                    pass
+        if folder != directory and not os.listdir(folder):
+            try:
+                os.rmdir(folder)
+            except OSError:
+                pass
+
+
 def run_row(row, tests, source, options):
     directory = os.path.join(BUILD_ROOT, str(row["id"]))
+    if not os.path.isfile(os.path.join(source, row["file"])):
+        return row, "line-gone", 0.0, f"{row['file']} is gone"
+
+    # A folder that cannot be cleared fails the row rather than mixing two runs
     shutil.rmtree(directory, ignore_errors=True)
+    if os.path.exists(directory):
+        return row, "error", 0.0, f"{directory} could not be removed"
     for folder in COPIED:
         shutil.copytree(os.path.join(source, folder), os.path.join(directory, folder),
                         symlinks=True)
+
     # An equivalence proof reads the unchanged file from gold/
     os.makedirs(os.path.dirname(os.path.join(directory, "gold", row["file"])))
     shutil.copyfile(os.path.join(source, row["file"]),
@@ -577,6 +610,10 @@ def run_row(row, tests, source, options):
         outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if number != int(row["line"]):
         log = f"line moved to {number}; {log}"
+
+    # Each row build takes about 200 MB, which the whole set cannot keep
+    if outcome in ("killed", "proved"):
+        prune(directory)
     return row, outcome, seconds, log
 
 
@@ -615,7 +652,21 @@ def run(options):
               f"(run it with --id {row['id']})")
     chosen = [row for row in chosen if row not in waived]
 
+    # Rows share build/mutants/<id> between tables, so an ID held twice fails
     failures = 0
+    held = {}
+    folder = os.path.dirname(os.path.abspath(options.table))
+    for name in sorted(os.listdir(folder)):
+        if name.endswith(".tsv"):
+            for other in read_table(os.path.join(folder, name))[1]:
+                held.setdefault(other["id"], []).append(name)
+    twice = sorted({row["id"] for row in chosen if len(held.get(row["id"], [])) > 1}, key=int)
+    for number in twice:
+        print(f"ERROR: row {number} is held {len(held[number])} times "
+              f"({', '.join(held[number])})")
+        failures += 1
+    chosen = [row for row in chosen if row["id"] not in twice]
+
     missing = sorted({row["test"] for row in chosen if row["test"] not in tests})
     for name in missing:
         print(f"ERROR: no unit test named {name}")
@@ -630,17 +681,26 @@ def run(options):
         jobs = {pool.submit(build_and_run, tests[name], source,
                             os.path.join(BUILD_ROOT, "baseline", name), options): name
                 for name in names}
-        jobs.update({pool.submit(run_row, row, tests, source, options): None for row in chosen})
+        rows_of = {pool.submit(run_row, row, tests, source, options): row for row in chosen}
+        jobs.update({future: None for future in rows_of})
         for future in concurrent.futures.as_completed(jobs):
+            # An exception in a job is its outcome, so the other rows still run
+            try:
+                result = future.result()
+            except Exception as error:  # pylint: disable=broad-except
+                result = None
+                message = error_text(error)
             if jobs[future]:
-                outcome, seconds, log = future.result()
+                outcome, seconds, log = result or ("error", 0.0, message)
                 baseline[jobs[future]] = outcome
+                if outcome == "passed":
+                    prune(os.path.join(BUILD_ROOT, "baseline", jobs[future]))
                 note = "" if outcome == "passed" else f" (log: {log})"
                 print(f"baseline    {jobs[future]:<10} {outcome} ({seconds:.0f} s){note}")
                 sys.stdout.flush()
                 failures += outcome != "passed"
                 continue
-            row, outcome, seconds, log = future.result()
+            row, outcome, seconds, log = result or (rows_of[future], "error", 0.0, message)
             results[row["id"]] = outcome
             note = f" ({log})" if outcome in ("killed", "proved") and \
                 log.startswith("line moved") else ""
@@ -655,7 +715,7 @@ def run(options):
     # excused, never a build error, time-out or missing baseline.
     issues = run_tests.known_issues()
     for row in chosen:
-        if row["status"] != "equivalent" and baseline[row["test"]] != "passed":
+        if results[row["id"]] in ("killed", "survived") and baseline[row["test"]] != "passed":
             results[row["id"]] = "no-baseline"
         outcome = results[row["id"]]
         known = issues.get(f"mutant_{row['id']}")
@@ -681,7 +741,7 @@ def run(options):
     if options.record:
         for row in rows:
             if row["id"] in results and row["status"] not in ("equivalent", "waived") and \
-                    results[row["id"]] != "known":
+                    results[row["id"]] in ("killed", "survived"):
                 row["status"] = results[row["id"]]
         write_table(options.table, header, rows)
     return 1 if failures else 0
