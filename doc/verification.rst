@@ -1822,7 +1822,40 @@ Because no X was found, no control flop without reset was traced to the
 RTL. The check drives idle inputs only, so it does not show that every
 flop reached by traffic is reset.
 
-10. Open points
+10. RTL mutants
+===============
+
+Mutants measure how well the unit tests detect faults in the RTL. Each row
+of the mutant set is a one-line fault, which ``make mutants`` applies to a
+copy of the sources and runs against the row's unit test, or against its
+equivalence proof where the row is marked equivalent. A row is killed when
+its test fails on the copy while the unmutated build of the same test
+passes. The drawn table holds 43 rows, drawn with ``shuf`` across the units,
+half of them in control logic. A second table holds 14 faults picked by hand
+in logic that no drawn row reached. The tables, their operators, the rules
+for drawing and replacing rows, the equivalence proofs and the waivers are
+kept in ``dv/mutants``.
+
+The target fails unless every row it runs ends killed or proved. At most two
+rows of the whole set may be waived, each with its written reason, and a
+survivor without a waiver fails the run unless a new test for it is listed
+as a known issue. A row whose file or line is gone, or that cannot be copied
+or run, ends with its own outcome and fails the run without stopping the
+other rows.
+
+The results of the last run of ``make mutants JOBS=8``, from a fresh clone of
+``b87049b``, are listed below.
+
+==============  ====  ======  ======  ======  =====================================
+Table           Rows  Killed  Proved  Waived  Waived rows
+==============  ====  ======  ======  ======  =====================================
+Drawn           43    35      6       2       3 (a reset pulse that meets no clock
+                                              edge), 61 (only the order of reads
+                                              of a rebuild changes)
+Picked by hand  14    14      0       0
+==============  ====  ======  ======  ======  =====================================
+
+11. Open points
 ===============
 
 The model's choices where the datasheet is open are listed in

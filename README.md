@@ -289,8 +289,8 @@ column. They fall in three groups by the RTL they ran on.
 | Cover points of the test plan                   | 404 of 404 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 30 of 30 jobs passed, fault jobs to depth 13 or 14 | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
-| RTL mutants, 43 drawn rows | 35 killed, 5 proved equivalent, 2 waived, 1 not proved (row 29, harness fault fixed after the run) | at most 2 waived | `make mutants` |
-| RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | not run in `.ci/run` (see above); all killed in single runs of the mutant script on rows 44 to 53 | all killed | `make mutants` |
+| RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived (fresh clone of b87049b, eight jobs) | at most 2 waived | `make mutants` |
+| RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
 | Full-size block, ASAP7, after synthesis | not completed on this RTL; 11,390,297 cells with 5,048 macros, 1,876,680 µm², +81.3 ps setup (WC), +15.1 ps hold (BC) on the earlier RTL | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
