@@ -1678,9 +1678,9 @@ The statistics registers are listed below. Each is a 32-bit counter that
 wraps, or a 16-bit maximum that saturates at 0xFFFF, and all reset to 0 and
 are cleared by ``CTRL.STATS_CLEAR``. A lookup is counted in the cycle it is
 accepted. A completion is counted, with its status, its MOVES field and its
-update time, in the cycle after the handshake of its last beat. The clear
-takes effect in the cycle after the later handshake of its register write, and
-an event counted in that cycle or later is counted from zero.
+update time, in the cycle after the handshake of its last beat. The clear is
+placed in the cycle of the later handshake of its register write, and an event
+counted in that cycle or later is counted from zero.
 
 ==============  ==================================================
 Register        Counts
