@@ -610,11 +610,10 @@ task automatic rc_trigger(int pairs, ref acl_lk_item items[$]);
   foreach (items[i]) while (items[i].accept < 0) @(posedge clk);
 endtask
 
-// Flags of one profile after the result of the lookup that found its error:
-// flagged from then on, then clean, and never flagged again. Returns the
-// first clean accept cycle.
-function automatic longint rc_flag_run(string what, int prof, longint detect);
-  int     flagged = 0;
+// Flags of one profile between a finding result and the end of a round:
+// flagged first, then clean, and never flagged again. Returns the first
+// clean accept cycle, -1 when none.
+function automatic longint rc_flag_window(string what, int prof, longint detect, longint upto);
   int     late = 0;
   int     seen = 0;
   bit     first_flagged = 1'b0;
@@ -623,22 +622,23 @@ function automatic longint rc_flag_run(string what, int prof, longint detect);
   foreach (er_kept[i]) begin
     acl_lk_item l = er_kept[i];
     if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
-    if (l.accept <= detect) continue;
+    if (l.accept <= detect || l.accept >= upto) continue;
     if (seen++ == 0) first_flagged = l.result[RS_FAILSAFE];
     if (l.result[RS_FAILSAFE]) begin
-      flagged++;
       last_flag = l.accept;
       if (first_clean >= 0) late++;
     end else if (first_clean < 0) first_clean = l.accept;
   end
   checks++;
-  if (!first_flagged)
+  if (seen == 0)
+    env_fail($sformatf("%s: no lookup of profile %0d after cycle %0d", what, prof, detect));
+  else if (!first_flagged)
     env_fail($sformatf(
-             "%s: profile %0d answered without the error flag at cycle %0d, %0d cycles after the finding result",
+             "%s: profile %0d answered without the error flag at cycle %0d, after the finding result at %0d",
              what,
              prof,
              first_clean,
-             first_clean - detect
+             detect
              ));
   else if (late > 0)
     env_fail($sformatf(
@@ -649,6 +649,20 @@ function automatic longint rc_flag_run(string what, int prof, longint detect);
              late,
              last_flag
              ));
+  return first_clean;
+endfunction
+
+// Flags of one profile after the result of the lookup that found its error:
+// flagged from then on, then clean, and never flagged again. Returns the
+// first clean accept cycle.
+function automatic longint rc_flag_run(string what, int prof, longint detect);
+  int     flagged = 0;
+  longint first_clean = rc_flag_window(what, prof, detect, ER_NEVER);
+  foreach (er_kept[i]) begin
+    acl_lk_item l = er_kept[i];
+    if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
+    if (l.accept > detect && l.result[RS_FAILSAFE]) flagged++;
+  end
   $display("%s: profile %0d, %0d flagged lookups, first clean %0d cycles after the finding result",
            what, prof, flagged, (first_clean < 0) ? -1 : first_clean - detect);
   return first_clean;
@@ -724,48 +738,6 @@ task automatic rc_waiting_flag();
   foreach (e[i]) e[i].reach = ER_READ_NONE;
   er_finish(name, 1'b0);
 endtask
-
-// Flags of one profile between a finding result and the end of a round:
-// flagged first, then clean, and never flagged again. Returns the first
-// clean accept cycle, -1 when none.
-function automatic longint rc_flag_window(string what, int prof, longint detect, longint upto);
-  int     late = 0;
-  int     seen = 0;
-  bit     first_flagged = 1'b0;
-  longint first_clean = -1;
-  longint last_flag = -1;
-  foreach (er_kept[i]) begin
-    acl_lk_item l = er_kept[i];
-    if (!l.done || int'(l.user[LK_USER_PROF_LSB+:4]) != prof) continue;
-    if (l.accept <= detect || l.accept >= upto) continue;
-    if (seen++ == 0) first_flagged = l.result[RS_FAILSAFE];
-    if (l.result[RS_FAILSAFE]) begin
-      last_flag = l.accept;
-      if (first_clean >= 0) late++;
-    end else if (first_clean < 0) first_clean = l.accept;
-  end
-  checks++;
-  if (seen == 0)
-    env_fail($sformatf("%s: no lookup of profile %0d after cycle %0d", what, prof, detect));
-  else if (!first_flagged)
-    env_fail($sformatf(
-             "%s: profile %0d answered without the error flag at cycle %0d, after the finding result at %0d",
-             what,
-             prof,
-             first_clean,
-             detect
-             ));
-  else if (late > 0)
-    env_fail($sformatf(
-             "%s: profile %0d clean from cycle %0d, then %0d flagged lookups up to cycle %0d",
-             what,
-             prof,
-             first_clean,
-             late,
-             last_flag
-             ));
-  return first_clean;
-endfunction
 
 // one lookup of a profile with the VLAN flag set, reading word w of stage 30
 task automatic rc_trigger_word(int prof, int word, output acl_lk_item item);
