@@ -298,6 +298,7 @@ class acl_scoreboard;
              ),
              item.beats.size()
              ));
+      cmds[cpl_next-1].cpl_last_handshake = item.last_handshake;
     end else apply_completion(item);
     void'(cpl_bus.pop_front());
   endfunction
@@ -334,7 +335,8 @@ class acl_scoreboard;
     if (model.cver_now != cpl_next + 1)
       fail($sformatf("model command version %0d, expected %0d", model.cver_now, cpl_next + 1));
     cmds[cpl_next].cpl_first_valid = item.first_valid;
-    cmds[cpl_next].cpl_seen = 1;
+    if (item.last_handshake > 0) cmds[cpl_next].cpl_last_handshake = item.last_handshake;
+    cmds[cpl_next].cpl_seen  = 1;
     cmds[cpl_next].cpl_beats = item.beats;
     completions_checked++;
     cpl_next++;
