@@ -443,7 +443,10 @@ stats_clear_race          12 writes of ``CTRL.STATS_CLEAR`` under line-rate
                           MODIFY commands. ``STAT_LOOKUPS``, ``STAT_CMDS`` and
                           ``STAT_REFUSED`` at rest must count the events from
                           the clear on, give or take the events within two
-                          cycles of it. Three seeds
+                          cycles of it. The clear is placed at the later
+                          handshake of the write, a lookup at its acceptance
+                          and a completion at the handshake of its last beat.
+                          Three seeds
 ========================  ======================================================
 
 4.6 Error, scrub and repair tests
@@ -556,23 +559,26 @@ full_scrub_pass        Back-to-back scrub passes (``SCRUB_IVL`` of 1) with
                        time that the ``SCRUB_PASSES`` reads allow for one pass
                        is checked against 425,000 cycles. It also runs at full
                        size (``full_scrub_pass_full``, make test-full)
-pending_table_fill     Eight double-bit errors in array words of rows 0 and 1,
-                       held in the pending table by a lost record in each row.
-                       One single-bit array error of row 2 then must be
-                       counted once at once, counted once as dropped and set
-                       LOG_OVERFLOW, with no log entry and no further count
-                       while it is the word refused last. Three more words
-                       (array, action single- and double-bit) are refused:
-                       nothing is logged while the table is full and every
-                       count is a dropped entry. After DELETE of the lost
-                       rules each refused word is logged and counted once
-                       more, within the range the reads allow, the double-bit
-                       action word is flagged and rebuilt, and a second flip
-                       in each single-bit word counts as single-bit again.
-                       The lost records no longer hold their rebuilds
-                       (datasheet 11.6), so the table does not stay full and
-                       the test is listed as a known issue until it fills the
-                       table another way
+pending_table_fill     With the scrubber off, eight double-bit errors are
+                       injected into words of rows 0 and 1 that only lookups
+                       of profile A read, and refused words into words that
+                       only lookups of profile B read. Lookups of A start
+                       alone and fill the pending table, and lookups of B
+                       join once ``ERR[0].DED`` reads 8, while the rebuilds
+                       still hold every entry. In the first step one
+                       single-bit array error of row 2 must be counted once,
+                       counted once as dropped and set LOG_OVERFLOW, with the
+                       log holding only the eight and no further count while
+                       it is the word refused last. In the second step two
+                       array words and an action word with one flip and an
+                       action word with two are refused: nothing more is
+                       logged while the table is full and every count is a
+                       dropped entry. Once entries are free each refused word
+                       is logged and counted once more, within the range the
+                       reads allow, the double-bit action word is flagged and
+                       rebuilt, and a second flip in each single-bit word
+                       counts as single-bit again. It fails on the current
+                       build and is listed as a known issue
 shadow_queue_fill      Three lost records, two rule ID map and two index
                        single-bit errors read by READs while a rebuild of
                        row 3 shares the shadow port, then single-bit errors
@@ -619,13 +625,18 @@ writeback_race         A single-bit error in the action word, the valid word
                        Each error is counted once, twice for the one wrong
                        bit a late write-back may leave, or not at all. 60
                        rounds, three seeds
-log_drop_saturation    The pending table held full by eight rebuilds that
-                       wait on two lost records, then two refused words that
-                       every lookup reads, until the dropped count of
-                       ``LOG_STATUS`` saturates at 0xFFFF. It must never fall,
-                       no entry may be logged meanwhile, ``ERR[0].SEC`` must
-                       reach the count and ``LOG_OVERFLOW`` must be set.
-                       Three seeds
+log_drop_saturation    Rounds of the fill of ``pending_table_fill``: eight
+                       double-bit errors read only by lookups of profile A
+                       fill the table, then two single-bit words that every
+                       lookup of profile B reads are refused while lookups
+                       of B alone run in every cycle, until the rebuilds end
+                       and both are logged. The rounds go on until the
+                       dropped count of ``LOG_STATUS`` has read 0xFFFF in
+                       three of them. The count must never fall, the log must
+                       hold only the eight while the table is full,
+                       ``ERR[0].SEC`` must reach the count and LOG_OVERFLOW
+                       must be set. Three seeds, listed as known issues
+                       because they have not been run to their end
 =====================  =========================================================
 
 An error that finds all 8 pending-table entries in use is counted at once and
@@ -695,8 +706,7 @@ Rule shadow, meta    err_inject_shadow,        err_inject_shadow,        Other p
                      shadow_queue_fill,        lost_record_rewrite,      same rule
                      ridmap_sec_writeback,     shadow_ded_rebuild,       after loss
                      err_random_stress         second_rebuild_flag,
-                                               shadow_queue_fill,
-                                               pending_table_fill
+                                               shadow_queue_fill
 Rule ID map          err_inject_ridmap,        err_inject_ridmap,        Other pair
                      shadow_queue_fill,        err_random_stress
                      ridmap_sec_writeback,

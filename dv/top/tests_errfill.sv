@@ -97,27 +97,100 @@ endfunction
 // pending_table_fill
 // ============================================================================
 
-// Eight double-bit errors in array words of rows 0 and 1 are held in the
-// pending table: both rows hold a lost shadow record, so their rebuilds keep
-// their reasons until the lost rules are deleted, and an entry is freed only
-// 128 cycles after its rebuild ends (section 11.3). Then:
-//  1. One single-bit error in an array word of row 2 that every lookup of
-//     profile B reads finds the table full: counted once at once, one
-//     dropped entry, LOG_OVERFLOW, no log entry, and not counted again by
-//     the reads that follow while it is the word refused last.
-//  2. A second array word and two action words (one single-, one double-bit
-//     error) also find it full: each counted at least once, nothing logged
-//     while the table is full, every count a dropped entry.
-//  3. The lost rules are deleted, the rebuilds end and the entries free:
-//     each refused word is logged and counted once more, every single-bit
-//     error written back (a second flip in the same word is counted as a
-//     single-bit error again, and no result changes), the double-bit action
-//     word flagged and rebuilt.
+// Eight double-bit errors in word 0 of four stages of rows 0 and 1, which
+// every lookup of profile A reads. The scrubber is off and no lookup of A
+// runs, so none is found until the lookups start.
+task automatic er_hold_inject(int first_stage, ref acl_err_event held[$]);
+  acl_err_event e;
+  held.delete();
+  for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
+    int row = n / 4;
+    int stage = first_stage + n % 4;
+    er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
+              er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
+    er.reach_word(e, row, stage, 0);
+    held.push_back(e);
+  end
+endtask
+
+// Runs beside er_lookups started with profile A alone. The first lookups of
+// A find all eight held words within a few cycles, and their entries stay
+// until 128 cycles after their rebuilds end, so the table is full from the
+// eighth count on for at least that long. ERR[0].DED held base before.
+task automatic er_hold_fill(string what, int unsigned base, output longint full_at);
+  bit     [31:0] data;
+  longint        start = sys.cycle;
+  do begin
+    er_read(reg_err_ded(ET_ARRAY), data);
+  end while (data < base + ER_PENDING_ENTRIES && sys.cycle - start < 2000);
+  full_at = sys.cycle;
+  expect_eq($sformatf("%s: ERR[0].DED once the held words are found", what), longint'(data),
+            longint'(base + ER_PENDING_ENTRIES));
+endtask
+
+// ERR[0], the log count and the dropped count at each change, until the
+// log holds the given number of entries
+task automatic er_trace_counts(string what, int cycles, int entries);
+  bit     [31:0] sec;
+  bit     [31:0] ded;
+  bit     [31:0] status;
+  bit     [95:0] last = '1;
+  longint        start = sys.cycle;
+  do begin
+    er_read(reg_err_sec(ET_ARRAY), sec);
+    er_read(reg_err_ded(ET_ARRAY), ded);
+    er_read(REG_LOG_STATUS, status);
+    if ({sec, ded, status} != last)
+      $display(
+          "%s: cycle %0d, ERR[0].SEC %0d, ERR[0].DED %0d, log entries %0d, dropped %0d",
+          what,
+          sys.cycle,
+          sec,
+          ded,
+          status[LS_COUNT_LSB+:8],
+          status[LS_DROPPED_LSB+:16]
+      );
+    last = {sec, ded, status};
+  end while (int'(status[LS_COUNT_LSB+:8]) < entries && sys.cycle - start < cycles);
+endtask
+
+// Polls the listed counters until each reaches its least value
+task automatic er_poll_counts(string what, bit [15:0] addr[$], int unsigned least[$], int limit);
+  bit     [31:0] data;
+  bit            done;
+  longint        start = sys.cycle;
+  do begin
+    done = 1'b1;
+    foreach (addr[i]) begin
+      er_read(addr[i], data);
+      if (data < least[i]) begin
+        done = 1'b0;
+        break;
+      end
+    end
+  end while (!done && sys.cycle - start < limit);
+  if (!done) env_fail($sformatf("%s: not counted within %0d cycles", what, limit));
+endtask
+
+// The scrubber is off, and each step injects eight double-bit errors that
+// only lookups of profile A read, and refused words that only lookups of
+// profile B read. Lookups of A start alone, and lookups of B join once the
+// eight are counted, while the table is still full. Then:
+//  1. One single-bit error in an array word that every lookup of B reads
+//     finds the table full: counted once, one dropped entry, LOG_OVERFLOW,
+//     no log entry, and not counted again by the reads that follow while it
+//     is the word refused last. Once the rebuilds end and an entry is free,
+//     it is logged and counted once more and written back.
+//  2. Two array words and two action words (one single-, one double-bit
+//     error) find the table full: each counted at least once, nothing logged
+//     while the table is full, every count a dropped entry. Once entries are
+//     free each is logged and counted once more, every single-bit error
+//     written back and the double-bit action word flagged and rebuilt.
+//  3. A second flip in each refused single-bit word is a single-bit error
+//     again, so the write-backs were made.
 task automatic er_pending_fill();
   string               name = "pending_table_fill";
   acl_rule             skip                        [$];
-  acl_rule             lost_rule                   [2];
-  int                  lost_pos                    [2];
   acl_rule             b_sec;
   acl_rule             b_ded;
   int                  b_sec_pos;
@@ -125,120 +198,136 @@ task automatic er_pending_fill();
   acl_err_event        held                        [$];
   acl_err_event        refused                     [$];
   acl_err_event        x;
+  acl_err_event        y;
+  acl_err_event        z;
   acl_err_event        e;
   acl_err_event        ad;
-  int unsigned         sec                         [8];
-  int unsigned         ded                         [8];
+  bit           [15:0] poll_addr                   [$];
+  int unsigned         poll_least                  [$];
   int                  entries;
-  int unsigned         dropped;
   int unsigned         dropped_before;
   int unsigned         dropped_after;
   longint              refused_count;
   bit           [31:0] data;
-  bit                  overflow;
+  longint              full_at;
+  longint              peek_at;
   longint              t0;
   longint              t_end;
   int                  reads_b;
-  int                  stage = ER_STAGE_ZERO_LO;
 
   er_begin();
-  model.inject_present[ET_SHADOW] = 1'b1;
+  reg_wr(REG_CTRL, 32'd0);
   er_profile(ER_PROF_A, 0);
   er_profile(ER_PROF_B, 1);
   er_fill(ER_PROF_A, 20);
   er_fill(ER_PROF_B, 16);
-  for (int row = 0; row < 2; row++) begin
-    er_rule_in_row(ER_PROF_A, row, skip, lost_rule[row], lost_pos[row]);
-    if (lost_rule[row] == null) begin
-      env_fail($sformatf("%s: no rule of profile A in row %0d", name, row));
-      return;
-    end
-    skip.push_back(lost_rule[row]);
-  end
   er_rule_in_row(ER_PROF_B, 2 + $urandom_range(1, 0), skip, b_sec, b_sec_pos);
-  skip.push_back(b_sec);
+  if (b_sec != null) skip.push_back(b_sec);
   er_rule_in_row(ER_PROF_B, 2 + $urandom_range(1, 0), skip, b_ded, b_ded_pos);
   if (b_sec == null || b_ded == null) begin
     env_fail($sformatf("%s: profile B has too few rules", name));
     return;
   end
-  $display("%s: lost rules %0d (position %0d) and %0d (position %0d), action words %0d and %0d",
-           name, lost_rule[0].rid, lost_pos[0], lost_rule[1].rid, lost_pos[1], b_sec_pos,
-           b_ded_pos);
+  $display("%s: action words of rules %0d (position %0d) and %0d (position %0d)", name, b_sec.rid,
+           b_sec_pos, b_ded.rid, b_ded_pos);
   er_restore_rest(name);
-
-  er_keep     = 1'b1;
-  er_read_pct = 20;
-  er_targets.push_back(b_sec);
-  er_targets.push_back(b_ded);
+  er_keep = 1'b1;
+  er_show_log = 1'b1;
   env_set_line_rate();
+
+  // 1. one refused word
+  er_hold_inject(ER_STAGE_ZERO_LO, held);
+  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ALL, 0),
+            er_check_bit(1), er_check_bit(1), 1, x);
+  er.refused(x, 1, 1);
+  er_profiles.delete();
+  er_profiles.push_back(ER_PROF_A);
+  er_stop = 1'b0;
   fork
     er_lookups();
     begin
-      // the lost records that hold the rebuilds of rows 0 and 1
-      for (int row = 0; row < 2; row++) begin
-        er_inject($sformatf("lost record of rule %0d", lost_rule[row].rid), ET_SHADOW,
-                  er_shadow_addr(row, lost_pos[row] % SLOTS), 0, 5, 2, e);
-        rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, lost_rule[row].rid),
-                   ST_LOST_RECORD);
-      end
-      er_wait_counts("lost records", 4000);
-      env_idle(300);
-      er_check_counts("lost records");
+      er_hold_fill(name, 0, full_at);
+      er_profiles.push_back(ER_PROF_B);
+      poll_addr.push_back(reg_err_sec(ET_ARRAY));
+      poll_least.push_back(1);
+      er_poll_counts("refused word in row 2", poll_addr, poll_least, 600);
+      env_idle(40);
 
-      // eight held double-bit errors, four in each row, two check bits each
-      for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
-        int row = n / 4;
-        er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
-                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
-        er.reach_word(e, row, stage, 0);
-        held.push_back(e);
-        stage++;
-      end
-      er_wait_flag(held[0]);
-      er_wait_counts("eight held errors", 4000);
-      env_idle(400);
-      er_check_counts("eight held errors");
+      // counted once, refused, nothing logged while the table is full
+      peek_at = sys.cycle;
+      er_read(reg_err_sec(ET_ARRAY), data);
+      expect_eq($sformatf("%s: ERR[0].SEC of the one refused word", name), longint'(data), 1);
+      er_read(REG_LOG_STATUS, data);
+      expect_eq($sformatf("%s: log entries while the table is full", name),
+                longint'(data[LS_COUNT_LSB+:8]), ER_PENDING_ENTRIES);
+      expect_eq($sformatf("%s: dropped entries for the one refused word", name),
+                longint'(data[LS_DROPPED_LSB+:16] - er_drop_base), 1);
+      er_read(REG_IRQ_RAW, data);
+      expect_eq($sformatf("%s: LOG_OVERFLOW for the refused word", name),
+                longint'(data[IRQ_LOG_OVERFLOW]), 1);
+      $display("%s: table full from cycle %0d, read while full from %0d to %0d", name, full_at,
+               peek_at, sys.cycle);
+      er_trace_counts({name, ": table freeing"}, 1500, ER_PENDING_ENTRIES + 1);
 
-      // 1. one word refused: counted once, dropped once, nothing logged
-      er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, stage, 0),
-                er_check_bit(1), er_check_bit(1), 1, x);
-      er.refused(x, 1, 1);
-      refused.push_back(x);
-      for (int k = 0; k < 2; k++) begin
-        env_idle(k == 0 ? 200 : 1500);
-        er_peek(sec, ded, entries, dropped, overflow);
-        expect_eq($sformatf("%s: ERR[0].SEC of the one refused word, check %0d", name, k),
-                  longint'(sec[ET_ARRAY]), 1);
-        expect_eq($sformatf("%s: dropped entries for the one refused word, check %0d", name, k),
-                  longint'(dropped), 1);
-        expect_eq($sformatf("%s: log entries while the table is full, check %0d", name, k),
-                  longint'(entries), 0);
-        expect_eq($sformatf("%s: LOG_OVERFLOW for the refused word, check %0d", name, k),
-                  longint'(overflow), 1);
-      end
+      foreach (held[i]) er_wait_clean(held[i]);
+      er_wait_counts("one refused word logged", ER_REPAIR_WAIT);
+      env_idle(1000);
+      er_check_counts("one refused word logged once the table was free");
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
 
-      // 2. more refused words, single- and double-bit, array and action
+  // 2. several refused words, single- and double-bit, array and action
+  er_read(REG_LOG_STATUS, data);
+  $display("%s: before the second fill, log entries %0d, dropped %0d", name, data[LS_COUNT_LSB+:8],
+           data[LS_DROPPED_LSB+:16]);
+  er_hold_inject(ER_STAGE_ZERO_LO + 6, held);
+  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ZERO_HI - 3, 0
+            ), er_check_bit(2), er_check_bit(2), 1, y);
+  er.refused(y, 1, 1);
+  refused.push_back(y);
+  er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, ER_STAGE_ZERO_HI - 2, 0
+            ), er_check_bit(0), er_check_bit(0), 1, z);
+  er.refused(z, 1, 1);
+  refused.push_back(z);
+  er_inject($sformatf("refused single-bit error in the action word of rule %0d", b_sec.rid),
+            ET_ACTION, 24'(b_sec_pos), 5, 5, 1, e);
+  er.refused(e, 1, 1);
+  refused.push_back(e);
+  er_inject($sformatf("refused double-bit error in the action word of rule %0d", b_ded.rid),
+            ET_ACTION, 24'(b_ded_pos), 3, 41, 2, ad);
+  er.reach_winner(ad, b_ded_pos / SLOTS, b_ded.rid);
+  er.refused(ad, 1, 1);
+  refused.push_back(ad);
+  er_profiles.delete();
+  er_profiles.push_back(ER_PROF_A);
+  er_targets.delete();
+  er_stop = 1'b0;
+  fork
+    er_lookups();
+    begin
+      er_trace_counts({name, ": second fill"}, 400, ER_PENDING_ENTRIES);
+      er_hold_fill(name, 0, full_at);
       t0 = sys.cycle;
-      er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, stage + 1, 0),
-                er_check_bit(2), er_check_bit(2), 1, e);
-      er.refused(e, 1, 1);
-      refused.push_back(e);
-      er_inject($sformatf("refused single-bit error in the action word of rule %0d", b_sec.rid),
-                ET_ACTION, 24'(b_sec_pos), 5, 5, 1, e);
-      er.refused(e, 1, 1);
-      refused.push_back(e);
-      er_inject($sformatf("refused double-bit error in the action word of rule %0d", b_ded.rid),
-                ET_ACTION, 24'(b_ded_pos), 3, 41, 2, ad);
-      er.reach_winner(ad, b_ded_pos / SLOTS, b_ded.rid);
-      er.refused(ad, 1, 1);
-      refused.push_back(ad);
-      er_wait_flag(ad);
-      env_idle(1500);
+      er_read_pct = 50;
+      er_targets.push_back(b_sec);
+      er_targets.push_back(b_ded);
+      er_profiles.push_back(ER_PROF_B);
+      poll_addr.delete();
+      poll_least.delete();
+      poll_addr.push_back(reg_err_sec(ET_ARRAY));
+      poll_least.push_back(2);
+      poll_addr.push_back(reg_err_sec(ET_ACTION));
+      poll_least.push_back(1);
+      poll_addr.push_back(reg_err_ded(ET_ACTION));
+      poll_least.push_back(1);
+      er_poll_counts("four refused words", poll_addr, poll_least, 600);
 
-      // Every lookup reads both refused array words, and each takes the
+      // Every lookup of B reads both refused array words, and each takes the
       // report in turn, so their counts keep rising while they are read. The
       // counts are read between two reads of the dropped count.
+      peek_at = sys.cycle;
       er_read(REG_LOG_STATUS, data);
       dropped_before = data[LS_DROPPED_LSB+:16] - er_drop_base;
       refused_count  = 0;
@@ -250,25 +339,17 @@ task automatic er_pending_fill();
       refused_count += data;
       er_read(REG_LOG_STATUS, data);
       dropped_after = data[LS_DROPPED_LSB+:16] - er_drop_base;
-      er_peek(sec, ded, entries, dropped, overflow);
-      checks++;
-      if (sec[ET_ARRAY] < 2 || sec[ET_ACTION] < 1 || ded[ET_ACTION] < 1)
-        env_fail($sformatf(
-                 "%s: refused words not all counted: ERR[0].SEC %0d, ERR[2].SEC %0d, ERR[2].DED %0d",
-                 name,
-                 sec[ET_ARRAY],
-                 sec[ET_ACTION],
-                 ded[ET_ACTION]
-                 ));
+      entries = data[LS_COUNT_LSB+:8];
       expect_eq($sformatf("%s: log entries while four words are refused", name), longint'(entries),
-                0);
+                ER_PENDING_ENTRIES);
       expect_range($sformatf("%s: refused counts that are not dropped entries", name),
                    longint'(refused_count), longint'(dropped_before), longint'(dropped_after));
-      expect_eq($sformatf("%s: LOG_OVERFLOW with four refused words", name), longint'(overflow), 1);
+      er_read(REG_IRQ_RAW, data);
+      expect_eq($sformatf("%s: LOG_OVERFLOW with four refused words", name),
+                longint'(data[IRQ_LOG_OVERFLOW]), 1);
+      $display("%s: table full from cycle %0d, read while full from %0d to %0d", name, full_at,
+               peek_at, sys.cycle);
 
-      // 3. free the table: the lost rules are deleted, the rebuilds end
-      foreach (lost_rule[row])
-      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
       foreach (held[i]) er_wait_clean(held[i]);
       er_wait_clean(ad);
       er_wait_counts("refused words logged", ER_REPAIR_WAIT);
@@ -284,12 +365,14 @@ task automatic er_pending_fill();
                reads_b, t_end - t0);
       er_check_counts("refused words logged once the table was free");
 
-      // every single-bit error was written back: a second flip in each word
-      // is a single-bit error again, counted and logged once
-      er_inject("second single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ZERO_HI, 0),
-                er_check_bit(0), er_check_bit(0), 1, e);
+      // 3. every single-bit error was written back: a second flip in each
+      // word is a single-bit error again, counted and logged once
       er_inject("second flip in the first refused word", ET_ARRAY, x.addr, er_check_bit(4),
                 er_check_bit(4), 1, e);
+      er_inject("second flip in a refused word of row 2", ET_ARRAY, y.addr, er_check_bit(5),
+                er_check_bit(5), 1, e);
+      er_inject("second flip in the refused word of row 3", ET_ARRAY, z.addr, er_check_bit(3),
+                er_check_bit(3), 1, e);
       er_inject("second flip in the refused action word", ET_ACTION, 24'(b_sec_pos), 9, 9, 1, e);
       er_wait_counts("second flips", 4000);
       env_idle(2000);
@@ -301,7 +384,6 @@ task automatic er_pending_fill();
   er_expect_idle_repair(name);
   er_readback();
   er_finish(name, 1'b0);
-  model.inject_present[ET_SHADOW] = 1'b0;
 endtask
 
 // ============================================================================

@@ -34,6 +34,7 @@ int er_rid_next;
 int er_quiet_rid = -1;
 // LOG_STATUS dropped count at the last check
 int unsigned er_drop_base;
+bit er_show_log;
 
 // ============================================================================
 // Registers
@@ -216,6 +217,16 @@ task automatic er_check_counts(string what);
       end
     end
     checks++;
+    if (er_show_log)
+      $display(
+          "%s: log entry %0d: table %0d kind %0d syndrome %03h address %06h",
+          what,
+          n,
+          head0[LH0_TABLE_LSB+:3],
+          head0[LH0_KIND],
+          head0[LH0_SYNDROME_LSB+:12],
+          head1[23:0]
+      );
     if (found < 0)
       env_fail($sformatf(
                "%s: log entry table %0d kind %0d syndrome %03h address %06h was not expected",
@@ -306,6 +317,7 @@ task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
   er_keep = 1'b0;
   er_quiet_rid = -1;
   er_drop_base = 0;
+  er_show_log = 1'b0;
   er_read_pct = 50;
   er_rid_next = 16;
   rnd_fields_init();

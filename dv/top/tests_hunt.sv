@@ -1361,6 +1361,8 @@ task automatic hunt_stats_clear_race(int rounds);
     longint               t_clear;
     longint               lo;
     longint               hi;
+    longint               lo_valid;
+    longint               hi_valid;
 
     looks.delete();
     cmds.delete();
@@ -1414,20 +1416,43 @@ task automatic hunt_stats_clear_race(int rounds);
     end
     axil.read(REG_STAT_LOOKUPS, data, resp, ok);
     expect_range($sformatf("round %0d: STAT_LOOKUPS after a clear under lookups", n), data, lo, hi);
+
+    // A completion is sent when its last beat is taken, which for a READ
+    // that answers OK comes two or four beats after its first. Counting from
+    // the first valid cycle instead is shown beside it.
     lo = 0;
     hi = 0;
+    lo_valid = 0;
+    hi_valid = 0;
     foreach (cmds[i]) begin
-      if (cmds[i].cpl_first_valid > t_clear + 2) lo++;
-      if (cmds[i].cpl_first_valid >= t_clear - 2) hi++;
+      if (cmds[i].cpl_last_handshake > t_clear + 2) lo++;
+      if (cmds[i].cpl_last_handshake >= t_clear - 2) hi++;
+      if (cmds[i].cpl_first_valid > t_clear + 2) lo_valid++;
+      if (cmds[i].cpl_first_valid >= t_clear - 2) hi_valid++;
     end
     axil.read(REG_STAT_CMDS, data, resp, ok);
+    if (data < lo_valid || data > hi_valid) begin
+      $display(
+          "stats_clear_race: round %0d, STAT_CMDS %0d, %0d to %0d by the last beat, %0d to %0d by the first valid cycle",
+          n, data, lo, hi, lo_valid, hi_valid);
+      foreach (cmds[i])
+      if (cmds[i].cpl_first_valid >= t_clear - 6 && cmds[i].cpl_first_valid <= t_clear + 2)
+        $display(
+            "stats_clear_race: clear at %0d, completion of opcode %0d, %0d beats, valid at %0d, last beat at %0d",
+            t_clear,
+            cmds[i].cpl_beats[0][CPL_OP_LSB+:8],
+            cmds[i].cpl_beats.size(),
+            cmds[i].cpl_first_valid,
+            cmds[i].cpl_last_handshake
+        );
+    end
     expect_range($sformatf("round %0d: STAT_CMDS after a clear under commands", n), data, lo, hi);
     lo = 0;
     hi = 0;
     foreach (cmds[i]) begin
       if (cmds[i].cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) continue;
-      if (cmds[i].cpl_first_valid > t_clear + 2) lo++;
-      if (cmds[i].cpl_first_valid >= t_clear - 2) hi++;
+      if (cmds[i].cpl_last_handshake > t_clear + 2) lo++;
+      if (cmds[i].cpl_last_handshake >= t_clear - 2) hi++;
     end
     axil.read(REG_STAT_REFUSED, data, resp, ok);
     expect_range($sformatf("round %0d: STAT_REFUSED after a clear under commands", n), data, lo,
@@ -1781,117 +1806,148 @@ endtask
 // Dropped log entries up to saturation
 // ============================================================================
 
-// The pending-error table is held full by rebuilds that wait on lost
-// records. Two refused words that every lookup of profile B reads take the
-// report in turn, so each read is counted and dropped again (datasheet
-// 11.3), until the dropped count of LOG_STATUS saturates at 0xFFFF.
+// A double-bit error that lookups have read and seen repaired no longer
+// touches any result, so it leaves the error model's list after its round
+task automatic hn_retire(string what, ref acl_err_event held[$]);
+  foreach (held[i]) begin
+    checks++;
+    if (held[i].reads == 0 || held[i].fails == 0 || held[i].closed < 0)
+      env_fail($sformatf("%s: %s", what, er.summary(held[i])));
+    for (int k = er.events.size() - 1; k >= 0; k--)
+    if (er.events[k] == held[i]) er.events.delete(k);
+  end
+endtask
+
+// The scrubber is off. In each round eight double-bit errors that only
+// lookups of profile A read fill the pending table, and two single-bit errors
+// that every lookup of profile B reads find it full. Lookups of B alone then
+// run in every cycle, so the two refused words take the report in turn and
+// each read is counted and dropped again (datasheet 11.3), until the rebuilds
+// end and the table frees. Rounds go on until the dropped count of
+// LOG_STATUS has read 0xFFFF in three rounds.
 task automatic hunt_log_drop_saturation();
   string               name = "log_drop_saturation";
-  acl_rule             skip                         [$];
-  acl_rule             lost_rule                    [2];
-  int                  lost_pos                     [2];
   acl_err_event        held                         [$];
+  acl_err_event        refused                      [$];
   acl_err_event        e;
-  acl_err_event        x;
-  acl_err_event        y;
   bit           [31:0] data;
+  bit           [31:0] ded_base;
   int unsigned         dropped;
   int unsigned         last = 0;
-  int                  saturated_polls = 0;
-  int                  stage = ER_STAGE_ZERO_LO;
+  int                  saturated_rounds = 0;
+  int                  rounds = 0;
+  longint              full_at;
   longint              start;
+  longint              window_start;
+  longint              window = 0;
+  int                  errors_before;
 
   er_begin();
-  model.inject_present[ET_SHADOW] = 1'b1;
+  reg_wr(REG_CTRL, 32'd0);
   er_profile(ER_PROF_A, 0);
   er_profile(ER_PROF_B, 1);
   er_fill(ER_PROF_A, 20);
   er_fill(ER_PROF_B, 16);
-  for (int row = 0; row < 2; row++) begin
-    er_rule_in_row(ER_PROF_A, row, skip, lost_rule[row], lost_pos[row]);
-    if (lost_rule[row] == null) begin
-      env_fail($sformatf("%s: no rule of profile A in row %0d", name, row));
-      return;
-    end
-    skip.push_back(lost_rule[row]);
-  end
   er_restore_rest(name);
   er_read_pct = 0;
+  start = sys.cycle;
+  errors_before = env.errors;
 
+  // rounds stop at the first failure, which the next rounds would repeat
+  while (saturated_rounds < 3 && rounds < 1000 && env.errors == errors_before) begin
+    // Each round's flips differ from the last, so that a write-back of the
+    // last round that had not yet passed could not undo them.
+    er_hold_inject(ER_STAGE_ZERO_LO, held);
+    refused.delete();
+    er_inject($sformatf("round %0d: refused word in row 2", rounds), ET_ARRAY, er_array_addr(
+              2, ER_STAGE_ALL, 0), er_check_bit(rounds % 6), er_check_bit(rounds % 6), 1, e);
+    refused.push_back(e);
+    er_inject($sformatf("round %0d: refused word in row 3", rounds), ET_ARRAY, er_array_addr(
+              3, ER_STAGE_ALL2, 0), er_check_bit(5 - rounds % 6), er_check_bit(5 - rounds % 6), 1,
+              e);
+    refused.push_back(e);
+
+    er_read(reg_err_ded(ET_ARRAY), ded_base);
+    er_profiles.delete();
+    er_profiles.push_back(ER_PROF_A);
+    env_set_line_rate();
+    er_stop = 1'b0;
+    fork
+      er_lookups();
+      begin
+        er_hold_fill($sformatf("%s round %0d", name, rounds), ded_base, full_at);
+        er_profiles.delete();
+        er_profiles.push_back(ER_PROF_B);
+        env_set_lk_rate(100);
+
+        // only the eight held words are logged while the table is full
+        env_idle(60);
+        er_read(REG_LOG_STATUS, data);
+        expect_eq($sformatf("%s round %0d: log entries while the table is full", name, rounds),
+                  longint'(data[LS_COUNT_LSB+:8]), ER_PENDING_ENTRIES);
+
+        // the table frees and both refused words are logged
+        window_start = sys.cycle;
+        do begin
+          er_read(REG_LOG_STATUS, data);
+          dropped = data[LS_DROPPED_LSB+:16];
+          checks++;
+          if (dropped < last)
+            env_fail($sformatf("%s: dropped count went from %0d down to %0d", name, last, dropped));
+          last = dropped;
+        end while (data[LS_COUNT_LSB+:8] < ER_PENDING_ENTRIES + 2 &&
+                   sys.cycle - window_start < 4000);
+        expect_eq($sformatf("%s round %0d: log entries once the table is free", name, rounds),
+                  longint'(data[LS_COUNT_LSB+:8]), ER_PENDING_ENTRIES + 2);
+        if (sys.cycle - window_start > window) window = sys.cycle - window_start;
+
+        // lookups of A see every held word repaired
+        er_profiles.push_back(ER_PROF_A);
+        env_set_line_rate();
+        foreach (held[i]) er_wait_clean(held[i], 4000);
+        er_stop = 1'b1;
+      end
+    join
+    env_drain();
+    hn_retire($sformatf("%s round %0d", name, rounds), held);
+    foreach (refused[i])
+    for (int k = er.events.size() - 1; k >= 0; k--)
+    if (er.events[k] == refused[i]) er.events.delete(k);
+    er_read(REG_LOG_STATUS, data);
+    for (int n = 0; n < int'(data[LS_COUNT_LSB+:8]); n++) reg_wr(REG_LOG_POP, 0);
+    if (last == 16'hFFFF) saturated_rounds++;
+    rounds++;
+
+    // every entry of the round is freed before the next one fills the table
+    env_idle(300);
+  end
+  $display(
+      "%s: dropped count %0d after %0d rounds and %0d cycles, longest wait for the table to free %0d cycles",
+      name, last, rounds, sys.cycle - start, window);
+  expect_eq({name, ": dropped count saturated"}, longint'(last), 64'h0000_FFFF);
+  er_read(reg_err_sec(ET_ARRAY), data);
+  checks++;
+  if (data < 32'h0000_FFFF)
+    env_fail($sformatf("%s: ERR[0].SEC %0d is below the saturated dropped count", name, data));
+  er_read(REG_IRQ_RAW, data);
+  expect_eq({name, ": LOG_OVERFLOW"}, longint'(data[IRQ_LOG_OVERFLOW]), 1);
+
+  // clear what the saturated count cannot balance
+  reg_wr(REG_IRQ_RAW, 32'h3F);
+  for (int t = 0; t < 8; t++) begin
+    reg_wr(reg_err_sec(t), 0);
+    reg_wr(reg_err_ded(t), 0);
+  end
+  er.clear_counts();
+  er_profiles.delete();
+  er_profiles.push_back(ER_PROF_A);
+  er_profiles.push_back(ER_PROF_B);
   env_set_line_rate();
+  er_stop = 1'b0;
   fork
     er_lookups();
     begin
-      for (int row = 0; row < 2; row++) begin
-        er_inject($sformatf("lost record of rule %0d", lost_rule[row].rid), ET_SHADOW,
-                  er_shadow_addr(row, lost_pos[row] % SLOTS), 0, 5, 2, e);
-        rv_command("READ of the lost rule", rnd_simple_cmd(OP_READ, lost_rule[row].rid),
-                   ST_LOST_RECORD);
-      end
-      er_wait_counts("lost records", 4000);
-      env_idle(300);
-      er_check_counts("lost records");
-
-      // eight held double-bit errors, four in each row
-      for (int n = 0; n < ER_PENDING_ENTRIES; n++) begin
-        int row = n / 4;
-        er_inject($sformatf("held error %0d: row %0d stage %0d", n, row, stage), ET_ARRAY,
-                  er_array_addr(row, stage, 0), er_check_bit(n % 3), er_check_bit(3 + n % 3), 2, e);
-        er.reach_word(e, row, stage, 0);
-        held.push_back(e);
-        stage++;
-      end
-      er_wait_flag(held[0]);
-      er_wait_counts("eight held errors", 4000);
-      env_idle(400);
-      er_check_counts("eight held errors");
-
-      // two refused words, read by every lookup of profile B
-      er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ALL, 0),
-                er_check_bit(1), er_check_bit(1), 1, x);
-      er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, ER_STAGE_ALL2, 0),
-                er_check_bit(2), er_check_bit(2), 1, y);
-      er_profiles.delete();
-      er_profiles.push_back(ER_PROF_B);
-      env_set_lk_rate(100);
-      start = sys.cycle;
-      while (saturated_polls < 3 && sys.cycle - start < 300_000) begin
-        env_idle(4000);
-        er_read(REG_LOG_STATUS, data);
-        dropped = data[LS_DROPPED_LSB+:16];
-        checks++;
-        if (dropped < last)
-          env_fail($sformatf("%s: dropped count went from %0d down to %0d", name, last, dropped));
-        expect_eq({name, ": log entries while the table is full"}, longint'(data[LS_COUNT_LSB+:8]),
-                  0);
-        if (dropped == 16'hFFFF) saturated_polls++;
-        last = dropped;
-      end
-      $display("%s: dropped count %0d after %0d cycles of refused reads", name, last,
-               sys.cycle - start);
-      expect_eq({name, ": dropped count saturated"}, longint'(last), 64'h0000_FFFF);
-      er_read(reg_err_sec(ET_ARRAY), data);
-      checks++;
-      if (data < 32'h0000_FFFF)
-        env_fail($sformatf("%s: ERR[0].SEC %0d is below the saturated dropped count", name, data));
-      er_read(REG_IRQ_RAW, data);
-      expect_eq({name, ": LOG_OVERFLOW"}, longint'(data[IRQ_LOG_OVERFLOW]), 1);
-
-      // free the table, then clear what the saturated count cannot balance
-      er_profiles.push_back(ER_PROF_A);
-      env_set_line_rate();
-      foreach (lost_rule[row])
-      rv_command("DELETE of the lost rule", rnd_simple_cmd(OP_DELETE, lost_rule[row].rid), ST_OK);
-      foreach (held[i]) er_wait_clean(held[i]);
       env_idle(2000);
-      er_read(REG_LOG_STATUS, data);
-      for (int n = 0; n < int'(data[LS_COUNT_LSB+:8]); n++) reg_wr(REG_LOG_POP, 0);
-      reg_wr(REG_IRQ_RAW, 32'h3F);
-      for (int t = 0; t < 8; t++) begin
-        reg_wr(reg_err_sec(t), 0);
-        reg_wr(reg_err_ded(t), 0);
-      end
-      er.clear_counts();
       er_stop = 1'b1;
     end
   join
@@ -1899,7 +1955,6 @@ task automatic hunt_log_drop_saturation();
   er_expect_idle_repair(name);
   er_readback();
   er_finish(name, 1'b0);
-  model.inject_present[ET_SHADOW] = 1'b0;
 endtask
 
 // ============================================================================

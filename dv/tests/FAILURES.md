@@ -56,6 +56,19 @@ given with each, and the tests named depend on it.
    `STAT_REBUILDS`. No test depends on it: `stall_saturation` reads the
    count before the DELETE that starts the check pass.
 
+9. **When a completion is counted in STAT_CMDS.** Section 13.8 counts
+   "completions sent" and counts an event in the cycle of the clear from
+   zero, but does not say in which cycle a completion is sent: its first
+   valid cycle, the handshake of its first beat or the handshake of its
+   last beat. A READ that answers OK has three beats, so the three differ by
+   two cycles even with `m_cpl_tready` high, and by any stall of the stream.
+   Nor does it say which handshake of the `CTRL` write is the cycle of the
+   clear. The tests take the handshake of the last beat, when the packet has
+   been taken in full, which is also the cycle in which the scoreboard gives
+   a completion to the model, and the later handshake of the write.
+   `stats_clear_race` allows two cycles either side of the clear. The
+   datasheet should state both cycles.
+
 ## Weaknesses
 
 1. **Commands on a damaged rule ID map entry.** Settled. Earlier, the
@@ -149,19 +162,58 @@ each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
 
-### pending_table_fill: the table is no longer held full
+### pending_table_fill: a refused single-bit word counted as double-bit
 
-Open, a fault of the test. The test fills the pending table with double-bit
-errors whose rebuilds were held by lost records of valid rules. Datasheet
-11.6 (review B2) now has such a rebuild set reason 5, clear its own reason
-and free its place, and its entries are freed 128 cycles later, so the ninth
-word is logged instead of refused (reported for seed 632 from a run of make
-test on another branch: no dropped entry and one log entry at the first
-check). The test has not been rewritten yet. A way that the datasheet allows
-is to inject the eight double-bit errors and the refused word into words
-that no running lookup reads, with the scrubber stopped, and then start
-lookups that read all of them, so that the reports of eight words reach the
-table within a few cycles, before any rebuild ends.
+Rewritten. Lost records of valid rules no longer hold their rebuilds
+(datasheet 11.6, review B2), so the test now fills the table with errors
+found faster than rebuilds retire them. The scrubber is off. Eight
+double-bit errors are injected into word 0 of four stages of rows 0 and 1,
+which only lookups of profile A read, and the refused words into words that
+only lookups of profile B or hits of two rules of B read, all before any
+lookup runs. Lookups of A alone then find the eight within a few cycles,
+and lookups of B join once `ERR[0].DED` reads 8. An entry lives at least
+128 cycles after its rebuild ends, so the table stays full for well over
+the 60 cycles the checks need. `log_drop_saturation` repeats this fill in
+rounds.
+
+Stimulus: small build, seed 632.
+
+Expected: in the first step the single-bit word of row 2 is counted once in
+`ERR[0].SEC`, dropped once and not logged while the table is full, then
+logged and counted once more in `ERR[0].SEC` once an entry is free
+(datasheet 11.3). In the second step nothing reads the four refused words
+before lookups of B start.
+
+Seen: the first step's checks while the table is full all pass (cycles
+6,919 to 6,932). The word is later logged as a single-bit entry and written
+back, but `ERR[0].SEC` stays at 1 and `ERR[0].DED` reads 9 where 8 are
+expected, with every count matched by a log entry or a dropped entry. In
+the second step a log entry appears at cycle 29,097 with no count, and at
+29,113, before any lookup of B, `ERR[0].SEC` reads 2 and the two single-bit
+words of rows 2 and 3 are in the log. The step ends with `ERR[0].SEC` 2
+(at least 4 required) and `ERR[0].DED` 27 (8 expected). The test prints
+every popped log entry and a trace of the counts. As far as the ports
+show, the design is wrong by section 11.3, and the test stays listed.
+
+### stats_clear_race: settled, a fault of the test
+
+Stimulus: small build, seeds 801 and 802. `CTRL.STATS_CLEAR` is written under
+line-rate lookups and a stream of READ, FENCE and action-only MODIFY
+commands, and `STAT_CMDS` is read at rest.
+
+Seen: in round 6 of seed 801 `STAT_CMDS` read 35 where the test allowed 34.
+The extra completion was a READ of a wide rule (5 beats) whose first beat
+was valid at cycle 17,520 and whose last beat was taken at 17,524, with the
+later handshake of the clear at 17,525. In round 11 of seed 802 it was a
+3-beat READ valid at 28,159 and taken in full at 28,161, with the clear at
+28,162. The test placed each completion at its first valid cycle, so such a
+READ fell more than two cycles before the clear.
+
+Reading: section 13.8 counts completions sent, and a packet is sent when its
+last beat is taken (question 9). The test now places a completion at the
+handshake of its last beat, keeps two cycles either side of the clear, and
+prints both windows when the first-valid reading would have failed. With
+that change seeds 801 to 803 pass on the current build.
 
 ### ridmap_sec_writeback: record single-bit error counts differ
 
