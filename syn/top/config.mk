@@ -34,6 +34,10 @@ export ABC_AREA               = 1
 export ADDER_MAP_FILE         =
 export SYNTH_CANONICALIZE_TCL = $(ACL_REPO)/syn/top/keep.tcl
 
+# Time stamps on the pass headers of the Yosys logs show where a long
+# mapping spends its time
+export YOSYS_FLAGS            = -t -v 3
+
 # ----------------------------------------------------------------------------
 # Macros and corners
 # ----------------------------------------------------------------------------
