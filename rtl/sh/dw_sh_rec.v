@@ -313,16 +313,19 @@ module dw_sh_rec (
   endgenerate
 
   // Lost marks by row parity and record address
+  // The slots of one pair keep their order in one bank, so the marks are
+  // gathered a pair at a time. One generate block per record made the Yosys
+  // reader evaluate the bank functions 4,096 times at full size.
   genvar parity;
-  genvar record;
+  genvar pair;
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_lost_parity
-      for (record = 0; record < SH_BANK_DEPTH; record = record + 1) begin : g_lost_record
-        localparam [SH_ADDR_W-1:0] RECORD_ADDR = record;
-        localparam [SH_PBANK_W-1:0] LOST_BANK = sh_pbank(RECORD_ADDR, parity);
-        localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(RECORD_ADDR);
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_lost_pair
+        localparam [SH_ADDR_W-1:0] PAIR_ADDR = pair * SLOTS;
+        localparam [SH_PBANK_W-1:0] LOST_BANK = sh_pbank(PAIR_ADDR, parity);
+        localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(PAIR_ADDR);
         localparam [SH_PBANK_W+SH_PADDR_W-1:0] LOST_INDEX = {LOST_BANK, LOST_ADDR};
-        assign rec_lost[parity*SH_BANK_DEPTH+record] = rec_lost_bank[LOST_INDEX];
+        assign rec_lost[parity*SH_BANK_DEPTH+pair*SLOTS+:SLOTS] = rec_lost_bank[LOST_INDEX+:SLOTS];
       end
     end
   endgenerate
