@@ -321,7 +321,8 @@ module dw_sh_rec (
   generate
     for (parity = 0; parity < 2; parity = parity + 1) begin : g_lost_parity
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_lost_pair
-        localparam [SH_ADDR_W-1:0] PAIR_ADDR = pair * SLOTS;
+        localparam integer PAIR_BASE = pair * SLOTS;
+        localparam [SH_ADDR_W-1:0] PAIR_ADDR = PAIR_BASE[SH_ADDR_W-1:0];
         localparam [SH_PBANK_W-1:0] LOST_BANK = sh_pbank(PAIR_ADDR, parity);
         localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(PAIR_ADDR);
         localparam [SH_PBANK_W+SH_PADDR_W-1:0] LOST_INDEX = {LOST_BANK, LOST_ADDR};
