@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -45,33 +46,62 @@ def read_metrics(path):
 
 
 def synth_cells(path):
+    # A hierarchical synthesis lists every module, and the design hierarchy
+    # section gives the top with its submodules on its first line
     text = read_text(path)
-    match = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", text, re.MULTILINE)
+    hierarchy = re.search(r"^=== design hierarchy ===$(.*)", text, re.MULTILINE | re.DOTALL)
+    if hierarchy:
+        match = re.search(r"^\s*(\d+)\s+\S+\s+\S+\s*$", hierarchy.group(1), re.MULTILINE)
+    else:
+        if len(re.findall(r"^=== .* ===$", text, re.MULTILINE)) != 1:
+            raise ReportError(f"several modules and no design hierarchy in {path}")
+        match = re.search(r"^\s*(\d+)\s+[\d.Ee+]+\s+cells\s*$", text, re.MULTILINE)
     if not match:
         raise ReportError(f"no cell count in {path}")
     return int(match.group(1))
 
 
+CORNER_LINES = {
+    "design": r"(\S+)",
+    "clock period": r"(\S+)",
+    "setup WC": r"(\S+) (\S+)",
+    "hold WC": r"(\S+) (\S+)",
+    "setup BC": r"(\S+) (\S+)",
+    "hold BC": r"(\S+) (\S+)",
+    "register-file macros": r"(\d+)",
+    "write half-cycle WC": r"(\S+)",
+    "ports in out": r"(\d+) (\d+)",
+    "missing input delays": r"(\d+)",
+    "missing output delays": r"(\d+)",
+    "unrouted nets": r"(\d+)",
+}
+OPTIONAL_LINES = {"register-file macros", "write half-cycle WC"}
+
+
 def corner_figures(path):
     figures = {}
-    patterns = {
-        "period": r"^clock period\s+(\S+)$",
-        "setup WC": r"^setup WC\s+(\S+) (\S+)$",
-        "hold WC": r"^hold WC\s+(\S+) (\S+)$",
-        "setup BC": r"^setup BC\s+(\S+) (\S+)$",
-        "hold BC": r"^hold BC\s+(\S+) (\S+)$",
-        "unrouted": r"^unrouted nets\s+(\d+)$",
-    }
-    text = read_text(path)
-    for name, pattern in patterns.items():
-        match = re.search(pattern, text, re.MULTILINE)
-        if not match:
-            raise ReportError(f"no '{name}' line in {path}")
+    for number, line in enumerate(read_text(path).splitlines(), start=1):
+        for name, values in CORNER_LINES.items():
+            match = re.fullmatch(re.escape(name) + r"\s+" + values, line)
+            if match:
+                break
+        else:
+            raise ReportError(f"cannot parse line {number} of {path}: {line!r}")
+        if name in figures:
+            raise ReportError(f"'{name}' twice in {path}")
+        if name == "design":
+            figures[name] = match.groups()
+            continue
         try:
-            values = [float(value) for value in match.groups()]
+            numbers = [float(value) for value in match.groups()]
         except ValueError as error:
             raise ReportError(f"cannot parse '{name}' in {path}: {error}") from error
-        figures[name] = values
+        if not all(math.isfinite(value) for value in numbers):
+            raise ReportError(f"'{name}' in {path} is not a finite number: {line!r}")
+        figures[name] = numbers
+    for name in CORNER_LINES:
+        if name not in figures and name not in OPTIONAL_LINES:
+            raise ReportError(f"no '{name}' line in {path}")
     return figures
 
 
@@ -93,12 +123,14 @@ def read_run(name, work, nickname):
         "area": metric(finish, finish_path, "finish__design__instance__area"),
         "utilization": metric(finish, finish_path, "finish__design__instance__utilization"),
         "drc": int(metric(route, route_path, "detailedroute__route__drc_errors")),
-        "period": corners["period"][0],
+        "period": corners["clock period"][0],
         "setup WC": corners["setup WC"],
         "hold WC": corners["hold WC"],
         "setup BC": corners["setup BC"],
         "hold BC": corners["hold BC"],
-        "unrouted": int(corners["unrouted"][0]),
+        "unrouted": int(corners["unrouted nets"][0]),
+        "ports": [int(value) for value in corners["ports in out"]],
+        "missing delays": int(corners["missing input delays"][0] + corners["missing output delays"][0]),
     }
 
 
@@ -110,6 +142,8 @@ def limit_failures(run):
         worst, total = run[check]
         if worst < 0.0 or total < 0.0:
             failures.append(f"{check} slack {worst} ps, TNS {total} ps")
+    if run["missing delays"] != 0:
+        failures.append(f"{run['missing delays']} port delays missing (each data port needs a min and a max)")
     if run["unrouted"] != 0:
         failures.append(f"{run['unrouted']} unrouted nets")
     if run["drc"] != 0:

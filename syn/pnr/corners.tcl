@@ -78,6 +78,60 @@ foreach net [[ord::get_db_block] getNets] {
 }
 
 # ============================================================================
+# Port delays
+# ============================================================================
+
+# Every data input and every output must carry its own minimum and maximum
+# delay. The constraints as read are written out and parsed, because STA has
+# no query for the delays set on a port.
+set port_sdc $::env(REPORTS_DIR)/pnr_ports.sdc
+write_sdc -no_timestamp $port_sdc
+
+proc port_delays {file command} {
+  set found [dict create]
+  set channel [open $file r]
+  while { [gets $channel line] >= 0 } {
+    if { ![string match "$command *" $line] } {
+      continue
+    }
+    if { ![regexp {\[get_ports \{([^\}]*)\}\]$} $line -> names] } {
+      error "cannot read the ports of: $line"
+    }
+    set kinds {min max}
+    if { [string first " -min " $line] >= 0 } {
+      set kinds {min}
+    } elseif { [string first " -max " $line] >= 0 } {
+      set kinds {max}
+    }
+    foreach name $names {
+      foreach kind $kinds {
+        dict set found $name $kind 1
+      }
+    }
+  }
+  close $channel
+  return $found
+}
+
+proc ports_without_delay {ports found} {
+  set missing 0
+  foreach port $ports {
+    set name [get_full_name $port]
+    foreach kind {min max} {
+      if { ![dict exists $found $name $kind] } {
+        incr missing
+      }
+    }
+  }
+  return $missing
+}
+
+set input_ports  [all_inputs -no_clocks]
+set output_ports [all_outputs]
+set inputs_missing [ports_without_delay $input_ports [port_delays $port_sdc set_input_delay]]
+set outputs_missing [ports_without_delay $output_ports [port_delays $port_sdc set_output_delay]]
+
+# ============================================================================
 # Summary
 # ============================================================================
 
@@ -94,5 +148,8 @@ if { [llength $write_pins] > 0 } {
   puts $summary [format "%-24s %d" "register-file macros" [llength $macro_cells]]
   puts $summary [format "%-24s %.1f" "write half-cycle WC" [write_slack WC]]
 }
+puts $summary [format "%-24s %d %d" "ports in out" [llength $input_ports] [llength $output_ports]]
+puts $summary [format "%-24s %d" "missing input delays" $inputs_missing]
+puts $summary [format "%-24s %d" "missing output delays" $outputs_missing]
 puts $summary [format "%-24s %d" "unrouted nets" $unrouted]
 close $summary
