@@ -58,6 +58,12 @@ export VERILOG_DEFINES  = -DDW_ACL_CFG_PROOF -DDW_ASAP7_MACROS
 export CORE_UTILIZATION = 40
 endif
 
+# The slot scheduler has 1,135 ports for under 2,000 cells, and at 40% its
+# die edge holds only 1,120 pin positions, so its die is sized for the pins.
+ifeq ($(PNR_DESIGN),ss)
+export CORE_UTILIZATION = 25
+endif
+
 PNR_LIST_ITEMS := $(shell $(PNR_REPO)/syn/filelist.sh $(PNR_LISTS))
 
 export VERILOG_FILES        = $(addprefix $(PNR_REPO)/,$(filter-out +%,$(PNR_LIST_ITEMS)) $(PNR_WRAPPER))
