@@ -845,7 +845,10 @@ about 8 x 4,112 = 32,900 cycles (77 us).
 
 Every read of the array, the valid matrix or the action table, by a lookup or
 by the scrubber, reports a corrected or uncorrectable error with its word, its
-syndrome and, for a single-bit error, the bit and its corrected value. The
+syndrome and, for a single-bit error, the bit and its corrected value. A
+lookup reads the word its key selects in every row, including rows of other
+profiles, and reports their errors too. Only the rows of its own profile
+decide its result and its FAIL result (section 7.2). The
 reports enter a pending-error table of 8 entries keyed by table and log
 address (section 13.6). A report of a word that holds an entry is merged into
 it, so a word read by many lookups is logged and counted once and written
@@ -1826,10 +1829,10 @@ position among the 16 of its pair) and the wait for three restoration moves
 of section 10.4 at 19 cycles each. A move sends 3 tokens and takes at most 8
 cycles (section 10.3), so the limit is an upper bound.
 
-Since a move was cut to three tokens, the update limit of 850 cycles has been
-measured on the small build only, in the update engine's unit load of section
-10.4 and in the small-build load tests. It has not been measured at full size
-under the load given above.
+At full size under the load given above, the worst update measured took
+@WORSTN@ cycles from its first beat on narrow pairs and @WORSTW@ cycles on wide
+pairs, over @TOTN@ and @TOTW@ updates in several runs from their own fills.
+No single run has reached 10,000 updates.
 
 17. Array storage
 =================

@@ -192,8 +192,19 @@ the second step a log entry appears at cycle 29,097 with no count, and at
 29,113, before any lookup of B, `ERR[0].SEC` reads 2 and the two single-bit
 words of rows 2 and 3 are in the log. The step ends with `ERR[0].SEC` 2
 (at least 4 required) and `ERR[0].DED` 27 (8 expected). The test prints
-every popped log entry and a trace of the counts. As far as the ports
-show, the design is wrong by section 11.3, and the test stays listed.
+every popped log entry and a trace of the counts.
+
+Settled: a fault of the test. A lookup reads the word its key selects in
+every row, not only in the rows of its profile, and reports errors found
+there (now stated in datasheet 11.3). Key stages 26 to 39 are zero for
+profile A as for B, so lookups of A read the words of rows 2 and 3 that the
+test meant for B. In the first step the row 2 word took an entry among the
+eight double-bit words, a double-bit word was refused instead (so
+`ERR[0].DED` reached 8 by that refusal and 9 once the word was logged), and
+in the second step two double-bit words were refused in turn 19 times, each
+counted as section 11.3 says. The test must place the refused words where
+the keys of B differ from those of A, for example in an optional field that
+A leaves zero. Not rewritten yet, so the tests stay listed.
 
 ### stats_clear_race: settled, a fault of the test
 
