@@ -268,8 +268,12 @@ task automatic er_check_counts(string what);
   // a dropped entry sets LOG_OVERFLOW, and nothing else does
   expect_eq($sformatf("%s: IRQ_RAW.LOG_OVERFLOW", what), longint'(data[IRQ_LOG_OVERFLOW]),
             longint'(dropped > 0));
-  reg_wr(REG_IRQ_RAW, 32'h3F);
+  er_zero_counts();
+endtask
 
+// clears the error interrupts and counters and the model's counts
+task automatic er_zero_counts();
+  reg_wr(REG_IRQ_RAW, 32'h3F);
   for (int t = 0; t < 8; t++) begin
     reg_wr(reg_err_sec(t), 0);
     reg_wr(reg_err_ded(t), 0);

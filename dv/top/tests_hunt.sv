@@ -1933,12 +1933,7 @@ task automatic hunt_log_drop_saturation();
   expect_eq({name, ": LOG_OVERFLOW"}, longint'(data[IRQ_LOG_OVERFLOW]), 1);
 
   // clear what the saturated count cannot balance
-  reg_wr(REG_IRQ_RAW, 32'h3F);
-  for (int t = 0; t < 8; t++) begin
-    reg_wr(reg_err_sec(t), 0);
-    reg_wr(reg_err_ded(t), 0);
-  end
-  er.clear_counts();
+  er_zero_counts();
   er_profiles.delete();
   er_profiles.push_back(ER_PROF_A);
   er_profiles.push_back(ER_PROF_B);
