@@ -342,6 +342,7 @@ No.    Failing case                                  Severity  Fix              
 20     At 8 cycles per move a 51-move chain takes    Medium    The restoration share keeps chains     ``back_to_back_blocks`` (passes, 154 and
        about 450 cycles. A second command arriving             under the stated load well below 48    234 cycles), ``update_rate_full_narrow``
        10 cycles later with an equally long chain              moves, and the worst case measured     and ``update_rate_full_wide`` (not run
-       completes about 890 cycles after its first              over 10,000 updates per width at full  to the end on this RTL, listed)
-       beat.                                                   size decides it.
+       completes about 890 cycles after its first              over 10,000 updates per width at full  to the end, listed); the shorter
+       beat.                                                   size decides it.                       full-size runs pass (268 and
+                                                                                                      291 cycles worst)
 =====  ============================================  ========  =====================================  ==========================================

@@ -14,14 +14,19 @@ This version is not a release. Every feature below is built, wired into
 `dw_acl_top` and tested at the top level on the small and proof builds, but
 the following are still open:
 
-- `make pnr` has not passed. The proof-size block has never been routed, and
-  the layout of the full-width array stage, which now holds its words in
-  registers, was stopped in detailed routing.
-- `make synth` has not completed on the current RTL, so there is no
-  full-size cell count, area or slack for it.
+- `make pnr` has not passed. The block is laid out unit by unit at the
+  proof size, and only the priority resolver has been routed on the current
+  RTL. The layout of the full-width array stage was stopped again in
+  detailed routing.
+- `make synth` has not completed on the current RTL after two attempts, so
+  there is no full-size cell count, area or slack for it.
 - The update limit (850 cycles at 1 M updates per second on a table 90%
-  full) has not been measured at full size on the current RTL. The
-  full-size testbench runs too slowly for the 10,000-update runs.
+  full) holds at full size in every update measured, but the two
+  10,000-update runs did not reach their end. The full-size figures come
+  from 5,000 updates per width in four runs each, the first 2,000 updates
+  of each long run among them.
+- After a burst of inserts at one priority at full size, restoration stops
+  at its bound with full blocks left.
 - The other known issues at the end of this file.
 
 The measured results give each figure with the make target that measured it,
@@ -169,8 +174,16 @@ still named a prefetch register that the engine no longer has. The
 hand-picked table did not run, because the drawn table's failure stops the
 target. Both faults were fixed in the commit after it (a loop variable of
 the sequential block only, and the harness line removed). After them `make elab` passed on the small and
-proof builds and the mutant script proved row 29 equivalent, but `.ci/run`
-was not run again.
+proof builds and the mutant script proved row 29 equivalent. A later CI
+run, on commit c342bc5, passed lint, the tests, coverage and every proof,
+but `make mutants` stopped when the hand-picked table's script raised an
+exception while copying a row's sources (the message was cut off, and a full
+disk is the likely cause, because every row kept a build of about 200 MB).
+The script now reports such a row as an error instead of stopping, keeps
+only the logs of a killed or proved row, and fails on a row ID used twice.
+`make mutants` then passed from a fresh clone with eight jobs: 35 killed,
+6 proved equivalent and 2 waived of the drawn rows, and 14 of 14
+hand-picked rows killed.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -200,13 +213,15 @@ fails when a report, or a line of one, is missing or cannot be read, when
 the clock is not 2,353 ps, on any negative setup or hold slack at either
 corner, on an unrouted net and on a router DRC violation.
 
-The block is laid out at the proof size (2 rows of 8 slots, 2-bit strides,
-12-bit key), the smallest build of the same RTL, because the registers,
-counters, shadow, repair and update units do not shrink with the array and
-a larger build would not route on a 24 GB machine in a working day. Its
-synthesis keeps every module as its own hierarchy, as `make synth` does,
-because the flattened block spent over half an hour in the resource sharing
-pass alone. The proof-size array row is 8 slots wide where the real one has
+The block is laid out unit by unit at the proof size (2 rows of 8 slots,
+2-bit strides, 12-bit key), each unit from the same configuration and
+constraint file. The whole block is 296,345 cells after synthesis at the
+proof size (`make netlist`), which would take about ten hours to route on
+this machine, and no build of the same RTL is much smaller: the array is
+only 19,461 of those cells, and the register unit (125,539 cells), the
+shadow, the repair and update engines, the counters and the action table do
+not shrink with rows, slots or key width. The register unit is past 40,000
+cells on its own and has not been laid out. The proof-size array row is 8 slots wide where the real one has
 256, so one array stage and one row encoder are also laid out at full width
 on their own. Their wrappers (`syn/pnr/dw_pnr_stage.v`,
 `syn/pnr/dw_pnr_encoder.v`) register every input, so that each path into
@@ -216,10 +231,11 @@ are listed in the following table.
 
 | `PNR_DESIGN` | Top              | Size                                               | Reason |
 |--------------|------------------|----------------------------------------------------|--------|
-| `block`      | `dw_acl_top`     | Proof size, register-file macros outside the array | The whole block from the same RTL |
+| `block`      | `dw_acl_top`     | Proof size, register-file macros outside the array | The whole block from the same RTL, too large to route here |
+| `at`, `bv`, `ct`, `pr`, `sh`, `sr`, `ss`, `ue`, `rg` | `dw_<unit>` | Proof size | The block unit by unit. The slot scheduler is placed at 25% utilization, because its 1,135 ports need a longer die edge |
 | `stage`      | `dw_pnr_stage`   | Full size, 16 words of 256 bits in 4,096 flops     | The real stage: the word select of the register words feeds the 266-bit correction and the 256-bit AND |
 | `encoder`    | `dw_pnr_encoder` | Full size, one row of 256 slots                    | The real row encoder: 16 groups of 16 slots and the group select |
-| `kb`, `re`, `ro` | `dw_kb`, `dw_re`, `dw_ro` | Proof size                          | Units laid out alone while the block routes |
+| `kb`, `re`, `ro` | `dw_kb`, `dw_re`, `dw_ro` | Proof size                          | As above |
 
 Register files are macros as in `make synth`. The array stages hold their
 words in registers and use no macros. The flow maps cells with its
@@ -238,15 +254,19 @@ column. They fall in three groups by the RTL they ran on.
   the `ue` unit test and its full-size build, and `b2_lost_fifth_full` and
   `b3_waiting_flag_full` from one `make test-full` run on commit dc3e7b3,
   whose array, engine and shadow are those of this version apart from later
-  fixes to the map scan list and the engine's chain move. `make synth-row`
-  and the proof-build netlist figures ran on the RTL of dc3e7b3 and 9b819e3.
+  fixes to the map scan list and the engine's chain move. The full-size
+  update-rate figures ran on commit c342bc5, whose RTL differs from this
+  version only in how `dw_sh_rec` gathers the lost marks (proved equal by
+  a Yosys equivalence check at the full, small and proof sizes). `make
+  synth-row` and the proof-build netlist figures ran on the RTL of dc3e7b3
+  and 9b819e3.
 - Earlier RTL with register-file macros in the array stages. The full-size
   latency, rate, initialization and scrub figures (`make test-full
   TESTS='[lrkf]*_full'` on commit 62a5947), the block synthesis (`make
   synth` on commit 344154c) and the unit layouts of `make pnr` (commit
   757306f) have not been rerun on the register-storage array.
-- Not measured on the current RTL: the full-size update-rate and burst tests
-  and the layouts, as the known issues say.
+- Not measured on the current RTL: the full-size burst test, `make synth`
+  and most layouts, as the known issues say.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -255,14 +275,15 @@ column. They fall in three groups by the RTL they ran on.
 | Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 416 cycles worst, 62.3 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_small` |
 | The same on wide profiles, small build          | 269 cycles worst, 63.7 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_wide` |
-| Update completion at 1 M updates/s, 90% full, full size, narrow and wide | not measured on this RTL (known issues) | 850 cycles | `make test-full TESTS='update_rate_full_*'` (listed) |
+| Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
+| The same on wide pairs, full size               | 291 cycles worst, none over, 5,000 updates in four runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
 | Cycles between two moves of a chain, slot stream always ready | 4 cycles; chains of 63, 31 and 127 moves complete 393, 223 and 747 cycles after the first beat | 8 cycles | `make test TESTS=ue` |
 | Engine unit load, 400 commands at 90% fill, small build | 207 cycles worst narrow, 224 wide, none over | 850 cycles | `make test TESTS=ue` |
 | Two back-to-back inserts into neighbouring full blocks | 128 and 258 cycles (engine unit), 154 and 234 cycles (top level) | 850 cycles | `make test TESTS='ue back_to_back_blocks'` |
 | Update completion, equal-priority run at 90% fill, small build | 120 cycles worst; 672 worst in the burst to a full profile | 850 cycles | `make test TESTS=equal_priority_fill` |
 | Five inserts of one priority 425 cycles apart, 88% full, small build | 109 cycles worst | 850 cycles | `make test TESTS=restore_spaced` |
 | 21 inserts at one priority into one place, 80% full, small build | 369 cycles worst, 190.0 mean | none | `make test TESTS=burst_one_priority_small` |
-| Restoration after 200 inserts at one priority, full-size engine | stops at its bound of 16,384 moves, the last 89,100 (narrow) and 91,358 (wide) cycles after the last completion, 22 of 62 blocks still full | quiet after the bound | `ue_full` binary, `sim +burst_only` (listed) |
+| Restoration after 200 inserts at one priority, full-size engine | stops at its bound of 16,384 moves, the last 89,100 (narrow) and 91,358 (wide) cycles after the last completion, 22 of 62 blocks still full (commit dc3e7b3) | quiet after the bound | `ue_full` binary, `sim +burst_only` (listed) |
 | Update with a late index error, worst, small build | 185 cycles                | 1,700 cycles (update and rebuild) | `make test TESTS=late_ded_placement` |
 | First flagged lookup to flag clear, two rows at once, small build | 239 cycles | 850 cycles | `make test TESTS=ded_two_rows` |
 | First flagged lookup to flag clear, every lookup upset, small build | 129 cycles | 850 cycles | `make test TESTS=every_lookup_upset` |
@@ -292,58 +313,73 @@ column. They fall in three groups by the RTL they ran on.
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived (fresh clone of b87049b, eight jobs) | at most 2 waived | `make mutants` |
 | RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
-| Full-size block, ASAP7, after synthesis | not completed on this RTL; 11,390,297 cells with 5,048 macros, 1,876,680 µm², +81.3 ps setup (WC), +15.1 ps hold (BC) on the earlier RTL | 0 ps | `make synth` (listed) |
+| Full-size block, ASAP7, after synthesis | not completed on this RTL (reading the design now takes 10 minutes instead of 31); 11,390,297 cells with 5,048 macros, 1,876,680 µm², +81.3 ps setup (WC), +15.1 ps hold (BC) on the earlier RTL | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
 | `netlist_ops` on the proof-build netlist        | passed, 1,662 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` (build finished by hand after its time limit, which is now raised) |
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles; without reset, 523 X found | no X | `make netlist-x` |
-| Full-width array stage on register storage, ASAP7 | not finished: 44,517 cells; after global routing at WC only +266.5 ps setup, +30.7 ps hold | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='stage:stage_pnr'` (listed) |
+| Full-width array stage on register storage, ASAP7 | not finished: 44,517 cells; after global routing at WC only +266.5 ps setup, +30.7 ps hold; detailed routing stopped at 30% of its first pass with 2,385 violations at 9.7 GB | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='stage:stage_pnr'` (listed) |
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC); 1,483 cells, 217.9 µm²; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`, commit 757306f) |
-| Proof-size block (`dw_acl_top`), ASAP7          | never routed | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, listed) |
+| Proof-size block (`dw_acl_top`), ASAP7          | never routed, laid out unit by unit instead | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, listed) |
+| Proof-size priority resolver, ASAP7, placed and routed at 2,353 ps | +1,437.6 ps setup and +57.7 ps hold (WC), +1,708.1 ps setup and +26.3 ps hold (BC); 1,397 cells, 53.2% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='pr:pr_pnr'` (commit c342bc5) |
+| Proof-size array, slot scheduler and action table, ASAP7 | not finished: `bv` and `ss` stopped in detailed routing, `at` in global routing; every slack positive after global routing (worst +873.1 ps setup WC, +20.2 ps hold BC, after CTS) | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='bv:bv_pnr ss:ss_pnr at:at_pnr'` (listed) |
 | Proof-size key builder, range checkers and result output, ASAP7, placed and routed at 2,353 ps | every slack positive at both corners (worst +43.0 ps hold, BC), 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='kb:kb_pnr re:re_pnr ro:ro_pnr'` (commit 757306f) |
 
 ## Known issues
 
-- The update limit has not been measured at full size on the current RTL.
-  With the array words in registers, the full-size testbench simulates about
-  25 cycles per second on the shared eight-core machine (with two simulation
-  threads; `b3_waiting_flag_full` took 4,108 s for about 100,000 cycles), and
-  10,000 updates at 1 M updates per second take about 4.3 million cycles.
-  `make test-full TESTS='update_rate_full_*'` was started on commit dc3e7b3
-  and stopped after 95 minutes, before either run had finished filling its
-  table, so it gave no figure. The last full-size figures, on the earlier RTL
-  whose moves took 18 slots, were 1,375 cycles worst after 3,000 updates
-  narrow (8 over 850) and 1,008 cycles after 3,001 updates wide (1 over). The
-  one-priority burst at full size (`burst_one_priority_full`) was stopped the
-  same way and gave no figure.
+- The update limit has not been measured over 10,000 updates in one run at
+  full size. The full-size testbench simulates about 140 cycles per second
+  on one thread, so `update_rate_full_narrow` and `update_rate_full_wide`
+  (10,000 updates each, about 4.3 million cycles) would take about eight
+  hours. Both were run on commit c342bc5 until 2,000 updates each: 255 cycles worst and 75.3 mean after 2,000 narrow updates (848,863 cycles) and
+  241 and 78.2 after 2,000 wide updates (845,694 cycles), every update within the limit. The shorter runs of the same load
+  (`update_rate_full_narrow_411` to `_413`, `update_rate_full_wide_421` to
+  `_423`), each from its own fill, make up the rest of the full-size figures
+  in the results table. Together they are 5,000 narrow and 5,000 wide
+  updates, short of 10,000 per width.
 - On the small build, the update engine's unit load of 400 commands per width
   meets the limit (207 and 224 cycles worst), but the 2,000-command runs on
-  seeds 1 to 4 did not finish at either size, so the restoration share and
-  placement were not chosen again by measurement (design review DR-20).
+  seeds 1 to 4 have not been run on this version's engine at either size, so
+  the restoration share (2 moves per command) and the placement were not
+  chosen again by measurement (design review DR-20).
 - After 200 inserts at one priority into one place of a full-size table at
   80%, restoration stops at its bound of 16,384 moves with 22 of the 62 full
-  blocks still full, at both widths (`ue_full`, listed). The moves needed
-  grow with the square of the run of full blocks. The remaining blocks are
-  refilled after the next command, so the next inserts into them may need
-  long chains.
-- `make synth` has not completed on the current RTL. It was stopped after
-  70 minutes in cell mapping at 6.3 GB, on a machine at a load of about 22.
-  Reading the design took 30.6 minutes, most of it in one loop of
-  `dw_sh_rec` that computes the lost-mark positions with two constant
-  functions in 4,096 generate blocks. The eight-bank shadow therefore has not
-  been shown to meet 2,353 ps at either corner, and the withdrawn eight-bank
-  version missed by 1,119.3 ps on the path that is now registered.
+  blocks still full, at both widths (`ue_full`, listed). The restoration
+  walk carries one free position at a time, so each block it refills costs
+  a walk through every block refilled before it, and the moves grow with the
+  square of the run of full blocks. A model of the planner needs about
+  23,100 moves for this burst. A walk that carries every free position it
+  meets as one run, so that one move passes a rule across the whole run,
+  needs about 10,150 by the same model; it is not part of this version and
+  has not been simulated at full size. The remaining blocks are refilled
+  after the next command, so the next inserts into them may need long
+  chains.
+- `make synth` has not completed on the current RTL after two attempts. The
+  first was stopped after 70 minutes of cell mapping at 6.3 GB, on a machine
+  at a load of about 22, and reading the design had taken 30.6 minutes, most
+  of it in one loop of `dw_sh_rec` that computed the lost-mark positions with
+  two constant functions in 4,096 generate blocks. That loop now gathers the
+  marks a pair at a time, and reading the design takes 10 minutes. The
+  second attempt ended 46 minutes after it started, in the early passes of
+  mapping, without figures. The eight-bank shadow therefore has not been
+  shown to meet 2,353 ps at either corner, and the withdrawn eight-bank
+  version missed by 1,119.3 ps on the path that is now registered. The best
+  full-size figures are those of the earlier RTL in the results table.
 - The register storage of the array stages makes one row 329,953 µm² after
   synthesis (`make synth-row`), against 77,586 µm² with register-file
   macros, and the 768 stages about 5.1 mm² by scaling. The storage maps to
   about 10.5 cells per stored bit, of which the flops are 28.7% of the area.
 - `make pnr` has not passed. The full-width stage on the register storage
-  was stopped in detailed routing (after global routing, at the slow corner
-  only: +266.5 ps setup, +30.7 ps hold, no overflow, 44,517 cells). The
-  proof-size block has never been routed: an earlier run was stopped in
-  global routing after 50 minutes and a later one ended with an error in
-  detailed routing whose log was not kept. The encoder and the unit layouts
-  of `kb`, `re` and `ro` ran on commit 757306f and their RTL has not
-  changed since.
+  reached detailed routing twice. The second time, resumed from its global
+  route (+266.5 ps setup and +30.7 ps hold at the slow corner, no
+  overflow), the router was 30% through its first pass after 65 minutes with
+  2,385 violations at 9.7 GB when it was stopped. The block is laid out unit
+  by unit at the proof size: the priority resolver is routed and passes at
+  both corners, the array and slot scheduler were stopped in detailed
+  routing and the action table in global routing, with every slack positive
+  up to there, and the counters, shadow, repair and update engines and
+  register unit have not been laid out on this RTL. The encoder and the
+  unit layouts of `kb`, `re` and `ro` ran on commit 757306f and their RTL
+  has not changed since.
 - Two proofs are weaker than before. `fault_double_column` is bounded at
   depth 13, because depth 14 took 1,776 s, too close to the 30-minute limit
   of `make formal`. It still checks the lookups entering at steps 0 and 1,
@@ -354,15 +390,16 @@ column. They fall in three groups by the RTL they ran on.
   before its valid set. Answers that see the new rule are proved only for
   the fixed programs of `update_program` and `update_chain`
   (`doc/verification.rst`, section 8.2).
-- Six small top-level tests fail on the current build and are listed in
-  `dv/tests/known_issues.txt`. `pending_table_fill` and
-  `log_drop_saturation_1` to `_3` hold the pending table full with rebuilds
-  that wait on lost records of valid rules, which since the eight-bank
-  shadow free their places (datasheet 11.6), so the tests must fill the
-  table another way and have not been rewritten. In `stats_clear_race_1` and
-  `_2`, `STAT_CMDS` read one more after a clear under commands than the
-  completions whose first beat came from two cycles before the clear on.
-  This is not analysed and may be a fault of the counter's clear.
+- `pending_table_fill` and `log_drop_saturation_1` to `_3` fail by a fault
+  of the tests and are listed in `dv/tests/known_issues.txt`. They fill the
+  pending-error table with double-bit words that lookups find faster than
+  rebuilds retire them, and place the word to be refused where they expect
+  only lookups of a second profile to read it. A lookup reads its word in
+  every row, so lookups of the first profile find that word early, a
+  double-bit word is refused in its place, and the counts differ from the
+  tests' expectations by the datasheet's own rules (`dv/tests/FAILURES.md`).
+  The tests must place the refused words where the keys of the two profiles
+  differ.
 - `STATUS.REPAIR` reads 0 while a row is held only by a waiting or lost
   reason, because no rebuild is open. The datasheet defines the bit as "a
   rebuild is open", and `stall_saturation_1` to `_3` now check that reading
