@@ -321,7 +321,7 @@ column. They fall in three groups by the RTL they ran on.
 | Full-width row encoder, ASAP7, placed and routed at 2,353 ps | +1,750.0 ps setup (WC), +67.6 ps hold (WC), +1,822.5 ps setup (BC), +30.7 ps hold (BC); 1,483 cells, 217.9 µm²; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr` (`encoder`, commit 757306f) |
 | Proof-size block (`dw_acl_top`), ASAP7          | never routed, laid out unit by unit instead | 0 ps, 0 nets, 0 violations | `make pnr` (`block`, listed) |
 | Proof-size priority resolver, ASAP7, placed and routed at 2,353 ps | +1,437.6 ps setup and +57.7 ps hold (WC), +1,708.1 ps setup and +26.3 ps hold (BC); 1,397 cells, 53.2% utilization; 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='pr:pr_pnr'` (commit c342bc5) |
-| Proof-size array, slot scheduler and action table, ASAP7 | not finished: `bv` and `ss` stopped in detailed routing, `at` in global routing; every slack positive after global routing (worst +873.1 ps setup WC, +20.2 ps hold BC, after CTS) | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='bv:bv_pnr ss:ss_pnr at:at_pnr'` (listed) |
+| Proof-size array, slot scheduler and action table, ASAP7 | not finished: `bv` and `ss` stopped in detailed routing, `at` in global routing; every slack positive up to the last step reached (worst +873.1 ps setup WC and +20.2 ps hold BC after clock tree synthesis) | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='bv:bv_pnr ss:ss_pnr at:at_pnr'` (listed) |
 | Proof-size key builder, range checkers and result output, ASAP7, placed and routed at 2,353 ps | every slack positive at both corners (worst +43.0 ps hold, BC), 0 unrouted nets, 0 DRC violations | 0 ps, 0 nets, 0 violations | `make pnr PNR_RUNS='kb:kb_pnr re:re_pnr ro:ro_pnr'` (commit 757306f) |
 
 ## Known issues
