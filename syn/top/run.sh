@@ -37,8 +37,9 @@ done
 
 # Size of the whole block from the synthesis statistics. The total line is
 # printed in floating point past ten million, so the cell types of the
-# whole hierarchy are summed instead.
+# whole hierarchy are summed instead. The log's time stamps are cut first.
 awk '
+  { sub(/^\[[0-9.]+\] ?/, "") }
   /=== design hierarchy ===/ { hierarchy = 1 }
   hierarchy && $3 == "cells" { listing = 1; next }
   listing && NF == 0 { listing = 0 }

@@ -18,8 +18,9 @@ the following are still open:
   proof size, and only the priority resolver has been routed on the current
   RTL. The layout of the full-width array stage was stopped again in
   detailed routing.
-- `make synth` has not completed on the current RTL after two attempts, so
-  there is no full-size cell count, area or slack for it.
+- `make synth` misses 2,353 ps at the slow corner by 1,244.4 ps, on a path
+  from the repair engine's rebuild row register through the shadow port's
+  bank selection to the chip enable of a shadow bank.
 - The update limit (850 cycles at 1 M updates per second on a table 90%
   full) holds at full size in every update measured, but the two
   10,000-update runs did not reach their end. The full-size figures come
@@ -265,8 +266,8 @@ column. They fall in three groups by the RTL they ran on.
   TESTS='[lrkf]*_full'` on commit 62a5947), the block synthesis (`make
   synth` on commit 344154c) and the unit layouts of `make pnr` (commit
   757306f) have not been rerun on the register-storage array.
-- Not measured on the current RTL: the full-size burst test, `make synth`
-  and most layouts, as the known issues say.
+- Not measured on the current RTL: the full-size burst test and most
+  layouts, as the known issues say.
 
 | Figure                                          | Measured                     | Limit          | Target and test                      |
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
@@ -313,7 +314,7 @@ column. They fall in three groups by the RTL they ran on.
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived (fresh clone of b87049b, eight jobs) | at most 2 waived | `make mutants` |
 | RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
-| Full-size block, ASAP7, after synthesis | not completed on this RTL (reading the design now takes 10 minutes instead of 31); 11,390,297 cells with 5,048 macros, 1,876,680 µm², +81.3 ps setup (WC), +15.1 ps hold (BC) on the earlier RTL | 0 ps | `make synth` (listed) |
+| Full-size block, ASAP7, after synthesis | 43,569,230 cells with 690 macros, 5,719,782 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
 | `netlist_ops` on the proof-build netlist        | passed, 1,662 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` (build finished by hand after its time limit, which is now raised) |
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles; without reset, 523 X found | no X | `make netlist-x` |
@@ -353,17 +354,21 @@ column. They fall in three groups by the RTL they ran on.
   has not been simulated at full size. The remaining blocks are refilled
   after the next command, so the next inserts into them may need long
   chains.
-- `make synth` has not completed on the current RTL after two attempts. The
-  first was stopped after 70 minutes of cell mapping at 6.3 GB, on a machine
-  at a load of about 22, and reading the design had taken 30.6 minutes, most
-  of it in one loop of `dw_sh_rec` that computed the lost-mark positions with
-  two constant functions in 4,096 generate blocks. That loop now gathers the
-  marks a pair at a time, and reading the design takes 10 minutes. The
-  second attempt ended 46 minutes after it started, in the early passes of
-  mapping, without figures. The eight-bank shadow therefore has not been
-  shown to meet 2,353 ps at either corner, and the withdrawn eight-bank
-  version missed by 1,119.3 ps on the path that is now registered. The best
-  full-size figures are those of the earlier RTL in the results table.
+- `make synth` fails at the slow corner by 1,244.4 ps. The worst path
+  starts at the repair engine's rebuild row register (`u_sr/u_rbd/jrow_q`),
+  runs through the rebuild read request, the shadow port's bank arbitration
+  and the event logic to the chip enable of the meta record bank of shadow
+  bank 6, and ends in an inverter that drives 33 loads (161 fF, 1,036 ps),
+  which the synthesis timing does not buffer. The path has about 1,680 ps
+  of logic before that net, so it needs a register between the rebuild's
+  request and the bank selection, not only buffering. Hold is met at both
+  corners. The first attempt on this RTL was stopped in cell mapping, and
+  the second ended early; the third, which reads the design in 10 minutes
+  instead of 31 since `dw_sh_rec` gathers the lost marks a pair at a time,
+  took 94 minutes of synthesis at 6.8 GB on this version's RTL. Its own
+  summary step then stopped, because it did not cut the time stamps of the
+  log; the cell count above was summed from the same statistics by the
+  corrected step.
 - The register storage of the array stages makes one row 329,953 µm² after
   synthesis (`make synth-row`), against 77,586 µm² with register-file
   macros, and the 768 stages about 5.1 mm² by scaling. The storage maps to
