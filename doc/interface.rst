@@ -118,9 +118,9 @@ logic leaves reset (the measured figure is given in the README, from
 ``make test``). ``STATUS.INIT_DONE`` then reads 1 and both input streams may
 accept transfers.
 
-The AXI4-Lite slave answers from the first cycle after reset, during
-initialization included. Registers written during initialization keep their
-values.
+The AXI4-Lite slave accepts requests from the second cycle after the logic
+leaves reset, during initialization included. Registers written during
+initialization keep their values.
 
 4. Lookup interface
 ===================
@@ -556,7 +556,9 @@ moved rule keeps its rule ID, action and counters.
 
 A chain never moves a rule into a row pair that holds no valid rule, so
 software can empty a pair of a live profile and bind it again. A side whose
-nearest free position lies in such a pair is not used.
+nearest free position lies in such a pair is not used. Placement can take a
+free position in such a pair, so software sends no INSERT or full MODIFY to
+the profile between emptying a pair and binding it.
 
 A rule whose shadow record was lost (section 11.6) is never moved. When the
 chain of the chosen side holds such a rule, or the shadow record of its free
@@ -994,7 +996,9 @@ write response is held until it clears, so a lookup that read the damaged
 value is never answered without the flag. While the control register of a
 bound profile is damaged, a rewrite is refused only when it sets KTYPE to 3,
 so the register can always be repaired. A double-bit error in the action
-staging register affects no lookup (section 13.5).
+staging register affects no lookup (section 13.5). While the fail-safe action
+register of a profile holds a double-bit error, a FAIL result of that profile
+carries the stored value uncorrected, with FAIL and ERR set.
 
 The engine's copy of the bindings is corrected the same way. A single-bit
 error is written back, and a double-bit error is rebuilt from the lookup copy
@@ -1377,7 +1381,9 @@ sets the rule's valid bit. A hit in that slot or an earlier one counts toward
 the old value, and every hit in a later slot counts from zero. No hit of an
 earlier rule with the same ID is therefore counted against the new rule, and
 no hit of the new rule is lost. The clear also clears the rule ID's counter
-error bit (section 12.3).
+error bit (section 12.3). A snapshot of the rule ID written less than one
+lookup latency (section 7.3) after the INSERT's completion can be taken
+before the clear, and then returns the earlier rule's counts.
 
 After reset the counters are written to zero, one rule ID per cycle, as part
 of initialization (section 3.2).
@@ -1401,7 +1407,8 @@ cycles carry no lookup result.
 Each counter is one code word of 64 data bits and 8 check bits (section
 11.2). Every read corrects a single-bit error, and the corrected count is
 written back with the update. A double-bit error restarts that counter from
-zero, sets the sticky counter error bit of the rule ID and sets
+zero, and the hit that found the error is counted after the restart. It also
+sets the sticky counter error bit of the rule ID and sets
 ``IRQ_RAW.COUNTER_ERROR``. The error bit is returned in ``SNAP_STATUS.ERR`` by
 every snapshot of the rule ID and is cleared by a snapshot with CLEAR and by
 an INSERT of the rule ID. The other counter of the rule ID keeps its count.
@@ -1436,7 +1443,8 @@ snapshot case by writing ``SNAP_CTRL`` only after ``INJ_CTRL.GO`` reads 0.
 
 Registers are 32 bits wide at byte offsets below 0x10000. Byte strobes apply
 to each byte. Unmapped offsets read zero and ignore writes. Writes to
-read-only registers are ignored. Every access answers OKAY except the profile
+read-only registers are ignored. Bits outside the fields listed for a
+register read 0 and ignore writes. Every access answers OKAY except the profile
 control and action writes listed in section 13.5, which answer SLVERR. The registers of
 a feature that ``FEATURES`` shows absent read zero and ignore writes.
 
@@ -1519,7 +1527,11 @@ Register   Bits   Name          Reset   Meaning
 CTRL       0      SCRUB_EN      1       Run the scrubber
 CTRL       1      STATS_CLEAR   0       Write 1 to clear the STAT registers
 STATUS     0      INIT_DONE     0       Initialization has ended
-STATUS     1      ENGINE_BUSY   0       A command is being processed
+STATUS     1      ENGINE_BUSY   0       Set from a command's first beat
+                                        until its completion's last beat
+                                        is taken, and while update tokens,
+                                        restoration's included, wait for
+                                        their slots
 STATUS     2      REPAIR        0       A rebuild is open
 STATUS     3      LOG_NONEMPTY  0       The error log holds an entry
 =========  =====  ============  ======  ===================================
@@ -1691,8 +1703,9 @@ Register        Counts
 STAT_CMDS       Completions sent
 STAT_REFUSED    Completions with a status other than OK
 STAT_MOVES      Moves reported in the MOVES field of completions
-STAT_UPD_MAX    Largest number of cycles from a command's first
-                beat to its completion
+STAT_UPD_MAX    Largest number of cycles from the handshake of a
+                command's first beat to the first cycle its
+                completion is valid
 STAT_REBUILDS   Rebuilds completed
 STAT_RBD_MAX    Largest number of cycles from the first read that
                 flagged an error to the end of its rebuild
@@ -1799,7 +1812,8 @@ Proof            PROOF      2      8       2 bits    12        16
 
 The defines are ``DW_ACL_CFG_SMALL`` and ``DW_ACL_CFG_PROOF``. In the proof
 build each row key is the low 12 bits of its half of the key, and only those
-bits of a rule are stored and matched.
+bits of a rule are stored and matched. READ returns the bits that are not
+stored as 0.
 
 16. Limits
 ==========
