@@ -1844,8 +1844,9 @@ of section 10.4 at 19 cycles each. A move sends 3 tokens and takes at most 8
 cycles (section 10.3), so the limit is an upper bound.
 
 At full size under the load given above, the worst update measured took
-268 cycles from its first beat on narrow pairs and 291 cycles on wide
-pairs, over 5,000 updates per width in four runs from their own fills.
+268 cycles from its first beat on narrow pairs, over 5,000 updates in four
+runs from their own fills, and 291 cycles on wide pairs, over 6,600 updates
+in six runs.
 No single run has reached 10,000 updates.
 
 17. Array storage

@@ -386,8 +386,8 @@ burst_one_priority_full  full   200 inserts at one priority into one place of a
 =======================  =====  ================================================
 
 The full-size runs ``update_rate_full_narrow_411`` to ``_413`` and
-``update_rate_full_wide_421`` to ``_423`` make the same load for 1,000 updates
-each, each from its own fill and seeds. The
+``update_rate_full_wide_421`` to ``_425`` make the same load for 1,000 updates
+each (800 for ``_424`` and ``_425``), each from its own fill and seeds. The
 full-size testbench simulates about 140 cycles per second on one thread, so
 one 10,000-update run takes about eight hours, and these shorter runs give more
 updates in the same time by running side by side.
