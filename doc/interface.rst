@@ -824,7 +824,7 @@ shadow, the rule ID map and the priority index tables (section 11.6).
 -------------------------
 
 The scrubber starts a pass over every table once per scrub interval
-(``SCRUB_IVL`` cycles, 1 ms at 425 MHz by default). A pass reads the array
+(``SCRUB_IVL`` cycles, section 13.8). A pass reads the array
 word addresses from 0 to 15, then the action table positions from 0 to
 4,095, and has the shadow side read every word of the rule shadow, the rule
 ID map, the priority index, the row bounds and the free bitmaps. An array
@@ -840,8 +840,16 @@ value applies at once, counted from the start of the last pass (or from the
 end of initialization), and a value already exceeded starts a pass in the
 next cycle. Clearing ``SCRUB_EN`` starts no new pass, and a
 pass in progress runs to its end.
-Every scrub read needs an empty slot, so with no natural one a pass takes
-about 8 x 4,112 = 32,900 cycles (77 us).
+
+Every array and action scrub read needs an empty slot. With a lookup in every
+slot, a read waits 8 slots and the cycle it forces reaches the slot scheduler
+4 cycles later, so reads are taken 13 cycles apart and the array and action
+walks of a full-size pass take about 53,500 cycles. Because the interval is
+timed from one pass start to the next, a word is read again at most
+``SCRUB_IVL`` cycles plus the length of a pass after its previous scrub read.
+At the stated load (297.6 Mpps of lookups and 1 million updates per second) a
+full-size pass takes at most 65,000 cycles, which keeps this time within
+425,000 cycles (1 ms) at the reset value of ``SCRUB_IVL``.
 
 Every read of the array, the valid matrix or the action table, by a lookup or
 by the scrubber, reports a corrected or uncorrectable error with its word, its
@@ -1702,8 +1710,9 @@ STAT_RESTORE    Restoration moves, which no completion reports
 SCRUB_PASSES    Completed scrub passes over every table
 ==============  ==================================================
 
-``SCRUB_IVL`` holds the scrub interval in cycles and resets to 425,000 (1 ms
-at 425 MHz). ``STAT_REBUILDS``, ``STAT_RBD_MAX``, ``SCRUB_PASSES`` and
+``SCRUB_IVL`` holds the scrub interval in cycles and resets to 360,000
+(0x00057E40), which leaves room for the length of a pass (section 11.3).
+``STAT_REBUILDS``, ``STAT_RBD_MAX``, ``SCRUB_PASSES`` and
 ``SCRUB_IVL`` belong to the SCRUB feature.
 
 13.9 Counter snapshot

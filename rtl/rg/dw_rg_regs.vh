@@ -30,8 +30,9 @@ localparam integer INJ_GO            = 31;
 // configuration log and injection address: engine copy of a binding
 localparam integer CFG_ADDR_ENGINE   = 16;
 
-// scrub interval: 1 ms at 425 MHz
-localparam [31:0] SCRUB_IVL_RESET    = 32'd425000;
+// Scrub interval. Passes start this far apart, and a word can sit up to one
+// pass length later in the next pass, so 65,000 cycles are left below 1 ms.
+localparam [31:0] SCRUB_IVL_RESET    = 32'd360000;
 
 // snapshot fields
 localparam integer SNAP_RID_LSB      = 0;

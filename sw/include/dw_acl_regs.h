@@ -190,8 +190,9 @@ enum dw_acl_err_table {
  * DW_ACL_REG_BIND(p) | DW_ACL_CFG_ADDR_BIND_ENGINE */
 #define DW_ACL_CFG_ADDR_BIND_ENGINE     (1u << 16)
 
-/* Scrub interval: 1 ms at 425 MHz */
-#define DW_ACL_SCRUB_IVL_RESET          425000u
+/* Scrub interval reset value, 65,000 cycles below 1 ms to leave room for
+ * the length of a pass */
+#define DW_ACL_SCRUB_IVL_RESET          360000u
 
 /* Counter snapshot */
 #define DW_ACL_SNAP_CTRL_RID_SHIFT      0u

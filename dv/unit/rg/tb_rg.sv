@@ -34,7 +34,7 @@ module tb_rg;
   localparam bit HAS_COUNTERS = FEATURES_VALUE[2];
   localparam bit HAS_INJECT = FEATURES_VALUE[3];
   localparam bit [15:0] REG_STAT_RESTORE = 16'h0960;
-  localparam bit [31:0] SCRUB_IVL_RESET = 32'd425000;
+  localparam bit [31:0] SCRUB_IVL_RESET = 32'd360000;
   localparam int SNAP_CLEAR = 16;
   localparam int SNAP_GO = 31;
   localparam int SOURCE_CYCLES = 400;
