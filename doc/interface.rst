@@ -874,7 +874,9 @@ cycles after its
 write-back was taken or its rebuild ended, so reads already in flight merge
 into it. The shadow side corrects and rebuilds its own words (section 11.6),
 and its reports enter the table only to be logged, counted and merged. An
-entry made for one is freed 128 cycles after the report.
+entry made for one is freed 128 cycles after its last report, so a
+double-bit report of a word whose single-bit report made the entry starts
+the 128 cycles again.
 
 The array passes on at most one report per cycle. The reports of the stages
 and the valid matrix of a row are taken in round-robin order, starting after

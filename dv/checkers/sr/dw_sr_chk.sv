@@ -112,9 +112,24 @@ module dw_sr_chk (
   // Per-entry checks are gathered into vectors here and asserted whole
   logic [PS_W-1:0] state_q[PEND_ENTRIES];
   int hold_age_q[PEND_ENTRIES];
+  int hold_age[PEND_ENTRIES];
+  logic [PEND_ENTRIES-1:0] reported;
   logic [PEND_ENTRIES-1:0] illegal;
   logic [PEND_ENTRIES-1:0] freed_open;
   logic [PEND_ENTRIES-1:0] held_long;
+
+  // Hold cycles, the current one included, since the entry entered its hold
+  // or since its last report. A shadow-side entry is reported again in its
+  // hold when a double-bit error of its word follows a single-bit one, and
+  // its window starts again.
+  always_comb begin
+    for (int e = 0; e < PEND_ENTRIES; e++) begin
+      reported[e] = sr_err_valid && key[e] == {sr_err_table, sr_err_addr};
+      if (state[e] != PS_HOLD) hold_age[e] = 0;
+      else if (reported[e] || state_q[e] != PS_HOLD) hold_age[e] = 1;
+      else hold_age[e] = hold_age_q[e] + 1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,7 +140,7 @@ module dw_sr_chk (
     end else begin
       for (int e = 0; e < PEND_ENTRIES; e++) begin
         state_q[e] <= state[e];
-        hold_age_q[e] <= (state[e] == PS_HOLD) ? hold_age_q[e] + 1 : 0;
+        hold_age_q[e] <= hold_age[e];
       end
     end
   end
@@ -134,7 +149,7 @@ module dw_sr_chk (
     for (int e = 0; e < PEND_ENTRIES; e++) begin
       illegal[e] = state[e] > PS_HOLD;
       freed_open[e] = state[e] == PS_FREE && state_q[e] != PS_FREE && state_q[e] != PS_HOLD;
-      held_long[e] = hold_age_q[e] > PEND_HOLD + 1;
+      held_long[e] = hold_age[e] > PEND_HOLD;
     end
   end
 
@@ -147,6 +162,8 @@ module dw_sr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) freed_open == '0)
   else $error("pending entry freed with its work open (%b)", freed_open);
 
+  // An entry frees PEND_HOLD cycles after it entered its hold or after its
+  // last report, whichever is later
   a_hold_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) held_long == '0)
   else $error("pending entry held past its window (%b)", held_long);

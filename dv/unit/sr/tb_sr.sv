@@ -929,6 +929,55 @@ module tb_sr;
     settle();
   endtask
 
+  // Section 11.3: a shadow-side entry frees 128 cycles after its last
+  // report. A single-bit report of a row bound or free bitmap word is
+  // followed by a double-bit report of the same word, and repeats of the
+  // double-bit error merge until the window after the second report ends.
+  task automatic test_sh_upgrade();
+    int held;
+    int delays[3] = '{1, 20, 40};
+    int addrs [3] = '{'h01_0000, 'h02_0000, 'h01_0000};
+    $display("shadow single then double error in one word");
+    pri_mode = 1;
+    pd_mode  = 1;
+    bub_mode = 0;
+    foreach (delays[k]) begin
+      int second;
+      string label;
+      label = $sformatf("shadow upgrade after %0d cycles", delays[k]);
+      flush_monitors();
+      send_sh(ET_PRIO, addrs[k], 'h03, 1'b0, 4, held);
+      expect_count({label, ", single-bit report held"}, held, 0);
+      tick(delays[k]);
+      send_sh(ET_PRIO, addrs[k], 'h41, 1'b1, 4, held);
+      expect_count({label, ", double-bit report held"}, held, 0);
+      tick(4);
+      expect_count({label, ", reports"}, reports.size(), 2);
+      if (reports.size() != 2) begin
+        settle();
+        continue;
+      end
+      expect_report(0, 1'b0, ET_PRIO, addrs[k], 'h03, {label, ", single"});
+      expect_report(1, 1'b1, ET_PRIO, addrs[k], 'h41, {label, ", double"});
+      second = reports[1].cycle;
+
+      // A repeat late in the window of the second report merges, and one
+      // after that window is logged again
+      tick(second + HOLD - 20 - cycle);
+      send_sh(ET_PRIO, addrs[k], 'h41, 1'b1, 4, held);
+      tick(4);
+      expect_count({label, ", repeat inside the window"}, reports.size(), 2);
+
+      tick(second + HOLD + 10 - cycle);
+      send_sh(ET_PRIO, addrs[k], 'h41, 1'b1, 4, held);
+      tick(4);
+      expect_count({label, ", repeat after the window"}, reports.size(), 3);
+      if (reports.size() == 3)
+        expect_report(2, 1'b1, ET_PRIO, addrs[k], 'h41, {label, ", repeat after the window"});
+      settle();
+    end
+  endtask
+
   // A write to the word before the write-back is shown drops the write-back.
   // A write-back already shown stays on the port and is sent.
   task automatic test_snoop();
@@ -1529,6 +1578,7 @@ module tb_sr;
     test_sh_queue();
     test_ded();
     test_upgrade();
+    test_sh_upgrade();
     test_snoop();
     test_snoop_timing();
     test_mux();
