@@ -564,8 +564,29 @@ err_random_stress      Thirty single and double flips at random times into
 full_scrub_pass        Back-to-back scrub passes (``SCRUB_IVL`` of 1) with
                        lookups at 297.6 Mpps and updates running. The longest
                        time that the ``SCRUB_PASSES`` reads allow for one pass
-                       is checked against 425,000 cycles. It also runs at full
-                       size (``full_scrub_pass_full``, make test-full)
+                       is checked against 65,000 cycles, the part of 425,000
+                       that the reset value of ``SCRUB_IVL`` (360,000) leaves
+                       for the pass. It also runs at full size
+                       (``full_scrub_pass_full``, make test-full)
+scrub_word_interval    Proof build with every register but ``IRQ_ENABLE`` at
+                       its reset value and no pair bound. A single-bit error
+                       in action position 15, the last word of a pass, is
+                       counted by the first pass on an idle port. A second
+                       one goes into the word 400 cycles later, and lookups
+                       at 297.6 Mpps start 3,000 cycles before the next pass
+                       is due. Each scrub read is timed by the rise of
+                       ``irq`` with only SEC enabled, and the time between
+                       the two reads is checked against 425,000 cycles. Both
+                       errors are counted and logged once
+pend_hold_upgrade      Proof build, one profile of 9 rules, lookups at 0.5 per
+                       cycle. A single-bit error (bit 0) in the row bound or
+                       the free bitmap word of row 0, then 0 to 40 cycles
+                       later a double-bit error (bits 0 and 1) in the same
+                       word, then an INSERT or a DELETE in the profile, 41
+                       rounds. Both errors are counted and logged, the
+                       command is answered as the model says, a third flip
+                       in the word counts as one single-bit error, and no
+                       checker fires
 pending_table_fill     With the scrubber off, eight double-bit errors are
                        injected into words of rows 0 and 1 that only lookups
                        of profile A read, and refused words into words that

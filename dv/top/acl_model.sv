@@ -15,7 +15,7 @@ package acl_model_pkg;
   localparam int IRQ_BITS = 6;
   localparam bit [31:0] FEATURES_VALUE = 32'h0000_001F;
   localparam int unsigned VER_OPEN = 32'hFFFF_FFFF;
-  localparam bit [31:0] SCRUB_IVL_RESET = 32'd425_000;
+  localparam bit [31:0] SCRUB_IVL_RESET = 32'd360_000;
   localparam bit [7:0] ST_NONE = 8'hFF;
 
   // config word widths: data bits, then check bits

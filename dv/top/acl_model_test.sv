@@ -265,7 +265,7 @@ module tb_acl_model;
     rd(16'h0420, 32'h0000_00B2, 32'hF3);
 
     // feature registers present, unmapped writes ignored
-    rd(16'h0920, 32'd425_000);
+    rd(16'h0920, 32'd360_000);
     wr(16'h0920, 32'h1234);
     rd(16'h0920, 32'h1234);
     wr(16'h0A00, 32'h8000_0001);

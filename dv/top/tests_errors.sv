@@ -8,6 +8,9 @@
 
 localparam int ER_RBD_LIMIT = 850;
 localparam longint ER_SCRUB_LIMIT = 425_000;
+// A word is read again within SCRUB_IVL plus one pass, so at the reset
+// interval a pass may take only what is left of the 1 ms.
+localparam longint ER_PASS_LIMIT = ER_SCRUB_LIMIT - longint'(SCRUB_IVL_RESET);
 localparam int ER_SCRUB_IVL = 40_000;
 localparam int ER_REPAIR_WAIT = 20_000;
 localparam longint ER_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
@@ -1675,7 +1678,7 @@ task automatic er_scrub_pass();
 
   er_begin(0);
   er_read(REG_SCRUB_IVL, ivl);
-  expect_eq("SCRUB_IVL reset value", longint'(ivl), ER_SCRUB_LIMIT);
+  expect_eq("SCRUB_IVL reset value", longint'(ivl), longint'(SCRUB_IVL_RESET));
   reg_wr(REG_SCRUB_IVL, 1);
   er_profile(ER_PROF_A, 0);
   er_fill(ER_PROF_A, (model.position_count(ER_PROF_A) * 7) / 10);
@@ -1713,9 +1716,228 @@ task automatic er_scrub_pass();
              seen_new[i] - seen_old[i-1]);
     if (seen_new[i] - seen_old[i-1] > worst) worst = seen_new[i] - seen_old[i-1];
   end
-  measure_count("full_scrub_pass", worst, "cycles", ER_SCRUB_LIMIT,
-                seen_new.size() >= 2 && worst <= ER_SCRUB_LIMIT);
+  measure_count("full_scrub_pass", worst, "cycles", ER_PASS_LIMIT,
+                seen_new.size() >= 2 && worst <= ER_PASS_LIMIT);
   er_finish("full_scrub_pass", 1'b0);
+endtask
+
+// ============================================================================
+// Measurement: time between two scrub reads of one word
+// ============================================================================
+
+localparam int ER_WORD_RESEED = 400;
+localparam int ER_WORD_LEAD = 3_000;
+localparam int ER_WORD_ACTION = POSITIONS - 1;
+
+bit er_word_stop;
+
+// Random headers on any profile. No pair is bound, so every lookup misses
+// and no lookup reads an action word. For an array word, headers whose key
+// selects the word in either half are passed over, because a lookup reads
+// the word its key selects in every row.
+task automatic er_word_lookups(bit array_word);
+  while (!er_word_stop) begin
+    int       prof = $urandom_range(PROFILES - 1, 0);
+    lk_beat_t d;
+    key_t     key;
+    bit       reads;
+    while (lk.outstanding() > 16 && !er_word_stop) @(posedge clk);
+    do begin
+      d = hdr_pack(hdr_random());
+      key = acl_model::build_key(d, model.prof_ctrl(prof),
+                                 model.range_hits(d, model.cfg_at(model.gver_now)));
+      reads = key[STRIDE*(STAGES-1)+:STRIDE] == STRIDE'(WORDS - 1) ||
+          key[192+STRIDE*(STAGES-1)+:STRIDE] == STRIDE'(WORDS - 1);
+    end while (array_word && reads);
+    env_lk_send(d, lk_user(prof, $urandom_range(1518, 60)));
+  end
+endtask
+
+// waits for irq to rise and returns its cycle, or -1 after limit cycles
+task automatic er_wait_irq(longint limit, output longint seen);
+  longint start = sys.cycle;
+  seen = -1;
+  while (sys.cycle - start < limit) begin
+    @(posedge clk);
+    if (sys.irq === 1'b1) begin
+      seen = sys.cycle;
+      return;
+    end
+  end
+endtask
+
+// Every register keeps its reset value except IRQ_ENABLE, which enables SEC
+// alone, so that irq rises two cycles after the scrub read that counts an
+// error. A single-bit error in the last action position (or the last array
+// word address of the last row and stage) is counted by the first pass on
+// an idle port. A second one goes into the word 400 cycles later, and
+// lookups at the line rate start 3,000 cycles before the next pass is due,
+// so the second read comes as late in its pass as the load makes it. Both
+// reads are timed by the rise of irq, so the time between them is exact to
+// the cycle in which each count is raised.
+task automatic er_word_interval(bit array_word);
+  string               name = array_word ? "scrub_word_interval_array" : "scrub_word_interval";
+  string               word;
+  bit           [ 2:0] table_id;
+  bit           [23:0] addr;
+  int                  bits                                                                    [2];
+  bit           [31:0] ivl;
+  bit           [31:0] data;
+  longint              init_end;
+  longint              first_read;
+  longint              second_read;
+  longint              load_start;
+  longint              accepted_from;
+  longint              interval;
+  acl_err_event        e;
+
+  if (array_word) begin
+    table_id = ET_ARRAY;
+    addr = er_array_addr(ROWS - 1, STAGES - 1, WORDS - 1);
+    bits = '{2, 5};
+    word = $sformatf("array word %06h", addr);
+  end else begin
+    table_id = ET_ACTION;
+    addr = 24'(ER_WORD_ACTION);
+    bits = '{5, 40};
+    word = $sformatf("action position %0d", ER_WORD_ACTION);
+  end
+
+  er_begin(0);
+  init_end = env.logic_out_of_reset + env.init_cycles;
+  reg_wr(REG_IRQ_ENABLE, 32'(1 << IRQ_SEC));
+  er_read(REG_SCRUB_IVL, ivl);
+  $display("%s: SCRUB_IVL %0d, initialization ended at cycle %0d", name, ivl, init_end);
+
+  // first error, read by the first pass on an idle port
+  er_inject({"first single-bit error in ", word}, table_id, addr, bits[0], bits[0], 1, e);
+  er_wait_irq(longint'(ivl) + 20_000, first_read);
+  checks++;
+  if (first_read < 0) begin
+    env_fail($sformatf("the first pass counted no error in %s", word));
+    return;
+  end
+  $display("%s: first read counted at cycle %0d, %0d cycles after the pass was due", name,
+           first_read, first_read - (init_end + longint'(ivl)));
+  expect_range("first read of the word, cycles after initialization", first_read - init_end,
+               longint'(ivl), longint'(ivl) + 4_112);
+  er_check_counts("first scrub read");
+
+  // second error, before the next pass
+  env_idle(int'(first_read + ER_WORD_RESEED - sys.cycle));
+  er_inject({"second single-bit error in ", word}, table_id, addr, bits[1], bits[1], 1, e);
+  $display("%s: second error injected %0d cycles after the first read", name, e.from - first_read);
+  checks++;
+  if (sys.irq === 1'b1) env_fail("irq still high after the first error was cleared");
+
+  // lookups at the line rate from 3,000 cycles before the next pass
+  load_start = init_end + 2 * longint'(ivl) - ER_WORD_LEAD;
+  er_wait_irq(load_start - sys.cycle, second_read);
+  checks++;
+  if (second_read >= 0) begin
+    env_fail($sformatf("the word was read again at cycle %0d, before the next pass", second_read));
+    return;
+  end
+  env_set_line_rate();
+  er_word_stop  = 1'b0;
+  accepted_from = lk.count_accepted;
+  fork
+    er_word_lookups(array_word);
+    begin
+      er_wait_irq(first_read + ER_SCRUB_LIMIT + 40_000 - sys.cycle, second_read);
+      er_word_stop = 1'b1;
+    end
+  join
+  checks++;
+  if (second_read < 0) begin
+    env_fail($sformatf("the next pass counted no error in %s", word));
+    env_drain();
+    return;
+  end
+  $display("%s: second read counted at cycle %0d, %0d lookups accepted in %0d cycles of load",
+           name, second_read, lk.count_accepted - accepted_from, second_read - load_start);
+  env_drain();
+  er_check_counts("second scrub read");
+
+  interval = second_read - first_read;
+  measure_count(name, interval, "cycles", ER_SCRUB_LIMIT, interval <= ER_SCRUB_LIMIT);
+  er_read(REG_STAT_BUBBLES, data);
+  $display("%s: %0d forced bubbles", name, data);
+  er_read(REG_SCRUB_PASSES, data);
+  $display("%s: %0d scrub passes", name, data);
+endtask
+
+// ============================================================================
+// Single-bit report merged with a double-bit one
+// ============================================================================
+
+// The row bound or a free bitmap word of row 0 takes a single-bit error
+// (bit 0), and 0 to 40 cycles later a double-bit error (bits 0 and 1). The
+// row bounds and free bitmaps are checked every cycle, so the first error is
+// reported and written back at once, and the second report merges into the
+// entry made for the first. Both must be counted and logged, the word must
+// be rebuilt before the command that follows is placed, and no checker may
+// fire. A third, single-bit error in the word is then counted once, which
+// shows that the word was whole again.
+task automatic er_hold_upgrade(int delay_max);
+  er_begin();
+  er_rid_next = 0;
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, 9);
+
+  env_set_lk_rate(50);
+  fork
+    er_lookups();
+    begin
+      for (int delay = 0; delay <= delay_max; delay++) begin
+        bit [23:0] addr = (delay % 2 == 0) ? er_bounds_addr(0) : er_bitmap_addr(0, 0);
+        string word = (delay % 2 == 0) ? "row bound of row 0" : "free bitmap word of row 0";
+        string what = $sformatf("%s, %0d cycles", word, delay);
+        bit insert = ((delay / 2) % 2 == 0);
+        acl_err_event first;
+        acl_err_event second;
+        acl_err_event e;
+        acl_rule victim;
+        longint gap;
+
+        // one setting of the bits serves both injections, so GO alone is timed
+        er_inject_prep(addr, 0, 1);
+        er_inject_go({what, ": single-bit error"}, ET_PRIO, addr, 0, 0, 1, first);
+        env_idle(delay);
+        er_inject_go({what, ": double-bit error"}, ET_PRIO, addr, 0, 1, 2, second);
+        gap = second.from - first.by;
+        $display("pend_hold_upgrade: %s, second GO written %0d cycles after the first was done",
+                 word, gap);
+        er_wait_counts(what, ER_REPAIR_WAIT);
+
+        // placement waits for the rebuild of the word
+        if (model.rule_count(ER_PROF_A) <= 1) insert = 1'b1;
+        if (model.rule_count(ER_PROF_A) >= model.position_count(ER_PROF_A) - 1) insert = 1'b0;
+        if (insert)
+          rv_command({what, ": INSERT"}, er_insert_cmd(
+                     rnd_free_rid(), ER_PROF_A, $urandom_range(60000, 1000), $urandom()), ST_OK);
+        else begin
+          victim = rnd_some_rule(ER_PROF_A);
+          rv_command({what, ": DELETE"}, rnd_simple_cmd(OP_DELETE, victim.rid), ST_OK);
+        end
+        env_idle(400);
+        er_check_counts(what);
+
+        // the rebuilt word takes a new error as a whole word does
+        er_inject_prep(addr, 2, 2);
+        er_inject_go({what, ": single-bit error after the rebuild"}, ET_PRIO, addr, 2, 2, 1, e);
+        er_wait_counts({what, ", after the rebuild"}, ER_REPAIR_WAIT);
+        env_idle(300);
+        er_check_counts({what, ", after the rebuild"});
+      end
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair("pend_hold_upgrade");
+  er_readback();
+  rnd_report_status("pend_hold_upgrade");
+  er_finish("pend_hold_upgrade");
 endtask
 
 // ============================================================================
@@ -2097,38 +2319,41 @@ endtask
 task automatic error_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "err_inject_array":      er_table(ET_ARRAY);
-    "err_inject_valid":      er_table(ET_VALID);
-    "err_inject_action":     er_table(ET_ACTION);
-    "err_inject_shadow":     er_table(ET_SHADOW);
-    "err_inject_ridmap":     er_table(ET_RIDMAP);
-    "err_inject_prio":       er_table(ET_PRIO);
-    "err_inject_bounds":     er_table(ET_PRIO, 1);
-    "err_inject_bitmap":     er_table(ET_PRIO, 2);
-    "err_inject_shadow_key": er_table(ET_SHADOW, 1);
-    "err_inject_counter":    er_table(ET_COUNTER);
-    "every_lookup_upset":    er_every_lookup();
-    "rebuild_mid_insert":    er_mid_insert(8);
-    "second_rebuild_flag":   er_second_rebuild();
-    "ded_move_chain":        er_move_rounds("ded_move_chain", 1'b0, 8, 6, 1000);
-    "ded_restoration":       er_move_rounds("ded_restoration", 1'b1, 6, 8, 1100);
-    "lost_record_rewrite":   er_lost_then_rewrite();
-    "shadow_ded_rebuild":    er_shadow_in_rebuild();
-    "rebuild_updates":       er_rebuild_updates(8);
-    "ded_two_rows":          er_two_rows();
-    "lost_binding_repair":   er_lost_binding();
-    "err_inject_config":     er_config(0);
-    "err_inject_staging":    er_config(1);
-    "err_inject_binding":    er_config(2);
-    "full_scrub_pass":       er_scrub_pass();
-    "err_random_stress":     er_stress(30);
-    "err_scrub_shadow":      er_scrub_shadow();
-    "err_inject_prio_pair":  er_prio_pair(8);
-    "pending_table_fill":    er_pending_fill();
-    "shadow_queue_fill":     er_shadow_queue_fill();
-    "late_ded_placement":    er_late_placement(36);
-    "ridmap_sec_writeback":  er_ridmap_writeback(12);
-    "log_overflow":          er_log_overflow(20);
-    default:                 known = 1'b0;
+    "err_inject_array":          er_table(ET_ARRAY);
+    "err_inject_valid":          er_table(ET_VALID);
+    "err_inject_action":         er_table(ET_ACTION);
+    "err_inject_shadow":         er_table(ET_SHADOW);
+    "err_inject_ridmap":         er_table(ET_RIDMAP);
+    "err_inject_prio":           er_table(ET_PRIO);
+    "err_inject_bounds":         er_table(ET_PRIO, 1);
+    "err_inject_bitmap":         er_table(ET_PRIO, 2);
+    "err_inject_shadow_key":     er_table(ET_SHADOW, 1);
+    "err_inject_counter":        er_table(ET_COUNTER);
+    "every_lookup_upset":        er_every_lookup();
+    "rebuild_mid_insert":        er_mid_insert(8);
+    "second_rebuild_flag":       er_second_rebuild();
+    "ded_move_chain":            er_move_rounds("ded_move_chain", 1'b0, 8, 6, 1000);
+    "ded_restoration":           er_move_rounds("ded_restoration", 1'b1, 6, 8, 1100);
+    "lost_record_rewrite":       er_lost_then_rewrite();
+    "shadow_ded_rebuild":        er_shadow_in_rebuild();
+    "rebuild_updates":           er_rebuild_updates(8);
+    "ded_two_rows":              er_two_rows();
+    "lost_binding_repair":       er_lost_binding();
+    "err_inject_config":         er_config(0);
+    "err_inject_staging":        er_config(1);
+    "err_inject_binding":        er_config(2);
+    "full_scrub_pass":           er_scrub_pass();
+    "err_random_stress":         er_stress(30);
+    "err_scrub_shadow":          er_scrub_shadow();
+    "err_inject_prio_pair":      er_prio_pair(8);
+    "pending_table_fill":        er_pending_fill();
+    "shadow_queue_fill":         er_shadow_queue_fill();
+    "late_ded_placement":        er_late_placement(36);
+    "ridmap_sec_writeback":      er_ridmap_writeback(12);
+    "log_overflow":              er_log_overflow(20);
+    "scrub_word_interval":       er_word_interval(1'b0);
+    "scrub_word_interval_array": er_word_interval(1'b1);
+    "pend_hold_upgrade":         er_hold_upgrade(40);
+    default:                     known = 1'b0;
   endcase
 endtask

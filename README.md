@@ -301,9 +301,9 @@ column. They fall in three groups by the RTL they ran on.
 | Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,368 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
 | The same with the rebuild queue full, and on a fifth listed entry | 2,925 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
 | Pair binding rebuilt from the shadow, full-size unit | 710 cycles | 850 cycles | `make test TESTS=sr_rbd` |
-| Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 425,000 cycles | `make test TESTS=full_scrub_pass` |
+| Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 65,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,895 cycles | 425,000 cycles | `make test TESTS=sr` |
-| Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles (earlier RTL) | 425,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
+| Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles (earlier RTL) | 65,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
 | Lookup latency, accept to result, full size     | 63 cycles, fixed (earlier RTL) | 128 cycles     | `make test-full TESTS=latency_full`  |
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped (earlier RTL) | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles (earlier RTL)   | 16,384 cycles  | `make test-full TESTS=reset_only_full` |

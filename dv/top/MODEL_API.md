@@ -187,7 +187,7 @@ feature read zero.
   injected into counter words (ERR and log of table 6, COUNTER_ERROR and the
   sticky error bit).
 - Every register of the map with its reset value and access type, SCRUB_IVL
-  (425,000 cycles at reset when the scrubber is built), SNAP_CTRL, and the
+  (360,000 cycles at reset when the scrubber is built), SNAP_CTRL, and the
   statistics STAT_CMDS, STAT_REFUSED and STAT_LOOKUPS.
 - Registers: reset values, RW storage with byte strobes, the shared `_LO`
   staging register, SLVERR on KTYPE 3 or a KTYPE change of a bound profile
