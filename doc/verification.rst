@@ -578,6 +578,9 @@ scrub_word_interval    Proof build with every register but ``IRQ_ENABLE`` at
                        ``irq`` with only SEC enabled, and the time between
                        the two reads is checked against 425,000 cycles. Both
                        errors are counted and logged once
+scrub_array_interval   As ``scrub_word_interval`` for the last array word
+                       address of the last row and stage, with lookups whose
+                       key selects another word of that stage in both halves
 pend_hold_upgrade      Proof build, one profile of 9 rules, lookups at 0.5 per
                        cycle. A single-bit error (bit 0) in the row bound or
                        the free bitmap word of row 0, then 0 to 40 cycles
