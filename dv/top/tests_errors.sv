@@ -1767,14 +1767,14 @@ task automatic er_wait_irq(longint limit, output longint seen);
 endtask
 
 // Every register keeps its reset value except IRQ_ENABLE, which enables SEC
-// alone, so that irq rises two cycles after the scrub read that counts an
-// error. A single-bit error in the last action position (or the last array
-// word address of the last row and stage) is counted by the first pass on
-// an idle port. A second one goes into the word 400 cycles later, and
-// lookups at the line rate start 3,000 cycles before the next pass is due,
-// so the second read comes as late in its pass as the load makes it. Both
-// reads are timed by the rise of irq, so the time between them is exact to
-// the cycle in which each count is raised.
+// alone, so that irq rises at most two cycles after the scrub read that
+// counts an error. A single-bit error in the last action position (or the
+// last array word address of the last row and stage) is counted by the
+// first pass on an idle port. A second one goes into the word 400 cycles
+// later, and lookups at the line rate start 3,000 cycles before the next
+// pass is due, so the second read comes as late in its pass as the load
+// makes it. Both reads are timed by the rise of irq, so the time between
+// them is exact to the cycle in which each count is raised.
 task automatic er_word_interval(bit array_word);
   string               name = array_word ? "scrub_array_interval" : "scrub_word_interval";
   string               word;
