@@ -1767,20 +1767,20 @@ task automatic er_wait_irq(longint limit, output longint seen);
 endtask
 
 // Every register keeps its reset value except IRQ_ENABLE, which enables SEC
-// alone, so that irq rises two cycles after the scrub read that counts an
-// error. A single-bit error in the last action position (or the last array
-// word address of the last row and stage) is counted by the first pass on
-// an idle port. A second one goes into the word 400 cycles later, and
-// lookups at the line rate start 3,000 cycles before the next pass is due,
-// so the second read comes as late in its pass as the load makes it. Both
-// reads are timed by the rise of irq, so the time between them is exact to
-// the cycle in which each count is raised.
+// alone, so that irq rises at most two cycles after the scrub read that
+// counts an error. A single-bit error in the last action position (or the
+// last array word address of the last row and stage) is counted by the
+// first pass on an idle port. A second one goes into the word 400 cycles
+// later, and lookups at the line rate start 3,000 cycles before the next
+// pass is due, so the second read comes as late in its pass as the load
+// makes it. Both reads are timed by the rise of irq, so the time between
+// them is exact to the cycle in which each count is raised.
 task automatic er_word_interval(bit array_word);
-  string               name = array_word ? "scrub_word_interval_array" : "scrub_word_interval";
+  string               name = array_word ? "scrub_array_interval" : "scrub_word_interval";
   string               word;
   bit           [ 2:0] table_id;
   bit           [23:0] addr;
-  int                  bits                                                                    [2];
+  int                  bits                                                               [2];
   bit           [31:0] ivl;
   bit           [31:0] data;
   longint              init_end;
@@ -2319,41 +2319,41 @@ endtask
 task automatic error_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "err_inject_array":          er_table(ET_ARRAY);
-    "err_inject_valid":          er_table(ET_VALID);
-    "err_inject_action":         er_table(ET_ACTION);
-    "err_inject_shadow":         er_table(ET_SHADOW);
-    "err_inject_ridmap":         er_table(ET_RIDMAP);
-    "err_inject_prio":           er_table(ET_PRIO);
-    "err_inject_bounds":         er_table(ET_PRIO, 1);
-    "err_inject_bitmap":         er_table(ET_PRIO, 2);
-    "err_inject_shadow_key":     er_table(ET_SHADOW, 1);
-    "err_inject_counter":        er_table(ET_COUNTER);
-    "every_lookup_upset":        er_every_lookup();
-    "rebuild_mid_insert":        er_mid_insert(8);
-    "second_rebuild_flag":       er_second_rebuild();
-    "ded_move_chain":            er_move_rounds("ded_move_chain", 1'b0, 8, 6, 1000);
-    "ded_restoration":           er_move_rounds("ded_restoration", 1'b1, 6, 8, 1100);
-    "lost_record_rewrite":       er_lost_then_rewrite();
-    "shadow_ded_rebuild":        er_shadow_in_rebuild();
-    "rebuild_updates":           er_rebuild_updates(8);
-    "ded_two_rows":              er_two_rows();
-    "lost_binding_repair":       er_lost_binding();
-    "err_inject_config":         er_config(0);
-    "err_inject_staging":        er_config(1);
-    "err_inject_binding":        er_config(2);
-    "full_scrub_pass":           er_scrub_pass();
-    "err_random_stress":         er_stress(30);
-    "err_scrub_shadow":          er_scrub_shadow();
-    "err_inject_prio_pair":      er_prio_pair(8);
-    "pending_table_fill":        er_pending_fill();
-    "shadow_queue_fill":         er_shadow_queue_fill();
-    "late_ded_placement":        er_late_placement(36);
-    "ridmap_sec_writeback":      er_ridmap_writeback(12);
-    "log_overflow":              er_log_overflow(20);
-    "scrub_word_interval":       er_word_interval(1'b0);
-    "scrub_word_interval_array": er_word_interval(1'b1);
-    "pend_hold_upgrade":         er_hold_upgrade(40);
-    default:                     known = 1'b0;
+    "err_inject_array":      er_table(ET_ARRAY);
+    "err_inject_valid":      er_table(ET_VALID);
+    "err_inject_action":     er_table(ET_ACTION);
+    "err_inject_shadow":     er_table(ET_SHADOW);
+    "err_inject_ridmap":     er_table(ET_RIDMAP);
+    "err_inject_prio":       er_table(ET_PRIO);
+    "err_inject_bounds":     er_table(ET_PRIO, 1);
+    "err_inject_bitmap":     er_table(ET_PRIO, 2);
+    "err_inject_shadow_key": er_table(ET_SHADOW, 1);
+    "err_inject_counter":    er_table(ET_COUNTER);
+    "every_lookup_upset":    er_every_lookup();
+    "rebuild_mid_insert":    er_mid_insert(8);
+    "second_rebuild_flag":   er_second_rebuild();
+    "ded_move_chain":        er_move_rounds("ded_move_chain", 1'b0, 8, 6, 1000);
+    "ded_restoration":       er_move_rounds("ded_restoration", 1'b1, 6, 8, 1100);
+    "lost_record_rewrite":   er_lost_then_rewrite();
+    "shadow_ded_rebuild":    er_shadow_in_rebuild();
+    "rebuild_updates":       er_rebuild_updates(8);
+    "ded_two_rows":          er_two_rows();
+    "lost_binding_repair":   er_lost_binding();
+    "err_inject_config":     er_config(0);
+    "err_inject_staging":    er_config(1);
+    "err_inject_binding":    er_config(2);
+    "full_scrub_pass":       er_scrub_pass();
+    "err_random_stress":     er_stress(30);
+    "err_scrub_shadow":      er_scrub_shadow();
+    "err_inject_prio_pair":  er_prio_pair(8);
+    "pending_table_fill":    er_pending_fill();
+    "shadow_queue_fill":     er_shadow_queue_fill();
+    "late_ded_placement":    er_late_placement(36);
+    "ridmap_sec_writeback":  er_ridmap_writeback(12);
+    "log_overflow":          er_log_overflow(20);
+    "scrub_word_interval":   er_word_interval(1'b0);
+    "scrub_array_interval":  er_word_interval(1'b1);
+    "pend_hold_upgrade":     er_hold_upgrade(40);
+    default:                 known = 1'b0;
   endcase
 endtask
