@@ -960,6 +960,10 @@ read of the word from the next slot on sees them, whatever tokens or lookups
 follow. Injections into one stage may be made in any slots.
 An injection into the rule shadow, the rule ID map or the priority index,
 including the row bounds and free bitmaps, is made by the shadow side.
+It reads a shadow record or map entry and writes it back with the bits
+flipped, and when any other write of the word, a command's or a write-back,
+lands between the two, it discards its copy and reads the word again, so the
+bits are flipped in the word as that write left it.
 
 An injection into a pair binding flips bits of the chosen copy (section 13.7)
 in the cycle after the write of ``GO``. In the lookup copy it takes effect in
@@ -1751,6 +1755,11 @@ Snapshot and INSERT clear of one rule ID       Done in slot order, the
 Counter injection and a hit of that rule ID    The hit's count replaces the
 within 4 cycles                                flipped word (12.3)
 Injection into a word being written            Slot order (11.4)
+Shadow-side injection and a write of its word  The write stands. The bits
+                                               are flipped in the written
+                                               word, or in the word before
+                                               it, which the write then
+                                               replaces (11.4)
 Set and clear of one valid bit in one slot     The set wins (11.1)
 Write to a word whose error awaits write-back  Write-back dropped (11.3)
 Bind on a pair with an insert before it        The insert takes effect first,

@@ -498,6 +498,8 @@ module dw_sh (
   wire [RID_W-1:0] map_ev_rid;
   wire [RM_CHK_W-1:0] map_ev_syndrome;
   wire map_ev_drop;
+  wire map_wr_any;
+  wire [RID_W-1:0] map_wr_rid;
   wire map_eng_rd_valid;
   wire [RM_DATA_W-1:0] map_eng_rd_data;
   wire map_eng_rd_sec;
@@ -529,7 +531,9 @@ module dw_sh (
       .map_ev_ded     (map_ev_ded),
       .map_ev_rid     (map_ev_rid),
       .map_ev_syndrome(map_ev_syndrome),
-      .map_ev_drop    (map_ev_drop)
+      .map_ev_drop    (map_ev_drop),
+      .map_wr_any     (map_wr_any),
+      .map_wr_rid     (map_wr_rid)
   );
 
   wire pi_fx_en;
@@ -684,6 +688,8 @@ module dw_sh (
       .map_ev_valid    (map_ev_valid),
       .map_ev_ded      (map_ev_ded),
       .map_ev_rid      (map_ev_rid),
+      .map_wr_any      (map_wr_any),
+      .map_wr_rid      (map_wr_rid),
       .ue_sh_map_en    (ue_sh_map_en),
       .ue_sh_map_we    (ue_sh_map_we),
       .ue_sh_map_rid   (ue_sh_map_rid),

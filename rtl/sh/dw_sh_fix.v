@@ -373,6 +373,16 @@ module dw_sh_fix (
   assign fs_restart = (fs_q == FS_READ) && (fs_kind_q == FX_OCC) && ue_sh_occ_wr_en &&
       (ue_sh_occ_wr_pos[POS_W-1:OCC_BIT_W] == fs_idx_q[OCC_WORD_W-1:0]);
 
+  // An engine write of the word in the write cycle lands before the rebuilt
+  // word would, so the rebuild is dropped then too
+  wire fs_eng_wr;
+
+  assign fs_eng_wr =
+      ((fs_kind_q == FX_PI) & ue_sh_pi_wr_en & (ue_sh_pi_wr_pos == fs_idx_q[POS_W-1:0])) |
+      ((fs_kind_q == FX_PB) & ue_sh_pb_wr_en & (ue_sh_pb_wr_row == fs_idx_q[ROW_W-1:0])) |
+      ((fs_kind_q == FX_OCC) & ue_sh_occ_wr_en &
+       (ue_sh_occ_wr_pos[POS_W-1:OCC_BIT_W] == fs_idx_q[OCC_WORD_W-1:0]));
+
   assign fs_bank_busy = {BANKS{fs_q == FS_READ}} & fs_banks_q;
 
   reg [DEPTH_W-1:0] fs_need;
@@ -564,7 +574,8 @@ module dw_sh_fix (
   assign fs_map_data = {mw_found_q[mw_sel], mw_pos_q[mw_sel]};
 
   // A lost record leaves the word as it is, still flagged
-  assign fs_pi_wr = (fs_q == FS_WRITE) & (fs_kind_q == FX_PI) & ~fs_lost_q & ~fs_drop_q;
+  assign fs_pi_wr = (fs_q == FS_WRITE) & (fs_kind_q == FX_PI) & ~fs_lost_q & ~fs_drop_q &
+      ~fs_eng_wr;
   assign fs_pi_pos = fs_idx_q[POS_W-1:0];
   assign fs_pi_prio = fs_prio_q;
 
@@ -708,7 +719,7 @@ module dw_sh_fix (
           end
         end
         FS_WRITE: begin
-          if (!fs_lost_q && !fs_drop_q) begin
+          if (!fs_lost_q && !fs_drop_q && !fs_eng_wr) begin
             if (fs_kind_q == FX_PB) begin
               pb_fx_en   <= 1'b1;
               pb_fx_row  <= fs_idx_q[ROW_W-1:0];

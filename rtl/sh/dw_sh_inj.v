@@ -33,9 +33,8 @@ module dw_sh_inj (
     ij_map_gnt,
     map_mt_rd_valid,
     map_rd_raw,
-    ue_sh_map_en,
-    ue_sh_map_we,
-    ue_sh_map_rid,
+    map_wr_any,
+    map_wr_rid,
     pi_inj_en,
     pi_inj_pos,
     pi_inj_flip,
@@ -113,9 +112,8 @@ module dw_sh_inj (
   input wire ij_map_gnt;
   input wire map_mt_rd_valid;
   input wire [MAP_W-1:0] map_rd_raw;
-  input wire ue_sh_map_en;
-  input wire ue_sh_map_we;
-  input wire [RID_W-1:0] ue_sh_map_rid;
+  input wire map_wr_any;
+  input wire [RID_W-1:0] map_wr_rid;
 
   output reg pi_inj_en;
   output reg [POS_W-1:0] pi_inj_pos;
@@ -208,22 +206,24 @@ module dw_sh_inj (
   wire ij_map_ret;
   reg [1:0] ij_map_rd_q;
 
+  // A copy made stale by a write after its raw read is never written. The
+  // sequencer reads the word again, so the flip lands on the newer word.
   assign ij_rec_own = (ij_q == IJ_REC_RD) | (ij_q == IJ_REC_WAIT) | (ij_q == IJ_REC_WR);
   assign ij_rec_rd = (ij_q == IJ_REC_RD);
-  assign ij_rec_we = (ij_q == IJ_REC_WR);
+  assign ij_rec_we = (ij_q == IJ_REC_WR) & ~ij_race_q;
   assign ij_raw_key = ij_key_q ^ key_flip;
   assign ij_raw_meta = ij_meta_q ^ (meta_flip[META_CW-1:0] & {META_CW{ij_word_q == META_INDEX}});
 
-  assign ij_map_own = (ij_q == IJ_MAP_RD) | (ij_q == IJ_MAP_WR);
-  assign ij_map_we = (ij_q == IJ_MAP_WR);
+  assign ij_map_own = (ij_q == IJ_MAP_RD) | ij_map_we;
+  assign ij_map_we = (ij_q == IJ_MAP_WR) & ~ij_race_q;
   assign ij_map_wait = (ij_q == IJ_MAP_WAIT);
   assign ij_map_raw = ij_map_q ^ map_flip[MAP_W-1:0];
 
-  // A write to the word after its raw read makes the copy stale
+  // Writes of the word by any other user, write-backs included
   assign ij_rec_pbank = sh_pbank(ij_rec_addr, ij_rec_bank);
   assign ij_rec_race = pt_wr[ij_rec_pbank] & ~ij_rec_gnt &
       (pt_addr[ij_rec_pbank*SH_ADDR_W+:SH_ADDR_W] == ij_rec_addr);
-  assign ij_map_race = ue_sh_map_en & ue_sh_map_we & (ue_sh_map_rid == ij_map_rid);
+  assign ij_map_race = map_wr_any & ~ij_map_gnt & (map_wr_rid == ij_map_rid);
 
   // Scrub reads of the map return on the same valid, and one granted just
   // before the injection's read returns first, so only the return two cycles

@@ -28,7 +28,9 @@ module dw_sh_map (
     map_ev_ded,
     map_ev_rid,
     map_ev_syndrome,
-    map_ev_drop
+    map_ev_drop,
+    map_wr_any,
+    map_wr_rid
 );
 
   `include "dw_acl_defs.vh"
@@ -73,6 +75,8 @@ module dw_sh_map (
   output reg [RID_W-1:0] map_ev_rid;
   output reg [RM_CHK_W-1:0] map_ev_syndrome;
   input wire map_ev_drop;
+  output wire map_wr_any;
+  output wire [RID_W-1:0] map_wr_rid;
 
   // ==========================================================================
   // Port sharing
@@ -122,6 +126,8 @@ module dw_sh_map (
   assign map_wr_en = init_en | (eng_go & map_we) | wb_go | (mt_go & (mt_map_we | mt_map_raw_we));
   assign map_req_addr = eng_go ? map_rid : (wb_go ? wb_rid_q[wb_sel] : mt_map_rid);
   assign map_addr = init_en ? init_rid : map_req_addr;
+  assign map_wr_any = map_wr_en & ~init_en;
+  assign map_wr_rid = map_req_addr;
 
   always @(*) begin
     if (init_en) map_wr_entry = {RM_DATA_W{1'b0}};

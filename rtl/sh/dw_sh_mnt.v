@@ -40,6 +40,8 @@ module dw_sh_mnt (
     map_ev_valid,
     map_ev_ded,
     map_ev_rid,
+    map_wr_any,
+    map_wr_rid,
     ue_sh_map_en,
     ue_sh_map_we,
     ue_sh_map_rid,
@@ -176,6 +178,8 @@ module dw_sh_mnt (
   input wire map_ev_valid;
   input wire map_ev_ded;
   input wire [RID_W-1:0] map_ev_rid;
+  input wire map_wr_any;
+  input wire [RID_W-1:0] map_wr_rid;
   input wire ue_sh_map_en;
   input wire ue_sh_map_we;
   input wire [RID_W-1:0] ue_sh_map_rid;
@@ -348,11 +352,6 @@ module dw_sh_mnt (
       .fs_word (ld_ded_word)
   );
 
-  // An engine write of the corrected entry in the load cycle or since
-  // makes its write-back stale
-  assign ld_sec_written = (pi_wr_d1_q && (pi_wr_pos_d1_q == {pi_ld_row_q, ld_sec_index})) ||
-      (ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {pi_ld_row_q, ld_sec_index}));
-
   // Loaded row, second stage
   reg ld_sec_any_q;
   reg ld_ded_any_q;
@@ -363,6 +362,47 @@ module dw_sh_mnt (
   reg [PI_CHK_W-1:0] ld_sec_syn_q;
   reg [PI_CHK_W-1:0] ld_ded_syn_q;
   reg [PRIO_W-1:0] ld_sec_prio_q;
+
+  // Index writes issued now and in the cycle before, which a read has not
+  // yet seen: the engine's, rebuilds and write-backs, and injections
+  reg pi_fx_d1_q;
+  reg pi_inj_d1_q;
+  reg [POS_W-1:0] pi_fx_pos_d1_q;
+  reg [POS_W-1:0] pi_inj_pos_d1_q;
+  wire [5:0] wr_en;
+  wire [6*POS_W-1:0] wr_pos;
+
+  assign wr_en = {ue_sh_pi_wr_en, pi_fx_en, pi_inj_en, pi_wr_d1_q, pi_fx_d1_q, pi_inj_d1_q};
+  assign wr_pos = {
+    ue_sh_pi_wr_pos, pi_fx_pos, pi_inj_pos, pi_wr_pos_d1_q, pi_fx_pos_d1_q, pi_inj_pos_d1_q
+  };
+
+  function automatic entry_written;
+    input [5:0] en;
+    input [6*POS_W-1:0] pos;
+    input [POS_W-1:0] target;
+    integer w;
+    begin
+      entry_written = 1'b0;
+      for (w = 0; w < 6; w = w + 1) begin
+        if (en[w] && (pos[w*POS_W+:POS_W] == target)) entry_written = 1'b1;
+      end
+    end
+  endfunction
+
+  // A write of a corrected entry in its read cycle or since makes its
+  // write-back stale. A load result is registered in between, so its writes
+  // are gathered over two stages.
+  wire [POS_W-1:0] ld_sec_pos;
+  wire [POS_W-1:0] ld_wb_pos;
+  wire ld_wb_written;
+  wire sc_wb_written;
+
+  assign ld_sec_pos = {pi_ld_row_q, ld_sec_index};
+  assign ld_wb_pos = {ld_row_q, ld_sec_slot_q};
+  assign ld_sec_written = entry_written(wr_en, wr_pos, ld_sec_pos);
+  assign ld_wb_written = entry_written(wr_en & 6'b111000, wr_pos, ld_wb_pos);
+  assign sc_wb_written = entry_written(wr_en, wr_pos, sc_pi_pos_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,6 +447,8 @@ module dw_sh_mnt (
   always @(posedge clk) begin
     pi_ld_row_q <= ue_sh_pi_ld_row;
     pi_wr_pos_d1_q <= ue_sh_pi_wr_pos;
+    pi_fx_pos_d1_q <= pi_fx_pos;
+    pi_inj_pos_d1_q <= pi_inj_pos;
     sc_pi_pos_q <= sc_pi_q[POS_W-1:0];
     sc_pi_prio_q <= pi_sc_prio;
     sc_pi_sec_q <= pi_sc_sec;
@@ -542,9 +584,8 @@ module dw_sh_mnt (
       .ij_map_gnt     (ij_map_gnt),
       .map_mt_rd_valid(map_mt_rd_valid),
       .map_rd_raw     (map_rd_raw),
-      .ue_sh_map_en   (ue_sh_map_en),
-      .ue_sh_map_we   (ue_sh_map_we),
-      .ue_sh_map_rid  (ue_sh_map_rid),
+      .map_wr_any     (map_wr_any),
+      .map_wr_rid     (map_wr_rid),
       .pi_inj_en      (pi_inj_en),
       .pi_inj_pos     (pi_inj_pos),
       .pi_inj_flip    (pi_inj_flip),
@@ -673,6 +714,8 @@ module dw_sh_mnt (
       sh_scrub_done <= 1'b0;
       pi_ld_q <= 1'b0;
       pi_wr_d1_q <= 1'b0;
+      pi_fx_d1_q <= 1'b0;
+      pi_inj_d1_q <= 1'b0;
       sc_pi_v_q <= 1'b0;
       pi_fx_en <= 1'b0;
       pi_fx_pos <= {POS_W{1'b0}};
@@ -681,6 +724,8 @@ module dw_sh_mnt (
       sh_scrub_done <= 1'b0;
       pi_ld_q <= ue_sh_pi_ld_en;
       pi_wr_d1_q <= ue_sh_pi_wr_en;
+      pi_fx_d1_q <= pi_fx_en;
+      pi_inj_d1_q <= pi_inj_en;
       sc_pi_v_q <= sc_pi_go;
 
       if (sr_sh_scrub_go && mt_active) begin
@@ -699,22 +744,19 @@ module dw_sh_mnt (
       end
 
       // A rebuilt entry first, then the corrected entry whose report was
-      // taken unless the engine wrote it in the read cycle or since. A corrected entry
-      // that was not reported stays for a later read to find.
+      // taken unless the entry was written in the read cycle or since. A
+      // corrected entry that was not reported stays for a later read to find.
       pi_fx_en <= 1'b0;
       if (fs_pi_wr) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= fs_pi_pos;
         pi_fx_prio <= fs_pi_prio;
-      end else if (sc_pi_v_q && sc_pi_sec_q && !sc_pi_ded_q && pi_ev_take &&
-                   !(pi_wr_d1_q && (pi_wr_pos_d1_q == sc_pi_pos_q)) &&
-                   !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == sc_pi_pos_q))) begin
+      end else if (sc_pi_v_q && sc_pi_sec_q && !sc_pi_ded_q && pi_ev_take && !sc_wb_written) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= sc_pi_pos_q;
         pi_fx_prio <= sc_pi_prio_q;
       end else if (ld_sec_any_q && !ld_ded_any_q && pi_ev_take && !ld_sec_stale_q &&
-                   !(sc_pi_v_q && (sc_pi_sec_q || sc_pi_ded_q)) &&
-                   !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == {ld_row_q, ld_sec_slot_q}))) begin
+                   !(sc_pi_v_q && (sc_pi_sec_q || sc_pi_ded_q)) && !ld_wb_written) begin
         pi_fx_en   <= 1'b1;
         pi_fx_pos  <= {ld_row_q, ld_sec_slot_q};
         pi_fx_prio <= ld_sec_prio_q;

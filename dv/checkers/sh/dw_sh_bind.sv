@@ -88,3 +88,14 @@ bind dw_sh_fix dw_sh_fix_chk #(
     .scan_write  (fs_map_req & fs_map_gnt),
     .scan_rid    (fs_map_rid)
 );
+
+bind dw_sh_inj dw_sh_inj_chk u_inj_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rec_read(ij_rec_rd & ij_rec_gnt),
+    .rec_write(ij_rec_we & ij_rec_gnt),
+    .rec_written(pt_wr[ij_rec_pbank] & (pt_addr[ij_rec_pbank*SH_ADDR_W+:SH_ADDR_W] == ij_rec_addr)),
+    .map_read((ij_q == IJ_MAP_RD) & ij_map_gnt),
+    .map_write(ij_map_we & ij_map_gnt),
+    .map_written(map_wr_any & (map_wr_rid == ij_map_rid))
+);

@@ -144,6 +144,17 @@ module tb_sh_port;
     if (u_sh.u_prio.pb_fx_en) pb_fix_cycle[u_sh.u_prio.pb_fx_row] <= cycle;
   end
 
+  // Raw reads of the shadow-side injection, which reads its word again when
+  // a write has overtaken its copy
+  int inj_reads = 0;
+
+  always @(posedge clk) begin
+    if ((u_sh.u_mnt.u_inj.ij_rec_rd && u_sh.u_mnt.u_inj.ij_rec_gnt) ||
+        (u_sh.u_mnt.u_inj.ij_map_own && !u_sh.u_mnt.u_inj.ij_map_we &&
+         u_sh.u_mnt.u_inj.ij_map_gnt))
+      inj_reads <= inj_reads + 1;
+  end
+
   task automatic fail(string what);
     errors++;
     if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
@@ -1427,6 +1438,89 @@ module tb_sh_port;
         fail("free bitmap word not rebuilt after the lost record was rewritten");
       if (sh_occ_bits[row*SLOTS+slot] !== occ_model(row, slot))
         fail("free bitmap bit of the rewritten record differs from the record");
+    end
+
+    // A single-bit injection into a record or map entry that meets an engine
+    // write of the same word, with the write swept from 3 cycles before the
+    // injection to 10 after it. The write stands and the flip lands on the
+    // written word or is replaced by it, so a read returns the model's word
+    // and never a double-bit error.
+    begin
+      localparam int RACE_ADDR = ENGINE_PAIR_FIRST * SLOTS + 11;
+      localparam int RACE_RID = RULE_IDS - 3;
+      int rereads[3];
+      repair_pct = 0;
+      wait_cycles(20);
+      for (int kind = 0; kind < 3; kind++) begin
+        rereads[kind] = 0;
+        for (int offset = -3; offset <= 10; offset++) begin
+          for (int word = 0; word < 2; word++) begin
+            int side;
+            int reads_before;
+            int bit_index;
+            record_t r_old;
+            record_t r_new;
+            logic [LOG_ADDR_W-1:0] inj_addr;
+            side = (offset + 3 + word) % 2;
+            r_old = random_record(side == 1);
+            r_new = random_record(side == 1);
+            bit_index = (word == 0) ? 5 : 3;
+            inj_addr = shadow_addr(side, RACE_ADDR, (word == 0) ? 0 : 7);
+            if (kind < 2) eng_write(RACE_ADDR, 2'(1 << side), r_old, r_old);
+            else map_write(RACE_RID, RM_DATA_W'($urandom()));
+            wait_cycles(8);
+            reads_before = inj_reads;
+            fork
+              begin
+                if (offset < 0) wait_cycles(-offset);
+                if (kind == 2) inject(ET_RIDMAP, LOG_ADDR_W'(RACE_RID), bit_index, 0, 1'b0);
+                else inject(ET_SHADOW, inj_addr, bit_index, 0, 1'b0);
+              end
+              begin
+                if (offset > 0) wait_cycles(offset);
+                if (kind == 0) eng_write(RACE_ADDR, 2'(1 << side), r_new, r_new);
+                else if (kind == 1) begin
+                  // Meta word only, as a delete writes it
+                  @(negedge clk);
+                  ue_sh_rec_en = 2'(1 << side);
+                  ue_sh_rec_meta_we = 2'(1 << side);
+                  ue_sh_rec_addr = SH_ADDR_W'(RACE_ADDR);
+                  ue_sh_rec_meta = {r_new.meta, r_new.meta};
+                  rec_old[side][RACE_ADDR] = rec[side][RACE_ADDR];
+                  rec_written[side][RACE_ADDR] = cycle;
+                  rec[side][RACE_ADDR].meta = r_new.meta;
+                  @(negedge clk);
+                  ue_sh_rec_en = '0;
+                  ue_sh_rec_meta_we = '0;
+                end else map_write(RACE_RID, RM_DATA_W'($urandom()));
+              end
+            join
+            if (inj_reads - reads_before > 1) rereads[kind]++;
+            wait_cycles(8);
+            if (kind < 2) begin
+              eng_read(RACE_ADDR, ded2);
+              if (ded2 != 2'b00)
+                fail($sformatf(
+                     "record injection %0d cycles before an engine write reads a double-bit error",
+                     offset
+                     ));
+            end else begin
+              map_read(RACE_RID, ded1);
+              if (ded1)
+                fail($sformatf(
+                     "map injection %0d cycles before an engine write reads a double-bit error",
+                     offset
+                     ));
+            end
+            wait_cycles(8);
+          end
+        end
+        // The sweep must meet the window between the raw read and its write
+        if (rereads[kind] == 0)
+          fail($sformatf("injection sweep %0d never met an engine write after its read", kind));
+      end
+      $display("injection against engine writes: raw reads repeated in %0d, %0d and %0d cases",
+               rereads[0], rereads[1], rereads[2]);
     end
 
     $display("events seen %0d, shadow-lost pulses %0d, repair reads %0d", events.size(),
