@@ -632,6 +632,33 @@ writeback_race         A single-bit error in the action word, the valid word
                        Each error is counted once, twice for the one wrong
                        bit a late write-back may leave, or not at all. 60
                        rounds, three seeds
+inj_race_delete        Proof build, one narrow profile with 8 rules, lookups
+                       offered in half the cycles. A single-bit injection
+                       into the shadow meta word, then key word 0, of rule R
+                       has its ``INJ_CTRL`` GO write placed in each cycle from
+                       the first beat of a DELETE of R to its completion, one
+                       reset and one round per cycle. After each DELETE a
+                       READ of R must answer RID_UNKNOWN, the valid word of
+                       R's row and the action word of its position are
+                       rebuilt under lookups, an INSERT of R's rule ID must
+                       answer OK, and inserts of R's priority must take its
+                       old position with OK. The row is rebuilt again, every
+                       lookup is checked by the model, and the injected bit
+                       is counted at most once. It fails on the current
+                       build and is listed as a known issue
+inj_race_modify        As ``inj_race_delete`` with an action-only MODIFY of
+                       R against an injection into its meta word. READ must
+                       return the new action at R's position, and lookups
+                       after the rebuild of R's action word must return it.
+                       R is then deleted and checked as above. Listed as a
+                       known issue
+inj_race_map           As ``inj_race_delete`` with the injection into the
+                       rule ID map entry of R, first against a DELETE of R,
+                       then against a full MODIFY of R to the far end of the
+                       rule order. After the MODIFY a READ must return the
+                       new copy at its reported position, and a DELETE of R
+                       must remove it from lookups before the checks of a
+                       deleted rule. Listed as a known issue
 log_drop_saturation    Rounds of the fill of ``pending_table_fill``: eight
                        double-bit errors read only by lookups of profile A
                        fill the table, then two single-bit words that every

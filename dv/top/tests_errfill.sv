@@ -840,3 +840,423 @@ task automatic er_log_overflow(int words);
   er_finish(name);
 endtask
 
+
+// ============================================================================
+// inj_race: a single-bit shadow injection meeting a command's write
+// ============================================================================
+
+localparam int RACE_RULES = 8;
+
+typedef enum int {
+  RACE_DELETE,
+  RACE_ACTION_ONLY,
+  RACE_FULL_MODIFY
+} race_command_e;
+
+string race_label;
+int race_fails;
+string race_first;
+int race_round_count;
+
+function automatic void race_fail(string msg);
+  $display("RACE %s: %s", race_label, msg);
+  if (race_fails == 0) race_first = msg;
+  race_fails++;
+  env_fail({race_label, ": ", msg});
+endfunction
+
+function automatic void race_status(string what, acl_cmd_item item, bit [7:0] expected);
+  bit [7:0] status;
+  checks++;
+  if (!item.cpl_seen) begin
+    race_fail({what, ": no completion"});
+    return;
+  end
+  status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+  if (status != expected)
+    race_fail($sformatf(
+              "%s answered %s, expected %s", what, status_name(status), status_name(expected)));
+endfunction
+
+function automatic void race_expect(string what, longint seen, longint expected);
+  checks++;
+  if (seen != expected) race_fail($sformatf("%s: 0x%0h, expected 0x%0h", what, seen, expected));
+endfunction
+
+task automatic race_command(string what, cmd_beats_t beats, bit [7:0] expected,
+                            output acl_cmd_item item);
+  env_cmd_start(beats, item);
+  env_cmd_done(item);
+  race_status(what, item, expected);
+endtask
+
+// GO alone, placed by its later handshake; the address and bits were
+// written ahead. The shadow side reports only what a read finds, so a flip
+// that the command's write replaced is never counted.
+task automatic race_go(string name, bit [2:0] table_id, bit [23:0] addr, int bit_index,
+                       output acl_err_event e, output longint placed);
+  acl_axil_write        w;
+  er_log_t              entry;
+  bit            [31:0] data;
+  bit            [ 1:0] resp;
+  bit                   ok;
+  longint               start;
+  e = er.add(name, table_id, addr, bit_index, bit_index, 1, sys.cycle, ER_NEVER);
+  // The proof build's record widths are not given, so neither is the syndrome
+  if (table_id == ET_SHADOW) begin
+    entry = er.log_q[er.log_q.size()-1];
+    entry.syndrome_care = '0;
+    er.log_q[er.log_q.size()-1] = entry;
+  end
+  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b0, 1'b0, table_id}, 4'hF, w);
+  placed = (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
+  e.from = placed;
+  start  = sys.cycle;
+  do begin
+    axil.read(REG_INJ_CTRL, data, resp, ok);
+    if (sys.cycle - start > 4000) begin
+      race_fail("injection still busy after 4000 cycles");
+      break;
+    end
+  end while (ok && data[INJ_GO]);
+  w.effect_by = sys.cycle;
+  e.by = sys.cycle;
+  er.may_vanish(e);
+endtask
+
+task automatic race_scrub_passes(int passes);
+  bit     [31:0] first;
+  bit     [31:0] now;
+  longint        start = sys.cycle;
+  er_read(REG_SCRUB_PASSES, first);
+  do begin
+    env_idle(50);
+    er_read(REG_SCRUB_PASSES, now);
+  end while (now - first < passes && sys.cycle - start < 40000);
+  checks++;
+  if (now - first < passes)
+    race_fail($sformatf("%0d scrub passes not done within 40000 cycles", passes));
+endtask
+
+// Double-bit errors in the valid words of the rows and in one action word,
+// rebuilt from the shadow records while lookups run. Lookups after the
+// rebuild must give the model's answer. The action word of a free position
+// is read by the scrubber alone.
+task automatic race_rebuild(string what, int rows[$], int action_pos, acl_rule winner);
+  acl_err_event flagged[$];
+  acl_err_event e;
+  foreach (rows[i]) begin
+    er_inject($sformatf("%s: valid word of row %0d", what, rows[i]), ET_VALID, er_valid_addr(
+              rows[i], 0), (1 + i) % SLOTS, (4 + i) % SLOTS, 2, e);
+    er.reach_row(e, rows[i]);
+    flagged.push_back(e);
+  end
+  er_inject($sformatf("%s: action word of position %0d", what, action_pos), ET_ACTION,
+            24'(action_pos), 3, 41, 2, e);
+  if (winner != null) begin
+    er.reach_winner(e, action_pos / SLOTS, winner.rid);
+    flagged.push_back(e);
+  end
+  foreach (flagged[i]) begin
+    er_wait_flag(flagged[i]);
+    er_wait_clean(flagged[i]);
+  end
+  race_scrub_passes(2);
+  env_idle(300);
+endtask
+
+// insert of a rule at the priority of a deleted one, which has its own key
+function automatic cmd_beats_t race_insert(int rid, acl_rule like, bit same_key);
+  bit [383:0] value;
+  bit [383:0] mask;
+  if (same_key) begin
+    value = like.value;
+    mask  = like.mask;
+  end else er_rule_key($urandom(), value, mask);
+  return rnd_rule_cmd(
+      OP_INSERT,
+      rid,
+      ER_PROF_A,
+      1'b0,
+      like.prio,
+      {
+        32'hB0B0_0000 | 32'(rid), $urandom()
+      },
+      value,
+      mask
+  );
+endfunction
+
+// A deleted rule: READ answers RID_UNKNOWN, the rows are rebuilt, an INSERT
+// of its rule ID answers OK, and inserts of its priority fill its gap until
+// one takes its old position, which must answer OK. Then the row is rebuilt
+// again with the new rule there.
+task automatic race_after_delete(acl_rule rule, int old_pos);
+  acl_cmd_item item;
+  acl_rule     all               [$];
+  acl_rule     at_old = null;
+  int          above = -1;
+  int          below = POSITIONS;
+  int          gap;
+  int          rows              [$];
+  int          pos;
+
+  race_command("READ of the deleted rule", rnd_simple_cmd(OP_READ, rule.rid), ST_RID_UNKNOWN, item);
+  er_targets.delete();
+  er_targets.push_back(rule);
+  rows.push_back(old_pos / SLOTS);
+  race_rebuild("after the delete", rows, old_pos, null);
+
+  model.rules_of(ER_PROF_A, all);
+  foreach (all[i]) begin
+    if (all[i].prio > rule.prio && all[i].pos > above) above = all[i].pos;
+    if (all[i].prio < rule.prio && all[i].pos < below) below = all[i].pos;
+  end
+  gap = below - above - 1;
+
+  race_command($sformatf("INSERT of rule ID %0d", rule.rid), race_insert(rule.rid, rule, 1'b1),
+               ST_OK, item);
+  for (int n = 0; item.cpl_seen && n < gap; n++) begin
+    if (item.cpl_beats[0][CPL_STATUS_LSB+:8] != ST_OK) break;
+    pos = item.cpl_beats[0][CPL_POS_LSB+:16];
+    if (pos == old_pos) begin
+      at_old = model.rid_rule[item.cpl_beats[0][CPL_RID_LSB+:12]];
+      break;
+    end
+    if (n == gap - 1) break;
+    race_command($sformatf("INSERT of rule ID %0d in the gap", er_rid_next), race_insert(
+                 er_rid_next, rule, 1'b0), ST_OK, item);
+    er_rid_next++;
+  end
+  checks++;
+  if (at_old == null) begin
+    race_fail($sformatf("no insert of priority %0d took position %0d", rule.prio, old_pos));
+    return;
+  end
+  er_targets.push_back(at_old);
+  race_rebuild("after the insert", rows, old_pos, at_old);
+endtask
+
+// One command with the GO write's later handshake lead cycles after the
+// command is queued (before it when negative). Offset and span are
+// counted from the first beat's handshake.
+task automatic race_round(race_command_e command, bit [2:0] table_id, int word, int lead,
+                          output int offset, output int span, output int errors);
+  acl_rule              all          [$];
+  acl_rule              rule;
+  acl_rule              current;
+  int                   pos;
+  int                   new_pos;
+  int                   bit_index;
+  int                   rows         [$];
+  int                   start_errors;
+  bit           [ 23:0] addr;
+  bit           [ 63:0] new_action;
+  bit           [ 15:0] new_prio;
+  bit           [383:0] value;
+  bit           [383:0] mask;
+  bit           [ 31:0] restored;
+  cmd_beats_t           beats;
+  acl_cmd_item          item;
+  acl_cmd_item          race_item;
+  acl_err_event         e;
+  longint               placed;
+
+  start_errors = env.total_errors();
+  race_fails   = 0;
+  er_begin(0);
+  er_rid_next = 0;
+  er_profile(ER_PROF_A, 0);
+  er_fill(ER_PROF_A, RACE_RULES);
+  model.rules_of(ER_PROF_A, all);
+  rule = all[rnd_pick(all.size())];
+  er_pos_of(rule.rid, pos);
+
+  if (table_id == ET_RIDMAP) begin
+    addr = 24'(rule.rid);
+    bit_index = race_round_count % ($clog2(POSITIONS) + 1);
+  end else begin
+    addr = er_shadow_addr(pos / SLOTS, pos % SLOTS, word);
+    bit_index = (word == 7) ? 8 + race_round_count % 8 : race_round_count % 4;
+  end
+  race_round_count++;
+  er_inject_prep(addr, bit_index, bit_index);
+
+  new_action = {32'hC0DE_0000 | 32'(rule.rid), $urandom()};
+  case (command)
+    RACE_DELETE: beats = rnd_simple_cmd(OP_DELETE, rule.rid);
+    RACE_ACTION_ONLY: beats = rv_action_only(rule.rid, ER_PROF_A, new_action);
+    default: begin
+      // the new copy goes to the far end of the order
+      new_prio = (rule.prio > 38000) ? 16'd1000 : 16'd65000;
+      er_rule_key($urandom(), value, mask);
+      beats = rnd_rule_cmd(OP_MODIFY, rule.rid, ER_PROF_A, 1'b0, new_prio, new_action, value, mask);
+    end
+  endcase
+
+  er_targets.delete();
+  er_targets.push_back(rule);
+  er_read_pct = 50;
+  env_set_lk_rate(50);
+  er_stop = 1'b0;
+  fork
+    er_lookups();
+    begin
+      env_idle(200);
+
+      // the race
+      axil.max_delay = 0;
+      fork
+        begin
+          if (lead > 0) env_idle(lead);
+          race_go(race_label, table_id, addr, bit_index, e, placed);
+        end
+        begin
+          if (lead < 0) env_idle(-lead);
+          env_cmd_start(beats, race_item);
+          env_cmd_done(race_item);
+        end
+      join
+      axil.max_delay = 2;
+      offset = int'(placed - race_item.first_beat);
+      span = int'(race_item.cpl_first_valid - race_item.first_beat);
+      $display(
+          "RACE %s: rule %0d at position %0d, bit %0d, GO %0d cycles after the first beat, completion after %0d",
+          race_label, rule.rid, pos, bit_index, offset, span);
+      race_status("raced command", race_item, ST_OK);
+
+      // No scrub pass ran before this point, so that only the command met the
+      // injection on the shadow port. Passes now run back to back.
+      reg_wr(REG_SCRUB_IVL, 32'd1);
+
+      // the outcome
+      case (command)
+        RACE_DELETE: race_after_delete(rule, pos);
+        RACE_ACTION_ONLY: begin
+          current = model.rid_rule[rule.rid];
+          er_targets.delete();
+          er_targets.push_back(current);
+          race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
+          if (item.cpl_seen) begin
+            race_expect("action read after the MODIFY",
+                        longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
+            race_expect("position read after the MODIFY",
+                        longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(pos));
+          end
+          rows.push_back(pos / SLOTS);
+          race_rebuild("after the MODIFY", rows, pos, current);
+          race_command("DELETE after the MODIFY", rnd_simple_cmd(OP_DELETE, rule.rid), ST_OK, item);
+          race_after_delete(current, pos);
+        end
+        default: begin
+          new_pos = race_item.cpl_beats[0][CPL_POS_LSB+:16];
+          current = model.rid_rule[rule.rid];
+          er_targets.delete();
+          er_targets.push_back(current);
+          race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
+          if (item.cpl_seen) begin
+            race_expect("action read after the MODIFY",
+                        longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
+            race_expect("priority read after the MODIFY",
+                        longint'(item.cpl_beats[0][CPL_PRIO_LSB+:16]), longint'(new_prio));
+            er_read(REG_STAT_RESTORE, restored);
+            if (restored == 0)
+              race_expect("position read after the MODIFY",
+                          longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(new_pos));
+          end
+          rows.push_back(pos / SLOTS);
+          if (new_pos / SLOTS != pos / SLOTS) rows.push_back(new_pos / SLOTS);
+          race_rebuild("after the MODIFY", rows, new_pos, current);
+          race_command("DELETE after the MODIFY", rnd_simple_cmd(OP_DELETE, rule.rid), ST_OK, item);
+          race_after_delete(current, new_pos);
+        end
+      endcase
+
+      // the injected bit counted once at most, every rebuild counted once
+      er_wait_counts(race_label, ER_REPAIR_WAIT);
+      env_idle(300);
+      er_check_counts(race_label);
+      er_stop = 1'b1;
+    end
+  join
+  env_drain();
+  er_expect_idle_repair(race_label);
+  foreach (er.events[i]) begin
+    acl_err_event x = er.events[i];
+    if (x.flips != 2 || x.reach == ER_READ_NONE) continue;
+    checks++;
+    if (x.fails == 0 || x.closed < 0) race_fail($sformatf("%s: not flagged and repaired", x.name));
+  end
+  errors = env.total_errors() - start_errors;
+endtask
+
+// Rounds until every offset from the first beat to the completion has been
+// hit once. The masters add no delay, so the offset follows the lead by a
+// constant that each round measures again.
+task automatic race_sweep(string name, race_command_e command, bit [2:0] table_id, int word = 7);
+  string verdict            [int];
+  int    lead_to_offset = 0;
+  int    span_max = -1;
+  int    rounds = 0;
+  int    target = 0;
+  string failing = "";
+  string case_name;
+
+  case (command)
+    RACE_DELETE:      case_name = "DELETE";
+    RACE_ACTION_ONLY: case_name = "action-only MODIFY";
+    default:          case_name = "full MODIFY";
+  endcase
+  if (table_id == ET_RIDMAP) case_name = {case_name, ", map entry"};
+  else if (word == 7) case_name = {case_name, ", record meta word"};
+  else case_name = $sformatf("%s, record key word %0d", case_name, word);
+  while (span_max < 0 || target <= span_max) begin
+    int offset;
+    int span;
+    int errors;
+    int lead;
+    if (verdict.exists(target)) begin
+      target++;
+      continue;
+    end
+    if (span_max >= 0 && rounds >= 2 * (span_max + 1) + 4) break;
+    lead = target - lead_to_offset;
+    race_label = $sformatf("%s, %s, GO aimed at %0d", name, case_name, target);
+    race_round(command, table_id, word, lead, offset, span, errors);
+    lead_to_offset = offset - lead;
+    if (span > span_max) span_max = span;
+    rounds++;
+    if (!verdict.exists(offset))
+      verdict[offset] = (errors == 0) ? "pass" : $sformatf(
+          "FAIL, %0d errors, first: %s", errors, (race_fails > 0) ? race_first : "scoreboard"
+      );
+    $display("RACE %s, %s: GO %0d cycles after the first beat: %s", name, case_name, offset,
+             verdict[offset]);
+  end
+
+  foreach (verdict[o])
+    if (verdict[o] != "pass" && o >= 0 && o <= span_max) failing = {failing, $sformatf(" %0d", o)};
+  for (int o = 0; o <= span_max; o++) begin
+    checks++;
+    if (!verdict.exists(o))
+      env_fail($sformatf(
+               "%s, %s: GO never placed %0d cycles after the first beat", name, case_name, o));
+  end
+  $display("RACE SUMMARY %s, %s: %0d rounds, offsets 0 to %0d, failing:%s", name, case_name,
+           rounds, span_max, (failing == "") ? " none" : failing);
+endtask
+
+task automatic race_test(string name);
+  race_round_count = 0;
+  case (name)
+    "inj_race_delete": begin
+      race_sweep(name, RACE_DELETE, ET_SHADOW, 7);
+      race_sweep(name, RACE_DELETE, ET_SHADOW, 0);
+    end
+    "inj_race_modify": race_sweep(name, RACE_ACTION_ONLY, ET_SHADOW, 7);
+    default: begin
+      race_sweep(name, RACE_DELETE, ET_RIDMAP);
+      race_sweep(name, RACE_FULL_MODIFY, ET_RIDMAP);
+    end
+  endcase
+endtask

@@ -2129,6 +2129,9 @@ task automatic error_test(input string name, output bit known);
     "late_ded_placement":    er_late_placement(36);
     "ridmap_sec_writeback":  er_ridmap_writeback(12);
     "log_overflow":          er_log_overflow(20);
+    "inj_race_delete":       race_test(name);
+    "inj_race_modify":       race_test(name);
+    "inj_race_map":          race_test(name);
     default:                 known = 1'b0;
   endcase
 endtask
