@@ -2354,6 +2354,9 @@ task automatic error_test(input string name, output bit known);
     "scrub_word_interval":   er_word_interval(1'b0);
     "scrub_array_interval":  er_word_interval(1'b1);
     "pend_hold_upgrade":     er_hold_upgrade(40);
+    "inj_race_delete":       race_test(name);
+    "inj_race_modify":       race_test(name);
+    "inj_race_map":          race_test(name);
     default:                 known = 1'b0;
   endcase
 endtask
