@@ -962,6 +962,18 @@ task automatic race_rebuild(string what, int rows[$], int action_pos, acl_rule w
     er_wait_clean(flagged[i]);
   end
   race_scrub_passes(2);
+
+  // no rebuild left open to write over the next step's words
+  begin
+    bit     [31:0] status;
+    longint        start = sys.cycle;
+    do begin
+      er_read(REG_STATUS, status);
+      if (status[STATUS_REPAIR]) env_idle(50);
+    end while (status[STATUS_REPAIR] && sys.cycle - start < 4000);
+    checks++;
+    if (status[STATUS_REPAIR]) race_fail($sformatf("%s: STATUS.REPAIR still set", what));
+  end
   env_idle(300);
 endtask
 
@@ -1137,7 +1149,7 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
           er_targets.delete();
           er_targets.push_back(current);
           race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
-          if (item.cpl_seen) begin
+          if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) begin
             race_expect("action read after the MODIFY",
                         longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
             race_expect("position read after the MODIFY",
@@ -1154,7 +1166,7 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
           er_targets.delete();
           er_targets.push_back(current);
           race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
-          if (item.cpl_seen) begin
+          if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) begin
             race_expect("action read after the MODIFY",
                         longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
             race_expect("priority read after the MODIFY",
