@@ -647,11 +647,11 @@ inj_race_delete        Proof build, one narrow profile with 8 rules, lookups
                        is counted at most once. It fails on the current
                        build and is listed as a known issue
 inj_race_modify        As ``inj_race_delete`` with an action-only MODIFY of
-                       R against an injection into its meta word. READ must
-                       return the new action at R's position, and lookups
-                       after the rebuild of R's action word must return it.
-                       R is then deleted and checked as above. Listed as a
-                       known issue
+                       R against an injection into its meta word, then key
+                       word 0. READ must return the new action at R's
+                       position, and lookups after the rebuild of R's action
+                       word must return it. R is then deleted and checked as
+                       above. Listed as a known issue
 inj_race_map           As ``inj_race_delete`` with the injection into the
                        rule ID map entry of R, first against a DELETE of R,
                        then against a full MODIFY of R to the far end of the

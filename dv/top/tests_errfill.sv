@@ -1265,7 +1265,10 @@ task automatic race_test(string name);
       race_sweep(name, RACE_DELETE, ET_SHADOW, 7);
       race_sweep(name, RACE_DELETE, ET_SHADOW, 0);
     end
-    "inj_race_modify": race_sweep(name, RACE_ACTION_ONLY, ET_SHADOW, 7);
+    "inj_race_modify": begin
+      race_sweep(name, RACE_ACTION_ONLY, ET_SHADOW, 7);
+      race_sweep(name, RACE_ACTION_ONLY, ET_SHADOW, 0);
+    end
     default: begin
       race_sweep(name, RACE_DELETE, ET_RIDMAP);
       race_sweep(name, RACE_FULL_MODIFY, ET_RIDMAP);
