@@ -572,7 +572,10 @@ are written while these tokens are sent, and the old record is then marked
 stale. The record of the rule that moves next is read while the move before it
 sends its tokens. Before the first move, the records of the whole chain are
 checked at one read per cycle, so that a command refused for a lost record
-changes nothing.
+changes nothing. A record lost after these checks stops the chain before its
+rule, when the read made for that rule's move finds it. The moves already
+made stay, which changes no rule, order or lookup answer, and the command
+answers LOST_RECORD with MOVES 0, as every refused command does (section 9.2).
 
 The column write gives every stage of each row the slot's new stride and its
 old stride, and the stage derives the bits it changes from the two. Values are

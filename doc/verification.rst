@@ -157,7 +157,9 @@ ss         default, proof           Lookup front end and slot scheduler against
                                     a rule model, with the pair binding copy
 ue         small, proof             Update engine and rule shadow against a
                                     rule-list model: placement, tokens,
-                                    completions and wide token contents
+                                    completions, wide token contents and
+                                    chains stopped by a record lost before
+                                    the move of its rule
 =========  =======================  ==============================================
 
 4. Top-level tests

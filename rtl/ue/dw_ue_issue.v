@@ -293,7 +293,7 @@ module dw_ue_issue (
   assign cp_load = ex_issue;
   assign cp_move = mv_issue;
   assign cp_erase = er_issue;
-  assign cp_moves = mv_done_q;
+  assign cp_moves = (ex_status_q == ST_OK) ? mv_done_q : {CPL_MOVES_W{1'b0}};
   assign cp_op = ex_op_q;
   assign cp_status = ex_status_q;
   assign cp_tag = ex_tag_q;

@@ -743,12 +743,23 @@ module dw_ue_seq (
         end
 
         // One move: read the rule, send its program, then write its new
-        // record, map entry, index entry and occupancy, and retire the old slot
+        // record, map entry, index entry and occupancy, and retire the old slot.
+        // A record lost since the scan stops a command's chain before its rule.
+        // The moves already made keep the rules in order, so the command is
+        // refused with them in place, and their row bounds are refreshed after
+        // the completion.
         EX_MV_SRC: begin
           if (sh_rec_rd_valid) begin
             ex_first_q <= 1'b1;
-            if (ex_restore_q && (!mv_src_live || rs_stale)) ex_state_q <= EX_IDLE;
-            else ex_state_q <= EX_MV_ISSUE;
+            if (ex_restore_q && (!mv_src_live || rs_stale)) begin
+              ex_state_q <= EX_IDLE;
+            end else if (!mv_src_live) begin
+              ex_status_q <= ST_LOST_RECORD;
+              ex_prog_q   <= PRG_NONE;
+              ex_state_q  <= EX_ISSUE;
+            end else begin
+              ex_state_q <= EX_MV_ISSUE;
+            end
           end
         end
 
@@ -808,8 +819,9 @@ module dw_ue_seq (
             ex_state_q <= EX_HOLD;
           end else if (ex_issue) begin
             ex_first_q <= 1'b1;
-            if (ex_prog_q == PRG_NONE) ex_state_q <= EX_IDLE;
-            else ex_state_q <= EX_WRITE;
+            if (ex_prog_q != PRG_NONE) ex_state_q <= EX_WRITE;
+            else if (ex_bnd_rows_q != {ROWS{1'b0}}) ex_state_q <= EX_BOUND;
+            else ex_state_q <= EX_IDLE;
           end
         end
 

@@ -58,13 +58,22 @@ bind dw_ue dw_ue_lock_chk #(
 );
 
 bind dw_ue_chain dw_ue_chain_chk #(
-    .ScanState(EX_SCAN)
+    .ScanState     (EX_SCAN),
+    .MoveSrcState  (EX_MV_SRC),
+    .MoveIssueState(EX_MV_ISSUE),
+    .MoveDstState  (EX_MV_DST),
+    .MoveOldState  (EX_MV_OLD),
+    .BoundState    (EX_BOUND)
 ) u_chain_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .ex_state_q     (ex_state_q),
     .sh_rec_rd_valid(sh_rec_rd_valid),
-    .sc_out_q       (sc_out_q)
+    .sh_rec_rd_ded  (sh_rec_rd_ded),
+    .sc_out_q       (sc_out_q),
+    .rs_take        (rs_take),
+    .rs_fast        (rs_fast),
+    .mv_src_banks   (mv_src_banks)
 );
 
 bind dw_ue dw_ue_lost_chk #(

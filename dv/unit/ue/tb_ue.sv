@@ -2191,6 +2191,65 @@ module tb_ue;
     wait_idle();
   endtask
 
+  // A record lost after the chain's check reads and before the move of its
+  // rule stops the chain there. The moves ahead of it stay, the command is
+  // refused with LOST_RECORD and the lost rule keeps its place. The key case
+  // damages key word 0, in the odd row of a wide rule.
+  task automatic lost_move(int prof, int rid_base, int index, bit key_word);
+    int list[$];
+    int n;
+    int cmd;
+    int victim;
+    int victim_rid;
+    int lost_pos;
+    cmd_t c;
+    profile_positions(prof, list);
+    n = list.size();
+    if (index < 2 || index >= n) index = n / 2;
+    for (int i = 0; i < n; i++) issue(rule_cmd(OP_INSERT, rid_base + i, prof, 20000 - i), ST_OK);
+    wait_idle();
+    delete_rule(rec[list[0]].rid);
+    wait_idle();
+    victim = list[index];
+    victim_rid = rec[victim].rid;
+    lost_pos = (key_word && prof_wide(prof)) ? victim + SLOTS : victim;
+    cmd = cmd_count;
+    fork
+      begin
+        int waited = 0;
+        bit moving = 1'b0;
+        while (!moving) begin
+          @(negedge clk);
+          moving = cmds.exists(cmd) && cmds[cmd].moves != 0;
+          wait_check(++waited, "the first move of the chain");
+        end
+        if (key_word) flip_shadow(lost_pos, '0, (SH_KEY_W'(1) << 3) | (SH_KEY_W'(1) << 9));
+        else flip_shadow(lost_pos, (META_CW_BITS'(1) << 3) | (META_CW_BITS'(1) << 9), '0);
+        rec[lost_pos].lost = 1'b1;
+        cmds[cmd].either   = 1'b1;
+      end
+    join_none
+    issue(rule_cmd(OP_INSERT, rid_base + n, prof, 1));
+    wait_idle();
+    if (last_status != ST_LOST_RECORD || cmds[cmd].moves != index - 1 ||
+        rid_pos[victim_rid] != victim) begin
+      $display("ERROR: ", "lost rule at %0d: status %0d, %0d moves, rule at %0d", victim,
+               last_status, cmds[cmd].moves, rid_pos[victim_rid]);
+      errors++;
+    end
+    c = new_cmd(OP_READ);
+    c.rid = victim_rid;
+    expect_status(c, ST_LOST_RECORD);
+    c = new_cmd(OP_READ);
+    c.rid = rec[list[index-2]].rid;
+    expect_status(c, ST_OK);
+    delete_rule(victim_rid);
+    expect_status(rule_cmd(OP_INSERT, rid_base + n, prof, 1), ST_OK);
+    wait_idle();
+    for (int i = 0; i <= n; i++) if (rid_used[rid_base+i]) delete_rule(rid_base + i);
+    wait_idle();
+  endtask
+
   // Fills an empty profile by inserting each gap's middle first, with
   // priorities falling along the position order; then one more insert finds
   // the table full
@@ -2945,6 +3004,9 @@ module tb_ue;
     bind_pair(1, 1);
     worst_chain(0, 3000);
     worst_chain(1, 3200);
+    lost_move(0, 3000, SLOTS - 6, 1'b0);
+    lost_move(0, 3000, SLOTS + 4, 1'b1);
+    lost_move(1, 3200, SLOTS / 2, 1'b1);
 
     // Profiles over two pairs, so chains cross from one pair to the next
     reset_dut();
@@ -3108,9 +3170,14 @@ module tb_ue;
     if (PAIRS > 1) full_sequence();
     else single_pair_sequence();
     check_bindings();
-    if (ue_busy) begin
-      $display("ERROR: ", "engine busy when idle");
-      errors++;
+
+    // Restoration can still be moving rules after the last command
+    begin
+      int waited = 0;
+      while (ue_busy) begin
+        @(posedge clk);
+        wait_check(++waited, "ue_busy to fall after the last command");
+      end
     end
     if (event_count != cpl_count) begin
       $display("ERROR: ", "%0d statistics events for %0d completions", event_count, cpl_count);
