@@ -820,6 +820,27 @@ b3_waiting_flag_full   Full size. Word 5 of stage 30 fails in one row of each
                        find the errors together. Every other lookup of each
                        profile must be flagged from the result of its finding
                        lookup until its rebuild ends, and never again after
+lost_move_chain_key    Proof build, one narrow pair. 15 rules with distinct
+                       exact keys fill positions 0 to 14, and an INSERT of
+                       the highest priority moves all 15. The ``INJ_CTRL``
+                       write of a double-bit error into key word 0 of the
+                       record at position 7 is swept, one run from reset
+                       per cycle, from before the INSERT's first beat to past
+                       its completion, while lookups of the rule at position
+                       7 come at 0.7 per cycle. No lookup may be answered
+                       wrongly without the flag. At most the rule at
+                       position 7 or the one moved there may answer
+                       LOST_RECORD to a READ, and the rule at position 7 only
+                       when the INSERT did not answer OK. An OK INSERT must
+                       report 15 moves and position 0, READ positions must
+                       follow rule order, and the error is counted and logged
+                       at most once
+lost_move_chain_meta   As ``lost_move_chain_key`` with the meta word
+lost_move_chain_back   As ``lost_move_chain_key`` with the free position at 0
+                       and an INSERT of the lowest priority matching every
+                       key, so the chain runs the other way. The record at
+                       position 8 (row 1) is injected, in key word 0 and the
+                       meta word on alternate runs
 =====================  =========================================================
 
 The small-build tests were run with ``make test`` on their fixed seeds, and

@@ -17,7 +17,9 @@ typedef enum int {
   ER_READ_WORD,
   ER_READ_ROW,
   ER_READ_WINNER,
-  ER_READ_ALL
+  ER_READ_ALL,
+  // the profile may be flagged, and an unflagged result goes to the model
+  ER_MAY_FLAG
 } er_reach_e;
 
 // ============================================================================

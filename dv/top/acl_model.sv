@@ -170,29 +170,29 @@ package acl_model_pkg;
   class acl_model;
 
     // table history and current placement
-    acl_rule                        prof_rules               [  PROFILES]          [$];
+    acl_rule                        prof_rules                  [  PROFILES]          [$];
     acl_rule                        rid_rule[int unsigned];
-    bit                             pair_bound               [     PAIRS];
-    bit              [         3:0] pair_prof                [     PAIRS];
-    bit                             pair_wide                [     PAIRS];
+    bit                             pair_bound                  [     PAIRS];
+    bit              [         3:0] pair_prof                   [     PAIRS];
+    bit                             pair_wide                   [     PAIRS];
     int unsigned                    cver_now;
     int unsigned                    cver_base;
     longint unsigned                seq_next;
 
     // current rules of each profile in rule ID order, rebuilt after a command
-    acl_rule                        prof_current             [  PROFILES]          [$];
+    acl_rule                        prof_current                [  PROFILES]          [$];
     bit                             prof_current_stale;
 
     // every record of the profiles' lists by rule ID
-    acl_rule                        rid_records[int unsigned]                      [$];
+    acl_rule                        rid_records[int unsigned]                         [$];
 
     // range checker bits that any record of a profile's list cares about
-    bit              [        31:0] prof_used_v4             [  PROFILES];
-    bit              [        31:0] prof_used_v6             [  PROFILES];
-    bit                             prof_used_stale          [  PROFILES];
+    bit              [        31:0] prof_used_v4                [  PROFILES];
+    bit              [        31:0] prof_used_v6                [  PROFILES];
+    bit                             prof_used_stale             [  PROFILES];
 
     // configuration history
-    acl_cfg                         cfg_hist                 [         $];
+    acl_cfg                         cfg_hist                    [         $];
     int unsigned                    gver_now;
     int unsigned                    gver_base;
 
@@ -201,9 +201,9 @@ package acl_model_pkg;
     bit                             scrub_en;
     bit              [IRQ_BITS-1:0] irq_raw;
     bit              [IRQ_BITS-1:0] irq_enable;
-    bit              [        31:0] err_sec                  [ERR_TABLES];
-    bit              [        31:0] err_ded                  [ERR_TABLES];
-    log_entry_t                     log_q                    [         $];
+    bit              [        31:0] err_sec                     [ERR_TABLES];
+    bit              [        31:0] err_ded                     [ERR_TABLES];
+    log_entry_t                     log_q                       [         $];
     bit              [        15:0] log_drops;
     bit              [        31:0] inj_ctrl;
     bit              [        31:0] inj_addr;
@@ -230,11 +230,18 @@ package acl_model_pkg;
     bit                             restore_possible;
 
     // lost records and the tables whose injection the test treats as built
-    bit                             inject_present           [ERR_TABLES];
+    bit                             inject_present              [ERR_TABLES];
     bit                             rid_lost[int unsigned];
     // damaged map entries whose scan may have met a lost record
     bit                             rid_stuck[int unsigned];
-    bit                             rec_lost                 [ POSITIONS];
+    bit                             rec_lost                    [ POSITIONS];
+    // A chain of moves in flight changes positions without a report, so a
+    // double-bit injection at a position it passes through may take the
+    // record of any rule the chain moves there, or a stale copy that the
+    // next move writes over. The block's answer to a READ then decides.
+    int unsigned                    chain_rids[int]                                   [$];
+    bit                             rid_loss_open[int unsigned];
+    bit                             rid_rec_lost[int unsigned];
     bit              [IRQ_BITS-1:0] irq_unknown;
     bit                             log_unknown;
     // shadow errors injected but not yet known to be read (shadow_read())
@@ -242,12 +249,12 @@ package acl_model_pkg;
     // counter error events that may have found their queue full, so each is
     // either logged or counted as dropped (section 12.3)
     int                             log_flex;
-    bit                             counter_err_ids[bit                    [12:0]];
+    bit                             counter_err_ids[bit                       [12:0]];
 
     // Profiles held by a BIND between its first beat and its completion's
     // first valid cycle. The scoreboard sets them before each reg_write(),
     // because the model sees a BIND only once its completion is valid.
-    bit                             ktype_hold               [  PROFILES];
+    bit                             ktype_hold                  [  PROFILES];
 
     // set when the last command hit an open point of the datasheet
     bit                             last_ambiguous;
@@ -319,6 +326,9 @@ package acl_model_pkg;
       rid_lost.delete();
       rid_stuck.delete();
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
+      chain_rids.delete();
+      rid_loss_open.delete();
+      rid_rec_lost.delete();
       irq_unknown = '0;
       log_unknown = 1'b0;
       shadow_unread = 0;
@@ -801,12 +811,26 @@ package acl_model_pkg;
     endfunction
 
     function bit record_lost(acl_rule r);
-      return position_lost(r.pos, r.wide);
+      return position_lost(r.pos, r.wide) || rid_rec_lost.exists(r.rid);
     endfunction
 
     function bit any_record_lost();
       foreach (rec_lost[i]) if (rec_lost[i]) return 1'b1;
+      return rid_rec_lost.num() > 0 || rid_loss_open.num() > 0;
+    endfunction
+
+    function bit rule_loss_of(int prof);
+      foreach (rid_loss_open[rid])
+      if (rid_rule.exists(rid) && int'(rid_rule[rid].prof) == prof) return 1'b1;
+      foreach (rid_rec_lost[rid])
+      if (rid_rule.exists(rid) && int'(rid_rule[rid].prof) == prof) return 1'b1;
       return 1'b0;
+    endfunction
+
+    // The rules a chain in flight can move through pos, for the next
+    // double-bit injection there
+    function void chain_through(int pos, int unsigned rids[$]);
+      chain_rids[pos] = rids;
     endfunction
 
     // A wide pair lists only its even row, so the odd row's records are
@@ -815,13 +839,15 @@ package acl_model_pkg;
       int pl[$];
       profile_positions(prof, pl);
       foreach (pl[i]) if (position_lost(pl[i], pair_wide[(pl[i]/SLOTS)/2])) return 1'b1;
-      return 1'b0;
+      return rule_loss_of(prof);
     endfunction
 
     // DELETE and full MODIFY write the old slot's record afresh, which
     // removes its double-bit error.
     function void clear_lost(acl_rule r);
       if (r.pos < 0 || r.pos >= POSITIONS) return;
+      rid_loss_open.delete(r.rid);
+      rid_rec_lost.delete(r.rid);
       rec_lost[r.pos] = 1'b0;
       if (r.wide && r.pos + SLOTS < POSITIONS) rec_lost[r.pos+SLOTS] = 1'b0;
     endfunction
@@ -915,8 +941,18 @@ package acl_model_pkg;
           alt_st.push_back((st == ST_OK) ? ST_PAIR_NOT_EMPTY : ST_OK);
         end
       end
+      if ((op == OP_READ || (op == OP_MODIFY && actonly)) && st == ST_OK && rid_loss_open.exists(
+              rid
+          ))
+        alt_st.push_back(ST_LOST_RECORD);
       if (have_seen && s[CPL_STATUS_LSB+:8] != st)
         foreach (alt_st[i]) if (alt_st[i] == s[CPL_STATUS_LSB+:8]) st = alt_st[i];
+      if ((op == OP_READ || (op == OP_MODIFY && actonly)) && rid_loss_open.exists(
+              rid
+          ) && st inside {ST_OK, ST_LOST_RECORD}) begin
+        rid_loss_open.delete(rid);
+        if (st == ST_LOST_RECORD) rid_rec_lost[rid] = 1'b1;
+      end
       if (uses_rid && rid_lost.exists(rid) && !(st inside {ST_LOST_RECORD, ST_MALFORMED})) begin
         rid_lost.delete(rid);
         rid_stuck.delete(rid);
@@ -1341,6 +1377,19 @@ package acl_model_pkg;
         int row = 2 * (inj_addr[15:3] / SLOTS) + inj_addr[23];
         int slot = inj_addr[15:3] % SLOTS;
         if (row >= ROWS || slot >= SLOTS) return;
+        if (flips == 2 && chain_rids.exists(row * SLOTS + slot) && !rec_lost[row*SLOTS+slot]) begin
+          foreach (chain_rids[row*SLOTS+slot][i]) begin
+            int unsigned rid = chain_rids[row*SLOTS+slot][i];
+            if (rid_rule.exists(rid)) rid_loss_open[rid] = 1'b1;
+          end
+          chain_rids.delete(row * SLOTS + slot);
+          // a stale copy written over is never reported
+          irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
+          irq_unknown[IRQ_DED] = 1'b1;
+          log_unknown = 1'b1;
+          shadow_unread++;
+          return;
+        end
         // A marked lost record reports nothing until it is written. Any
         // other error is reported by the first read that finds it, and no
         // shadow report is dropped on its way to the table (section 11.3),

@@ -986,6 +986,339 @@ task automatic rc_back_to_back();
 endtask
 
 // ============================================================================
+// Lost record during a move chain
+// ============================================================================
+
+localparam int LM_RULES = 15;
+localparam int LM_NEW_RID = 15;
+localparam int LM_BIT0 = 1;
+localparam int LM_BIT1 = 3;
+localparam int LM_SETTLE = 300;
+localparam int LM_UPDATE_LIMIT = 392;
+
+typedef struct {
+  longint   offset;
+  bit [7:0] insert_status;
+  int       moves;
+  int       position;
+  longint   took;
+  bit [7:0] victim_status;
+  bit [7:0] next_status;
+  int       wrong;
+  int       flagged;
+  int       looked;
+  int       errors;
+} lm_run_t;
+
+bit lm_stop;
+acl_lk_item lm_looks[$];
+bit [11:0] lm_keys[$];
+
+function automatic bit [15:0] lm_prio(int k);
+  return 16'(2000 - 100 * k);
+endfunction
+
+function automatic cmd_beats_t lm_rule_cmd(int rid, bit [15:0] prio, bit [11:0] key,
+                                           bit any_key = 1'b0);
+  bit [383:0] value = '0;
+  bit [383:0] mask = '0;
+  value[K4_SIP_LSB+:32] = {20'($urandom()), key};
+  if (!any_key) mask[K4_SIP_LSB+:32] = '1;
+  return rnd_rule_cmd(
+      OP_INSERT, rid, ER_PROF_A, 1'b0, prio, {32'h0000_4C00 | 32'(rid), $urandom()}, value, mask
+  );
+endfunction
+
+// Three lookups in four carry the victim's key, the rest the key that the
+// new rule shares with another rule.
+task automatic lm_lookups(acl_rule victim, acl_rule shared);
+  while (!lm_stop) begin
+    acl_rule r = ($urandom_range(3, 0) != 0) ? victim : shared;
+    while (lk.outstanding() > 16) @(posedge clk);
+    lm_looks.push_back(lk.send(rnd_beat_for(r, model.prof_ctrl(ER_PROF_A)), lk_user(ER_PROF_A, 64)
+                       ));
+  end
+endtask
+
+// 15 rules in priority order with the free position at one end. A filler
+// rule at that end fills the pair, so every rule has one place, and its
+// delete leaves the end free.
+task automatic lm_setup(string name, bit reverse, output bit ok);
+  bit [11:0] used[bit [11:0]];
+  ok = 1'b1;
+  er_begin(0);
+  reg_wr(REG_CTRL, 32'd0);
+  axil.max_delay = 0;
+  er_profile(ER_PROF_A, 0);
+
+  lm_keys.delete();
+  while (lm_keys.size() < LM_RULES + 1) begin
+    bit [11:0] key = 12'($urandom());
+    if (used.exists(key)) continue;
+    used[key] = key;
+    lm_keys.push_back(key);
+  end
+  for (int k = 0; k < LM_RULES; k++) rnd_issue(lm_rule_cmd(k, lm_prio(k), lm_keys[k]));
+  rnd_issue(lm_rule_cmd(LM_NEW_RID, reverse ? 16'd3000 : 16'd10, lm_keys[LM_RULES]));
+  rnd_wait_commands();
+  rv_command("DELETE of the filler", rnd_simple_cmd(OP_DELETE, LM_NEW_RID), ST_OK);
+
+  for (int k = 0; k < LM_RULES; k++) begin
+    int pos;
+    er_pos_of(k, pos);
+    checks++;
+    if (pos != (reverse ? k + 1 : k)) begin
+      env_fail($sformatf(
+               "%s: rule %0d of the setup at position %0d, expected %0d",
+               name,
+               k,
+               pos,
+               reverse ? k + 1 : k
+               ));
+      ok = 1'b0;
+    end
+  end
+endtask
+
+task automatic lm_go(string name, bit [23:0] addr, int row, output acl_axil_write w);
+  acl_err_event        e;
+  bit           [31:0] data;
+  bit           [ 1:0] resp;
+  bit                  ok;
+  longint              start = sys.cycle;
+  e = er.add(name, ET_SHADOW, addr, LM_BIT0, LM_BIT1, 2, sys.cycle, ER_NEVER, 1'b0);
+  e.row = row;
+  e.reach = ER_MAY_FLAG;
+  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b1, 1'b0, ET_SHADOW}, 4'hF, w);
+  do begin
+    axil.read(REG_INJ_CTRL, data, resp, ok);
+    if (sys.cycle - start > 2000) begin
+      env_fail($sformatf("%s: shadow injection still busy after 2000 cycles", name));
+      break;
+    end
+  end while (ok && data[INJ_GO]);
+  w.effect_by = sys.cycle;
+  e.by = sys.cycle;
+endtask
+
+task automatic lm_read(int rid, output bit [7:0] status, output int pos);
+  acl_cmd_item item;
+  env_cmd_start(rnd_simple_cmd(OP_READ, rid), item);
+  env_cmd_done(item);
+  status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+  pos = item.cpl_beats[0][CPL_POS_LSB+:16];
+endtask
+
+// One INSERT whose chain moves every rule, with the GO write of a double-bit
+// injection into the victim's record started lead cycles after the INSERT
+// (before it when negative). A baseline run injects nothing.
+task automatic lm_run(string name, bit reverse, int victim_pos, int word, int lead, bit baseline,
+                      output lm_run_t res);
+  int                   victim_rid = reverse ? victim_pos - 1 : victim_pos;
+  int                   next_pos = reverse ? victim_pos + 1 : victim_pos - 1;
+  int                   next_rid = reverse ? next_pos - 1 : next_pos;
+  bit            [23:0] addr = acl_model::shadow_addr(victim_pos / SLOTS, victim_pos % SLOTS, word);
+  int                   errors_before = env.total_errors();
+  int                   lost = 0;
+  int                   last_pos = -1;
+  int                   last_rid = -1;
+  bit                   ok;
+  bit            [31:0] ded;
+  bit            [31:0] head0;
+  bit            [31:0] head1;
+  acl_rule              victim;
+  acl_rule              shared;
+  acl_cmd_item          item;
+  acl_axil_write        w;
+
+  res = '{default: 0};
+  res.offset = -1;
+  lm_setup(name, reverse, ok);
+  if (!ok) begin
+    res.errors = env.total_errors() - errors_before;
+    return;
+  end
+  victim = model.rid_rule[victim_rid];
+  shared = model.rid_rule[reverse?0 : LM_RULES-1];
+  if (!baseline) begin
+    int unsigned candidates[$] = '{victim_rid, next_rid};
+    model.chain_through(victim_pos, candidates);
+    er_inject_prep(addr, LM_BIT0, LM_BIT1);
+  end
+
+  // new rule at the far end: first and sharing the last rule's key, or last
+  // and matching every key
+  lm_stop = 1'b0;
+  lm_looks.delete();
+  env_set_lk_rate(93);
+  fork
+    lm_lookups(victim, shared);
+    begin
+      env_idle(100);
+      fork
+        begin
+          env_idle((lead < 0) ? -lead : 0);
+          env_cmd_start(reverse ? lm_rule_cmd(LM_NEW_RID, 16'd10, 12'd0, 1'b1) : lm_rule_cmd(
+                        LM_NEW_RID, 16'd3000, lm_keys[LM_RULES-1]), item);
+        end
+        if (!baseline) begin
+          env_idle((lead > 0) ? lead : 0);
+          lm_go(name, addr, victim_pos / SLOTS, w);
+        end
+      join
+      env_cmd_done(item);
+      env_idle(LM_SETTLE);
+      lm_stop = 1'b1;
+    end
+  join
+  env_drain();
+
+  res.insert_status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+  res.moves = item.cpl_beats[0][CPL_MOVES_LSB+:8];
+  res.position = item.cpl_beats[0][CPL_POS_LSB+:16];
+  res.took = item.cpl_first_valid - item.first_beat;
+  if (!baseline)
+    res.offset = ((w.aw_handshake > w.w_handshake) ? w.aw_handshake :
+                                   w.w_handshake) - item.first_beat;
+  foreach (lm_looks[i]) begin
+    acl_lk_item l = lm_looks[i];
+    if (!l.done || !victim.hit_by(acl_model::build_key(l.beat, model.prof_ctrl(ER_PROF_A), '0)))
+      continue;
+    res.looked++;
+    if (l.result[RS_FAILSAFE]) res.flagged++;
+    else if (!l.result[RS_HIT] || int'(l.result[RS_RID_LSB+:RS_RID_W]) != victim_rid) res.wrong++;
+  end
+
+  // an OK INSERT has moved every rule and put the new one at the far end
+  if (res.insert_status == ST_OK) begin
+    expect_eq($sformatf("%s: moves of the INSERT", name), res.moves, LM_RULES);
+    expect_eq($sformatf("%s: position of the new rule", name), res.position,
+              reverse ? 2 * SLOTS - 1 : 0);
+  end
+
+  // rule order from READs, the lost rule at most one of the two
+  for (int k = 0; k <= LM_RULES; k++) begin
+    bit [7:0] status;
+    int       pos;
+    int       rid = reverse ? k : ((k == 0) ? LM_NEW_RID : k - 1);
+    if (!model.rid_rule.exists(rid)) continue;
+    lm_read(rid, status, pos);
+    if (rid == victim_rid) res.victim_status = status;
+    if (rid == next_rid) res.next_status = status;
+    if (status == ST_LOST_RECORD) lost++;
+    if (status != ST_OK) continue;
+    checks++;
+    if (pos <= last_pos)
+      env_fail($sformatf(
+               "%s: rule %0d at position %0d follows rule %0d at position %0d",
+               name,
+               rid,
+               pos,
+               last_rid,
+               last_pos
+               ));
+    last_pos = pos;
+    last_rid = rid;
+  end
+  expect_range($sformatf("%s: rules whose READ answers LOST_RECORD", name), lost, 0,
+               baseline ? 0 : 1);
+  checks++;
+  if (res.victim_status == ST_LOST_RECORD && res.insert_status == ST_OK)
+    env_fail($sformatf(
+             "%s: INSERT answered OK although rule %0d, lost where it stood, was never moved",
+             name,
+             victim_rid
+             ));
+
+  // counted and logged once, unless a stale copy was written over unread
+  er_read(reg_err_ded(ET_SHADOW), ded);
+  expect_range($sformatf("%s: ERR[3].DED", name), ded, (lost > 0) ? 1 : 0, baseline ? 0 : 1);
+  if (ded == 1) begin
+    er_read(REG_LOG_HEAD0, head0);
+    er_read(REG_LOG_HEAD1, head1);
+    expect_eq($sformatf("%s: table and kind of the log entry", name), head0[3:0], {1'b1, ET_SHADOW
+              });
+    expect_eq($sformatf("%s: address of the log entry", name), head1[23:0], addr);
+  end
+
+  // a lost rule is deleted and its key then misses
+  for (int rid = 0; rid <= LM_NEW_RID; rid++) begin
+    if (!model.rid_rule.exists(rid) || !model.record_lost(model.rid_rule[rid])) continue;
+    rv_command($sformatf("%s: DELETE of lost rule %0d", name, rid), rnd_simple_cmd(OP_DELETE, rid),
+               ST_OK);
+    rv_command($sformatf("%s: READ of deleted rule %0d", name, rid), rnd_simple_cmd(OP_READ, rid),
+               ST_RID_UNKNOWN);
+  end
+  void'(lk.send(rnd_beat_for(victim, model.prof_ctrl(ER_PROF_A)), lk_user(ER_PROF_A, 64)));
+  er_readback();
+  res.errors = env.total_errors() - errors_before;
+endtask
+
+function automatic string lm_line(lm_run_t r, int victim_rid, int next_rid);
+  return $sformatf(
+      "GO at %0d: INSERT %s, %0d moves, %0d cycles; rule %0d %s, rule %0d %s; %0d victim-key lookups, %0d wrong, %0d flagged; %0d errors",
+      r.offset,
+      status_name(
+          r.insert_status
+      ),
+      r.moves,
+      r.took,
+      victim_rid,
+      status_name(
+          r.victim_status
+      ),
+      next_rid,
+      status_name(
+          r.next_status
+      ),
+      r.looked,
+      r.wrong,
+      r.flagged,
+      r.errors
+  );
+endfunction
+
+// The GO write is swept from before the INSERT's first beat to past its
+// completion, one run from reset per cycle. word < 0 alternates key word 0
+// and the meta word.
+task automatic lm_sweep(string name, bit reverse, int victim_pos, int word);
+  int      victim_rid = reverse ? victim_pos - 1 : victim_pos;
+  int      next_rid = reverse ? victim_pos : victim_pos - 1;
+  bit      covered                                            [longint];
+  longint  failing                                            [$];
+  longint  end_at;
+  longint  start = sys.cycle;
+  lm_run_t base;
+
+  model.inject_present[ET_SHADOW] = 1'b1;
+  lm_run(name, reverse, victim_pos, 7, 0, 1'b1, base);
+  $display("%s: baseline %s", name, lm_line(base, victim_rid, next_rid));
+  expect_eq({name, ": baseline INSERT status"}, base.insert_status, ST_OK);
+  measure_count({name, "_chain_time"}, base.took, "cycles", longint'(LM_UPDATE_LIMIT),
+                base.took <= longint'(LM_UPDATE_LIMIT));
+  end_at = base.took + 2;
+
+  for (int lead = -3; lead < 1000; lead++) begin
+    lm_run_t r;
+    int      w = (word >= 0) ? word : ((lead % 2 == 0) ? 0 : 7);
+    lm_run(name, reverse, victim_pos, w, lead, 1'b0, r);
+    $display("%s: word %0d %s", name, w, lm_line(r, victim_rid, next_rid));
+    if (r.offset >= 0) covered[r.offset] = 1'b1;
+    if (r.errors > 0) failing.push_back(r.offset);
+    if (r.took + 2 > end_at) end_at = r.took + 2;
+    if (r.offset < 0 || r.offset > end_at) break;
+  end
+  model.inject_present[ET_SHADOW] = 1'b0;
+
+  for (longint t = 0; t <= base.took; t++) begin
+    checks++;
+    if (!covered.exists(t)) env_fail($sformatf("%s: no run with GO at %0d", name, t));
+  end
+  $display("%s: %0d runs in %0d cycles, %0d failing, GO offsets %p", name, covered.num(),
+           sys.cycle - start, failing.size(), failing);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 
@@ -1001,6 +1334,9 @@ task automatic recovery_test(input string name, output bit known);
     "b3_waiting_flag":       rc_waiting_flag();
     "b3_waiting_flag_small": rc_waiting_flag_small(12);
     "back_to_back_blocks":   rc_back_to_back();
+    "lost_move_chain_key":   lm_sweep(name, 1'b0, 7, 0);
+    "lost_move_chain_meta":  lm_sweep(name, 1'b0, 7, 7);
+    "lost_move_chain_back":  lm_sweep(name, 1'b1, 8, -1);
     default:                 known = 1'b0;
   endcase
 endtask

@@ -80,6 +80,7 @@ bit ok = m.check(tdata, tuser, result, cver_lo, cver_hi, gver_lo, gver_hi, reaso
 m.retire(cver_min, gver_min);                // history below is no longer needed
 string f = m.position_order_fault(prof);     // empty when reported positions follow rule order
 m.ktype_hold[prof] = 1;                      // a BIND of prof is between first beat and completion
+m.chain_through(pos, rids);                  // rules a chain in flight moves through pos
 bit [31:0] b = m.bind_value(pair);           // BIND[pair] after the completions given
 bit b = m.irq_expected();                    // level of irq when settled
 
@@ -218,6 +219,16 @@ feature read zero.
   its reported position and clears a loss there, because a rebuild clears
   the lost record of a deleted rule's slot (datasheet 11.6). Lookups are not
   changed by either.
+- A move chain changes positions without a report, so a test that injects a
+  double-bit error into the record at a position that a chain in flight
+  passes through names the rules the chain can move there with
+  `chain_through()` before the `INJ_CTRL` write. The injection then loses
+  no position. READ and action-only MODIFY of each rule named may answer
+  LOST_RECORD or OK, and the first answer decides whether that rule's record
+  is lost from then on. INSERT and full MODIFY of the profile may answer
+  LOST_RECORD while any of them is undecided or lost. The error's count, log
+  entry and interrupt bits are left open until reset, because a stale copy
+  that the next move writes over is never reported.
 - Shadow record errors (table 3): shadow reports are never dropped between
   the shadow side and the pending table (datasheet section 11.3), so each
   error is counted once in ERR[3] and logged once, and a double-bit error
