@@ -3004,9 +3004,6 @@ module tb_ue;
     bind_pair(1, 1);
     worst_chain(0, 3000);
     worst_chain(1, 3200);
-    lost_move(0, 3000, SLOTS - 6, 1'b0);
-    lost_move(0, 3000, SLOTS + 4, 1'b1);
-    lost_move(1, 3200, SLOTS / 2, 1'b1);
 
     // Profiles over two pairs, so chains cross from one pair to the next
     reset_dut();
@@ -3057,6 +3054,15 @@ module tb_ue;
     lock_run = 1'b1;
     random_mix(RandomCmds);
     lock_run = 1'b0;
+
+    // Records lost in the middle of a chain, last so that the random cases
+    // above keep their commands
+    reset_dut();
+    bind_pair(0, 0);
+    bind_pair(1, 1);
+    lost_move(0, 3000, SLOTS - 6, 1'b0);
+    lost_move(0, 3000, SLOTS + 4, 1'b1);
+    lost_move(1, 3200, SLOTS / 2, 1'b1);
   endtask
 
   // Update load alone, for share measurements, with every pair bound
