@@ -827,8 +827,9 @@ lost_move_chain_key    Proof build, one narrow pair. 15 rules with distinct
                        record at position 7 is swept, one run from reset
                        per cycle, from before the INSERT's first beat to past
                        its completion, while lookups of the rule at position
-                       7 come at 0.7 per cycle. No lookup may be answered
-                       wrongly without the flag. At most the rule at
+                       7 come at 0.7 per cycle, beside keys one stored bit
+                       away from it. No lookup may be answered wrongly
+                       without the flag. At most the rule at
                        position 7 or the one moved there may answer
                        LOST_RECORD to a READ, and the rule at position 7 only
                        when the INSERT did not answer OK. An OK INSERT must
@@ -872,6 +873,18 @@ b3_waiting_flag_small  Row 2 waited for a place in all 11 rounds with other
 Whether restoration moved the rule of ``dr19_map_scan`` while its map entry
 was being rebuilt cannot be seen at the ports, so the test does not show that
 the race of case B8 was met.
+
+The ``lost_move_chain`` tests fail on the current RTL and stand in the known
+issues list. Without an injection the INSERT completes 134 cycles after its
+first beat (126 with the chain running the other way). A GO handshake up to
+37 cycles after the first beat (34 the other way) makes the INSERT answer
+LOST_RECORD with no moves and the READ of the victim answer LOST_RECORD. From
+38 to 83 cycles (35 to 75) the chain still moves the damaged record, and the
+INSERT answers OK with 15 moves. With key word 0 the READ then returns the
+damaged key, keys one bit away hit the rule without the flag and
+``a_col_old_stride`` fires in some runs. With the meta word the READ answers
+LOST_RECORD. From 84 cycles (76) on, the injection meets the stale copy or the
+rule moved into the position, and every run passes.
 
 5. Review cases
 ===============

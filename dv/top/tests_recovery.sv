@@ -1005,9 +1005,13 @@ typedef struct {
   bit [7:0] victim_status;
   bit [7:0] next_status;
   int       wrong;
+  int       widened;
   int       flagged;
   int       looked;
   int       errors;
+  longint   first_cycle;
+  longint   last_cycle;
+  bit       done;
 } lm_run_t;
 
 bit lm_stop;
@@ -1029,12 +1033,19 @@ function automatic cmd_beats_t lm_rule_cmd(int rid, bit [15:0] prio, bit [11:0] 
   );
 endfunction
 
-// Three lookups in four carry the victim's key, the rest the key that the
-// new rule shares with another rule.
+// Three lookups in four carry the victim's key, and the rest a key one
+// stored bit away from it, which no rule of exact keys may match, or the key
+// that the new rule shares with another rule.
 task automatic lm_lookups(acl_rule victim, acl_rule shared);
   while (!lm_stop) begin
-    acl_rule r = ($urandom_range(3, 0) != 0) ? victim : shared;
+    int      pick = $urandom_range(99, 0);
+    acl_rule r = victim;
     while (lk.outstanding() > 16) @(posedge clk);
+    if (pick >= 88) r = shared;
+    else if (pick >= 75) begin
+      r = victim.copy();
+      r.value[K4_SIP_LSB+$urandom_range(11, 0)] ^= 1'b1;
+    end
     lm_looks.push_back(lk.send(rnd_beat_for(r, model.prof_ctrl(ER_PROF_A)), lk_user(ER_PROF_A, 64)
                        ));
   end
@@ -1133,6 +1144,7 @@ task automatic lm_run(string name, bit reverse, int victim_pos, int word, int le
 
   res = '{default: 0};
   res.offset = -1;
+  res.first_cycle = sys.cycle;
   lm_setup(name, reverse, ok);
   if (!ok) begin
     res.errors = env.total_errors() - errors_before;
@@ -1182,11 +1194,13 @@ task automatic lm_run(string name, bit reverse, int victim_pos, int word, int le
                                    w.w_handshake) - item.first_beat;
   foreach (lm_looks[i]) begin
     acl_lk_item l = lm_looks[i];
-    if (!l.done || !victim.hit_by(acl_model::build_key(l.beat, model.prof_ctrl(ER_PROF_A), '0)))
-      continue;
-    res.looked++;
+    bit         hit_victim = l.result[RS_HIT] && int'(l.result[RS_RID_LSB+:RS_RID_W]) == victim_rid;
+    if (!l.done) continue;
     if (l.result[RS_FAILSAFE]) res.flagged++;
-    else if (!l.result[RS_HIT] || int'(l.result[RS_RID_LSB+:RS_RID_W]) != victim_rid) res.wrong++;
+    else if (victim.hit_by(acl_model::build_key(l.beat, model.prof_ctrl(ER_PROF_A), '0))) begin
+      res.looked++;
+      if (!hit_victim) res.wrong++;
+    end else if (hit_victim) res.widened++;
   end
 
   // an OK INSERT has moved every rule and put the new one at the far end
@@ -1225,8 +1239,9 @@ task automatic lm_run(string name, bit reverse, int victim_pos, int word, int le
   checks++;
   if (res.victim_status == ST_LOST_RECORD && res.insert_status == ST_OK)
     env_fail($sformatf(
-             "%s: INSERT answered OK although rule %0d, lost where it stood, was never moved",
+             "%s: INSERT answered OK with %0d moves, so rule %0d was moved, yet its READ answers LOST_RECORD",
              name,
+             res.moves,
              victim_rid
              ));
 
@@ -1252,11 +1267,13 @@ task automatic lm_run(string name, bit reverse, int victim_pos, int word, int le
   void'(lk.send(rnd_beat_for(victim, model.prof_ctrl(ER_PROF_A)), lk_user(ER_PROF_A, 64)));
   er_readback();
   res.errors = env.total_errors() - errors_before;
+  res.last_cycle = sys.cycle;
+  res.done = 1'b1;
 endtask
 
 function automatic string lm_line(lm_run_t r, int victim_rid, int next_rid);
   return $sformatf(
-      "GO at %0d: INSERT %s, %0d moves, %0d cycles; rule %0d %s, rule %0d %s; %0d victim-key lookups, %0d wrong, %0d flagged; %0d errors",
+      "GO at %0d: INSERT %s, %0d moves, %0d cycles; rule %0d %s, rule %0d %s; %0d victim-key lookups, %0d wrong, %0d neighbour keys hit rule %0d, %0d flagged; %0d errors; cycles %0d to %0d",
       r.offset,
       status_name(
           r.insert_status
@@ -1273,8 +1290,12 @@ function automatic string lm_line(lm_run_t r, int victim_rid, int next_rid);
       ),
       r.looked,
       r.wrong,
+      r.widened,
+      victim_rid,
       r.flagged,
-      r.errors
+      r.errors,
+      r.first_cycle,
+      r.last_cycle
   );
 endfunction
 
@@ -1285,7 +1306,8 @@ task automatic lm_sweep(string name, bit reverse, int victim_pos, int word);
   int      victim_rid = reverse ? victim_pos - 1 : victim_pos;
   int      next_rid = reverse ? victim_pos : victim_pos - 1;
   bit      covered                                            [longint];
-  longint  failing                                            [$];
+  string   failing = "";
+  int      failed = 0;
   longint  end_at;
   longint  start = sys.cycle;
   lm_run_t base;
@@ -1304,9 +1326,12 @@ task automatic lm_sweep(string name, bit reverse, int victim_pos, int word);
     lm_run(name, reverse, victim_pos, w, lead, 1'b0, r);
     $display("%s: word %0d %s", name, w, lm_line(r, victim_rid, next_rid));
     if (r.offset >= 0) covered[r.offset] = 1'b1;
-    if (r.errors > 0) failing.push_back(r.offset);
+    if (r.errors > 0) begin
+      failing = {failing, $sformatf(" %0d", r.offset)};
+      failed++;
+    end
     if (r.took + 2 > end_at) end_at = r.took + 2;
-    if (r.offset < 0 || r.offset > end_at) break;
+    if (!r.done || r.offset > end_at) break;
   end
   model.inject_present[ET_SHADOW] = 1'b0;
 
@@ -1314,8 +1339,8 @@ task automatic lm_sweep(string name, bit reverse, int victim_pos, int word);
     checks++;
     if (!covered.exists(t)) env_fail($sformatf("%s: no run with GO at %0d", name, t));
   end
-  $display("%s: %0d runs in %0d cycles, %0d failing, GO offsets %p", name, covered.num(),
-           sys.cycle - start, failing.size(), failing);
+  $display("%s: %0d runs in %0d cycles, %0d failing, GO at%s", name, covered.num(),
+           sys.cycle - start, failed, failing);
 endtask
 
 // ============================================================================
