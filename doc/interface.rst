@@ -1330,7 +1330,10 @@ placement reads them as they are. The rebuilds of these words read the records
 through the shadow port and never wait for the update engine, so the hold
 always ends. A row bound that the update engine writes after moves, from an
 index row whose load found a damaged entry, is rebuilt from the records, and
-the next answer waits for that rebuild.
+the next answer waits for that rebuild. The engine computes a row bound from
+the row's free bitmap word and index entries only once they read whole, which
+adds at most one rebuild time, and a bound written while a free bitmap word of
+its row is damaged is rebuilt from the records as well.
 
 An error can also arise after the hold and before placement or the move chain
 reads the word. Every read of the priority index, the row bounds and the free

@@ -71,6 +71,7 @@ module dw_sh_fix (
   localparam [MS_CNT_W-1:0] MS_END = SH_PDEPTH[MS_CNT_W-1:0];
   localparam [31:0] SLOT_MASK = SLOTS - 1;
   localparam integer OCC_WORDS = POSITIONS / VAL_DATA_W;
+  localparam integer ROW_WORDS = SLOTS / VAL_DATA_W;
   localparam integer OCC_WORD_W = (OCC_WORDS > 1) ? $clog2(OCC_WORDS) : 1;
   localparam integer OCC_BIT_W = $clog2(VAL_DATA_W);
   localparam integer DEPTH_W = SH_ADDR_W + 1;
@@ -287,8 +288,11 @@ module dw_sh_fix (
     if (fq_push) fq_q[fq_free] <= fq_push_data;
   end
 
-  // A bound the engine writes from an index row with a damaged entry is
-  // rebuilt from the records, because the engine took the damaged value
+  // A bound the engine writes from an index row with a damaged entry, or
+  // beside a damaged free bitmap word of its row, is rebuilt from the
+  // records, because the engine may have taken the damaged value. The engine
+  // waits for the rebuild of a bitmap word before reading it, so the second
+  // case is a word held by a lost record or an error after the read.
   always @(*) begin
     pi_job_in_row = (fs_q != FS_IDLE) && (fs_kind_q == FX_PI) &&
         (fs_idx_q[POS_W-1:SLOT_W] == ue_sh_pb_wr_row);
@@ -299,12 +303,23 @@ module dw_sh_fix (
     end
   end
 
+  reg occ_ded_in_row;
+  integer occ_word;
+
+  always @(*) begin
+    occ_ded_in_row = 1'b0;
+    for (occ_word = 0; occ_word < OCC_WORDS; occ_word = occ_word + 1) begin
+      if (occ_ded[occ_word] && ((occ_word / ROW_WORDS) == {{(32 - ROW_W) {1'b0}}, ue_sh_pb_wr_row}))
+        occ_ded_in_row = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pb_redo_q <= {ROWS{1'b0}};
     end else begin
       if (fq_push && (fq_push_data[FQ_W-1-:2] == FX_PB)) pb_redo_q[fq_push_data[ROW_W-1:0]] <= 1'b0;
-      if (ue_sh_pb_wr_en && pi_job_in_row) pb_redo_q[ue_sh_pb_wr_row] <= 1'b1;
+      if (ue_sh_pb_wr_en && (pi_job_in_row || occ_ded_in_row)) pb_redo_q[ue_sh_pb_wr_row] <= 1'b1;
     end
   end
 

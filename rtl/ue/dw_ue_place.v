@@ -73,6 +73,7 @@ module dw_ue_place (
   localparam [4:0] ST_K_CMP = 5'd21;
   localparam [4:0] ST_K_ENC = 5'd22;
   localparam [4:0] ST_F_PICK = 5'd23;
+  localparam [4:0] ST_B_WAIT = 5'd24;
 
   // ==========================================================================
   // Ports
@@ -695,10 +696,17 @@ module dw_ue_place (
           end
         end
 
-        // Bounds refresh: first and last valid rule of one row
+        // Bounds refresh: first and last valid rule of one row. A bound
+        // taken from a damaged free bitmap word would be written with valid
+        // check bits and kept, so the refresh waits for the word's rebuild.
         ST_B_LOAD: begin
-          pl_occ_q   <= occ_row(pl_bnd_row_q, 1'b0, pl_bnd_row_q, pl_excl_slot_q);
-          pl_state_q <= ST_B_CMP;
+          pl_occ_q <= occ_row(pl_bnd_row_q, 1'b0, pl_bnd_row_q, pl_excl_slot_q);
+          if (pl_occ_row_err[pl_bnd_row_q]) pl_state_q <= ST_B_WAIT;
+          else pl_state_q <= ST_B_CMP;
+        end
+
+        ST_B_WAIT: begin
+          if (!pl_occ_row_err[pl_bnd_row_q]) pl_state_q <= ST_B_LOAD;
         end
 
         ST_B_CMP: begin
@@ -714,15 +722,21 @@ module dw_ue_place (
           pl_state_q  <= ST_B_WRITE;
         end
 
+        // A damaged index entry of the first or last rule is loaded again
+        // until its rebuild has made it whole
         ST_B_WRITE: begin
-          ue_sh_pb_wr_en <= 1'b1;
-          ue_sh_pb_wr_row <= pl_bnd_row_q;
-          ue_sh_pb_wr_high <= pl_has_a_q ? sh_pi_row_prio[pl_b_slot_q*PRIO_W+:PRIO_W] :
-              {PRIO_W{1'b0}};
-          ue_sh_pb_wr_low <= pl_has_a_q ? sh_pi_row_prio[pl_a_slot_q*PRIO_W+:PRIO_W] :
-              {PRIO_W{1'b0}};
-          pl_done <= 1'b1;
-          pl_state_q <= ST_IDLE;
+          if (pl_has_a_q && (sh_pi_row_err[pl_a_slot_q] || sh_pi_row_err[pl_b_slot_q])) begin
+            pl_state_q <= ST_B_LOAD;
+          end else begin
+            ue_sh_pb_wr_en <= 1'b1;
+            ue_sh_pb_wr_row <= pl_bnd_row_q;
+            ue_sh_pb_wr_high <= pl_has_a_q ? sh_pi_row_prio[pl_b_slot_q*PRIO_W+:PRIO_W] :
+                {PRIO_W{1'b0}};
+            ue_sh_pb_wr_low <= pl_has_a_q ? sh_pi_row_prio[pl_a_slot_q*PRIO_W+:PRIO_W] :
+                {PRIO_W{1'b0}};
+            pl_done <= 1'b1;
+            pl_state_q <= ST_IDLE;
+          end
         end
 
         default: pl_state_q <= ST_IDLE;

@@ -88,3 +88,15 @@ bind dw_sh_fix dw_sh_fix_chk #(
     .scan_write  (fs_map_req & fs_map_gnt),
     .scan_rid    (fs_map_rid)
 );
+
+bind dw_sh_fix dw_sh_bound_chk #(
+    .Rows    (ROWS),
+    .OccWords(OCC_WORDS)
+) u_bound_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .occ_ded        (occ_ded),
+    .ue_sh_pb_wr_en (ue_sh_pb_wr_en),
+    .ue_sh_pb_wr_row(ue_sh_pb_wr_row),
+    .pb_redo_q      (pb_redo_q)
+);

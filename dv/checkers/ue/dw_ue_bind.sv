@@ -145,3 +145,22 @@ bind dw_ue_rst dw_ue_quiet_chk #(
     .rs_done   (rs_done),
     .rs_state_q(rs_state_q)
 );
+
+bind dw_ue_place dw_ue_bound_chk #(
+    .Rows      (ROWS),
+    .Slots     (SLOTS),
+    .LoadState (ST_B_LOAD),
+    .WriteState(ST_B_WRITE),
+    .WaitState (ST_B_WAIT)
+) u_bound_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pl_state_q    (pl_state_q),
+    .pl_bnd_row_q  (pl_bnd_row_q),
+    .pl_occ_row_err(pl_occ_row_err),
+    .sh_pi_row_err (sh_pi_row_err),
+    .pl_has_a_q    (pl_has_a_q),
+    .pl_a_slot_q   (pl_a_slot_q),
+    .pl_b_slot_q   (pl_b_slot_q),
+    .ue_sh_pb_wr_en(ue_sh_pb_wr_en)
+);

@@ -2898,6 +2898,97 @@ module tb_ue;
     end
   endtask
 
+  // ==========================================================================
+  // Bound refresh from a damaged free bitmap word
+  // ==========================================================================
+
+  localparam int BoundLoadState = 10;
+  localparam int BoundOffsets = 5;
+
+  // Row bounds of a profile against the model: the priorities of the first
+  // and last valid rule of each row, 0 for a row without one
+  function automatic void check_bounds(int prof, string what);
+    int list[$];
+    profile_positions(prof, list);
+    for (int i = 0; i < list.size(); i += SLOTS) begin
+      int row = list[i] / SLOTS;
+      int high = 0;
+      int low = 0;
+      bit any = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (rec[row*SLOTS+s].state == SH_VALID) begin
+          if (!any) high = rec[row*SLOTS+s].prio;
+          low = rec[row*SLOTS+s].prio;
+          any = 1'b1;
+        end
+      end
+      if (sh_pb_high[row*PRIO_W+:PRIO_W] != PRIO_W'(high) ||
+          sh_pb_low[row*PRIO_W+:PRIO_W] != PRIO_W'(low)) begin
+        $display("ERROR: ", "%0s: row %0d bounds %0d to %0d, expected %0d to %0d", what, row,
+                 sh_pb_high[row*PRIO_W+:PRIO_W], sh_pb_low[row*PRIO_W+:PRIO_W], high, low);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Two bits of the free bitmap word that holds the row's first valid rule:
+  // that rule's bit and the last set bit of the word, or the next bit when
+  // the rule is alone in it
+  function automatic void bound_flip(int row);
+    int first = -1;
+    int last = -1;
+    int word;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (sh_occ_bits[row*SLOTS+s]) begin
+        if (first < 0) first = row * SLOTS + s;
+        if ((row * SLOTS + s) / VAL_DATA_W == first / VAL_DATA_W) last = row * SLOTS + s;
+      end
+    end
+    if (first < 0) return;
+    word = first / VAL_DATA_W;
+    if (last == first) last = word * VAL_DATA_W + (first % VAL_DATA_W + 1) % VAL_DATA_W;
+    u_sh.u_occ.occ_mem_q[word*LateOccW+first%VAL_DATA_W] ^= 1'b1;
+    u_sh.u_occ.occ_mem_q[word*LateOccW+last%VAL_DATA_W] ^= 1'b1;
+  endfunction
+
+  // Rules of priority 100, 50 and 40, the last one placed with a double-bit
+  // error in its row's free bitmap word raised in each cycle of that row's
+  // bound refresh. Once the word is whole the bounds must match the rules,
+  // and an insert of priority 45 must land between the rules of 50 and 40.
+  task automatic directed_bound_bitmap(int pair, int prof, int offsets);
+    for (int offset = 0; offset < offsets; offset++) begin
+      int waited = 0;
+      bit flipped = 1'b0;
+      reset_dut();
+      bind_pair(pair, prof);
+      expect_status(rule_cmd(OP_INSERT, 10, prof, 100), ST_OK);
+      expect_status(rule_cmd(OP_INSERT, 11, prof, 50), ST_OK);
+      wait_idle();
+      fork
+        begin
+          int spins = 0;
+          do begin
+            @(negedge clk);
+            spins++;
+          end while (u_ue.u_place.pl_state_q != BoundLoadState && spins < 10000);
+          repeat (offset) @(negedge clk);
+          bound_flip(int'(u_ue.u_place.pl_bnd_row_q));
+          flipped = 1'b1;
+        end
+      join_none
+      expect_status(rule_cmd(OP_INSERT, 12, prof, 40), ST_OK);
+      wait_idle();
+      while (!flipped || sh_occ_ded != '0 || u_sh.u_mnt.u_fix.fs_place_busy) begin
+        @(negedge clk);
+        wait_check(++waited, "the rebuild of a free bitmap word");
+      end
+      check_bounds(prof, $sformatf("bitmap error at bound refresh cycle %0d", offset));
+      expect_status(rule_cmd(OP_INSERT, 13, prof, 45), ST_OK);
+      wait_idle();
+      check_bounds(prof, $sformatf("insert after bound refresh cycle %0d", offset));
+    end
+  endtask
+
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
   // (profile 1)
   task automatic full_sequence();
@@ -2929,6 +3020,8 @@ module tb_ue;
     lose_binding(0);
     directed_gap(1, 300);
     directed_late();
+    directed_bound_bitmap(0, 0, BoundOffsets);
+    directed_bound_bitmap(1, 1, 2);
 
     reset_dut();
     bind_pair(0, 0);
@@ -3019,6 +3112,7 @@ module tb_ue;
     directed_sec();
     directed_lost();
     directed_late();
+    directed_bound_bitmap(0, 0, BoundOffsets);
 
     reset_dut();
     bind_pair(0, 1);
@@ -3080,6 +3174,14 @@ module tb_ue;
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
       $display("BURST ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    if ($test$plusargs("bound_only")) begin
+      directed_bound_bitmap(0, 0, BoundOffsets);
+      if (PAIRS > 1) directed_bound_bitmap(1, 1, 2);
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("BOUND ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
     if ($test$plusargs("load_only")) begin
