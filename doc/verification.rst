@@ -347,6 +347,28 @@ ktype_after_bind      A key type write 0 to 3 cycles after a BIND completion
                       after the unbind of its only pair must be accepted and
                       change the key type, 30 rounds. Three seeds on the
                       small build and three on the proof build
+bound_bitmap_narrow   On the proof build, profile 0 fills pair 0 with 16
+                      rules of falling priorities, one row is left with one
+                      free position and a DELETE gives it a second, so
+                      restoration moves the last rule of row 0 into row 1
+                      with one move or two. A double-bit error goes into bits
+                      0 and 1 of the free bitmap word of row 1 at each
+                      offset from 0 to 199 cycles after the DELETE's first
+                      beat, one reset and fill per offset. An INSERT of one
+                      less than the moved rule's priority and with its key
+                      must then name it as PRED, READs must show it between
+                      the moved rule and the next, lookups of the key must
+                      hit the moved rule, every position must follow rule
+                      order and the error must be counted and logged once
+bound_bitmap_chain    As bound_bitmap_narrow, with the move made by an
+                      INSERT whose chain carries the last rule of row 0 into
+                      row 1, over offsets 0 to 299
+bound_bitmap_wide     As bound_bitmap_narrow on a wide pair, where an INSERT
+                      chain of five moves shifts the rules after the first
+                      position. The error goes into the free bitmap word of
+                      the even row and, in a second sweep, of the odd row,
+                      and the INSERT of one less than the first rule's
+                      priority must come right after it
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

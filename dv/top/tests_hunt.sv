@@ -1953,6 +1953,298 @@ task automatic hunt_log_drop_saturation();
 endtask
 
 // ============================================================================
+// Row bound refreshed over a damaged free bitmap word
+// ============================================================================
+
+// Profile 0 holds rules of falling priorities 60000, 56000 and so on down
+// to 0, one on each position of pair 0 in rule order, each with its own
+// source address. A move carries the last rule of a full row into the next
+// row, or the last rule of the rows after the first two positions of a wide
+// pair. A double-bit error lands in the free bitmap word of the destination
+// row at a swept offset from the first beat of the command that starts the
+// move. Once the word is rebuilt, an INSERT of one less than that rule's
+// priority, with the same key, must come right after it.
+localparam int BB_PROF = 0;
+localparam int BB_STEP = 4000;
+localparam int BB_SETTLE_LIMIT = 6000;
+
+typedef enum int {
+  BB_RESTORE,
+  BB_RESTORE_SHIFT,
+  BB_CHAIN,
+  BB_WIDE_EVEN,
+  BB_WIDE_ODD
+} bb_kind_e;
+
+int bb_rid[$];
+int bb_failed[$];
+
+function automatic string bb_kind_name(int kind);
+  case (kind)
+    BB_RESTORE:       return "restoration, one move";
+    BB_RESTORE_SHIFT: return "restoration, two moves";
+    BB_CHAIN:         return "insert chain";
+    BB_WIDE_EVEN:     return "wide chain, even row";
+    default:          return "wide chain, odd row";
+  endcase
+endfunction
+
+function automatic bit [11:0] bb_key(int index);
+  return 12'h105 + 12'(index * 12'h093);
+endfunction
+
+function automatic cmd_beats_t bb_insert(int rid, bit wide, int prio, bit [11:0] key);
+  bit [383:0] value = '0;
+  bit [383:0] mask = '0;
+  value[K4_SIP_LSB+:12] = key;
+  mask[K4_SIP_LSB+:12]  = '1;
+  return rnd_rule_cmd(
+      OP_INSERT, rid, BB_PROF, wide, 16'(prio), {32'hB0B0_0000 | 32'(rid), 32'(key)}, value, mask
+  );
+endfunction
+
+// rule index i has priority 60000 - 4000 i and rule ID bb_rid[i]
+task automatic bb_fill(bit wide, int count);
+  int order[$];
+  bb_rid.delete();
+  for (int i = 0; i < count; i++) bb_rid.push_back(i);
+  bb_rid.shuffle();
+  rnd_fill_order(-1, count, 0, count - 1, order);
+  foreach (order[i])
+    rnd_issue(bb_insert(bb_rid[order[i]], wide, 60000 - BB_STEP * order[i], bb_key(order[i])));
+  rnd_wait_commands();
+endtask
+
+task automatic bb_begin(bit wide);
+  rnd_inflight.delete();
+  start_block();
+  hn_new_err_model();
+  rnd_fields_init();
+  rnd_cmd_limit  = 4;
+  axil.max_delay = 0;
+  reg_wr(reg_prof(BB_PROF, REG_PROF_CTRL), {24'd0, 6'd0, wide ? KTYPE_IPV6 : KTYPE_IPV4});
+  set_action(BB_PROF, REG_PROF_MISS_LO, 64'h0000_E000_0000_0100);
+  set_action(BB_PROF, REG_PROF_FAIL_LO, 64'h0000_F000_0000_0200);
+  rnd_bind(0, BB_PROF);
+  rnd_wait_commands();
+endtask
+
+function automatic acl_rule bb_rule(int index);
+  return model.rid_rule.exists(bb_rid[index]) ? model.rid_rule[bb_rid[index]] : null;
+endfunction
+
+task automatic bb_expect_pos(string what, int index, int pos);
+  int seen;
+  er_pos_of(bb_rid[index], seen);
+  expect_eq($sformatf(
+            "%s: POS of rule %0d (priority %0d)", what, bb_rid[index], 60000 - BB_STEP * index),
+            longint'(seen), longint'(pos));
+endtask
+
+task automatic bb_delete(int index);
+  rv_command($sformatf("DELETE of rule %0d", bb_rid[index]), rnd_simple_cmd(OP_DELETE, bb_rid[index]
+             ), ST_OK);
+endtask
+
+// restoration has made its last move and every bitmap word is whole
+task automatic bb_settle(string what);
+  bit     [31:0] last;
+  bit     [31:0] now;
+  longint        start = sys.cycle;
+  int            quiet = 0;
+  env_idle(100);
+  er_read(REG_STAT_RESTORE, last);
+  while (quiet < 3) begin
+    env_idle(100);
+    er_read(REG_STAT_RESTORE, now);
+    quiet = (now == last) ? quiet + 1 : 0;
+    last  = now;
+    if (sys.cycle - start > BB_SETTLE_LIMIT) begin
+      env_fail($sformatf("%s: restoration still moving rules now %0d cycles", what, BB_SETTLE_LIMIT
+               ));
+      break;
+    end
+  end
+endtask
+
+// One round at one offset. The rule that crosses is index mover, and the
+// rule after it in rule order is index next.
+task automatic bb_round(int kind, int offset);
+  string               what = $sformatf("%s, offset %0d", bb_kind_name(kind), offset);
+  bit                  wide = (kind == BB_WIDE_EVEN || kind == BB_WIDE_ODD);
+  int                  count = wide ? SLOTS : 2 * SLOTS;
+  int                  mover;
+  int                  mover_pos;
+  int                  lead;
+  int                  next_rid;
+  int                  row;
+  int                  first_error = env.total_errors();
+  int                  moved_before;
+  int                  insert_rid;
+  int                  prio;
+  bit           [23:0] addr;
+  bit           [31:0] restore_from;
+  bit           [31:0] restore_to;
+  acl_cmd_item         trigger;
+  acl_cmd_item         insert;
+  acl_err_event        e;
+  acl_rule             above;
+  acl_lk_item          looks                                                          [$];
+  int                  pos_above;
+  int                  pos_new;
+  int                  pos_next;
+  cmd_beats_t          trigger_cmd;
+  int                  injected_at;
+
+  bb_begin(wide);
+  bb_fill(wide, count);
+  for (int i = 0; i < count; i++) bb_expect_pos({what, ": full table"}, i, i);
+
+  // the layout ahead of the move
+  case (kind)
+    BB_RESTORE, BB_RESTORE_SHIFT: begin
+      mover = SLOTS - 1;
+      mover_pos = SLOTS;
+      lead = mover;
+      next_rid = bb_rid[SLOTS+((kind==BB_RESTORE)?1 : 0)];
+      row = 1;
+      bb_delete(SLOTS + ((kind == BB_RESTORE) ? 0 : 1));
+      trigger_cmd = rnd_simple_cmd(OP_DELETE, bb_rid[SLOTS+4]);
+      insert_rid  = bb_rid[SLOTS+4];
+    end
+    BB_CHAIN: begin
+      mover = SLOTS - 1;
+      mover_pos = SLOTS;
+      lead = mover;
+      next_rid = bb_rid[SLOTS+1];
+      row = 1;
+      bb_delete(SLOTS);
+      bb_delete(3);
+      insert_rid = bb_rid[3];
+      trigger_cmd =
+          bb_insert(bb_rid[SLOTS], 1'b0, 60000 - BB_STEP * (SLOTS - 2) - BB_STEP / 2, 12'hFFF);
+    end
+    default: begin
+      mover = 1;
+      mover_pos = 2;
+      lead = 0;
+      next_rid = bb_rid[SLOTS-2];
+      row = (kind == BB_WIDE_EVEN) ? 0 : 1;
+      bb_delete(SLOTS - 1);
+      bb_delete(SLOTS - 2);
+      insert_rid  = bb_rid[SLOTS-1];
+      trigger_cmd = bb_insert(bb_rid[SLOTS-2], 1'b1, 60000 - BB_STEP / 2, 12'hFFF);
+    end
+  endcase
+  bb_settle({what, ": layout"});
+  er_read(REG_STAT_RESTORE, restore_from);
+
+  // the move, and the error at the offset from its command's first beat
+  addr = er_bitmap_addr(row, 0);
+  er_inject_prep(addr, 0, 1);
+  env_cmd_start(trigger_cmd, trigger);
+  while (trigger.first_beat < 0) @(posedge clk);
+  env_idle(offset);
+  er_inject_go($sformatf("%s: free bitmap word of row %0d", what, row), ET_PRIO, addr, 0, 1, 2, e);
+  injected_at = int'(e.from - trigger.first_beat);
+  env_cmd_done(trigger);
+  expect_eq({what, ": status of the moving command"},
+            longint'(trigger.cpl_beats[0][CPL_STATUS_LSB+:8]), longint'(ST_OK));
+  bb_settle({what, ": move"});
+  er_read(REG_STAT_RESTORE, restore_to);
+  bb_expect_pos({what, ": after the move"}, mover, mover_pos);
+
+  // the insert whose gap lies right after the moved rule
+  prio  = 60000 - BB_STEP * lead - 1;
+  above = bb_rule(lead);
+  env_cmd_start(bb_insert(insert_rid, wide, prio, bb_key(lead)), insert);
+  env_cmd_done(insert);
+  if (insert.cpl_seen) begin
+    bit [127:0] c = insert.cpl_beats[0];
+    expect_eq({what, ": INSERT status"}, longint'(c[CPL_STATUS_LSB+:8]), longint'(ST_OK));
+    expect_eq({what, ": INSERT PREDV"}, longint'(c[CPL_PRED_VALID]), 1);
+    expect_eq($sformatf(
+              "%s: INSERT of priority %0d, PRED (rule %0d has priority %0d)",
+              what,
+              prio,
+              above.rid,
+              above.prio
+              ), longint'(c[CPL_PRED_LSB+:CPL_PRED_W]), longint'(above.rid));
+    $display(
+        "bound_bitmap: %s, injected %0d cycles after the first beat (completion at %0d), restoration moves %0d, INSERT POS %0d PRED %0d MOVES %0d",
+        what, injected_at, trigger.cpl_first_valid - trigger.first_beat, restore_to - restore_from,
+        c[CPL_POS_LSB+:16], c[CPL_PRED_LSB+:CPL_PRED_W], c[CPL_MOVES_LSB+:8]);
+  end
+
+  // the rules around it read back
+  er_pos_of(above.rid, pos_above);
+  er_pos_of(insert_rid, pos_new);
+  er_pos_of(next_rid, pos_next);
+  checks++;
+  if (!(pos_above < pos_new && pos_new < pos_next))
+    env_fail($sformatf(
+             "%s: rule %0d (priority %0d) at POS %0d, new rule %0d (priority %0d) at POS %0d, rule %0d (priority %0d) at POS %0d",
+             what,
+             above.rid,
+             above.prio,
+             pos_above,
+             insert_rid,
+             prio,
+             pos_new,
+             next_rid,
+             model.rid_rule[next_rid].prio,
+             pos_next
+             ));
+
+  // a key both rules match goes to the one of higher priority
+  for (int i = 0; i < 4; i++)
+    looks.push_back(lk.send(rnd_beat_for(above, model.prof_ctrl(BB_PROF)), lk_user(BB_PROF, 64)));
+  env_drain();
+  foreach (looks[i]) begin
+    checks++;
+    if (!looks[i].done || !looks[i].result[RS_HIT] ||
+        looks[i].result[RS_RID_LSB+:RS_RID_W] != above.rid)
+      env_fail($sformatf(
+               "%s: lookup of key %03h answered HIT %0d rule %0d, expected rule %0d",
+               what,
+               bb_key(
+                   lead
+               ),
+               looks[i].result[RS_HIT],
+               looks[i].result[RS_RID_LSB+:RS_RID_W],
+               above.rid
+               ));
+  end
+
+  // every rule read back in order, and the error counted and logged once
+  bb_settle({what, ": after the insert"});
+  er_readback();
+  begin
+    string fault = model.position_order_fault(BB_PROF);
+    checks++;
+    if (fault != "") env_fail($sformatf("%s: positions out of rule order: %s", what, fault));
+  end
+  er_check_counts(what);
+  if (env.total_errors() != first_error) bb_failed.push_back(injected_at);
+endtask
+
+// +bb_from= and +bb_offsets= narrow the sweep when a single offset is chased
+task automatic hunt_bound_bitmap(string name, int kinds[$], int offsets);
+  int from = 0;
+  void'($value$plusargs("bb_from=%d", from));
+  void'($value$plusargs("bb_offsets=%d", offsets));
+  bb_failed.delete();
+  foreach (kinds[k]) begin
+    int first = bb_failed.size();
+    for (int offset = from; offset < from + offsets; offset++) bb_round(kinds[k], offset);
+    $write("%s: %s, %0d of %0d offsets failed", name, bb_kind_name(kinds[k]),
+           bb_failed.size() - first, offsets);
+    for (int i = first; i < bb_failed.size(); i++) $write(" %0d", bb_failed[i]);
+    $write("\n");
+  end
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 
@@ -1971,6 +2263,9 @@ task automatic hunt_test(input string name, output bit known);
     "busy_register_writes": hunt_busy_register_writes(30);
     "stats_clear_race":     hunt_stats_clear_race(12);
     "ktype_after_bind":     hunt_ktype_after_bind(30);
+    "bound_bitmap_narrow":  hunt_bound_bitmap(name, '{BB_RESTORE, BB_RESTORE_SHIFT}, 200);
+    "bound_bitmap_chain":   hunt_bound_bitmap(name, '{BB_CHAIN}, 300);
+    "bound_bitmap_wide":    hunt_bound_bitmap(name, '{BB_WIDE_EVEN, BB_WIDE_ODD}, 200);
     default:                known = 1'b0;
   endcase
 endtask
