@@ -348,7 +348,7 @@ ktype_after_bind      A key type write 0 to 3 cycles after a BIND completion
                       change the key type, 30 rounds. Three seeds on the
                       small build and three on the proof build
 bound_bitmap_narrow   On the proof build, profile 0 fills pair 0 with 16
-                      rules of falling priorities, one row is left with one
+                      rules of falling priorities, row 1 is left with one
                       free position and a DELETE gives it a second, so
                       restoration moves the last rule of row 0 into row 1
                       with one move or two. A double-bit error goes into bits
@@ -363,12 +363,18 @@ bound_bitmap_narrow   On the proof build, profile 0 fills pair 0 with 16
 bound_bitmap_chain    As bound_bitmap_narrow, with the move made by an
                       INSERT whose chain carries the last rule of row 0 into
                       row 1, over offsets 0 to 299
-bound_bitmap_wide     As bound_bitmap_narrow on a wide pair, where an INSERT
-                      chain of five moves shifts the rules after the first
-                      position. The error goes into the free bitmap word of
-                      the even row and, in a second sweep, of the odd row,
-                      and the INSERT of one less than the first rule's
-                      priority must come right after it
+bound_bitmap_wide     As bound_bitmap_narrow on the single wide pair of the
+                      proof build, where an INSERT chain of five moves
+                      shifts the rules after the first position. The error
+                      goes into the free bitmap word of the even row and, in
+                      a second sweep, of the odd row, and the INSERT of one
+                      less than the first rule's priority must come right
+                      after it
+bound_bitmap_pairs    As bound_bitmap_narrow on the small build, with profile
+                      0 bound wide to pairs 0 and 1, so restoration moves the
+                      last rule of row 0 into row 2. The error goes into the
+                      free bitmap word of row 2 and, in a second sweep, of
+                      row 3, over offsets 0 to 159
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

@@ -1956,16 +1956,15 @@ endtask
 // Row bound refreshed over a damaged free bitmap word
 // ============================================================================
 
-// Profile 0 holds rules of falling priorities 60000, 56000 and so on down
-// to 0, one on each position of pair 0 in rule order, each with its own
-// source address. A move carries the last rule of a full row into the next
-// row, or the last rule of the rows after the first two positions of a wide
-// pair. A double-bit error lands in the free bitmap word of the destination
+// Profile 0 holds rules of evenly falling priorities from 60000 to 0, one
+// on each of its positions in rule order, each with its own source address.
+// A move carries the last rule of a full row into the first slot of the
+// next row of the profile, or in a wide pair of one row shifts the rules
+// after the first. A double-bit error lands in the free bitmap word of the destination
 // row at a swept offset from the first beat of the command that starts the
 // move. Once the word is rebuilt, an INSERT of one less than that rule's
 // priority, with the same key, must come right after it.
 localparam int BB_PROF = 0;
-localparam int BB_STEP = 4000;
 localparam int BB_SETTLE_LIMIT = 6000;
 
 typedef enum int {
@@ -1973,10 +1972,14 @@ typedef enum int {
   BB_RESTORE_SHIFT,
   BB_CHAIN,
   BB_WIDE_EVEN,
-  BB_WIDE_ODD
+  BB_WIDE_ODD,
+  BB_PAIRS_EVEN,
+  BB_PAIRS_ODD
 } bb_kind_e;
 
 int bb_rid[$];
+int bb_pos[$];
+int bb_step;
 int bb_failed[$];
 
 function automatic string bb_kind_name(int kind);
@@ -1985,7 +1988,9 @@ function automatic string bb_kind_name(int kind);
     BB_RESTORE_SHIFT: return "restoration, two moves";
     BB_CHAIN:         return "insert chain";
     BB_WIDE_EVEN:     return "wide chain, even row";
-    default:          return "wide chain, odd row";
+    BB_WIDE_ODD:      return "wide chain, odd row";
+    BB_PAIRS_EVEN:    return "wide restoration across pairs, even row";
+    default:          return "wide restoration across pairs, odd row";
   endcase
 endfunction
 
@@ -2003,19 +2008,27 @@ function automatic cmd_beats_t bb_insert(int rid, bit wide, int prio, bit [11:0]
   );
 endfunction
 
-// rule index i has priority 60000 - 4000 i and rule ID bb_rid[i]
-task automatic bb_fill(bit wide, int count);
-  int order[$];
+function automatic int bb_prio(int index);
+  return 60000 - bb_step * index;
+endfunction
+
+// rule index i has priority bb_prio(i), rule ID bb_rid[i], position bb_pos[i]
+task automatic bb_fill(bit wide);
+  int order [$];
+  int count;
+  model.profile_positions(BB_PROF, bb_pos);
+  count   = bb_pos.size();
+  bb_step = 60000 / (count - 1);
   bb_rid.delete();
   for (int i = 0; i < count; i++) bb_rid.push_back(i);
   bb_rid.shuffle();
   rnd_fill_order(-1, count, 0, count - 1, order);
   foreach (order[i])
-    rnd_issue(bb_insert(bb_rid[order[i]], wide, 60000 - BB_STEP * order[i], bb_key(order[i])));
+    rnd_issue(bb_insert(bb_rid[order[i]], wide, bb_prio(order[i]), bb_key(order[i])));
   rnd_wait_commands();
 endtask
 
-task automatic bb_begin(bit wide);
+task automatic bb_begin(bit wide, int pairs);
   rnd_inflight.delete();
   start_block();
   hn_new_err_model();
@@ -2025,7 +2038,7 @@ task automatic bb_begin(bit wide);
   reg_wr(reg_prof(BB_PROF, REG_PROF_CTRL), {24'd0, 6'd0, wide ? KTYPE_IPV6 : KTYPE_IPV4});
   set_action(BB_PROF, REG_PROF_MISS_LO, 64'h0000_E000_0000_0100);
   set_action(BB_PROF, REG_PROF_FAIL_LO, 64'h0000_F000_0000_0200);
-  rnd_bind(0, BB_PROF);
+  for (int q = 0; q < pairs; q++) rnd_bind(q, BB_PROF);
   rnd_wait_commands();
 endtask
 
@@ -2036,8 +2049,7 @@ endfunction
 task automatic bb_expect_pos(string what, int index, int pos);
   int seen;
   er_pos_of(bb_rid[index], seen);
-  expect_eq($sformatf(
-            "%s: POS of rule %0d (priority %0d)", what, bb_rid[index], 60000 - BB_STEP * index),
+  expect_eq($sformatf("%s: POS of rule %0d (priority %0d)", what, bb_rid[index], bb_prio(index)),
             longint'(seen), longint'(pos));
 endtask
 
@@ -2067,19 +2079,19 @@ task automatic bb_settle(string what);
   end
 endtask
 
-// One round at one offset. The rule that crosses is index mover, and the
-// rule after it in rule order is index next.
+// One round at one offset. Rule index mover ends at position mover_pos,
+// and the new rule belongs right after rule index lead and ahead of the rule
+// next_rid.
 task automatic bb_round(int kind, int offset);
   string               what = $sformatf("%s, offset %0d", bb_kind_name(kind), offset);
-  bit                  wide = (kind == BB_WIDE_EVEN || kind == BB_WIDE_ODD);
-  int                  count = wide ? SLOTS : 2 * SLOTS;
-  int                  mover;
+  bit                  wide = (kind >= BB_WIDE_EVEN);
+  int                  pairs = (kind >= BB_PAIRS_EVEN) ? 2 : 1;
+  int                  mover = SLOTS - 1;
   int                  mover_pos;
-  int                  lead;
+  int                  lead = SLOTS - 1;
   int                  next_rid;
   int                  row;
   int                  first_error = env.total_errors();
-  int                  moved_before;
   int                  insert_rid;
   int                  prio;
   bit           [23:0] addr;
@@ -2096,33 +2108,34 @@ task automatic bb_round(int kind, int offset);
   cmd_beats_t          trigger_cmd;
   int                  injected_at;
 
-  bb_begin(wide);
-  bb_fill(wide, count);
-  for (int i = 0; i < count; i++) bb_expect_pos({what, ": full table"}, i, i);
+  bb_begin(wide, pairs);
+  bb_fill(wide);
+  foreach (bb_pos[i]) bb_expect_pos({what, ": full table"}, i, bb_pos[i]);
 
   // the layout ahead of the move
   case (kind)
-    BB_RESTORE, BB_RESTORE_SHIFT: begin
-      mover = SLOTS - 1;
-      mover_pos = SLOTS;
-      lead = mover;
-      next_rid = bb_rid[SLOTS+((kind==BB_RESTORE)?1 : 0)];
-      row = 1;
-      bb_delete(SLOTS + ((kind == BB_RESTORE) ? 0 : 1));
+    BB_RESTORE, BB_RESTORE_SHIFT, BB_PAIRS_EVEN, BB_PAIRS_ODD: begin
+      bit shift = (kind == BB_RESTORE_SHIFT);
+      mover_pos = bb_pos[SLOTS];
+      row = bb_pos[SLOTS] / SLOTS + ((kind == BB_PAIRS_ODD) ? 1 : 0);
+      next_rid = bb_rid[SLOTS+(shift?0 : 1)];
+      bb_delete(SLOTS + (shift ? 1 : 0));
+
+      // In the small build the destination row holds two blocks of 16, and
+      // a free position in the second keeps restoration off it, so that the
+      // full block ahead of the row is refilled.
+      if (kind == BB_PAIRS_EVEN || kind == BB_PAIRS_ODD) bb_delete(SLOTS + 24);
       trigger_cmd = rnd_simple_cmd(OP_DELETE, bb_rid[SLOTS+4]);
       insert_rid  = bb_rid[SLOTS+4];
     end
     BB_CHAIN: begin
-      mover = SLOTS - 1;
-      mover_pos = SLOTS;
-      lead = mover;
-      next_rid = bb_rid[SLOTS+1];
+      mover_pos = bb_pos[SLOTS];
       row = 1;
+      next_rid = bb_rid[SLOTS+1];
       bb_delete(SLOTS);
       bb_delete(3);
-      insert_rid = bb_rid[3];
-      trigger_cmd =
-          bb_insert(bb_rid[SLOTS], 1'b0, 60000 - BB_STEP * (SLOTS - 2) - BB_STEP / 2, 12'hFFF);
+      insert_rid  = bb_rid[3];
+      trigger_cmd = bb_insert(bb_rid[SLOTS], 1'b0, bb_prio(SLOTS - 1) + bb_step / 2, 12'hFFF);
     end
     default: begin
       mover = 1;
@@ -2133,7 +2146,7 @@ task automatic bb_round(int kind, int offset);
       bb_delete(SLOTS - 1);
       bb_delete(SLOTS - 2);
       insert_rid  = bb_rid[SLOTS-1];
-      trigger_cmd = bb_insert(bb_rid[SLOTS-2], 1'b1, 60000 - BB_STEP / 2, 12'hFFF);
+      trigger_cmd = bb_insert(bb_rid[SLOTS-2], 1'b1, bb_prio(0) - bb_step / 2, 12'hFFF);
     end
   endcase
   bb_settle({what, ": layout"});
@@ -2155,7 +2168,7 @@ task automatic bb_round(int kind, int offset);
   bb_expect_pos({what, ": after the move"}, mover, mover_pos);
 
   // the insert whose gap lies right after the moved rule
-  prio  = 60000 - BB_STEP * lead - 1;
+  prio  = bb_prio(lead) - 1;
   above = bb_rule(lead);
   env_cmd_start(bb_insert(insert_rid, wide, prio, bb_key(lead)), insert);
   env_cmd_done(insert);
@@ -2266,6 +2279,10 @@ task automatic hunt_test(input string name, output bit known);
     "bound_bitmap_narrow":  hunt_bound_bitmap(name, '{BB_RESTORE, BB_RESTORE_SHIFT}, 200);
     "bound_bitmap_chain":   hunt_bound_bitmap(name, '{BB_CHAIN}, 300);
     "bound_bitmap_wide":    hunt_bound_bitmap(name, '{BB_WIDE_EVEN, BB_WIDE_ODD}, 200);
+    "bound_bitmap_pairs": begin
+      if (PAIRS < 2) env_fail("bound_bitmap_pairs needs a build of two pairs or more");
+      else hunt_bound_bitmap(name, '{BB_PAIRS_EVEN, BB_PAIRS_ODD}, 160);
+    end
     default:                known = 1'b0;
   endcase
 endtask
