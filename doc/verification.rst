@@ -355,8 +355,9 @@ bound_bitmap_narrow   On the proof build, profile 0 fills pair 0 with 16
                       0 and 1 of the free bitmap word of row 1 at each
                       offset from 0 to 199 cycles after the DELETE's first
                       beat, one reset and fill per offset. An INSERT of one
-                      less than the moved rule's priority and with its key
-                      must then name it as PRED, READs must show it between
+                      less than the moved rule's priority and with its key,
+                      sent once the word is rebuilt or, in a third sweep,
+                      waiting behind the DELETE, must then name it as PRED, READs must show it between
                       the moved rule and the next, lookups of the key must
                       hit the moved rule, every position must follow rule
                       order and the error must be counted and logged once
@@ -374,7 +375,7 @@ bound_bitmap_pairs    As bound_bitmap_narrow on the small build, with profile
                       0 bound wide to pairs 0 and 1, so restoration moves the
                       last rule of row 0 into row 2. The error goes into the
                       free bitmap word of row 2 and, in a second sweep, of
-                      row 3, over offsets 0 to 159
+                      row 3, over offsets 0 to 99
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

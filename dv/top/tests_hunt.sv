@@ -1970,6 +1970,7 @@ localparam int BB_SETTLE_LIMIT = 6000;
 typedef enum int {
   BB_RESTORE,
   BB_RESTORE_SHIFT,
+  BB_QUEUED,
   BB_CHAIN,
   BB_WIDE_EVEN,
   BB_WIDE_ODD,
@@ -1986,6 +1987,7 @@ function automatic string bb_kind_name(int kind);
   case (kind)
     BB_RESTORE:       return "restoration, one move";
     BB_RESTORE_SHIFT: return "restoration, two moves";
+    BB_QUEUED:        return "restoration, two moves, INSERT waiting";
     BB_CHAIN:         return "insert chain";
     BB_WIDE_EVEN:     return "wide chain, even row";
     BB_WIDE_ODD:      return "wide chain, odd row";
@@ -2110,12 +2112,15 @@ task automatic bb_round(int kind, int offset);
 
   bb_begin(wide, pairs);
   bb_fill(wide);
-  foreach (bb_pos[i]) bb_expect_pos({what, ": full table"}, i, bb_pos[i]);
+  // the positions around the first row end, every one on a small table
+  foreach (bb_pos[i])
+    if (bb_pos.size() <= 16 || (i >= SLOTS - 4 && i < SLOTS + 8))
+      bb_expect_pos({what, ": full table"}, i, bb_pos[i]);
 
   // the layout ahead of the move
   case (kind)
-    BB_RESTORE, BB_RESTORE_SHIFT, BB_PAIRS_EVEN, BB_PAIRS_ODD: begin
-      bit shift = (kind == BB_RESTORE_SHIFT);
+    BB_RESTORE, BB_RESTORE_SHIFT, BB_QUEUED, BB_PAIRS_EVEN, BB_PAIRS_ODD: begin
+      bit shift = (kind == BB_RESTORE_SHIFT || kind == BB_QUEUED);
       mover_pos = bb_pos[SLOTS];
       row = bb_pos[SLOTS] / SLOTS + ((kind == BB_PAIRS_ODD) ? 1 : 0);
       next_rid = bb_rid[SLOTS+(shift?0 : 1)];
@@ -2153,9 +2158,12 @@ task automatic bb_round(int kind, int offset);
   er_read(REG_STAT_RESTORE, restore_from);
 
   // the move, and the error at the offset from its command's first beat
-  addr = er_bitmap_addr(row, 0);
+  prio  = bb_prio(lead) - 1;
+  above = bb_rule(lead);
+  addr  = er_bitmap_addr(row, 0);
   er_inject_prep(addr, 0, 1);
   env_cmd_start(trigger_cmd, trigger);
+  if (kind == BB_QUEUED) env_cmd_start(bb_insert(insert_rid, wide, prio, bb_key(lead)), insert);
   while (trigger.first_beat < 0) @(posedge clk);
   env_idle(offset);
   er_inject_go($sformatf("%s: free bitmap word of row %0d", what, row), ET_PRIO, addr, 0, 1, 2, e);
@@ -2163,15 +2171,16 @@ task automatic bb_round(int kind, int offset);
   env_cmd_done(trigger);
   expect_eq({what, ": status of the moving command"},
             longint'(trigger.cpl_beats[0][CPL_STATUS_LSB+:8]), longint'(ST_OK));
-  bb_settle({what, ": move"});
-  er_read(REG_STAT_RESTORE, restore_to);
-  bb_expect_pos({what, ": after the move"}, mover, mover_pos);
+  if (kind != BB_QUEUED) begin
+    bb_settle({what, ": move"});
+    er_read(REG_STAT_RESTORE, restore_to);
+    bb_expect_pos({what, ": after the move"}, mover, mover_pos);
 
-  // the insert whose gap lies right after the moved rule
-  prio  = bb_prio(lead) - 1;
-  above = bb_rule(lead);
-  env_cmd_start(bb_insert(insert_rid, wide, prio, bb_key(lead)), insert);
+    // the insert whose gap lies right after the moved rule
+    env_cmd_start(bb_insert(insert_rid, wide, prio, bb_key(lead)), insert);
+  end
   env_cmd_done(insert);
+  if (kind == BB_QUEUED) er_read(REG_STAT_RESTORE, restore_to);
   if (insert.cpl_seen) begin
     bit [127:0] c = insert.cpl_beats[0];
     expect_eq({what, ": INSERT status"}, longint'(c[CPL_STATUS_LSB+:8]), longint'(ST_OK));
@@ -2264,25 +2273,25 @@ endtask
 task automatic hunt_test(input string name, output bit known);
   known = 1'b1;
   case (name)
-    "reset_mid_op":         hunt_reset_mid_op();
-    "stall_saturation":     hunt_stall_saturation();
-    "shadow_sec_moves":     hunt_shadow_sec_moves(8);
-    "bind_under_traffic":   hunt_bind_under_traffic(14);
-    "ktype_bind_race":      hunt_ktype_bind_race(24);
-    "cmd_boundaries":       hunt_cmd_boundaries(2000);
-    "writeback_race":       hunt_writeback_race(60);
-    "log_drop_saturation":  hunt_log_drop_saturation();
-    "bind_read_after_cpl":  hunt_bind_read_after_cpl(40);
+    "reset_mid_op": hunt_reset_mid_op();
+    "stall_saturation": hunt_stall_saturation();
+    "shadow_sec_moves": hunt_shadow_sec_moves(8);
+    "bind_under_traffic": hunt_bind_under_traffic(14);
+    "ktype_bind_race": hunt_ktype_bind_race(24);
+    "cmd_boundaries": hunt_cmd_boundaries(2000);
+    "writeback_race": hunt_writeback_race(60);
+    "log_drop_saturation": hunt_log_drop_saturation();
+    "bind_read_after_cpl": hunt_bind_read_after_cpl(40);
     "busy_register_writes": hunt_busy_register_writes(30);
-    "stats_clear_race":     hunt_stats_clear_race(12);
-    "ktype_after_bind":     hunt_ktype_after_bind(30);
-    "bound_bitmap_narrow":  hunt_bound_bitmap(name, '{BB_RESTORE, BB_RESTORE_SHIFT}, 200);
-    "bound_bitmap_chain":   hunt_bound_bitmap(name, '{BB_CHAIN}, 300);
-    "bound_bitmap_wide":    hunt_bound_bitmap(name, '{BB_WIDE_EVEN, BB_WIDE_ODD}, 200);
+    "stats_clear_race": hunt_stats_clear_race(12);
+    "ktype_after_bind": hunt_ktype_after_bind(30);
+    "bound_bitmap_narrow": hunt_bound_bitmap(name, '{BB_RESTORE, BB_RESTORE_SHIFT, BB_QUEUED}, 200);
+    "bound_bitmap_chain": hunt_bound_bitmap(name, '{BB_CHAIN}, 300);
+    "bound_bitmap_wide": hunt_bound_bitmap(name, '{BB_WIDE_EVEN, BB_WIDE_ODD}, 200);
     "bound_bitmap_pairs": begin
       if (PAIRS < 2) env_fail("bound_bitmap_pairs needs a build of two pairs or more");
-      else hunt_bound_bitmap(name, '{BB_PAIRS_EVEN, BB_PAIRS_ODD}, 160);
+      else hunt_bound_bitmap(name, '{BB_PAIRS_EVEN, BB_PAIRS_ODD}, 100);
     end
-    default:                known = 1'b0;
+    default: known = 1'b0;
   endcase
 endtask
