@@ -3210,6 +3210,17 @@ module tb_ue;
     if (PAIRS > 1) full_sequence();
     else single_pair_sequence();
     check_bindings();
+
+    // The last wait ends once the tokens of a restoration move have been
+    // sent, which can be before the move's bound refresh, so the engine is
+    // given the time of the restoration limit to go quiet
+    begin
+      int quiet_wait = 0;
+      while (ue_busy && quiet_wait < QuietMoves * 64) begin
+        @(posedge clk);
+        quiet_wait++;
+      end
+    end
     if (ue_busy) begin
       $display("ERROR: ", "engine busy when idle");
       errors++;
