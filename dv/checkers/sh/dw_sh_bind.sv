@@ -99,3 +99,15 @@ bind dw_sh_inj dw_sh_inj_chk u_inj_chk (
     .map_write(ij_map_we & ij_map_gnt),
     .map_written(map_wr_any & (map_wr_rid == ij_map_rid))
 );
+
+bind dw_sh_fix dw_sh_bound_chk #(
+    .Rows    (ROWS),
+    .OccWords(OCC_WORDS)
+) u_bound_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .occ_ded        (occ_ded),
+    .ue_sh_pb_wr_en (ue_sh_pb_wr_en),
+    .ue_sh_pb_wr_row(ue_sh_pb_wr_row),
+    .pb_redo_q      (pb_redo_q)
+);
