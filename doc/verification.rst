@@ -375,7 +375,7 @@ bound_bitmap_pairs    As bound_bitmap_narrow on the small build, with profile
                       0 bound wide to pairs 0 and 1, so restoration moves the
                       last rule of row 0 into row 2. The error goes into the
                       free bitmap word of row 2 and, in a second sweep, of
-                      row 3, over offsets 0 to 99
+                      row 3, over offsets 25 to 74
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests
