@@ -469,8 +469,9 @@ Code    Name             Meaning
 9.3 Checks
 ----------
 
-A refused command changes nothing. The checks are made in this order, and the
-first that fails gives the status:
+A refused command changes nothing, apart from the moves of a chain stopped by
+a lost record (section 10.3), which leave every rule and answer as it was. The
+checks are made in this order, and the first that fails gives the status:
 
 1. MALFORMED: an unknown opcode, a beat count other than the opcode's, a RID
    of 4,096 or more in an INSERT, DELETE, MODIFY or READ (of the rule count in
