@@ -278,8 +278,10 @@ A shadow scrub walk needs at least 4,096 free port cycles. The update engine
 at 1 million updates per second uses about 70 shadow accesses per 425 cycles
 with 15-move chains, and each rebuild stops the walk for at most its own
 time (at most 850 cycles), so a walk with several rebuilds stays near
-10,000 cycles. Even after the array and action walks (up to 32,900 cycles), a
-pass stays far below the 425,000 cycles of 1 ms. The meta RAM of sixteen
+10,000 cycles. The array and action walks take up to about 53,500 cycles with
+a lookup in every slot, so a pass stays within the 65,000 cycles that the
+reset value of ``SCRUB_IVL`` (360,000) leaves below 1 ms between two scrub
+reads of one word. The meta RAM of sixteen
 ``fakeram7_64x21`` per bank, 128 in all, has 7,224 µm² of macro area in the
 ASAP7 library against 6,708 µm² for the plan's two ``fakeram7_2048x39``, and
 adds 126 macros to the plan's 5,000 or so. The meta code word of section 11.2
@@ -345,4 +347,38 @@ No.    Failing case                                  Severity  Fix              
        completes about 890 cycles after its first              over 10,000 updates per width at full  to the end, listed); the shorter
        beat.                                                   size decides it.                       full-size runs pass (268 and
                                                                                                       291 cycles worst)
+=====  ============================================  ========  =====================================  ==========================================
+
+7. Faults found in the RTL
+==========================
+
+The faults below were found in the RTL by top-level tests and by reading it
+after the reviews above. Each row names the test that failed before the fix
+and passes after it.
+
+=====  ============================================  ========  =====================================  ==========================================
+No.    Failing case                                  Severity  Fix                                    Covered by
+=====  ============================================  ========  =====================================  ==========================================
+F1     A double-bit error reaches the shadow record  High      The read made for each move is         ``lost_move_chain_key``,
+       of a rule in a 15-move chain after the                  checked. A lost record stops the       ``lost_move_chain_meta``,
+       chain's check reads. The rule is moved with             chain before its rule, the moves       ``lost_move_chain_back``, ``ue`` unit
+       the damaged key, and lookups of its key are             made stay and the command answers      test (``a_move_whole_record``)
+       answered wrongly without the flag.                      LOST_RECORD.
+F2     A single-bit shadow injection reads a record  High      Injection writes are sent only while   ``inj_race_delete``, ``inj_race_modify``,
+       or map entry, a DELETE writes it, and the               no other write of the word has come    ``inj_race_map``, ``sh_port`` unit test
+       injection writes the old word back. The                 since the read. Index write-backs and
+       deleted rule returns after a valid-word                 rebuild writes of the shadow side
+       rebuild.                                                drop on a later write of the word.
+F3     A row bound is refreshed while the free       High      The refresh waits until the bitmap     ``bound_bitmap_narrow``,
+       bitmap word of its row holds a double-bit               word and the index entries it uses     ``bound_bitmap_chain``,
+       error. The bound is written with valid check            are whole. A bound written beside a    ``bound_bitmap_pairs``, ``ue`` unit test
+       bits, and the next INSERT is placed out of              damaged bitmap word is rebuilt.
+       order.
+F4     A word read late in one scrub pass and early  Medium    ``SCRUB_IVL`` resets to 360,000,       ``scrub_word_interval``,
+       in the next waits ``SCRUB_IVL`` plus a pass             which leaves 65,000 cycles for a       ``scrub_array_interval``
+       length, over 1 ms at the old reset value.               pass.
+F5     A double-bit report of a shadow word merges   Low       The checker counts the 128 cycles      ``pend_hold_upgrade``, ``sr`` unit test
+       into the entry of its single-bit report. The            from the last report, as the design
+       entry is freed 128 cycles after the later               frees the entry.
+       report, and the checker fires.
 =====  ============================================  ========  =====================================  ==========================================
