@@ -20,12 +20,13 @@ the following are still open:
   detailed routing.
 - `make synth` misses 2,353 ps at the slow corner by 1,244.4 ps, on a path
   from the repair engine's rebuild row register through the shadow port's
-  bank selection to the chip enable of a shadow bank.
+  bank selection to the chip enable of a shadow bank. It ran on the RTL of
+  commit 25f913f and has not been rerun on this version.
 - The update limit (850 cycles at 1 M updates per second on a table 90%
-  full) holds at full size in every update measured, but the two
-  10,000-update runs did not reach their end. The full-size figures come
-  from 5,000 updates per width in four runs each, the first 2,000 updates
-  of each long run among them.
+  full) holds at full size in every update measured, but no single run
+  has reached 10,000 updates. The full-size figures come from 5,000 narrow
+  updates in four runs and 6,600 wide updates in six runs, on the RTL of
+  commits c342bc5 and 25f913f.
 - After a burst of inserts at one priority at full size, restoration stops
   at its bound with full blocks left.
 - The other known issues at the end of this file.
@@ -273,11 +274,11 @@ column. They fall in three groups by the RTL they ran on.
 |-------------------------------------------------|------------------------------|----------------|--------------------------------------|
 | Lookup latency, accept to result, small build   | 63 cycles, fixed             | 128 cycles     | `make test TESTS=latency`            |
 | Sustained rate at 70% offered load, small build | 300.00 Mpps (0.71 per cycle), none dropped | 297.6 Mpps | `make test TESTS=rate_line` |
-| Initialization after reset, small build         | 4,098 cycles                 | 16,384 cycles  | `make test TESTS=reset_only`         |
+| Initialization after reset, small build         | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test TESTS=reset_only`         |
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 416 cycles worst, 62.3 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_small` |
 | The same on wide profiles, small build          | 269 cycles worst, 63.7 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_wide` |
 | Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
-| The same on wide pairs, full size               | 291 cycles worst, none over, 5,000 updates in four runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
+| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140); 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
 | Cycles between two moves of a chain, slot stream always ready | 4 cycles; chains of 63, 31 and 127 moves complete 393, 223 and 747 cycles after the first beat | 8 cycles | `make test TESTS=ue` |
 | Engine unit load, 400 commands at 90% fill, small build | 207 cycles worst narrow, 224 wide, none over | 850 cycles | `make test TESTS=ue` |
 | Two back-to-back inserts into neighbouring full blocks | 128 and 258 cycles (engine unit), 154 and 234 cycles (top level) | 850 cycles | `make test TESTS='ue back_to_back_blocks'` |
@@ -302,14 +303,15 @@ column. They fall in three groups by the RTL they ran on.
 | The same with the rebuild queue full, and on a fifth listed entry | 2,925 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
 | Pair binding rebuilt from the shadow, full-size unit | 710 cycles | 850 cycles | `make test TESTS=sr_rbd` |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 65,000 cycles | `make test TESTS=full_scrub_pass` |
-| Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,895 cycles | 425,000 cycles | `make test TESTS=sr` |
+| Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,892 cycles | 65,000 cycles | `make test TESTS=sr` |
+| Scrub reads of one word, the first pass on an idle port and the next at 0.7 lookups per cycle, `SCRUB_IVL` at reset, proof build | 360,044 cycles apart (action position 15), 360,006 (last array word) | 425,000 cycles | `make test TESTS='scrub_word_interval scrub_array_interval'` |
 | Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles (earlier RTL) | 65,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
 | Lookup latency, accept to result, full size     | 63 cycles, fixed (earlier RTL) | 128 cycles     | `make test-full TESTS=latency_full`  |
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped (earlier RTL) | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
-| Initialization after reset, full size           | 4,098 cycles (earlier RTL)   | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
+| Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset (earlier RTL) | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.0% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 404 of 404 hit               | all            | `make coverage`                      |
-| Proofs at the proof size                        | 30 of 30 jobs passed, fault jobs to depth 13 or 14 | all | `make formal` |
+| Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived (fresh clone of b87049b, eight jobs) | at most 2 waived | `make mutants` |
 | RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
@@ -443,7 +445,7 @@ column. They fall in three groups by the RTL they ran on.
 - The update proofs are bounded and do not reach the worst case of the
   update limit, replace the SECDED decoder by a clean pass-through model,
   leave out the scrubber and repair, and use one narrow profile. The fault
-  proofs are bounded (depth 4 to 14), cut the faulty copy's decoders free,
+  proofs are bounded (depth 1 to 14), cut the faulty copy's decoders free,
   and the column-write fault jobs assume that the fault-free copy reads
   clean words and send no injection or read-verified column tokens
   (`doc/verification.rst`, sections 7 and 8).
