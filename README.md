@@ -456,4 +456,20 @@ column. They fall in three groups by the RTL they ran on.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
+- The BIND check for an empty pair reads the pair's free bitmap words
+  without their check result. A double-bit error in one of them at the
+  BIND can let the BIND be refused on an empty pair or taken on a pair that
+  still holds a rule. It was found by reading the update engine and has no
+  test.
+- A full-size scrub pass stays within 65,000 cycles at the stated load
+  (datasheet 11.3), which the reset value of `SCRUB_IVL` needs to keep two
+  scrub reads of a word within 1 ms. Many extra array walks or hundreds of
+  read-verified column writes in one pass, which only a burst of errors or
+  lost records brings, can make a pass longer.
+- The `lost_move_chain` tests accept OK or LOST_RECORD for the INSERT, so
+  they check rule order and answers but not the datasheet's statement that
+  a chain stopped by a lost record answers LOST_RECORD with MOVES 0, which
+  only the `ue` unit test checks. No test damages an index entry during a
+  bound refresh, and the rebuild writes of the shadow side that drop on an
+  engine write of their word in the same cycle have no directed test.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.

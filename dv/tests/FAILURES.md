@@ -69,13 +69,13 @@ given with each, and the tests named depend on it.
    `stats_clear_race` allows two cycles either side of the clear. The
    datasheet should state both cycles.
 
-10. **A record found lost during a move chain.** Section 10.3 says that a
-    rule whose record was lost is never moved and that a command whose
-    chain checks find a lost record answers LOST_RECORD and changes nothing,
-    but not what a command does when the record of a rule later in its
-    chain is lost after those checks. The `lost_move_chain` tests take OK or
-    LOST_RECORD for the INSERT, require rule order and, for OK, 15 moves
-    and the far end position. Nor does the datasheet say whether a
+10. **A record found lost during a move chain.** Partly settled. Section
+    10.3 now says that a record lost after the chain's checks stops the
+    chain before its rule, that the moves already made stay and that the
+    command answers LOST_RECORD with MOVES 0. The `lost_move_chain` tests
+    still take OK or LOST_RECORD for the INSERT, so they do not yet check
+    that sentence. They require rule order and, for OK, 15 moves and the
+    far end position. Nor does the datasheet say whether a
     double-bit error in the stale copy that a move has just left, before
     the next move writes over it, stops the chain. The tests take either,
     and a stale copy written over unread may go uncounted. A lookup is
