@@ -247,26 +247,26 @@ time on the full-size block.
 ## Measured results
 
 The figures below were printed by the tests and flows named in the last
-column. They fall in three groups by the RTL they ran on.
+column. They fall in two groups by the RTL they ran on.
 
 - Current RTL. The small-build, proof-build and unit-test figures, the
   coverage, proof and mutant figures come from the `.ci/run` described above,
   unless a row names another run. The full-size rebuild and map scan figures
-  come from the `sr_rbd` and `sh_port` unit tests, the engine figures from
-  the `ue` unit test and its full-size build, and `b2_lost_fifth_full` and
-  `b3_waiting_flag_full` from one `make test-full` run on commit dc3e7b3,
-  whose array, engine and shadow are those of this version apart from later
-  fixes to the map scan list and the engine's chain move. The full-size
-  update-rate figures ran on commit c342bc5, whose RTL differs from this
-  version only in how `dw_sh_rec` gathers the lost marks (proved equal by
-  a Yosys equivalence check at the full, small and proof sizes). `make
-  synth-row` and the proof-build netlist figures ran on the RTL of dc3e7b3
-  and 9b819e3.
-- Earlier RTL with register-file macros in the array stages. The full-size
-  latency, rate, initialization and scrub figures (`make test-full
-  TESTS='[lrkf]*_full'` on commit 62a5947), the block synthesis (`make
-  synth` on commit 344154c) and the unit layouts of `make pnr` (commit
-  757306f) have not been rerun on the register-storage array.
+  come from the `sr_rbd` and `sh_port` unit tests, and the engine figures
+  from the `ue` unit test and its full-size build. The full-size latency,
+  rate, initialization, scrub pass and `b3_waiting_flag_full` figures come
+  from one `make test-full` run on commit f27ea49, whose RTL is that of this
+  version.
+- RTL before the mends of this version to chain moves, shadow-side
+  write-backs, bound refreshes and the `SCRUB_IVL` reset value. The
+  full-size update-rate figures ran on commits c342bc5 and f8e1140, and
+  the block synthesis (`make synth`) on the RTL of commit 25f913f, the
+  same as that of f8e1140. `b2_lost_fifth_full` ran on commit dc3e7b3,
+  whose array, engine and shadow are those of c342bc5 apart from later
+  fixes to the map scan list and the engine's chain move. `make synth-row`
+  and the proof-build netlist figures ran on the RTL of dc3e7b3 and
+  9b819e3, and the unit layouts of `make pnr` on commits 757306f and
+  c342bc5.
 - Not measured on the current RTL: the full-size burst test and most
   layouts, as the known issues say.
 
@@ -297,7 +297,7 @@ column. They fall in three groups by the RTL they ran on.
 | Rebuild of a fifth row, in its own bank and in a bank under rebuild, full-size unit | 809 and 769 cycles | 1,700 cycles | `make test TESTS=sr_rbd` |
 | Rebuild of a fifth row behind four rows with lost records, full-size unit | 390 cycles | 850 cycles | `make test TESTS=sr_rbd` |
 | Fifth row behind four rows with lost records and failed array words, full size | 311 cycles | 850 cycles | `make test-full TESTS=b2_lost_fifth_full` (commit dc3e7b3) |
-| Four rows at once with a fifth waiting for a place, full size | 431 cycles for the four, 581 for the fifth, every lookup of a waiting row flagged | 850 and 1,700 cycles | `make test-full TESTS=b3_waiting_flag_full` (commit dc3e7b3) |
+| Four rows at once with a fifth waiting for a place, full size | 431 cycles for the four, 581 for the fifth, every lookup of a waiting row flagged | 850 and 1,700 cycles | `make test-full TESTS=b3_waiting_flag_full` |
 | The same on the small build                     | fifth row 90 cycles (B2); fifth row 242 cycles, waited in 11 of 11 rounds (B3) | 850 and 1,700 cycles | `make test TESTS='b2_lost_fifth_small b3_waiting_flag_small'` |
 | Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,368 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
 | The same with the rebuild queue full, and on a fifth listed entry | 2,925 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
@@ -305,10 +305,10 @@ column. They fall in three groups by the RTL they ran on.
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 65,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,892 cycles | 65,000 cycles | `make test TESTS=sr` |
 | Scrub reads of one word, the first pass on an idle port and the next at 0.7 lookups per cycle, `SCRUB_IVL` at reset, proof build | 360,044 cycles apart (action position 15), 360,006 (last array word) | 425,000 cycles | `make test TESTS='scrub_word_interval scrub_array_interval'` |
-| Scrub pass of every table, full size, 70% lookups and updates | 37,312 cycles (earlier RTL) | 65,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
-| Lookup latency, accept to result, full size     | 63 cycles, fixed (earlier RTL) | 128 cycles     | `make test-full TESTS=latency_full`  |
-| Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped (earlier RTL) | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
-| Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset (earlier RTL) | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
+| Scrub pass of every table, full size, 70% lookups and updates | 20,586 cycles | 65,000 cycles | `make test-full TESTS=full_scrub_pass_full` |
+| Lookup latency, accept to result, full size     | 63 cycles, fixed | 128 cycles     | `make test-full TESTS=latency_full`  |
+| Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
+| Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.0% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
 | Cover points of the test plan                   | 404 of 404 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
