@@ -161,31 +161,18 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit e92aac9, with an empty
-home folder, on the shared eight-core machine (eight jobs, with other work
-beside it) took 2,824 seconds (47.1 minutes, against an aim of 30) and
-failed in `make elab` and `make mutants`. Lint passed on the small, proof,
-full and macro-mapped builds. `make test` gave 167 passes, the 6 listed
-known issues and 13 full-size tests skipped. `make coverage` passed (every
-unit at least 98.0% of lines and 96.0% of branches, 404 of 404 cover
-points), and all 30 proof jobs of `make formal` passed. `make elab` found
-that a loop variable of the sequential block of `dw_sh_fix` had no value in
-its reset branch, and `make mutants` gave 35 killed, 5 proved
-equivalent, 2 waived and 1 not proved: the equivalence harness of row 29
-still named a prefetch register that the engine no longer has. The
-hand-picked table did not run, because the drawn table's failure stops the
-target. Both faults were fixed in the commit after it (a loop variable of
-the sequential block only, and the harness line removed). After them `make elab` passed on the small and
-proof builds and the mutant script proved row 29 equivalent. A later CI
-run, on commit c342bc5, passed lint, the tests, coverage and every proof,
-but `make mutants` stopped when the hand-picked table's script raised an
-exception while copying a row's sources (the message was cut off, and a full
-disk is the likely cause, because every row kept a build of about 200 MB).
-The script now reports such a row as an error instead of stopping, keeps
-only the logs of a killed or proved row, and fails on a row ID used twice.
-`make mutants` then passed from a fresh clone with eight jobs: 35 killed,
-6 proved equivalent and 2 waived of the drawn rows, and 14 of 14
-hand-picked rows killed.
+One run of `.ci/run` from a fresh clone of commit ea958c3, with an empty
+home folder, on the shared eight-core machine (eight jobs, with two
+full-size simulations and a full-size build beside it) took 2,813 seconds
+(46.9 minutes, against an aim of 30) and passed. Lint passed on the small,
+proof, full and macro-mapped builds. `make test` gave 182 passes, the 4
+listed known issues and 21 full-size tests skipped. `make coverage` passed
+(every unit at least 98.1% of lines and 96.0% of branches, 408 of 408 cover
+points), `make elab` passed on the small and proof builds, and all 30 proof
+jobs of `make formal` passed. `make mutants` gave 35 killed, 6 proved
+equivalent and 2 waived of the drawn rows, and 14 of 14 hand-picked rows
+killed. The commits after ea958c3 change only the README and
+`dv/tests/FAILURES.md`, which `make check` does not read.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -278,7 +265,7 @@ column. They fall in two groups by the RTL they ran on.
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 416 cycles worst, 62.3 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_small` |
 | The same on wide profiles, small build          | 269 cycles worst, 63.7 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_wide` |
 | Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
-| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140); 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
+| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140), and 229 worst again in `_424` on commit f27ea49; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
 | Cycles between two moves of a chain, slot stream always ready | 4 cycles; chains of 63, 31 and 127 moves complete 393, 223 and 747 cycles after the first beat | 8 cycles | `make test TESTS=ue` |
 | Engine unit load, 400 commands at 90% fill, small build | 207 cycles worst narrow, 224 wide, none over | 850 cycles | `make test TESTS=ue` |
 | Two back-to-back inserts into neighbouring full blocks | 128 and 258 cycles (engine unit), 154 and 234 cycles (top level) | 850 cycles | `make test TESTS='ue back_to_back_blocks'` |
@@ -309,12 +296,12 @@ column. They fall in two groups by the RTL they ran on.
 | Lookup latency, accept to result, full size     | 63 cycles, fixed | 128 cycles     | `make test-full TESTS=latency_full`  |
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
-| Line and branch coverage per RTL unit           | at least 98.0% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
-| Cover points of the test plan                   | 404 of 404 hit               | all            | `make coverage`                      |
+| Line and branch coverage per RTL unit           | at least 98.1% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
+| Cover points of the test plan                   | 408 of 408 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
-| RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived (fresh clone of b87049b, eight jobs) | at most 2 waived | `make mutants` |
-| RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed (same run) | all killed | `make mutants` |
+| RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
+| RTL mutants picked by hand, 14 rows (`dv/mutants/handpicked.tsv`) | 14 killed | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
 | Full-size block, ASAP7, after synthesis | 43,569,230 cells with 690 macros, 5,719,782 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
