@@ -351,13 +351,8 @@ column. They fall in two groups by the RTL they ran on.
   which the synthesis timing does not buffer. The path has about 1,680 ps
   of logic before that net, so it needs a register between the rebuild's
   request and the bank selection, not only buffering. Hold is met at both
-  corners. The first attempt on this RTL was stopped in cell mapping, and
-  the second ended early; the third, which reads the design in 10 minutes
-  instead of 31 since `dw_sh_rec` gathers the lost marks a pair at a time,
-  took 94 minutes of synthesis at 6.8 GB on this version's RTL. Its own
-  summary step then stopped, because it did not cut the time stamps of the
-  log; the cell count above was summed from the same statistics by the
-  corrected step.
+  corners. The run took 94 minutes of synthesis at 6.8 GB on the RTL of
+  commit 25f913f, and has not been repeated on this version's mends.
 - The register storage of the array stages makes one row 329,953 µm² after
   synthesis (`make synth-row`), against 77,586 µm² with register-file
   macros, and the 768 stages about 5.1 mm² by scaling. The storage maps to
