@@ -543,6 +543,7 @@ module dw_acl_top (
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
       .sh_occ_bits         (sh_occ_bits),
+      .sh_occ_ded          (sh_occ_ded),
       .sh_occ_err          (sh_occ_err)
   );
 

@@ -86,6 +86,7 @@ module dw_ue (
     ue_sh_occ_wr_pos,
     ue_sh_occ_wr_value,
     sh_occ_bits,
+    sh_occ_ded,
     sh_occ_err
 );
 
@@ -194,6 +195,7 @@ module dw_ue (
   output wire [POS_W-1:0] ue_sh_occ_wr_pos;
   output wire ue_sh_occ_wr_value;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [OCC_WORDS-1:0] sh_occ_ded;
   input wire [OCC_WORDS-1:0] sh_occ_err;
 
   // ==========================================================================
@@ -308,8 +310,10 @@ module dw_ue (
   wire cp_busy;
   wire ex_busy;
 
-  // Rows that share a free bitmap word with an error placement waits out
+  // Rows that share a free bitmap word with an error placement waits out,
+  // and with any double-bit error
   wire [ROWS-1:0] ue_occ_row_err;
+  wire [ROWS-1:0] ue_occ_row_ded;
   wire ue_occ_err_any;
 
   genvar err_row;
@@ -318,6 +322,7 @@ module dw_ue (
       localparam integer FIRST_WORD = (err_row * SLOTS) / VAL_DATA_W;
       localparam integer LAST_WORD = (err_row * SLOTS + SLOTS - 1) / VAL_DATA_W;
       assign ue_occ_row_err[err_row] = |sh_occ_err[LAST_WORD:FIRST_WORD];
+      assign ue_occ_row_ded[err_row] = |sh_occ_ded[LAST_WORD:FIRST_WORD];
     end
   endgenerate
 
@@ -402,6 +407,7 @@ module dw_ue (
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
       .sh_occ_bits         (sh_occ_bits),
       .ex_occ_row_err      (ue_occ_row_err),
+      .ex_occ_row_ded      (ue_occ_row_ded),
       .pl_start            (pl_start),
       .pl_bounds           (pl_bounds),
       .pl_prio             (pl_prio),

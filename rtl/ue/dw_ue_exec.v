@@ -39,6 +39,7 @@ module dw_ue_exec (
     ue_sh_occ_wr_value,
     sh_occ_bits,
     ex_occ_row_err,
+    ex_occ_row_ded,
     pl_start,
     pl_bounds,
     pl_prio,
@@ -200,6 +201,7 @@ module dw_ue_exec (
   output wire ue_sh_occ_wr_value;
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [ROWS-1:0] ex_occ_row_err;
+  input wire [ROWS-1:0] ex_occ_row_ded;
 
   output wire pl_start;
   output wire pl_bounds;
@@ -646,6 +648,7 @@ module dw_ue_exec (
       .ex_tgt_banks   (ex_tgt_banks),
       .sh_occ_bits    (sh_occ_bits),
       .ex_occ_row_err (ex_occ_row_err),
+      .ex_occ_row_ded (ex_occ_row_ded),
       .sh_rec_rd_valid(sh_rec_rd_valid),
       .sh_rec_rd_value(sh_rec_rd_value),
       .sh_rec_rd_mask (sh_rec_rd_mask),

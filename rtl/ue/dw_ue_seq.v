@@ -26,6 +26,7 @@ module dw_ue_seq (
     ex_tgt_banks,
     sh_occ_bits,
     ex_occ_row_err,
+    ex_occ_row_ded,
     sh_rec_rd_valid,
     sh_rec_rd_value,
     sh_rec_rd_mask,
@@ -161,6 +162,7 @@ module dw_ue_seq (
   input wire [1:0] ex_tgt_banks;
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [ROWS-1:0] ex_occ_row_err;
+  input wire [ROWS-1:0] ex_occ_row_ded;
   input wire sh_rec_rd_valid;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_value;
   input wire [2*KEY_BITS-1:0] sh_rec_rd_mask;
@@ -267,6 +269,7 @@ module dw_ue_seq (
   wire ex_rd_valid_state;
   wire [3:0] ex_rd_state;
   wire ex_tgt_bad;
+  wire ex_pair_wait;
   wire ex_pair_busy;
   reg ex_chain_q;
   reg [1:0] ex_lost_q;
@@ -283,7 +286,10 @@ module dw_ue_seq (
   assign ex_tgt_bad = |(ex_tgt_banks & (sh_rec_rd_ded |
                                         {ex_rd_state[3:2] == SH_VALID, ex_rd_state[1:0] == SH_VALID}));
 
-  assign ex_pair_busy = |sh_occ_bits[ex_pair*2*SLOTS+:2*SLOTS];
+  // A free bitmap word of the pair whose rebuild waits on a lost record
+  // counts as holding a valid rule, because its lost slot may hold one
+  assign ex_pair_wait = |ex_occ_row_err[ex_pair*2+:2];
+  assign ex_pair_busy = (|sh_occ_bits[ex_pair*2*SLOTS+:2*SLOTS]) | (|ex_occ_row_ded[ex_pair*2+:2]);
   assign ex_lost_even = ex_lost_q[0];
 
   // ==========================================================================
@@ -689,7 +695,7 @@ module dw_ue_seq (
             ex_pred_q   <= {RID_W{1'b0}};
             ex_prog_q   <= PRG_NONE;
             ex_status_q <= ST_OK;
-            ex_state_q  <= EX_PLACE;
+            ex_state_q  <= ex_is_bind ? EX_BIND : EX_PLACE;
           end
         end
 
@@ -806,11 +812,17 @@ module dw_ue_seq (
           end
         end
 
+        // A damaged free bitmap word of the pair is checked again after the
+        // hold, which waits for its rebuild
         EX_BIND: begin
           ex_first_q <= 1'b1;
-          if (ex_pair_busy) ex_status_q <= ST_PAIR_NOT_EMPTY;
-          else ex_prog_q <= PRG_BIND;
-          ex_state_q <= EX_ISSUE;
+          if (ex_pair_wait) begin
+            ex_state_q <= EX_HOLD;
+          end else begin
+            if (ex_pair_busy) ex_status_q <= ST_PAIR_NOT_EMPTY;
+            else ex_prog_q <= PRG_BIND;
+            ex_state_q <= EX_ISSUE;
+          end
         end
 
         EX_ISSUE: begin

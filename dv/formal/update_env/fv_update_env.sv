@@ -308,6 +308,7 @@ module fv_update_env #(
   wire ue_sh_hold_req;
   wire sh_hold_done;
   wire [ROWS-1:0] sh_pb_err;
+  wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
   wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
   wire ue_sh_pb_wr_en;
   wire [ROW_W-1:0] ue_sh_pb_wr_row;
@@ -394,6 +395,7 @@ module fv_update_env #(
       .ue_sh_hold_req      (ue_sh_hold_req),
       .sh_hold_done        (sh_hold_done),
       .sh_pb_err           (sh_pb_err),
+      .sh_occ_ded          (sh_occ_ded),
       .sh_occ_err          (sh_occ_err),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
@@ -458,7 +460,7 @@ module fv_update_env #(
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
       .sh_occ_bits       (sh_occ_bits),
       .sh_occ_sec        (),
-      .sh_occ_ded        (),
+      .sh_occ_ded        (sh_occ_ded),
       .sr_sh_rd_req      (2'b00),
       .sr_sh_rd_addr     ({2 * SH_ADDR_W{1'b0}}),
       .sh_sr_rd_gnt      (),

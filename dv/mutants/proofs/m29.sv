@@ -130,6 +130,7 @@ module m29 (
       .ue_sh_occ_wr_value  (mutant_ue_sh_occ_wr_value),
       .sh_occ_bits         (u_gold.sh_occ_bits),
       .ex_occ_row_err      (u_gold.ue_occ_row_err),
+      .ex_occ_row_ded      (u_gold.ue_occ_row_ded),
       .pl_start            (mutant_pl_start),
       .pl_bounds           (mutant_pl_bounds),
       .pl_prio             (mutant_pl_prio),

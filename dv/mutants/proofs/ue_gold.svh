@@ -38,6 +38,7 @@
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [ROWS-1:0] sh_pb_err;
   input wire [POSITIONS-1:0] sh_occ_bits;
+  input wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
   input wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
 
   // Gold engine
@@ -125,5 +126,6 @@
       .ue_sh_occ_wr_pos  (),
       .ue_sh_occ_wr_value(),
       .sh_occ_bits       (sh_occ_bits),
+      .sh_occ_ded        (sh_occ_ded),
       .sh_occ_err        (sh_occ_err)
   );

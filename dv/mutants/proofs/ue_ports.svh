@@ -38,4 +38,5 @@
     sh_pb_low,
     sh_pb_err,
     sh_occ_bits,
+    sh_occ_ded,
     sh_occ_err
