@@ -6,4 +6,5 @@ dv/checkers/ue/dw_ue_lost_chk.sv
 dv/checkers/ue/dw_ue_late_chk.sv
 dv/checkers/ue/dw_ue_quiet_chk.sv
 dv/checkers/ue/dw_ue_bound_chk.sv
+dv/checkers/ue/dw_ue_pair_chk.sv
 dv/checkers/ue/dw_ue_bind.sv

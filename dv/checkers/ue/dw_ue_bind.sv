@@ -173,3 +173,23 @@ bind dw_ue_place dw_ue_bound_chk #(
     .pl_b_slot_q   (pl_b_slot_q),
     .ue_sh_pb_wr_en(ue_sh_pb_wr_en)
 );
+
+bind dw_ue dw_ue_pair_chk #(
+    .Slots    (SLOTS),
+    .WordW    (VAL_DATA_W),
+    .OccWords (OCC_WORDS),
+    .PairW    (PAIR_W),
+    .BindState(EX_BIND),
+    .HoldState(EX_HOLD),
+    .ProgBind (PRG_BIND),
+    .NotEmpty (ST_PAIR_NOT_EMPTY)
+) u_pair_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ex_state_q (u_exec.ex_state_q),
+    .ex_prog_q  (u_exec.ex_prog_q),
+    .ex_status_q(u_exec.ex_status_q),
+    .ex_pair    (u_exec.ex_pair),
+    .sh_occ_ded (sh_occ_ded),
+    .sh_occ_err (sh_occ_err)
+);

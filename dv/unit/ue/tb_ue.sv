@@ -3049,6 +3049,131 @@ module tb_ue;
     end
   endtask
 
+  // ==========================================================================
+  // BIND over a damaged free bitmap word
+  // ==========================================================================
+
+  localparam int BindDecodeState = 1;
+  localparam int BindProfile = 3;
+
+  // Two bits of the free bitmap word of row 0 flipped in the cycle the
+  // BIND is decoded, so its check meets the damaged word
+  function automatic void bind_flip(int pos, int pos2);
+    u_sh.u_occ.occ_mem_q[(pos/VAL_DATA_W)*LateOccW+pos%VAL_DATA_W] ^= 1'b1;
+    u_sh.u_occ.occ_mem_q[(pos2/VAL_DATA_W)*LateOccW+pos2%VAL_DATA_W] ^= 1'b1;
+  endfunction
+
+  task automatic bind_damaged(int pos, int pos2, int want, bit want_hold, string what);
+    cmd_t c = new_cmd(OP_BIND);
+    int holds = hold_reqs;
+    logic [BIND_W-1:0] old_binding = ue_bind_state[0+:BIND_W];
+    logic [BIND_W-1:0] want_binding = old_binding;
+    bit flipped = 1'b0;
+    c.pair = 0;
+    c.prof = BindProfile;
+    if (pos >= 0) begin
+      fork
+        begin
+          int spins = 0;
+          do begin
+            @(negedge clk);
+            spins++;
+          end while (u_ue.u_exec.ex_state_q != BindDecodeState && spins < 10000);
+          bind_flip(pos, pos2);
+          flipped = 1'b1;
+        end
+      join_none
+    end
+    issue(c, -1);
+    wait_idle();
+    if (want == ST_OK) begin
+      want_binding[BD_PROF_LSB+:PROF_W] = PROF_W'(BindProfile);
+      want_binding[BD_BOUND] = 1'b1;
+      want_binding[BD_WIDE] = prof_wide(BindProfile);
+    end
+    if (pos >= 0 && !flipped) begin
+      $display("ERROR: ", "%0s: the word was not damaged", what);
+      errors++;
+    end
+    if (last_status != want || ue_bind_state[0+:BIND_W] !== want_binding) begin
+      $display("ERROR: ", "%0s: BIND status %0d, binding %h, expected %0d and %h", what,
+               last_status, ue_bind_state[0+:BIND_W], want, want_binding);
+      errors++;
+    end
+    if ((hold_reqs != holds) != want_hold) begin
+      $display("ERROR: ", "%0s: %0d holds", what, hold_reqs - holds);
+      errors++;
+    end
+    $display("%0s: BIND status %0d after %0d holds", what, last_status, hold_reqs - holds);
+  endtask
+
+  // Waits until every free bitmap word is whole, or damaged only over a lost
+  // record and no longer waited for
+  task automatic wait_bitmap(bit lost);
+    int waited = 0;
+    while ((lost ? (sh_occ_err != '0) : (sh_occ_ded != '0)) || u_sh.u_mnt.u_fix.fs_place_busy) begin
+      @(negedge clk);
+      wait_check(++waited, "the end of a free bitmap rebuild");
+    end
+  endtask
+
+  // Rules of priority 100 and 200 lie in row 0, and their two bits make
+  // the word read as an empty row. An empty pair reads as holding two rules.
+  // A word over the lost record of a rule reads empty until the rule is
+  // deleted, and the pair is bound once both rules are gone.
+  task automatic directed_bind_bitmap();
+    int pos_a;
+    int pos_b;
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK);
+    expect_status(rule_cmd(OP_INSERT, 11, 0, 200), ST_OK);
+    wait_idle();
+    pos_a = rid_pos[10];
+    pos_b = rid_pos[11];
+    if (pos_a / VAL_DATA_W != pos_b / VAL_DATA_W) begin
+      $display("ERROR: ", "bind bitmap: rules at %0d and %0d lie in two words", pos_a, pos_b);
+      errors++;
+    end
+    bind_damaged(pos_a, pos_b, ST_PAIR_NOT_EMPTY, 1'b1, "bind bitmap, pair with rules");
+    wait_bitmap(1'b0);
+    for (int rid = 10; rid <= 11; rid++) begin
+      cmd_t c = new_cmd(OP_READ);
+      c.rid = rid;
+      expect_status(c, ST_OK);
+    end
+    wait_idle();
+
+    reset_dut();
+    bind_pair(0, 0);
+    bind_damaged(3, 4, ST_OK, 1'b1, "bind bitmap, empty pair");
+    wait_bitmap(1'b0);
+
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK);
+    expect_status(rule_cmd(OP_INSERT, 11, 0, 200), ST_OK);
+    wait_idle();
+    pos_a = rid_pos[10];
+    pos_b = rid_pos[11];
+    lose_rule(10);
+    bind_flip(pos_a, pos_b);
+    @(negedge clk);
+    wait_bitmap(1'b1);
+    if (sh_occ_ded == '0) begin
+      $display("ERROR: ", "bind bitmap: the word over a lost record was rebuilt");
+      errors++;
+    end
+    bind_damaged(-1, -1, ST_PAIR_NOT_EMPTY, 1'b0, "bind bitmap, word over a lost record");
+    delete_rule(10);
+    wait_idle();
+    wait_bitmap(1'b0);
+    bind_damaged(-1, -1, ST_PAIR_NOT_EMPTY, 1'b0, "bind bitmap, rewritten record");
+    delete_rule(11);
+    wait_idle();
+    bind_damaged(-1, -1, ST_OK, 1'b0, "bind bitmap, rules deleted");
+  endtask
+
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
   // (profile 1)
   task automatic full_sequence();
@@ -3149,14 +3274,15 @@ module tb_ue;
     random_mix(RandomCmds);
     lock_run = 1'b0;
 
-    // Records lost in the middle of a chain, last so that the random cases
-    // above keep their commands
+    // Records lost in the middle of a chain and BINDs over damaged free
+    // bitmap words, last so that the random cases above keep their commands
     reset_dut();
     bind_pair(0, 0);
     bind_pair(1, 1);
     lost_move(0, 3000, SLOTS - 6, 1'b0);
     lost_move(0, 3000, SLOTS + 4, 1'b1);
     lost_move(1, 3200, SLOTS / 2, 1'b1);
+    directed_bind_bitmap();
   endtask
 
   // Update load alone, for share measurements, with every pair bound
@@ -3197,6 +3323,7 @@ module tb_ue;
     lock_run = 1'b1;
     random_mix(RandomCmds / 2, 0);
     lock_run = 1'b0;
+    directed_bind_bitmap();
   endtask
 
   int seed = 32'h5eed_0ace;
@@ -3251,6 +3378,13 @@ module tb_ue;
       test_done = 1'b1;
       $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
       $display("BOUND ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
+      $finish;
+    end
+    if ($test$plusargs("bind_only")) begin
+      directed_bind_bitmap();
+      test_done = 1'b1;
+      $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+      $display("BIND ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
     if ($test$plusargs("load_only")) begin
