@@ -261,9 +261,10 @@ the profile, and such a write is refused with SLVERR.
 A pair is either unbound or bound to exactly one profile, and is set by the
 pair bind command (section 9). The pair is wide when its profile's key type is
 IPv6 and narrow otherwise. A bind is accepted only while the pair holds no
-valid rule. A lookup searches the rows of every pair bound to its profile
-when it enters the array (section 11.1) and ignores all other rows. A profile
-with no bound pair returns its miss action.
+valid rule, which the block reads from the free bitmap words of the pair's two
+rows (section 9.3). A lookup searches the rows of every pair bound to its
+profile when it enters the array (section 11.1) and ignores all other rows. A
+profile with no bound pair returns its miss action.
 
 The positions of a profile are ordered by pair number, then row, then slot.
 A narrow pair contributes its even row's slots 0 to 255, then its odd row's
@@ -461,7 +462,7 @@ Code    Name             Meaning
 0x02    RID_UNKNOWN      DELETE, MODIFY or READ of a rule ID not in use
 0x03    WRONG_WIDTH      WIDE differs from the profile's key width
 0x04    TABLE_FULL       The profile has no free position
-0x05    PAIR_NOT_EMPTY   BIND of a pair that holds a valid rule
+0x05    PAIR_NOT_EMPTY   BIND of a pair that holds or may hold a valid rule
 0x06    MALFORMED        The packet is not a valid command
 0x07    LOST_RECORD      The rule's shadow record was lost to an error
 ======  ===============  ==================================================
@@ -495,7 +496,12 @@ checks are made in this order, and the first that fails gives the status:
    position chosen by placement holds a double-bit error or still reads as
    valid, when moves are blocked by a lost record (section 10.3), or when the
    shadow record of the rule that PRED would name holds a double-bit error.
-9. PAIR_NOT_EMPTY for BIND.
+9. PAIR_NOT_EMPTY for BIND when a free bitmap word of the pair shows a valid
+   rule. A word with a double-bit error whose rebuild waits on a lost record
+   is taken as showing one until the record has been rewritten and the word
+   rebuilt (section 11.6). A BIND that finds a double-bit error that a rebuild
+   will clear waits until the rebuild has ended and is then checked on the
+   rebuilt word.
 
 A lost shadow record of the rule itself does not refuse DELETE or full
 MODIFY. Both remove the rule and then rewrite its record (section 11.6).
@@ -1210,7 +1216,13 @@ holds no valid rule when the record's meta word reads clean with a state
 other than valid, or, when the meta word is lost too, when the occupancy bits
 of the position and of the even row of its pair are 0 and their words clean.
 The even row is read as well because the odd row of a wide pair keeps no
-occupancy bit. The free bitmaps, the occupancy, the priority index and every
+occupancy bit. Only the reads of a rebuild that holds the row rewrite such a
+record, and no rebuild is started for a lost record alone. A free bitmap word
+over the record that holds a double-bit error is therefore not rebuilt, and a
+BIND of its pair is refused (section 9.3), until such a rebuild reads the
+record. When the meta word is lost too, the damaged word keeps the position
+from reading as free, so the record is not rewritten before the block is
+reset. The free bitmaps, the occupancy, the priority index and every
 rebuild treat an unknown record as free and not valid. Its array bits are 0 in
 the words that were rebuilt and unknown in the others, so the update engine
 writes the columns of such a slot only with read-verified column writes.
@@ -1370,14 +1382,16 @@ so placement goes on.
 
 These reads are the row bounds, free bitmap words and index rows of the
 profile's rows read by the gap search, the free bitmap words read by the
-search for PRED, and the free bitmap words of the profile's pairs over which
-the chain steps, up to the first move. The wait is a new hold as above,
-without a rule ID map read: the index rows are loaded again and the engine
-waits for every damaged placement word that a rebuild will clear. A word
-whose rebuild waits on a lost record does not stop the command and is read as
-it is. A restoration move is not started while a free bitmap word holds a
-double-bit error that a rebuild will clear, and commands are not held back for
-it meanwhile. Its choice of blocks starts again after the rebuild.
+search for PRED, the free bitmap words of the profile's pairs over which
+the chain steps, up to the first move, and the free bitmap words of the pair
+of a BIND, which is checked again after the wait. The wait is a new hold as
+above, without a rule ID map read: the index rows are loaded again and the
+engine waits for every damaged placement word that a rebuild will clear. A
+word whose rebuild waits on a lost record does not stop the command and is
+read as it is, except by a BIND, which is refused (section 9.3). A
+restoration move is not started while a free bitmap word holds a double-bit
+error that a rebuild will clear, and commands are not held back for it
+meanwhile. Its choice of blocks starts again after the rebuild.
 
 A scrub pass reads every shadow record, every rule ID map entry
 and every priority index entry in cycles that the update engine and the

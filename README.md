@@ -438,11 +438,11 @@ column. They fall in two groups by the RTL they ran on.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
-- The BIND check for an empty pair reads the pair's free bitmap words
-  without their check result. A double-bit error in one of them at the
-  BIND can let the BIND be refused on an empty pair or taken on a pair that
-  still holds a rule. It was found by reading the update engine and has no
-  test.
+- A free bitmap word with a double-bit error over the lost shadow record
+  of a deleted rule is not rebuilt, and a `BIND` of its pair is refused,
+  until a rebuild of the row reads the record, or until reset when the
+  record's meta word is lost too (datasheet 11.6). This was found by
+  reading the shadow side and has no test.
 - A full-size scrub pass stays within 65,000 cycles at the stated load
   (datasheet 11.3), which the reset value of `SCRUB_IVL` needs to keep two
   scrub reads of a word within 1 ms. Many extra array walks or hundreds of
