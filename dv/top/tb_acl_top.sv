@@ -274,6 +274,7 @@ module tb_acl_top;
     `include "tests_netlist.sv"
     `include "tests_hunt.sv"
     `include "tests_recovery.sv"
+    `include "tests_bind.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -286,6 +287,7 @@ module tb_acl_top;
       if (!known) netlist_test(name, known);
       if (!known) hunt_test(name, known);
       if (!known) recovery_test(name, known);
+      if (!known) bind_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 
