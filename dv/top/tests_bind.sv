@@ -32,6 +32,7 @@ string bd_label;
 int bd_fails;
 string bd_first;
 bit bd_stop;
+longint bd_took_max;
 acl_rule bd_rules[$];
 int bd_pos[$];
 acl_rule bd_late;
@@ -326,6 +327,7 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
         bd_status("BIND of pair 0", bind_item, holds ? ST_PAIR_NOT_EMPTY : ST_OK);
         if (bind_item.cpl_seen) begin
           longint took = bind_item.cpl_first_valid - bind_item.first_beat;
+          if (took > bd_took_max) bd_took_max = took;
           checks++;
           if (took > longint'(BD_UPDATE_LIMIT + ER_RBD_LIMIT))
             bd_fail($sformatf(
@@ -398,25 +400,24 @@ task automatic bd_sweep(string name, int kind, ref int failed);
   int    errors;
   string failing = "";
 
-  bd_base  = $sformatf("%s, %s", name, bd_kind_name(kind));
+  bd_took_max = 0;
+
+  bd_base = $sformatf("%s, %s", name, bd_kind_name(kind));
   bd_label = {bd_base, ", probe"};
   bd_round(kind, 0, 1'b1, offset, settled, errors);
   if (errors > 0) begin
     failed++;
-    $display("BIND SUMMARY %s, %s: probe round failed, no sweep", name, bd_kind_name(kind));
+    $display("BIND SUMMARY %s: probe round failed, no sweep", bd_base);
     return;
   end
   last = settled + BD_AFTER;
-  $display("BIND %s, %s: READ after the injection answered %0d cycles after the GO write", name,
-           bd_kind_name(kind), settled);
+  $display("BIND %s: READ after the injection answered %0d cycles after the GO write", bd_base,
+           settled);
   checks++;
   if (settled > BD_UPDATE_LIMIT + ER_RBD_LIMIT)
     env_fail($sformatf(
-             "%s, %s: READ after the injection answered after %0d cycles, expected %0d at most",
-             name,
-             bd_kind_name(
-                 kind
-             ),
+             "%s: READ after the injection answered after %0d cycles, expected %0d at most",
+             bd_base,
              settled,
              BD_UPDATE_LIMIT + ER_RBD_LIMIT
              ));
@@ -437,8 +438,8 @@ task automatic bd_sweep(string name, int kind, ref int failed);
       verdict[offset] = (errors == 0) ? "pass" : $sformatf(
           "FAIL, %0d errors, first: %s", errors, (bd_fails > 0) ? bd_first : "scoreboard"
       );
-    $display("BIND %s, %s: first beat %0d cycles after the GO write: %s", name, bd_kind_name(kind),
-             offset, verdict[offset]);
+    $display("BIND %s: first beat %0d cycles after the GO write: %s", bd_base, offset,
+             verdict[offset]);
   end
 
   foreach (verdict[o])
@@ -449,12 +450,10 @@ task automatic bd_sweep(string name, int kind, ref int failed);
   for (int o = -BD_BEFORE; o <= last; o++) begin
     checks++;
     if (!verdict.exists(o))
-      env_fail(
-          $sformatf(
-          "%s, %s: BIND never placed %0d cycles after the GO write", name, bd_kind_name(kind), o));
+      env_fail($sformatf("%s: BIND never placed %0d cycles after the GO write", bd_base, o));
   end
-  $display("BIND SUMMARY %s, %s: %0d rounds, offsets %0d to %0d, failing:%s", name, bd_kind_name(
-           kind), rounds, -BD_BEFORE, last, (failing == "") ? " none" : failing);
+  $display("BIND SUMMARY %s: %0d rounds, offsets %0d to %0d, longest BIND %0d cycles, failing:%s",
+           bd_base, rounds, -BD_BEFORE, last, bd_took_max, (failing == "") ? " none" : failing);
 endtask
 
 task automatic bind_sweep(string name, int kinds[$]);
