@@ -275,6 +275,7 @@ module tb_acl_top;
     `include "tests_hunt.sv"
     `include "tests_recovery.sv"
     `include "tests_bind.sv"
+    `include "tests_bindlost.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -288,6 +289,7 @@ module tb_acl_top;
       if (!known) hunt_test(name, known);
       if (!known) recovery_test(name, known);
       if (!known) bind_test(name, known);
+      if (!known) bind_lost_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 
