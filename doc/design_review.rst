@@ -354,7 +354,8 @@ No.    Failing case                                  Severity  Fix              
 
 The faults below were found in the RTL by top-level tests and by reading it
 after the reviews above. Each row names the test that failed before the fix
-and passes after it.
+and passes after it, or the assertion that guards a case no test reaches. A
+row without a fix names its failing test, which is listed as a known issue.
 
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
@@ -381,4 +382,17 @@ F5     A double-bit report of a shadow word merges   Low       The checker count
        into the entry of its single-bit report. The            from the last report, as the design
        entry is freed 128 cycles after the later               frees the entry.
        report, and the checker fires.
+F6     A double-bit error arises in a free bitmap    Medium    A command's chain keeps the rows of    ``ue`` unit test and the top-level
+       word of a pair of the profile after a                   its first move until its last. No      RTL builds (``a_chain_rows``)
+       chain's first move. The chain steps over                test reaches the case, which needs
+       the pairs that the damaged words show, into             three pairs of one profile, so the
+       an empty pair or over a live one.                       full-size build.
+F7     Restoration plans from a free bitmap word     Medium    Restoration waits for every damaged    ``ue`` unit test and the top-level
+       whose double-bit error waits on a lost                  free bitmap word, including one that   RTL builds
+       record. A pair read as empty is stepped                 waits on a lost record. No test        (``a_no_restore_after_error``)
+       over at full size.                                      reaches the full-size case.
+F8     An INSERT reads a free bitmap word whose      High      None in this version. The command      ``ue_occ_lost`` (listed)
+       double-bit error waits on a lost record as              must answer LOST_RECORD.
+       it is. The rule is placed before a rule of
+       higher priority whose bit was cleared.
 =====  ============================================  ========  =====================================  ==========================================

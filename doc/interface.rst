@@ -1384,14 +1384,21 @@ These reads are the row bounds, free bitmap words and index rows of the
 profile's rows read by the gap search, the free bitmap words read by the
 search for PRED, the free bitmap words of the profile's pairs over which
 the chain steps, up to the first move, and the free bitmap words of the pair
-of a BIND, which is checked again after the wait. The wait is a new hold as
-above, without a rule ID map read: the index rows are loaded again and the
-engine waits for every damaged placement word that a rebuild will clear. A
-word whose rebuild waits on a lost record does not stop the command and is
-read as it is, except by a BIND, which is refused (section 9.3). A
-restoration move is not started while a free bitmap word holds a double-bit
-error that a rebuild will clear, and commands are not held back for it
-meanwhile. Its choice of blocks starts again after the rebuild.
+of a BIND, which is checked again after the wait. From its first move to its
+last, the chain steps over the pairs that held a valid rule when the first
+move was issued, so a word damaged after that changes none of its steps. The
+wait is a new hold as above, without a rule ID map read: the index rows are
+loaded again and the engine waits for every damaged placement word that a
+rebuild will clear. A free bitmap word of the profile's pairs whose rebuild
+waits on a lost record cannot be read, so an INSERT or full MODIFY that finds
+one is refused with LOST_RECORD after the wait, and a BIND that finds one in
+its pair is refused with PAIR_NOT_EMPTY (section 9.3). A row bound or index
+entry whose rebuild waits on a lost record does not stop the command and is
+read as it is. A restoration move is not started while any free bitmap word
+holds a double-bit error, including one whose rebuild waits on a lost record,
+and commands are not held back for it meanwhile. Restoration therefore stays
+stopped until that record has been rewritten. Its choice of blocks starts
+again after the rebuild.
 
 A scrub pass reads every shadow record, every rule ID map entry
 and every priority index entry in cycles that the update engine and the

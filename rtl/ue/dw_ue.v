@@ -326,7 +326,9 @@ module dw_ue (
     end
   endgenerate
 
-  assign ue_occ_err_any = |sh_occ_err;
+  // Restoration also stops for a word whose rebuild waits on a lost record,
+  // because a pair read as empty from it would be stepped over
+  assign ue_occ_err_any = |sh_occ_ded;
 
   assign ue_init_done = sh_init_done;
   assign rs_idle = ~ex_busy;

@@ -170,6 +170,24 @@ module dw_ue_chain (
   // Source of the move after this one
   assign {mv_next_row, mv_next_slot} = mv_src_step;
 
+  // Rows of the chain
+  // A command's chain keeps the rows it was issued over from its first move
+  // to its last. The free bitmap words are checked only up to the first move,
+  // and a word damaged later would make the chain step into or over a pair.
+  reg [ROWS-1:0] mv_rows_q;
+  wire mv_rows_hold;
+  wire [ROWS-1:0] mv_rows;
+
+  assign mv_rows_hold = ~ex_restore_q & ((ex_state_q == EX_MV_DST) | (ex_state_q == EX_MV_OLD) |
+      (((ex_state_q == EX_MV_SRC) | (ex_state_q == EX_MV_ISSUE)) &
+       (mv_done_q != {CPL_MOVES_W{1'b0}})));
+  assign mv_rows = mv_rows_hold ? mv_rows_q : ex_step_rows;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mv_rows_q <= {ROWS{1'b0}};
+    else mv_rows_q <= mv_rows;
+  end
+
   // The next move's record returns while this move's records are written
   assign pf_capture = sh_rec_rd_valid & ((ex_state_q == EX_MV_DST) | (ex_state_q == EX_MV_OLD) |
                                          (ex_state_q == EX_BOUND));
@@ -177,7 +195,7 @@ module dw_ue_chain (
   dw_ue_move u_move (
       .ex_wide_q     (ex_wide_q),
       .ex_restore_q  (ex_restore_q),
-      .ex_step_rows  (ex_step_rows),
+      .ex_step_rows  (mv_rows),
       .mv_side_q     (mv_side_q),
       .mv_cur_row_q  (mv_cur_row_q),
       .mv_cur_slot_q (mv_cur_slot_q),

@@ -63,7 +63,11 @@ bind dw_ue_chain dw_ue_chain_chk #(
     .MoveIssueState(EX_MV_ISSUE),
     .MoveDstState  (EX_MV_DST),
     .MoveOldState  (EX_MV_OLD),
-    .BoundState    (EX_BOUND)
+    .BoundState    (EX_BOUND),
+    .Rows          (ROWS),
+    .RowW          (ROW_W),
+    .SlotW         (SLOT_W),
+    .MovesW        (CPL_MOVES_W)
 ) u_chain_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -73,7 +77,15 @@ bind dw_ue_chain dw_ue_chain_chk #(
     .sc_out_q       (sc_out_q),
     .rs_take        (rs_take),
     .rs_fast        (rs_fast),
-    .mv_src_banks   (mv_src_banks)
+    .mv_src_banks   (mv_src_banks),
+    .ex_restore_q   (ex_restore_q),
+    .ex_step_rows   (ex_step_rows),
+    .mv_side_q      (mv_side_q),
+    .mv_cur_row_q   (mv_cur_row_q),
+    .mv_cur_slot_q  (mv_cur_slot_q),
+    .mv_src_row     (mv_src_row),
+    .mv_src_slot    (mv_src_slot),
+    .mv_done_q      (mv_done_q)
 );
 
 bind dw_ue dw_ue_lost_chk #(
@@ -125,6 +137,7 @@ bind dw_ue dw_ue_late_chk #(
     .sh_pi_row_err    (sh_pi_row_err),
     .sh_pb_err        (sh_pb_err),
     .sh_occ_err       (sh_occ_err),
+    .sh_occ_ded       (sh_occ_ded),
     .occ_row_err      (ue_occ_row_err),
     .ex_state_q       (u_exec.ex_state_q),
     .ex_restore_q     (u_exec.ex_restore_q),

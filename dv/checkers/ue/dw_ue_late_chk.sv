@@ -32,6 +32,7 @@ module dw_ue_late_chk #(
     input logic [   Slots-1:0] sh_pi_row_err,
     input logic [    Rows-1:0] sh_pb_err,
     input logic [OccWords-1:0] sh_occ_err,
+    input logic [OccWords-1:0] sh_occ_ded,
     input logic [    Rows-1:0] occ_row_err,
     // Sequencer and restoration planner
     input logic [         4:0] ex_state_q,
@@ -117,17 +118,18 @@ module dw_ue_late_chk #(
   else $error("token or shadow write after a placement read met a double-bit error");
 
   // A restoration move is taken only when every read of its plan, since the
-  // plan last started, found the free bitmap whole
+  // plan last started, found the free bitmap whole, including words whose
+  // rebuild waits on a lost record
   logic plan_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) plan_err_q <= 1'b0;
     else if (rs_state_q == RsPickState) plan_err_q <= 1'b0;
-    else if ((rs_state_q != RsWaitState) && (|sh_occ_err)) plan_err_q <= 1'b1;
+    else if ((rs_state_q != RsWaitState) && (|sh_occ_ded)) plan_err_q <= 1'b1;
   end
 
   a_no_restore_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) rs_take |-> !plan_err_q && !(|sh_occ_err))
+  assert property (@(posedge clk) disable iff (!rst_n) rs_take |-> !plan_err_q && !(|sh_occ_ded))
   else $error("restoration move taken after its plan met a double-bit error");
 
   // A chain move after the first takes its rule from the read sent with the

@@ -3174,6 +3174,63 @@ module tb_ue;
     bind_damaged(-1, -1, ST_OK, 1'b0, "bind bitmap, rules deleted");
   endtask
 
+  // ==========================================================================
+  // Placement beside a free bitmap word that waits on a lost record
+  // ==========================================================================
+
+  // Rules of priority 100, 200, 300, 10 and 20 are placed at 31, 15, 7, 47
+  // and 39 of a narrow profile of two rows, and the record of the rule of
+  // 300 is lost. A double-bit error in the free bitmap word of row 0 then
+  // clears the bit of the rule of 100. The word cannot be rebuilt while the
+  // record is lost, so the engine reads it as it is. Read that way, the gap
+  // of priority 50 runs from 16 to 38 and its middle, 27, lies before the
+  // rule of 100. An insert of priority 50 must be refused with LOST_RECORD
+  // or placed between 32 and 38 with the rule of 100 as PRED.
+  task automatic directed_occ_lost();
+    cmd_t c;
+    int   waited = 0;
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 20, 0, 100), ST_OK, 31);
+    expect_status(rule_cmd(OP_INSERT, 21, 0, 200), ST_OK, 15);
+    expect_status(rule_cmd(OP_INSERT, 22, 0, 300), ST_OK, 7);
+    expect_status(rule_cmd(OP_INSERT, 23, 0, 10), ST_OK, 47);
+    expect_status(rule_cmd(OP_INSERT, 24, 0, 20), ST_OK, 39);
+    wait_idle();
+    lose_rule(22);
+    c = new_cmd(OP_READ);
+    c.rid = 22;
+    expect_status(c, ST_LOST_RECORD);
+    wait_idle();
+
+    // The bit of slot 31 and the first check bit of the word
+    u_sh.u_occ.occ_mem_q[31] ^= 1'b1;
+    u_sh.u_occ.occ_mem_q[VAL_DATA_W] ^= 1'b1;
+    while (!(sh_occ_ded[0] && !sh_occ_err[0] && !sh_occ_bits[31])) begin
+      @(negedge clk);
+      wait_check(++waited, "a free bitmap word waiting on a lost record");
+    end
+
+    issue(rule_cmd(OP_INSERT, 25, 0, 50));
+    wait_idle();
+    model_order_check(0);
+    if (sh_occ_ded[0] == 1'b0) begin
+      $display("ERROR: ", "bitmap word of row 0 rebuilt while a record of it is lost");
+      errors++;
+    end
+    $display("insert beside a bitmap word waiting on a lost record: rule 25 %0s at %0d",
+             rid_used[25] ? "placed" : "refused", rid_pos[25]);
+
+    // Deleting the lost rule rewrites its record, and the word is rebuilt
+    delete_rule(22);
+    wait_idle();
+    waited = 0;
+    while (sh_occ_ded != '0) begin
+      @(negedge clk);
+      wait_check(++waited, "the rebuild of the free bitmap word after the rewrite");
+    end
+  endtask
+
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
   // (profile 1)
   task automatic full_sequence();
@@ -3387,6 +3444,14 @@ module tb_ue;
       $display("BIND ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
+`ifdef UE_OCC_LOST_ONLY
+    directed_occ_lost();
+    test_done = 1'b1;
+    $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+`endif
     if ($test$plusargs("load_only")) begin
       load_sequence();
       test_done = 1'b1;

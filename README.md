@@ -454,4 +454,13 @@ column. They fall in two groups by the RTL they ran on.
   only the `ue` unit test checks. No test damages an index entry during a
   bound refresh, and the rebuild writes of the shadow side that drop on an
   engine write of their word in the same cycle have no directed test.
+- An INSERT or full MODIFY reads a free bitmap word whose double-bit error
+  waits on a lost record as it is, and placement can then put the rule on the
+  wrong side of a rule whose bit the error cleared. In `ue_occ_lost` (listed)
+  an insert of priority 50 was placed at 27, before a rule of priority 100 at
+  31, and answered OK. Such a command must be refused with LOST_RECORD,
+  which datasheet section 9.3 allows while a shadow record of the profile is
+  lost. At full size the same reading can make a chain step over a pair that
+  reads as empty. Row bounds and index entries whose rebuild waits on a lost
+  record are read the same way. No mend is in this version.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
