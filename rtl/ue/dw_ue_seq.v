@@ -299,11 +299,14 @@ module dw_ue_seq (
   // The chain steps over the rows of the profile's pairs that hold a valid
   // rule, which it takes from the free bitmap. From the start of placement
   // to the first token of the command, a double-bit error in one of those
-  // words stops the command, which is placed again after the hold.
+  // words stops the command, which is placed again after the hold. A word
+  // that the hold leaves damaged waits on a lost record and cannot be read,
+  // so the command is then refused with LOST_RECORD.
   reg [ROWS-1:0] ex_step_pair_rows;
   reg ex_rd_err_q;
   wire ex_rd_win;
   wire ex_rd_err;
+  wire ex_word_lost;
   integer step_row;
 
   always @(*) begin
@@ -315,7 +318,8 @@ module dw_ue_seq (
       (ex_state_q == EX_PRED) | (ex_state_q == EX_PRED_REC) | (ex_state_q == EX_SCAN) |
       (((ex_state_q == EX_MV_SRC) | (ex_state_q == EX_MV_ISSUE)) &
        (mv_done_q == {CPL_MOVES_W{1'b0}})));
-  assign ex_rd_err = ex_rd_err_q | (ex_rd_win & (|(ex_occ_row_err & ex_step_pair_rows)));
+  assign ex_rd_err = ex_rd_err_q | (ex_rd_win & (|(ex_occ_row_ded & ex_step_pair_rows)));
+  assign ex_word_lost = |(ex_occ_row_ded & ~ex_occ_row_err & ex_step_pair_rows);
   assign ex_place_err = pl_err | ex_rd_err_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -695,7 +699,14 @@ module dw_ue_seq (
             ex_pred_q   <= {RID_W{1'b0}};
             ex_prog_q   <= PRG_NONE;
             ex_status_q <= ST_OK;
-            ex_state_q  <= ex_is_bind ? EX_BIND : EX_PLACE;
+            if (ex_is_bind) begin
+              ex_state_q <= EX_BIND;
+            end else if (ex_word_lost) begin
+              ex_status_q <= ST_LOST_RECORD;
+              ex_state_q  <= EX_ISSUE;
+            end else begin
+              ex_state_q <= EX_PLACE;
+            end
           end
         end
 

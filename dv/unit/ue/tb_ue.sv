@@ -3172,6 +3172,37 @@ module tb_ue;
     delete_rule(11);
     wait_idle();
     bind_damaged(-1, -1, ST_OK, 1'b0, "bind bitmap, rules deleted");
+
+    // The odd row of the pair, whose word the check reads as well
+    reset_dut();
+    bind_pair(0, 0);
+    bind_damaged(SLOTS + 3, SLOTS + 4, ST_OK, 1'b1, "bind bitmap, empty pair, odd row");
+    wait_bitmap(1'b0);
+
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK);
+    expect_status(rule_cmd(OP_INSERT, 11, 0, 10), ST_OK);
+    wait_idle();
+    pos_b = rid_pos[11];
+    if (pos_b < SLOTS) begin
+      $display("ERROR: ", "bind bitmap: rule 11 at %0d, not in the odd row", pos_b);
+      errors++;
+    end
+    lose_rule(11);
+    delete_rule(10);
+    wait_idle();
+
+    // The rule's bit and the word's first check bit, so the word reads empty
+    u_sh.u_occ.occ_mem_q[(pos_b/VAL_DATA_W)*LateOccW+pos_b%VAL_DATA_W] ^= 1'b1;
+    u_sh.u_occ.occ_mem_q[(pos_b/VAL_DATA_W)*LateOccW+VAL_DATA_W] ^= 1'b1;
+    @(negedge clk);
+    wait_bitmap(1'b1);
+    bind_damaged(-1, -1, ST_PAIR_NOT_EMPTY, 1'b0, "bind bitmap, odd row over a lost record");
+    delete_rule(11);
+    wait_idle();
+    wait_bitmap(1'b0);
+    bind_damaged(-1, -1, ST_OK, 1'b0, "bind bitmap, odd row rewritten");
   endtask
 
   // ==========================================================================
@@ -3184,8 +3215,7 @@ module tb_ue;
   // clears the bit of the rule of 100. The word cannot be rebuilt while the
   // record is lost, so the engine reads it as it is. Read that way, the gap
   // of priority 50 runs from 16 to 38 and its middle, 27, lies before the
-  // rule of 100. An insert of priority 50 must be refused with LOST_RECORD
-  // or placed between 32 and 38 with the rule of 100 as PRED.
+  // rule of 100. An insert of priority 50 must be refused with LOST_RECORD.
   task automatic directed_occ_lost();
     cmd_t c;
     int   waited = 0;
@@ -3211,23 +3241,30 @@ module tb_ue;
       wait_check(++waited, "a free bitmap word waiting on a lost record");
     end
 
-    issue(rule_cmd(OP_INSERT, 25, 0, 50));
+    expect_status(rule_cmd(OP_INSERT, 25, 0, 50), ST_LOST_RECORD);
     wait_idle();
     model_order_check(0);
     if (sh_occ_ded[0] == 1'b0) begin
       $display("ERROR: ", "bitmap word of row 0 rebuilt while a record of it is lost");
       errors++;
     end
-    $display("insert beside a bitmap word waiting on a lost record: rule 25 %0s at %0d",
-             rid_used[25] ? "placed" : "refused", rid_pos[25]);
 
-    // Deleting the lost rule rewrites its record, and the word is rebuilt
+    // Deleting the lost rule rewrites its record, the word is rebuilt and
+    // the insert is placed after the rule of 100
     delete_rule(22);
     wait_idle();
     waited = 0;
     while (sh_occ_ded != '0) begin
       @(negedge clk);
       wait_check(++waited, "the rebuild of the free bitmap word after the rewrite");
+    end
+    expect_status(rule_cmd(OP_INSERT, 25, 0, 50), ST_OK);
+    wait_idle();
+    model_order_check(0);
+    if (rid_pos[25] <= 31) begin
+      $display("ERROR: ", "insert of priority 50 placed at %0d, before the rule of 100",
+               rid_pos[25]);
+      errors++;
     end
   endtask
 
