@@ -354,8 +354,7 @@ No.    Failing case                                  Severity  Fix              
 
 The faults below were found in the RTL by top-level tests and by reading it
 after the reviews above. Each row names the test that failed before the fix
-and passes after it, or the assertion that guards a case no test reaches. A
-row without a fix names its failing test, which is listed as a known issue.
+and passes after it, or the assertion that guards a case no test reaches.
 
 =====  ============================================  ========  =====================================  ==========================================
 No.    Failing case                                  Severity  Fix                                    Covered by
@@ -391,8 +390,14 @@ F7     Restoration plans from a free bitmap word     Medium    Restoration waits
        whose double-bit error waits on a lost                  free bitmap word, including one that   RTL builds
        record. A pair read as empty is stepped                 waits on a lost record. No test        (``a_no_restore_after_error``)
        over at full size.                                      reaches the full-size case.
-F8     An INSERT reads a free bitmap word whose      High      None in this version. The command      ``ue_occ_lost`` (listed)
-       double-bit error waits on a lost record as              must answer LOST_RECORD.
-       it is. The rule is placed before a rule of
+F8     An INSERT reads a free bitmap word whose      High      An INSERT or full MODIFY that finds    ``ue_occ_lost`` unit test
+       double-bit error waits on a lost record as              such a word in its profile's pairs
+       it is. The rule is placed before a rule of              answers LOST_RECORD after the hold.
        higher priority whose bit was cleared.
+F9     A BIND takes its empty-pair check from a      High      The BIND waits for the rebuild of a    ``bind_bitmap_rules``,
+       free bitmap word with a double-bit error. A             damaged word of its pair and is        ``bind_bitmap_empty``,
+       pair that holds rules is bound to another               checked again, and a word that waits   ``bind_bitmap_wide``,
+       profile, or an empty pair is refused.                   on a lost record refuses it.           ``bind_bitmap_lost``,
+                                                                                                      ``bind_bitmap_mix_*``, ``ue`` unit
+                                                                                                      test (``a_bind_waits_rebuild``)
 =====  ============================================  ========  =====================================  ==========================================

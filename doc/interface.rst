@@ -489,24 +489,28 @@ checks are made in this order, and the first that fails gives the status:
    valid state.
 6. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
    profile's key type is IPv6.
-7. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free,
+7. LOST_RECORD for INSERT and full MODIFY when a free bitmap word of the
+   profile's pairs holds a double-bit error whose rebuild waits on a lost
+   record (section 11.6), because the free positions cannot be read.
+8. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free,
    or placement needs moves and the nearest free position on each side lies
    in a row pair that holds no valid rule (section 10.3).
-8. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
+9. LOST_RECORD for INSERT and full MODIFY when the shadow record at the free
    position chosen by placement holds a double-bit error or still reads as
    valid, when moves are blocked by a lost record (section 10.3), or when the
    shadow record of the rule that PRED would name holds a double-bit error.
-9. PAIR_NOT_EMPTY for BIND when a free bitmap word of the pair shows a valid
-   rule. A word with a double-bit error whose rebuild waits on a lost record
-   is taken as showing one until the record has been rewritten and the word
-   rebuilt (section 11.6). A BIND that finds a double-bit error that a rebuild
-   will clear waits until the rebuild has ended and is then checked on the
-   rebuilt word.
+10. PAIR_NOT_EMPTY for BIND when a free bitmap word of the pair shows a
+    valid rule. A word with a double-bit error whose rebuild waits on a lost
+    record is taken as showing one until the record has been rewritten and
+    the word rebuilt (section 11.6). A BIND that finds a double-bit error
+    that a rebuild will clear waits until the rebuild has ended and is then
+    checked on the rebuilt word.
 
-A lost shadow record of the rule itself does not refuse DELETE or full
-MODIFY. Both remove the rule and then rewrite its record (section 11.6).
+A lost shadow record of the rule itself does not refuse DELETE, nor a full
+MODIFY unless check 7 applies. Both remove the rule and then rewrite its
+record (section 11.6).
 
-The second case of check 7 and every case of check 8 depend on positions
+The second case of check 8 and every case of check 9 depend on positions
 that the block chose, so a profile that has a free position can answer OK or
 TABLE_FULL while one of its bound pairs holds no valid rule, and OK or
 LOST_RECORD while a shadow record of the profile is lost.
@@ -1208,21 +1212,22 @@ back the rebuild of another row. An action word whose own record is lost is
 not written and keeps its error.
 
 A lost record at a position that holds no valid rule, such as the slot of a
-deleted rule, does not keep its row marked. The rebuild writes the bits of
-the slot as 0 and clears its reason as usual. The shadow side rewrites the
-record in a later cycle of its bank, while the rebuild still holds the row,
-with the unknown state, every other field 0 and valid check bits. A position
-holds no valid rule when the record's meta word reads clean with a state
-other than valid, or, when the meta word is lost too, when the occupancy bits
-of the position and of the even row of its pair are 0 and their words clean.
-The even row is read as well because the odd row of a wide pair keeps no
-occupancy bit. Only the reads of a rebuild that holds the row rewrite such a
-record, and no rebuild is started for a lost record alone. A free bitmap word
-over the record that holds a double-bit error is therefore not rebuilt, and a
-BIND of its pair is refused (section 9.3), until such a rebuild reads the
-record. When the meta word is lost too, the damaged word keeps the position
-from reading as free, so the record is not rewritten before the block is
-reset. The free bitmaps, the occupancy, the priority index and every
+deleted rule, does not keep its row marked. The rebuild writes the bits of the
+slot as 0 and clears its reason as usual. The shadow side rewrites the record
+in a later cycle of its bank, while the rebuild still holds the row, with the
+unknown state, every other field 0 and valid check bits. A position holds no
+valid rule when the record's meta word reads clean with a state other than
+valid, or, when the meta word is lost too, when the occupancy bits of the
+position and of the even row of its pair are 0 and their words clean. The even
+row is read as well because the odd row of a wide pair keeps no occupancy bit.
+Only the reads of a rebuild that holds the row rewrite such a record, and no
+rebuild is started for a lost record alone. A free bitmap word over the record
+that holds a double-bit error is therefore not rebuilt until such a rebuild
+reads the record. Until then a BIND of its pair is refused, INSERT and full
+MODIFY commands of its profile are refused with LOST_RECORD (section 9.3), and
+restoration is stopped. When the meta word is lost too, the damaged word keeps
+the position from reading as free, so the record is not rewritten before the
+block is reset. The free bitmaps, the occupancy, the priority index and every
 rebuild treat an unknown record as free and not valid. Its array bits are 0 in
 the words that were rebuilt and unknown in the others, so the update engine
 writes the columns of such a slot only with read-verified column writes.

@@ -439,10 +439,12 @@ column. They fall in two groups by the RTL they ran on.
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
 - A free bitmap word with a double-bit error over the lost shadow record
-  of a deleted rule is not rebuilt, and a `BIND` of its pair is refused,
-  until a rebuild of the row reads the record, or until reset when the
-  record's meta word is lost too (datasheet 11.6). This was found by
-  reading the shadow side and has no test.
+  of a deleted rule is not rebuilt until a rebuild of its row reads the
+  record, or until reset when the record's meta word is lost too (datasheet
+  11.6). Until then a `BIND` of its pair is refused, every INSERT and full
+  MODIFY of its profile is refused with LOST_RECORD, and restoration is
+  stopped for every profile. This was found by reading the shadow side and
+  has no test.
 - A full-size scrub pass stays within 65,000 cycles at the stated load
   (datasheet 11.3), which the reset value of `SCRUB_IVL` needs to keep two
   scrub reads of a word within 1 ms. Many extra array walks or hundreds of
@@ -454,13 +456,9 @@ column. They fall in two groups by the RTL they ran on.
   only the `ue` unit test checks. No test damages an index entry during a
   bound refresh, and the rebuild writes of the shadow side that drop on an
   engine write of their word in the same cycle have no directed test.
-- An INSERT or full MODIFY reads a free bitmap word whose double-bit error
-  waits on a lost record as it is, and placement can then put the rule on the
-  wrong side of a rule whose bit the error cleared. In `ue_occ_lost` (listed)
-  an insert of priority 50 was placed at 27, before a rule of priority 100 at
-  31, and answered OK. Such a command must be refused with LOST_RECORD,
-  which datasheet section 9.3 allows while a shadow record of the profile is
-  lost. At full size the same reading can make a chain step over a pair that
-  reads as empty. Row bounds and index entries whose rebuild waits on a lost
-  record are read the same way. No mend is in this version.
+- A row bound or priority index entry whose double-bit error waits on a
+  lost record is read by placement as it is (datasheet 11.6), so an INSERT
+  or full MODIFY can be placed from a wrong bound or priority while the
+  record is lost. This was found by reading the update engine and has no
+  test.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
