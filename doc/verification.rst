@@ -155,11 +155,14 @@ sh_occ     default, small, proof    Occupancy bitmaps: correction, write-back an
                                     loss marks
 ss         default, proof           Lookup front end and slot scheduler against
                                     a rule model, with the pair binding copy
-ue         small, proof             Update engine and rule shadow against a
+ue         small, proof, occ_lost   Update engine and rule shadow against a
                                     rule-list model: placement, tokens,
-                                    completions, wide token contents and
-                                    chains stopped by a record lost before
-                                    the move of its rule
+                                    completions, wide token contents, chains
+                                    stopped by a record lost before the move
+                                    of its rule, BINDs over damaged free
+                                    bitmap words of either row of the pair,
+                                    and (occ_lost) an INSERT over a free
+                                    bitmap word that waits on a lost record
 =========  =======================  ==============================================
 
 4. Top-level tests
@@ -378,6 +381,39 @@ bound_bitmap_pairs    As bound_bitmap_narrow on the small build, with profile
                       last rule of row 0 into row 2. The error goes into the
                       free bitmap word of row 2 and, in a second sweep, of
                       row 3, over offsets 25 to 74
+bind_bitmap_rules     On the proof build, pair 0 of profile 3 holds two rules
+                      in row 0, and a double-bit error flips both their bits
+                      in the free bitmap word of row 0, so the word reads
+                      empty. A BIND of pair 0 to profile 9 is sent at every
+                      offset from 8 cycles before the injection to 8 cycles
+                      after the word's rebuild, one reset per offset, with
+                      lookups of both profiles at 0.5 per cycle. It must
+                      answer PAIR_NOT_EMPTY, ``BIND[0]`` must still read
+                      profile 3, READs must return PROF 3, lookups of profile
+                      3 must hit the rules and those of profile 9 miss, none
+                      flagged, and the error must be counted and logged once
+bind_bitmap_empty     As bind_bitmap_rules on an empty pair with bits 3 and 4
+                      flipped, so the word reads as holding two rules. The
+                      BIND must answer OK and bind the pair, and an INSERT
+                      into profile 9 must then be hit by its lookups
+bind_bitmap_wide      Both cases above on a wide pair, with the error in the
+                      even row's word and, in two more sweeps, in the odd
+                      row's
+bind_bitmap_lost      Pair 0 holds one rule R whose shadow record is lost,
+                      and a double-bit error makes the free bitmap word of
+                      its row read empty. BINDs right after the injection and
+                      1,000, 5,000 and 45,000 cycles later must answer
+                      PAIR_NOT_EMPTY and change nothing. After a DELETE of R,
+                      sent 2,000 cycles ahead and in a second round right
+                      ahead of the BIND, the BIND must answer OK and the new
+                      binding must hold for lookups
+bind_bitmap_mix       600 rounds of INSERT, DELETE, BIND and UNBIND on two
+                      narrow profiles and one wide one, with double-bit
+                      errors in free bitmap words of the pairs that BINDs
+                      name, from 8 cycles before to 40 after the BIND, that
+                      make the word read emptier, fuller or any two bits
+                      wrong. Every BIND must answer as the pair's rules say
+                      within 1,700 cycles. Three seeds
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

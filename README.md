@@ -301,7 +301,7 @@ column. They fall in two groups by the RTL they ran on.
 | Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| RTL mutants picked by hand, 18 rows (`dv/mutants/handpicked.tsv`) | 14 killed, and rows 64 to 67 killed when run alone at 66b803b | all killed | `make mutants` |
+| RTL mutants picked by hand, 18 rows (`dv/mutants/handpicked.tsv`) | 14 killed, and rows 64 to 67 killed when run alone at 242d9f9 | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
 | Full-size block, ASAP7, after synthesis | 43,569,230 cells with 690 macros, 5,719,782 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
