@@ -28,9 +28,7 @@ typedef enum int {
 } bd_kind_e;
 
 string bd_base;
-string bd_label;
-int bd_fails;
-string bd_first;
+er_round_t bd_log = '{tag: "BIND", label: "", fails: 0, first: ""};
 bit bd_stop;
 longint bd_took_max;
 acl_rule bd_rules[$];
@@ -60,31 +58,6 @@ endfunction
 
 function automatic int bd_row(int kind);
   return (kind inside {BD_WIDE_RULES_ODD, BD_WIDE_EMPTY_ODD}) ? 1 : 0;
-endfunction
-
-function automatic void bd_fail(string msg);
-  $display("BIND %s: %s", bd_label, msg);
-  if (bd_fails == 0) bd_first = msg;
-  bd_fails++;
-  env_fail({bd_label, ": ", msg});
-endfunction
-
-function automatic void bd_expect(string what, longint seen, longint expected);
-  checks++;
-  if (seen != expected) bd_fail($sformatf("%s: 0x%0h, expected 0x%0h", what, seen, expected));
-endfunction
-
-function automatic void bd_status(string what, acl_cmd_item item, bit [7:0] expected);
-  bit [7:0] status;
-  checks++;
-  if (!item.cpl_seen) begin
-    bd_fail({what, ": no completion"});
-    return;
-  end
-  status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
-  if (status != expected)
-    bd_fail($sformatf(
-            "%s answered %s, expected %s", what, status_name(status), status_name(expected)));
 endfunction
 
 function automatic cmd_beats_t bd_insert(int rid, int prof, bit wide, int prio, bit [11:0] key);
@@ -172,33 +145,16 @@ task automatic bd_setup(int kind, output bit ok);
   end
 endtask
 
-// GO alone, placed by its later handshake, and done when GO reads 0. The
-// proof build's free bitmap width is not given, so neither is the syndrome.
+// GO alone, placed by its later handshake, and done when GO reads 0
 task automatic bd_go(bit [23:0] addr, int bit0, int bit1, output longint placed);
-  acl_axil_write        w;
-  acl_err_event         e;
-  er_log_t              entry;
-  bit            [31:0] data;
-  bit            [ 1:0] resp;
-  bit                   ok;
-  longint               start;
-  e = er.add(bd_label, ET_PRIO, addr, bit0, bit1, 2, sys.cycle, ER_NEVER);
-  entry = er.log_q[er.log_q.size()-1];
-  entry.syndrome_care = '0;
-  er.log_q[er.log_q.size()-1] = entry;
-  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b1, 1'b0, ET_PRIO}, 4'hF, w);
-  placed = (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
-  e.from = placed;
-  start  = sys.cycle;
-  do begin
-    axil.read(REG_INJ_CTRL, data, resp, ok);
-    if (sys.cycle - start > 4000) begin
-      bd_fail("injection still busy after 4000 cycles");
-      break;
-    end
-  end while (ok && data[INJ_GO]);
-  w.effect_by = sys.cycle;
-  e.by = sys.cycle;
+  acl_axil_write w;
+  acl_err_event  e;
+  bit            busy;
+  e = er.add(bd_log.label, ET_PRIO, addr, bit0, bit1, 2, sys.cycle, ER_NEVER);
+  er_any_syndrome();
+  er_go_wait(ET_PRIO, 2, e, 1'b1, w, busy);
+  placed = e.from;
+  if (busy) er_round_fail(bd_log, $sformatf("injection still busy after %0d cycles", ER_GO_LIMIT));
 endtask
 
 // ============================================================================
@@ -236,18 +192,18 @@ function automatic void bd_check_look(acl_lk_item l, acl_rule aim, longint inser
       l.result[RS_FAILSAFE],
       l.result[RS_ERROR]
   );
-  bd_fail($sformatf(
-          "lookup of profile %0d with the key of rule %0d, accepted at cycle %0d: %s, expected %s",
-          prof,
-          aim.rid,
-          l.accept,
-          seen,
-          hit_expected ? $sformatf(
-              "HIT of rule %0d with action %016h", aim.rid, act_expected
-          ) : $sformatf(
-              "miss action %016h", act_expected
-          )
-          ));
+  er_round_fail(bd_log, $sformatf(
+                "lookup of profile %0d with the key of rule %0d, accepted at cycle %0d: %s, expected %s",
+                prof,
+                aim.rid,
+                l.accept,
+                seen,
+                hit_expected ? $sformatf(
+                    "HIT of rule %0d with action %016h", aim.rid, act_expected
+                ) : $sformatf(
+                    "miss action %016h", act_expected
+                )
+                ));
 endfunction
 
 // ============================================================================
@@ -271,14 +227,15 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
   bit                 ok;
   bit          [23:0] addr;
   bit          [31:0] data;
+  bit          [ 9:0] bound;
   acl_cmd_item        bind_item;
   acl_cmd_item        item;
   longint             placed;
   longint             insert_valid = -1;
 
-  bd_fails = 0;
-  offset   = 0;
-  settled  = 0;
+  bd_log.fails = 0;
+  offset = 0;
+  settled = 0;
   bd_setup(kind, ok);
   if (!ok) begin
     errors = env.total_errors() - start_errors;
@@ -307,7 +264,7 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
         env_cmd_start(holds ? rnd_simple_cmd(OP_READ, bd_rules[0].rid) : rnd_simple_cmd(
                       OP_READ, RULE_IDS - 1), item);
         env_cmd_done(item);
-        bd_status("READ after the injection", item, holds ? ST_OK : ST_RID_UNKNOWN);
+        er_round_status(bd_log, "READ after the injection", item, holds ? ST_OK : ST_RID_UNKNOWN);
         settled = int'(item.cpl_first_valid - placed);
       end else begin
         fork
@@ -321,35 +278,35 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
             while (bind_item.first_beat < 0) @(posedge clk);
           end
         join
-        offset   = int'(bind_item.first_beat - placed);
-        bd_label = $sformatf("%s, BIND %0d cycles after the GO write", bd_base, offset);
+        offset = int'(bind_item.first_beat - placed);
+        bd_log.label = $sformatf("%s, BIND %0d cycles after the GO write", bd_base, offset);
         env_cmd_done(bind_item);
-        bd_status("BIND of pair 0", bind_item, holds ? ST_PAIR_NOT_EMPTY : ST_OK);
+        er_round_status(bd_log, "BIND of pair 0", bind_item, holds ? ST_PAIR_NOT_EMPTY : ST_OK);
         if (bind_item.cpl_seen) begin
           longint took = bind_item.cpl_first_valid - bind_item.first_beat;
           if (took > bd_took_max) bd_took_max = took;
           checks++;
           if (took > longint'(BD_UPDATE_LIMIT + ER_RBD_LIMIT))
-            bd_fail($sformatf(
-                    "BIND completed %0d cycles after its first beat, expected %0d at most",
-                    took,
-                    BD_UPDATE_LIMIT + ER_RBD_LIMIT
-                    ));
+            er_round_fail(bd_log, $sformatf(
+                          "BIND completed %0d cycles after its first beat, expected %0d at most",
+                          took,
+                          BD_UPDATE_LIMIT + ER_RBD_LIMIT
+                          ));
         end
       end
 
       // the binding and the rules afterwards
       er_read(reg_bind(0), data);
-      if (holds || probe)
-        bd_expect("BIND[0]", longint'(data), longint'({wide, 1'b1, 4'd0, 4'(BD_OLD)}));
-      else bd_expect("BIND[0]", longint'(data), longint'({1'b0, 1'b1, 4'd0, 4'(BD_NEW)}));
+      if (holds || probe) bound = {wide, 1'b1, 4'd0, 4'(BD_OLD)};
+      else bound = {1'b0, 1'b1, 4'd0, 4'(BD_NEW)};
+      er_round_expect(bd_log, "BIND[0]", longint'(data), longint'(bound));
       foreach (bd_rules[i]) begin
         env_cmd_start(rnd_simple_cmd(OP_READ, bd_rules[i].rid), item);
         env_cmd_done(item);
-        bd_status($sformatf("READ of rule %0d", bd_rules[i].rid), item, ST_OK);
+        er_round_status(bd_log, $sformatf("READ of rule %0d", bd_rules[i].rid), item, ST_OK);
         if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK)
-          bd_expect($sformatf("PROF of rule %0d read back", bd_rules[i].rid),
-                    longint'(item.cpl_beats[0][CPL_PROF_LSB+:4]), longint'(BD_OLD));
+          er_round_expect(bd_log, $sformatf("PROF of rule %0d read back", bd_rules[i].rid),
+                          longint'(item.cpl_beats[0][CPL_PROF_LSB+:4]), longint'(BD_OLD));
       end
 
       // a rule of the new profile goes into the rebound pair
@@ -357,7 +314,7 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
         bd_late = null;
         env_cmd_start(bd_insert(RULE_IDS - 2, BD_NEW, 1'b0, 500, BD_KEYS[2]), item);
         env_cmd_done(item);
-        bd_status("INSERT into the rebound pair", item, ST_OK);
+        er_round_status(bd_log, "INSERT into the rebound pair", item, ST_OK);
         if (item.cpl_seen && model.rid_rule.exists(RULE_IDS - 2)) begin
           insert_valid = item.cpl_first_valid;
           bd_late = model.rid_rule[RULE_IDS-2];
@@ -372,11 +329,12 @@ task automatic bd_round(int kind, int lead, bit probe, output int offset, output
   // lookups from the race on
   for (int i = first_look; i < bd_looks.size(); i++)
     bd_check_look(bd_looks[i], bd_aims[i], insert_valid, wrong);
-  if (wrong > BD_MESSAGES) bd_fail($sformatf("%0d lookups answered wrongly in all", wrong));
+  if (wrong > BD_MESSAGES)
+    er_round_fail(bd_log, $sformatf("%0d lookups answered wrongly in all", wrong));
 
   // the error counted and logged once
-  er_check_counts(bd_label);
-  er_expect_idle_repair(bd_label);
+  er_check_counts(bd_log.label);
+  er_expect_idle_repair(bd_log.label);
   errors = env.total_errors() - start_errors;
 endtask
 
@@ -403,7 +361,7 @@ task automatic bd_sweep(string name, int kind, ref int failed);
   bd_took_max = 0;
 
   bd_base = $sformatf("%s, %s", name, bd_kind_name(kind));
-  bd_label = {bd_base, ", probe"};
+  bd_log.label = {bd_base, ", probe"};
   bd_round(kind, 0, 1'b1, offset, settled, errors);
   if (errors > 0) begin
     failed++;
@@ -430,13 +388,13 @@ task automatic bd_sweep(string name, int kind, ref int failed);
     end
     if (rounds >= 2 * (last + BD_BEFORE + 1) + 4) break;
     lead = target - lead_to_offset;
-    bd_label = $sformatf("%s, BIND aimed at %0d cycles after the GO write", bd_base, target);
+    bd_log.label = $sformatf("%s, BIND aimed at %0d cycles after the GO write", bd_base, target);
     bd_round(kind, lead, 1'b0, offset, settled, errors);
     lead_to_offset = offset - lead;
     rounds++;
     if (!verdict.exists(offset))
       verdict[offset] = (errors == 0) ? "pass" : $sformatf(
-          "FAIL, %0d errors, first: %s", errors, (bd_fails > 0) ? bd_first : "scoreboard"
+          "FAIL, %0d errors, first: %s", errors, (bd_log.fails > 0) ? bd_log.first : "scoreboard"
       );
     $display("BIND %s: first beat %0d cycles after the GO write: %s", bd_base, offset,
              verdict[offset]);

@@ -124,12 +124,7 @@ task automatic bl_lost_round(string name, bit queued);
   axil.max_delay = 0;
   er_profiles.delete();
   bl_profiles = '{BL_PROF_OLD, BL_PROF_NEW};
-  foreach (bl_profiles[i]) begin
-    int prof = bl_profiles[i];
-    reg_wr(reg_prof(prof, REG_PROF_CTRL), {24'd0, 6'd0, KTYPE_IPV4});
-    set_action(prof, REG_PROF_MISS_LO, {32'h0000_E000 | 32'(prof), 32'h0000_0100});
-    set_action(prof, REG_PROF_FAIL_LO, {32'h0000_F000 | 32'(prof), 32'h0000_0200});
-  end
+  foreach (bl_profiles[i]) er_profile_regs(bl_profiles[i]);
   rv_command("BIND of pair 0 to the old profile", bl_bind_cmd(BL_PROF_OLD), ST_OK);
 
   // R above a lower rule takes the front half of the gap, so row 0

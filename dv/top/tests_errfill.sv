@@ -853,41 +853,14 @@ typedef enum int {
   RACE_FULL_MODIFY
 } race_command_e;
 
-string race_label;
-int race_fails;
-string race_first;
+er_round_t race_log = '{tag: "RACE", label: "", fails: 0, first: ""};
 int race_round_count;
-
-function automatic void race_fail(string msg);
-  $display("RACE %s: %s", race_label, msg);
-  if (race_fails == 0) race_first = msg;
-  race_fails++;
-  env_fail({race_label, ": ", msg});
-endfunction
-
-function automatic void race_status(string what, acl_cmd_item item, bit [7:0] expected);
-  bit [7:0] status;
-  checks++;
-  if (!item.cpl_seen) begin
-    race_fail({what, ": no completion"});
-    return;
-  end
-  status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
-  if (status != expected)
-    race_fail($sformatf(
-              "%s answered %s, expected %s", what, status_name(status), status_name(expected)));
-endfunction
-
-function automatic void race_expect(string what, longint seen, longint expected);
-  checks++;
-  if (seen != expected) race_fail($sformatf("%s: 0x%0h, expected 0x%0h", what, seen, expected));
-endfunction
 
 task automatic race_command(string what, cmd_beats_t beats, bit [7:0] expected,
                             output acl_cmd_item item);
   env_cmd_start(beats, item);
   env_cmd_done(item);
-  race_status(what, item, expected);
+  er_round_status(race_log, what, item, expected);
 endtask
 
 // GO alone, placed by its later handshake; the address and bits were
@@ -895,32 +868,14 @@ endtask
 // that the command's write replaced is never counted.
 task automatic race_go(string name, bit [2:0] table_id, bit [23:0] addr, int bit_index,
                        output acl_err_event e, output longint placed);
-  acl_axil_write        w;
-  er_log_t              entry;
-  bit            [31:0] data;
-  bit            [ 1:0] resp;
-  bit                   ok;
-  longint               start;
+  acl_axil_write w;
+  bit            busy;
   e = er.add(name, table_id, addr, bit_index, bit_index, 1, sys.cycle, ER_NEVER);
-  // The proof build's record widths are not given, so neither is the syndrome
-  if (table_id == ET_SHADOW) begin
-    entry = er.log_q[er.log_q.size()-1];
-    entry.syndrome_care = '0;
-    er.log_q[er.log_q.size()-1] = entry;
-  end
-  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b0, 1'b0, table_id}, 4'hF, w);
-  placed = (w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
-  e.from = placed;
-  start  = sys.cycle;
-  do begin
-    axil.read(REG_INJ_CTRL, data, resp, ok);
-    if (sys.cycle - start > 4000) begin
-      race_fail("injection still busy after 4000 cycles");
-      break;
-    end
-  end while (ok && data[INJ_GO]);
-  w.effect_by = sys.cycle;
-  e.by = sys.cycle;
+  if (table_id == ET_SHADOW) er_any_syndrome();
+  er_go_wait(table_id, 1, e, 1'b1, w, busy);
+  placed = e.from;
+  if (busy)
+    er_round_fail(race_log, $sformatf("injection still busy after %0d cycles", ER_GO_LIMIT));
   er.may_vanish(e);
 endtask
 
@@ -935,7 +890,7 @@ task automatic race_scrub_passes(int passes);
   end while (now - first < passes && sys.cycle - start < 40000);
   checks++;
   if (now - first < passes)
-    race_fail($sformatf("%0d scrub passes not done within 40000 cycles", passes));
+    er_round_fail(race_log, $sformatf("%0d scrub passes not done within 40000 cycles", passes));
 endtask
 
 // Double-bit errors in the valid words of the rows and in one action word,
@@ -972,7 +927,8 @@ task automatic race_rebuild(string what, int rows[$], int action_pos, acl_rule w
       if (status[STATUS_REPAIR]) env_idle(50);
     end while (status[STATUS_REPAIR] && sys.cycle - start < 4000);
     checks++;
-    if (status[STATUS_REPAIR]) race_fail($sformatf("%s: STATUS.REPAIR still set", what));
+    if (status[STATUS_REPAIR])
+      er_round_fail(race_log, $sformatf("%s: STATUS.REPAIR still set", what));
   end
   env_idle(300);
 endtask
@@ -1042,7 +998,8 @@ task automatic race_after_delete(acl_rule rule, int old_pos);
   end
   checks++;
   if (at_old == null) begin
-    race_fail($sformatf("no insert of priority %0d took position %0d", rule.prio, old_pos));
+    er_round_fail(race_log, $sformatf(
+                  "no insert of priority %0d took position %0d", rule.prio, old_pos));
     return;
   end
   er_targets.push_back(at_old);
@@ -1074,8 +1031,8 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
   acl_err_event         e;
   longint               placed;
 
-  start_errors = env.total_errors();
-  race_fails   = 0;
+  start_errors   = env.total_errors();
+  race_log.fails = 0;
   er_begin(0);
   er_rid_next = 0;
   er_profile(ER_PROF_A, 0);
@@ -1121,7 +1078,7 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
       fork
         begin
           if (lead > 0) env_idle(lead);
-          race_go(race_label, table_id, addr, bit_index, e, placed);
+          race_go(race_log.label, table_id, addr, bit_index, e, placed);
         end
         begin
           if (lead < 0) env_idle(-lead);
@@ -1134,8 +1091,8 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
       span = int'(race_item.cpl_first_valid - race_item.first_beat);
       $display(
           "RACE %s: rule %0d at position %0d, bit %0d, GO %0d cycles after the first beat, completion after %0d",
-          race_label, rule.rid, pos, bit_index, offset, span);
-      race_status("raced command", race_item, ST_OK);
+          race_log.label, rule.rid, pos, bit_index, offset, span);
+      er_round_status(race_log, "raced command", race_item, ST_OK);
 
       // No scrub pass ran before this point, so that only the command met the
       // injection on the shadow port. Passes now run back to back.
@@ -1150,10 +1107,10 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
           er_targets.push_back(current);
           race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
           if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) begin
-            race_expect("action read after the MODIFY",
-                        longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
-            race_expect("position read after the MODIFY",
-                        longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(pos));
+            er_round_expect(race_log, "action read after the MODIFY",
+                            longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
+            er_round_expect(race_log, "position read after the MODIFY",
+                            longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(pos));
           end
           rows.push_back(pos / SLOTS);
           race_rebuild("after the MODIFY", rows, pos, current);
@@ -1167,14 +1124,14 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
           er_targets.push_back(current);
           race_command("READ after the MODIFY", rnd_simple_cmd(OP_READ, rule.rid), ST_OK, item);
           if (item.cpl_seen && item.cpl_beats[0][CPL_STATUS_LSB+:8] == ST_OK) begin
-            race_expect("action read after the MODIFY",
-                        longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
-            race_expect("priority read after the MODIFY",
-                        longint'(item.cpl_beats[0][CPL_PRIO_LSB+:16]), longint'(new_prio));
+            er_round_expect(race_log, "action read after the MODIFY",
+                            longint'(item.cpl_beats[0][CPL_ACT_LSB+:64]), longint'(new_action));
+            er_round_expect(race_log, "priority read after the MODIFY",
+                            longint'(item.cpl_beats[0][CPL_PRIO_LSB+:16]), longint'(new_prio));
             er_read(REG_STAT_RESTORE, restored);
             if (restored == 0)
-              race_expect("position read after the MODIFY",
-                          longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(new_pos));
+              er_round_expect(race_log, "position read after the MODIFY",
+                              longint'(item.cpl_beats[0][CPL_POS_LSB+:16]), longint'(new_pos));
           end
           rows.push_back(pos / SLOTS);
           if (new_pos / SLOTS != pos / SLOTS) rows.push_back(new_pos / SLOTS);
@@ -1185,19 +1142,20 @@ task automatic race_round(race_command_e command, bit [2:0] table_id, int word, 
       endcase
 
       // the injected bit counted once at most, every rebuild counted once
-      er_wait_counts(race_label, ER_REPAIR_WAIT);
+      er_wait_counts(race_log.label, ER_REPAIR_WAIT);
       env_idle(300);
-      er_check_counts(race_label);
+      er_check_counts(race_log.label);
       er_stop = 1'b1;
     end
   join
   env_drain();
-  er_expect_idle_repair(race_label);
+  er_expect_idle_repair(race_log.label);
   foreach (er.events[i]) begin
     acl_err_event x = er.events[i];
     if (x.flips != 2 || x.reach == ER_READ_NONE) continue;
     checks++;
-    if (x.fails == 0 || x.closed < 0) race_fail($sformatf("%s: not flagged and repaired", x.name));
+    if (x.fails == 0 || x.closed < 0)
+      er_round_fail(race_log, $sformatf("%s: not flagged and repaired", x.name));
   end
   errors = env.total_errors() - start_errors;
 endtask
@@ -1233,14 +1191,16 @@ task automatic race_sweep(string name, race_command_e command, bit [2:0] table_i
     end
     if (span_max >= 0 && rounds >= 2 * (span_max + 1) + 4) break;
     lead = target - lead_to_offset;
-    race_label = $sformatf("%s, %s, GO aimed at %0d", name, case_name, target);
+    race_log.label = $sformatf("%s, %s, GO aimed at %0d", name, case_name, target);
     race_round(command, table_id, word, lead, offset, span, errors);
     lead_to_offset = offset - lead;
     if (span > span_max) span_max = span;
     rounds++;
     if (!verdict.exists(offset))
       verdict[offset] = (errors == 0) ? "pass" : $sformatf(
-          "FAIL, %0d errors, first: %s", errors, (race_fails > 0) ? race_first : "scoreboard"
+          "FAIL, %0d errors, first: %s",
+          errors,
+          (race_log.fails > 0) ? race_log.first : "scoreboard"
       );
     $display("RACE %s, %s: GO %0d cycles after the first beat: %s", name, case_name, offset,
              verdict[offset]);

@@ -14,6 +14,7 @@ localparam longint ER_PASS_LIMIT = ER_SCRUB_LIMIT - longint'(SCRUB_IVL_RESET);
 localparam int ER_SCRUB_IVL = 40_000;
 localparam int ER_REPAIR_WAIT = 20_000;
 localparam longint ER_NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+localparam int ER_GO_LIMIT = 4000;
 
 // IPv4 key stage whose nibble is zero in every lookup of a profile with no
 // options (VLAN VID bits), so word 0 of it is read by every lookup
@@ -38,6 +39,47 @@ int er_quiet_rid = -1;
 // LOG_STATUS dropped count at the last check
 int unsigned er_drop_base;
 bit er_show_log;
+
+// ============================================================================
+// Messages of a swept round
+// ============================================================================
+
+// A sweep prints every failure under its tag and the round's label, and
+// keeps the first for the round's verdict.
+typedef struct {
+  string tag;
+  string label;
+  int    fails;
+  string first;
+} er_round_t;
+
+function automatic void er_round_fail(ref er_round_t round, input string msg);
+  $display("%s %s: %s", round.tag, round.label, msg);
+  if (round.fails == 0) round.first = msg;
+  round.fails++;
+  env_fail({round.label, ": ", msg});
+endfunction
+
+function automatic void er_round_expect(ref er_round_t round, input string what, longint seen,
+                                        longint expected);
+  checks++;
+  if (seen != expected)
+    er_round_fail(round, $sformatf("%s: 0x%0h, expected 0x%0h", what, seen, expected));
+endfunction
+
+function automatic void er_round_status(ref er_round_t round, input string what, acl_cmd_item item,
+                                        bit [7:0] expected);
+  bit [7:0] status;
+  checks++;
+  if (!item.cpl_seen) begin
+    er_round_fail(round, {what, ": no completion"});
+    return;
+  end
+  status = item.cpl_beats[0][CPL_STATUS_LSB+:8];
+  if (status != expected)
+    er_round_fail(round, $sformatf(
+                  "%s answered %s, expected %s", what, status_name(status), status_name(expected)));
+endfunction
 
 // ============================================================================
 // Registers
@@ -72,26 +114,46 @@ endtask
 task automatic er_inject_go(string name, bit [2:0] table_id, bit [23:0] addr, int bit0, int bit1,
                             int flips, output acl_err_event e, input bit detect = 1'b1,
                             input bit every_lookup = 1'b0);
-  acl_axil_write        w;
-  bit            [31:0] data;
-  bit            [ 1:0] resp;
-  bit                   ok;
-  longint               start;
+  acl_axil_write w;
+  bit            busy;
   e = er.add(name, table_id, addr, bit0, bit1, flips, sys.cycle, ER_NEVER, detect);
   if (every_lookup) er.reach_all(e);
+  er_go_wait(table_id, flips, e, 1'b0, w, busy);
+  if (busy) env_fail($sformatf("%s: injection still busy after %0d cycles", name, ER_GO_LIMIT));
+endtask
+
+// GO written for an event the error model already holds, then polled until
+// it reads 0. The event counts from the W handshake, or from the later of
+// the two handshakes when by_accept is set, because a sweep that aims the
+// GO needs the cycle the register takes the write.
+task automatic er_go_wait(bit [2:0] table_id, int flips, acl_err_event e, bit by_accept,
+                          output acl_axil_write w, output bit busy);
+  bit     [31:0] data;
+  bit     [ 1:0] resp;
+  bit            ok;
+  longint        start;
+  busy = 1'b0;
   axil.write(REG_INJ_CTRL, {1'b1, 26'd0, flips == 2, 1'b0, table_id}, 4'hF, w);
-  e.from = w.w_handshake;
+  e.from = (by_accept && w.aw_handshake > w.w_handshake) ? w.aw_handshake : w.w_handshake;
   start  = sys.cycle;
   do begin
     axil.read(REG_INJ_CTRL, data, resp, ok);
-    if (sys.cycle - start > 4000) begin
-      env_fail($sformatf("%s: injection still busy after 4000 cycles", name));
+    if (sys.cycle - start > ER_GO_LIMIT) begin
+      busy = 1'b1;
       break;
     end
   end while (ok && data[INJ_GO]);
   w.effect_by = sys.cycle;
   e.by = sys.cycle;
 endtask
+
+// The proof build's table widths are not given, so the syndrome of the
+// error last added is left unchecked.
+function automatic void er_any_syndrome();
+  er_log_t entry = er.log_q[er.log_q.size()-1];
+  entry.syndrome_care = '0;
+  er.log_q[er.log_q.size()-1] = entry;
+endfunction
 
 function automatic bit [23:0] er_array_addr(int row, int stage, int word);
   return 24'((row << 18) | (stage << 4) | word);
@@ -345,11 +407,16 @@ task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
   if (scrub_ivl != 0) reg_wr(REG_SCRUB_IVL, scrub_ivl);
 endtask
 
-// one narrow profile per pair, neither with options, so stage 30 is zero
-task automatic er_profile(int prof, int pair);
+// a narrow profile without options, so stage 30 is zero
+task automatic er_profile_regs(int prof);
   reg_wr(reg_prof(prof, REG_PROF_CTRL), {24'd0, 6'd0, KTYPE_IPV4});
   set_action(prof, REG_PROF_MISS_LO, {32'h0000_E000 | 32'(prof), 32'h0000_0100});
   set_action(prof, REG_PROF_FAIL_LO, {32'h0000_F000 | 32'(prof), 32'h0000_0200});
+endtask
+
+// one such profile per pair
+task automatic er_profile(int prof, int pair);
+  er_profile_regs(prof);
   rnd_bind(pair, prof);
   rnd_wait_commands();
   er_profiles.push_back(prof);
