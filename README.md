@@ -456,6 +456,11 @@ column. They fall in two groups by the RTL they ran on.
   only the `ue` unit test checks. No test damages an index entry during a
   bound refresh, and the rebuild writes of the shadow side that drop on an
   engine write of their word in the same cycle have no directed test.
+- A command's chain keeps the rows of its first move until its last, and
+  restoration waits for every damaged free bitmap word. Both cases need
+  three pairs of one profile, so only the full-size build reaches them, and
+  no test makes the error that they guard against. The assertions
+  `a_chain_rows` and `a_no_restore_after_error` check them in every test.
 - A row bound or priority index entry whose double-bit error waits on a
   lost record is read by placement as it is (datasheet 11.6), so an INSERT
   or full MODIFY can be placed from a wrong bound or priority while the
