@@ -428,6 +428,7 @@ module m29 (
       assert (u_mutant.u_chain.mv_step_row_q == u_gold.u_exec.u_chain.mv_step_row_q);
       assert (u_mutant.u_chain.mv_step_slot_q == u_gold.u_exec.u_chain.mv_step_slot_q);
       assert (u_mutant.u_dec.ex_step_rows == u_gold.u_exec.u_dec.ex_step_rows);
+      assert (u_mutant.u_chain.mv_rows_q == u_gold.u_exec.u_chain.mv_rows_q);
       assert (u_mutant.ex_bnd_rows_q == u_gold.u_exec.ex_bnd_rows_q);
       assert (u_mutant.ex_restore_q == u_gold.u_exec.ex_restore_q);
       assert (u_mutant.u_chain.mv_rs_row_q == u_gold.u_exec.u_chain.mv_rs_row_q);
