@@ -161,18 +161,17 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit ea958c3, with an empty
-home folder, on the shared eight-core machine (eight jobs, with two
-full-size simulations and a full-size build beside it) took 2,813 seconds
-(46.9 minutes, against an aim of 30) and passed. Lint passed on the small,
-proof, full and macro-mapped builds. `make test` gave 182 passes, the 4
-listed known issues and 21 full-size tests skipped. `make coverage` passed
-(every unit at least 98.1% of lines and 96.0% of branches, 408 of 408 cover
+One run of `.ci/run` from a fresh clone of commit e76ae7d, with an empty
+home folder, on the shared eight-core machine took 2,193 seconds (36.6
+minutes, against an aim of 30) and passed. Lint passed on the small, proof,
+full and macro-mapped builds. `make test` gave 190 passes, the 4 listed
+known issues and 21 full-size tests skipped. `make coverage` passed (every
+unit at least 98.5% of lines and 96.0% of branches, 410 of 410 cover
 points), `make elab` passed on the small and proof builds, and all 30 proof
 jobs of `make formal` passed. `make mutants` gave 35 killed, 6 proved
-equivalent and 2 waived of the drawn rows, and 14 of 14 hand-picked rows
-killed. The commits after ea958c3 change only the README and
-`dv/tests/FAILURES.md`, which `make check` does not read.
+equivalent and 2 waived of the drawn rows, and 20 of 20 hand-picked rows
+killed. The commits after e76ae7d change only the README, which `make
+check` does not read.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -241,13 +240,14 @@ column. They fall in two groups by the RTL they ran on.
   unless a row names another run. The full-size rebuild and map scan figures
   come from the `sr_rbd` and `sh_port` unit tests, and the engine figures
   from the `ue` unit test and its full-size build. The full-size latency,
-  rate, initialization, scrub pass and `b3_waiting_flag_full` figures come
-  from one `make test-full` run on commit f27ea49, whose RTL is that of this
-  version.
-- RTL before the mends of this version to chain moves, shadow-side
-  write-backs, bound refreshes and the `SCRUB_IVL` reset value. The
-  full-size update-rate figures ran on commits c342bc5 and f8e1140, and
-  the block synthesis (`make synth`) on the RTL of commit 25f913f, the
+  rate, initialization, scrub pass and `b3_waiting_flag_full` figures, and
+  the update-rate runs `update_rate_full_narrow_411` and
+  `update_rate_full_wide_424` named as such, come from one `make test-full`
+  run on commit 80e2c4e, whose RTL is that of this version.
+- RTL before the mends of this version to the BIND check, the chain's rows
+  and placement and restoration over damaged free bitmap words. The other
+  full-size update-rate figures ran on commits c342bc5, f8e1140 and f27ea49,
+  and the block synthesis (`make synth`) on the RTL of commit 25f913f, the
   same as that of f8e1140. `b2_lost_fifth_full` ran on commit dc3e7b3,
   whose array, engine and shadow are those of c342bc5 apart from later
   fixes to the map scan list and the engine's chain move. `make synth-row`
@@ -264,8 +264,8 @@ column. They fall in two groups by the RTL they ran on.
 | Initialization after reset, small build         | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test TESTS=reset_only`         |
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 416 cycles worst, 62.3 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_small` |
 | The same on wide profiles, small build          | 269 cycles worst, 63.7 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_wide` |
-| Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413`; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
-| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140), and 229 worst again in `_424` on commit f27ea49; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
+| Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413` (commit c342bc5), and 268 worst (75.9 mean) again in `_411` on commit 80e2c4e; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
+| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140), and 229 worst again in `_424` on commits f27ea49 and 80e2c4e; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
 | Cycles between two moves of a chain, slot stream always ready | 4 cycles; chains of 63, 31 and 127 moves complete 393, 223 and 747 cycles after the first beat | 8 cycles | `make test TESTS=ue` |
 | Engine unit load, 400 commands at 90% fill, small build | 207 cycles worst narrow, 224 wide, none over | 850 cycles | `make test TESTS=ue` |
 | Two back-to-back inserts into neighbouring full blocks | 128 and 258 cycles (engine unit), 154 and 234 cycles (top level) | 850 cycles | `make test TESTS='ue back_to_back_blocks'` |
@@ -296,12 +296,12 @@ column. They fall in two groups by the RTL they ran on.
 | Lookup latency, accept to result, full size     | 63 cycles, fixed | 128 cycles     | `make test-full TESTS=latency_full`  |
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
-| Line and branch coverage per RTL unit           | at least 98.1% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
-| Cover points of the test plan                   | 408 of 408 hit               | all            | `make coverage`                      |
+| Line and branch coverage per RTL unit           | at least 98.5% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
+| Cover points of the test plan                   | 410 of 410 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
-| RTL mutants picked by hand, 18 rows (`dv/mutants/handpicked.tsv`) | 14 killed, and rows 64 to 67 killed when run alone at 242d9f9 | all killed | `make mutants` |
+| RTL mutants picked by hand, 20 rows (`dv/mutants/handpicked.tsv`) | 20 killed | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
 | Full-size block, ASAP7, after synthesis | 43,569,230 cells with 690 macros, 5,719,782 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
