@@ -42,6 +42,7 @@ module dw_sh (
     ue_sh_pb_wr_row,
     ue_sh_pb_wr_high,
     ue_sh_pb_wr_low,
+    ue_sh_pb_wr_unk,
     sh_pb_high,
     sh_pb_low,
     sh_pb_sec,
@@ -148,6 +149,10 @@ module dw_sh (
   input wire [ROW_W-1:0] ue_sh_pb_wr_row;
   input wire [PRIO_W-1:0] ue_sh_pb_wr_high;
   input wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ue_sh_pb_wr_unk;
+  /* verilator lint_restore */
   output wire [ROWS*PRIO_W-1:0] sh_pb_high;
   output wire [ROWS*PRIO_W-1:0] sh_pb_low;
   output wire [ROWS-1:0] sh_pb_sec;

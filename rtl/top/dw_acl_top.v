@@ -431,6 +431,7 @@ module dw_acl_top (
   wire [ROW_W-1:0] ue_sh_pb_wr_row;
   wire [PRIO_W-1:0] ue_sh_pb_wr_high;
   wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  wire ue_sh_pb_wr_unk;
   wire [ROWS*PRIO_W-1:0] sh_pb_high;
   wire [ROWS*PRIO_W-1:0] sh_pb_low;
   wire ue_sh_occ_wr_en;
@@ -530,15 +531,18 @@ module dw_acl_top (
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
       .sh_pi_row_err       (sh_pi_row_err),
+      .sh_pi_row_ded       (sh_pi_row_ded),
       .ue_sh_hold_req      (ue_sh_hold_req),
       .sh_hold_done        (sh_hold_done),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk     (ue_sh_pb_wr_unk),
       .sh_pb_high          (sh_pb_high),
       .sh_pb_low           (sh_pb_low),
       .sh_pb_err           (sh_pb_err),
+      .sh_pb_ded           (sh_pb_ded),
       .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
@@ -698,6 +702,7 @@ module dw_acl_top (
       .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk   (ue_sh_pb_wr_unk),
       .sh_pb_high        (sh_pb_high),
       .sh_pb_low         (sh_pb_low),
       .sh_pb_sec         (sh_pb_sec),

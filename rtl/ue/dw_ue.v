@@ -73,15 +73,18 @@ module dw_ue (
     ue_sh_pi_ld_row,
     sh_pi_row_prio,
     sh_pi_row_err,
+    sh_pi_row_ded,
     ue_sh_hold_req,
     sh_hold_done,
     ue_sh_pb_wr_en,
     ue_sh_pb_wr_row,
     ue_sh_pb_wr_high,
     ue_sh_pb_wr_low,
+    ue_sh_pb_wr_unk,
     sh_pb_high,
     sh_pb_low,
     sh_pb_err,
+    sh_pb_ded,
     ue_sh_occ_wr_en,
     ue_sh_occ_wr_pos,
     ue_sh_occ_wr_value,
@@ -180,6 +183,10 @@ module dw_ue (
   output wire [ROW_W-1:0] ue_sh_pi_ld_row;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   input wire [SLOTS-1:0] sh_pi_row_err;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [SLOTS-1:0] sh_pi_row_ded;
+  /* verilator lint_restore */
   output wire ue_sh_hold_req;
   input wire sh_hold_done;
 
@@ -187,9 +194,14 @@ module dw_ue (
   output wire [ROW_W-1:0] ue_sh_pb_wr_row;
   output wire [PRIO_W-1:0] ue_sh_pb_wr_high;
   output wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  output wire ue_sh_pb_wr_unk;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [ROWS-1:0] sh_pb_err;
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [ROWS-1:0] sh_pb_ded;
+  /* verilator lint_restore */
 
   output wire ue_sh_occ_wr_en;
   output wire [POS_W-1:0] ue_sh_occ_wr_pos;
@@ -505,6 +517,8 @@ module dw_ue (
       .ue_prof_bound       (ue_prof_bound),
       .ex_busy             (ex_busy)
   );
+
+  assign ue_sh_pb_wr_unk = 1'b0;
 
   dw_ue_place u_place (
       .clk             (clk),

@@ -305,15 +305,18 @@ module fv_update_env #(
   wire [ROW_W-1:0] ue_sh_pi_ld_row;
   wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   wire [SLOTS-1:0] sh_pi_row_err;
+  wire [SLOTS-1:0] sh_pi_row_ded;
   wire ue_sh_hold_req;
   wire sh_hold_done;
   wire [ROWS-1:0] sh_pb_err;
+  wire [ROWS-1:0] sh_pb_ded;
   wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
   wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
   wire ue_sh_pb_wr_en;
   wire [ROW_W-1:0] ue_sh_pb_wr_row;
   wire [PRIO_W-1:0] ue_sh_pb_wr_high;
   wire [PRIO_W-1:0] ue_sh_pb_wr_low;
+  wire ue_sh_pb_wr_unk;
   wire [ROWS*PRIO_W-1:0] sh_pb_high;
   wire [ROWS*PRIO_W-1:0] sh_pb_low;
   wire ue_sh_occ_wr_en;
@@ -392,15 +395,18 @@ module fv_update_env #(
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
       .sh_pi_row_err       (sh_pi_row_err),
+      .sh_pi_row_ded       (sh_pi_row_ded),
       .ue_sh_hold_req      (ue_sh_hold_req),
       .sh_hold_done        (sh_hold_done),
       .sh_pb_err           (sh_pb_err),
+      .sh_pb_ded           (sh_pb_ded),
       .sh_occ_ded          (sh_occ_ded),
       .sh_occ_err          (sh_occ_err),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk     (ue_sh_pb_wr_unk),
       .sh_pb_high          (sh_pb_high),
       .sh_pb_low           (sh_pb_low),
       .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
@@ -446,15 +452,16 @@ module fv_update_env #(
       .sh_pb_err         (sh_pb_err),
       .sh_occ_err        (sh_occ_err),
       .sh_pi_row_sec     (),
-      .sh_pi_row_ded     (),
+      .sh_pi_row_ded     (sh_pi_row_ded),
       .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk   (ue_sh_pb_wr_unk),
       .sh_pb_high        (sh_pb_high),
       .sh_pb_low         (sh_pb_low),
       .sh_pb_sec         (),
-      .sh_pb_ded         (),
+      .sh_pb_ded         (sh_pb_ded),
       .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value(ue_sh_occ_wr_value),

@@ -64,6 +64,7 @@ module tb_sh_port;
   logic [ROW_W-1:0] ue_sh_pb_wr_row = '0;
   logic [PRIO_W-1:0] ue_sh_pb_wr_high = '0;
   logic [PRIO_W-1:0] ue_sh_pb_wr_low = '0;
+  logic ue_sh_pb_wr_unk = '0;
   logic [ROWS*PRIO_W-1:0] sh_pb_high;
   logic [ROWS*PRIO_W-1:0] sh_pb_low;
   logic [ROWS-1:0] sh_pb_sec;

@@ -93,6 +93,7 @@ module tb_ue;
   logic [ROW_W-1:0] ue_sh_pb_wr_row;
   logic [PRIO_W-1:0] ue_sh_pb_wr_high;
   logic [PRIO_W-1:0] ue_sh_pb_wr_low;
+  logic ue_sh_pb_wr_unk;
   logic [ROWS*PRIO_W-1:0] sh_pb_high;
   logic [ROWS*PRIO_W-1:0] sh_pb_low;
   logic [ROWS-1:0] sh_pb_sec;
@@ -182,15 +183,18 @@ module tb_ue;
       .ue_sh_pi_ld_row     (ue_sh_pi_ld_row),
       .sh_pi_row_prio      (sh_pi_row_prio),
       .sh_pi_row_err       (sh_pi_row_err),
+      .sh_pi_row_ded       (sh_pi_row_ded),
       .ue_sh_hold_req      (ue_sh_hold_req),
       .sh_hold_done        (sh_hold_done),
       .ue_sh_pb_wr_en      (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row     (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high    (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low     (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk     (ue_sh_pb_wr_unk),
       .sh_pb_high          (sh_pb_high),
       .sh_pb_low           (sh_pb_low),
       .sh_pb_err           (sh_pb_err),
+      .sh_pb_ded           (sh_pb_ded),
       .ue_sh_occ_wr_en     (ue_sh_occ_wr_en),
       .ue_sh_occ_wr_pos    (ue_sh_occ_wr_pos),
       .ue_sh_occ_wr_value  (ue_sh_occ_wr_value),
@@ -239,6 +243,7 @@ module tb_ue;
       .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high  (ue_sh_pb_wr_high),
       .ue_sh_pb_wr_low   (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk   (ue_sh_pb_wr_unk),
       .sh_pb_high        (sh_pb_high),
       .sh_pb_low         (sh_pb_low),
       .sh_pb_sec         (sh_pb_sec),
