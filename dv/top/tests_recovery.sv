@@ -1092,24 +1092,13 @@ task automatic lm_setup(string name, bit reverse, output bit ok);
 endtask
 
 task automatic lm_go(string name, bit [23:0] addr, int row, output acl_axil_write w);
-  acl_err_event        e;
-  bit           [31:0] data;
-  bit           [ 1:0] resp;
-  bit                  ok;
-  longint              start = sys.cycle;
+  acl_err_event e;
+  bit           busy;
   e = er.add(name, ET_SHADOW, addr, LM_BIT0, LM_BIT1, 2, sys.cycle, ER_NEVER, 1'b0);
   e.row = row;
   e.reach = ER_MAY_FLAG;
-  axil.write(REG_INJ_CTRL, {1'b1, 26'd0, 1'b1, 1'b0, ET_SHADOW}, 4'hF, w);
-  do begin
-    axil.read(REG_INJ_CTRL, data, resp, ok);
-    if (sys.cycle - start > 2000) begin
-      env_fail($sformatf("%s: shadow injection still busy after 2000 cycles", name));
-      break;
-    end
-  end while (ok && data[INJ_GO]);
-  w.effect_by = sys.cycle;
-  e.by = sys.cycle;
+  er_go_wait(ET_SHADOW, 2, e, 1'b0, w, busy);
+  if (busy) env_fail($sformatf("%s: shadow injection still busy after %0d cycles", name, ER_GO_LIMIT));
 endtask
 
 task automatic lm_read(int rid, output bit [7:0] status, output int pos);
