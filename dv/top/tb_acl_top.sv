@@ -276,6 +276,7 @@ module tb_acl_top;
     `include "tests_recovery.sv"
     `include "tests_bind.sv"
     `include "tests_bindlost.sv"
+    `include "tests_lostplace.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -290,6 +291,7 @@ module tb_acl_top;
       if (!known) recovery_test(name, known);
       if (!known) bind_test(name, known);
       if (!known) bind_lost_test(name, known);
+      if (!known) lost_place_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 
