@@ -372,7 +372,7 @@ task automatic lp_sweep(string name, lp_case_t c);
       lp_log.label = $sformatf(
           "%s, %s first, INSERT %0d cycles after the injections",
           name,
-          (order == 1) ? "damaged word" : "loss",
+          (order == 1) ? string'("damaged word") : string'("loss"),
           offset
       );
       lp_round(c, order == 1, offset, 1'b0, 1'b0, errors);
@@ -382,7 +382,9 @@ task automatic lp_sweep(string name, lp_case_t c);
                 (lp_log.fails > 0) ? lp_log.first : "scoreboard"));
       if (errors > 0) begin
         failed++;
-        failing = {failing, $sformatf(" %s/%0d", (order == 1) ? "word" : "loss", offset)};
+        failing = {
+          failing, $sformatf(" %s/%0d", (order == 1) ? string'("word") : string'("loss"), offset)
+        };
       end
     end
   end
@@ -549,8 +551,8 @@ task automatic lp_refresh(string name);
       lp_log.label = $sformatf(
           "%s, %s rule of row 0, %s first, round %0d",
           name,
-          variant[0] ? "last" : "first",
-          variant[1] ? "damaged entry" : "loss",
+          variant[0] ? string'("last") : string'("first"),
+          variant[1] ? string'("damaged entry") : string'("loss"),
           n
       );
       lp_refresh_round(variant[0], variant[1], errors);
