@@ -13,13 +13,6 @@ localparam int LP_RID_X = 3;
 localparam int LP_REPEAT_WAIT = 3000;
 localparam int LP_REBUILD_WAIT = 2000;
 localparam int LP_MESSAGES = 3;
-// Rebuild bound of a placement word over lost records of positions that hold
-// no valid rule. The datasheet has no figure for it yet.
-`ifdef DW_ACL_CFG_PROOF
-localparam int LP_LOST_REBUILD = 20_000;
-`else
-localparam int LP_LOST_REBUILD = 60_000;
-`endif
 
 localparam bit [11:0] LP_KEY_L = 12'h3C1;
 localparam bit [11:0] LP_KEY_H = 12'h5A7;
