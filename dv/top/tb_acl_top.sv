@@ -277,6 +277,7 @@ module tb_acl_top;
     `include "tests_bind.sv"
     `include "tests_bindlost.sv"
     `include "tests_lostplace.sv"
+    `include "tests_lostmix.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -292,6 +293,7 @@ module tb_acl_top;
       if (!known) bind_test(name, known);
       if (!known) bind_lost_test(name, known);
       if (!known) lost_place_test(name, known);
+      if (!known) lost_mix_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 
