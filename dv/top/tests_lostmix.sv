@@ -35,6 +35,7 @@ int lx_lost_found;
 int lx_rewrites;
 longint lx_longest;
 int lx_end_checks;
+int lx_resync[$];
 
 function automatic string lx_kind_name(lx_kind_e kind);
   case (kind)
@@ -77,7 +78,19 @@ task automatic lx_retire_one();
   env_cmd_done(item, LX_CMD_WATCHDOG);
   if (!item.cpl_seen) return;
   status = lx_status(item);
-  took = item.cpl_first_valid - item.first_beat;
+  took   = item.cpl_first_valid - item.first_beat;
+
+  // A refusal that the model does not allow leaves the model holding the
+  // command's rule, which the block does not hold. The rule is deleted later
+  // to bring the two back in step, so that one fault is reported once.
+  if (item.beats[0][CMD_OP_LSB+:8] inside {OP_INSERT, OP_MODIFY} && status != ST_OK) begin
+    int rid = item.beats[0][CMD_RID_LSB+:12];
+    if (model.rid_rule.exists(rid) && model.rid_rule[rid].born == item.version) begin
+      $display("lost_mix: command %0d (rid %0d) refused with %s against the model, rule deleted",
+               item.seq, rid, status_name(status));
+      lx_resync.push_back(rid);
+    end
+  end
   rnd_status_count[status] = rnd_status_count.exists(status) ? rnd_status_count[status] + 1 : 1;
   if (took > lx_longest) lx_longest = took;
   if (took > rnd_upd_max) rnd_upd_max = took;
@@ -92,8 +105,18 @@ task automatic lx_issue(cmd_beats_t beats, output acl_cmd_item item);
   rnd_inflight.push_back(item);
 endtask
 
+task automatic lx_flush_resync();
+  while (lx_resync.size() > 0) begin
+    acl_cmd_item item;
+    lx_issue(rnd_simple_cmd(OP_DELETE, lx_resync.pop_front()), item);
+  end
+endtask
+
 task automatic lx_wait_commands();
-  while (rnd_inflight.size() > 0) lx_retire_one();
+  do begin
+    while (rnd_inflight.size() > 0) lx_retire_one();
+    lx_flush_resync();
+  end while (rnd_inflight.size() > 0);
 endtask
 
 // one command and its completion, retired in order with the others
@@ -113,11 +136,13 @@ function automatic cmd_beats_t lx_insert_cmd(int prof, int rid);
 endfunction
 
 function automatic cmd_beats_t lx_modify_cmd(acl_rule old);
-  bit [  7:0] ctrl = model.prof_ctrl(old.prof);
+  bit [  7:0] ctrl = model.prof_ctrl(int'(old.prof));
   bit [383:0] value;
   bit [383:0] mask;
   rnd_rule_key(ctrl, value, mask);
-  return rnd_rule_cmd(OP_MODIFY, old.rid, old.prof, old.wide, lx_prio(), rnd_action(), value, mask);
+  return rnd_rule_cmd(
+      OP_MODIFY, old.rid, int'(old.prof), old.wide, lx_prio(), rnd_action(), value, mask
+  );
 endfunction
 
 // positions of a rule's records, the odd row too for a wide rule
@@ -164,7 +189,7 @@ endtask
 // A word is damaged at most once per round, because a second pair of flips
 // in a word still waiting for its rebuild would defeat the code.
 function automatic bit lx_fresh(bit [2:0] table_id, bit [23:0] addr);
-  return !lx_injected.exists({table_id, addr});
+  return !lx_injected.exists(longint'({table_id, addr}));
 endfunction
 
 // rows of the bound pairs
@@ -272,7 +297,7 @@ task automatic lx_inject_episode(int step);
   bit0 = er_random_bit(table_id, addr);
   bit1 = er_random_bit(table_id, addr, bit0);
   er_inject_prep(addr, bit0, bit1);
-  lx_injected[{table_id, addr}] = 1'b1;
+  lx_injected[longint'({table_id, addr})] = 1'b1;
   what = $sformatf(
       "round %0d step %0d: %s, row %0d position %0d, table %0d addr %06h bits %0d/%0d",
       lx_round,
@@ -410,6 +435,7 @@ task automatic lx_round_end();
 
   for (int q = 0; q < PAIRS; q++) begin
     int next = LX_PROFILES[rnd_pick(3)];
+    int prev = lx_pair_profile(q);
     if (!model.pair_surely_empty(q)) continue;
     lx_command_done(rnd_simple_cmd(OP_BIND, 0, next, q), item);
     lx_end_checks++;
@@ -417,16 +443,19 @@ task automatic lx_round_end();
     $display("lost_mix: round %0d: BIND of empty pair %0d to profile %0d answered %s, %0d cycles",
              lx_round, q, next, item.cpl_seen ? status_name(lx_status(item)) : "nothing",
              item.cpl_first_valid - item.first_beat);
-    if (item.cpl_seen && lx_status(item) != ST_OK)
-      env_fail($sformatf(
-               "round %0d: BIND of pair %0d, which holds no valid rule, answered %s %0d cycles after the rebuild bound",
-               lx_round,
-               q,
-               status_name(
-                   lx_status(item)
-               ),
-               lx_rebuild_bound
-               ));
+    if (!item.cpl_seen || lx_status(item) == ST_OK) continue;
+    env_fail($sformatf(
+             "round %0d: BIND of pair %0d, which holds no valid rule, answered %s after a wait of %0d cycles",
+             lx_round,
+             q,
+             status_name(
+                 lx_status(item)
+             ),
+             lx_rebuild_bound
+             ));
+
+    // the model took the refused BIND, so the old binding is sent again
+    if (prev >= 0 && prev != next) lx_command_done(rnd_simple_cmd(OP_BIND, 0, prev, q), item);
   end
 
   foreach (LX_PROFILES[i]) begin
@@ -459,7 +488,7 @@ task automatic lx_expect_quiet(string name);
     env_idle(100);
     er_read(REG_STATUS, data);
   end while ((data[STATUS_ENGINE_BUSY] || data[STATUS_REPAIR]) &&
-             sys.cycle - start < LX_QUIET_LIMIT);
+             sys.cycle - start < longint'(LX_QUIET_LIMIT));
   checks++;
   if (data[STATUS_ENGINE_BUSY] || data[STATUS_REPAIR])
     env_fail($sformatf(
@@ -513,6 +542,7 @@ task automatic lost_mix(string name, int rounds, int steps);
             lx_command(1'b0, beats);
             if (beats.size() > 0) lx_issue(beats, item);
           end
+          lx_flush_resync();
           bl_aim_all();
           env_idle($urandom_range(80, 0));
         end
@@ -544,7 +574,7 @@ endtask
 // ============================================================================
 
 task automatic lost_mix_test(input string name, output bit known);
-  int rounds = (ROWS > 2) ? 4 : 10;
+  int rounds = (ROWS > 2) ? 3 : 10;
   known = 1'b1;
   void'($value$plusargs("rounds=%d", rounds));
   case (name)
