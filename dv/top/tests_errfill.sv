@@ -9,6 +9,12 @@
 localparam int ER_STAGE_ZERO_LO = 26;
 localparam int ER_STAGE_ZERO_HI = 39;
 
+// Profile B adds the ingress port (key bits 133 to 140, stages 33 to 35) and
+// its lookups carry this port, so they read a word other than 0 in each of
+// those stages, where lookups of profile A read word 0
+localparam bit [7:0] ER_B_INPORT = 8'hB5;
+localparam int ER_PORT_STAGE = K4_INPORT_LSB / STRIDE;
+
 localparam int ER_PENDING_ENTRIES = 8;
 localparam int ER_SHADOW_QUEUE = 4;
 localparam int ER_LOG_DEPTH = 16;
@@ -35,6 +41,23 @@ task automatic er_restore_rest(string what, int limit = 40000);
     end
   end
 endtask
+
+// the profile's key holds the ingress port, which every lookup of it carries
+task automatic er_profile_port(int prof, int pair, bit [7:0] port);
+  er_profile_regs(prof);
+  reg_wr(reg_prof(prof, REG_PROF_CTRL), {24'd0, 8'(1 << PC_OPT_INPORT) | 8'(KTYPE_IPV4)});
+  rnd_bind(pair, prof);
+  rnd_wait_commands();
+  er_profiles.push_back(prof);
+  rnd_profiles.push_back(prof);
+  er_inport[prof] = port;
+endtask
+
+// word of a port stage that the lookups of such a profile read
+function automatic int er_port_word(bit [7:0] port, int stage);
+  bit [191:0] key = 192'(port) << K4_INPORT_LSB;
+  return int'(key[STRIDE*stage+:STRIDE]);
+endfunction
 
 // a rule of the profile in the given row, -1 position when there is none
 task automatic er_rule_in_row(int prof, int row, ref acl_rule skip[$], output acl_rule r,
@@ -173,9 +196,10 @@ task automatic er_poll_counts(string what, bit [15:0] addr[$], int unsigned leas
 endtask
 
 // The scrubber is off, and each step injects eight double-bit errors that
-// only lookups of profile A read, and refused words that only lookups of
-// profile B read. Lookups of A start alone, and lookups of B join once the
-// eight are counted, while the table is still full. Then:
+// every lookup of profile A reads, and refused words in the port stages of
+// profile B, which only lookups of B read. Lookups of A start alone, and
+// lookups of B join once the eight are counted, while the table is still
+// full. Then:
 //  1. One single-bit error in an array word that every lookup of B reads
 //     finds the table full: counted once, one dropped entry, LOG_OVERFLOW,
 //     no log entry, and not counted again by the reads that follow while it
@@ -218,7 +242,7 @@ task automatic er_pending_fill();
   er_begin();
   reg_wr(REG_CTRL, 32'd0);
   er_profile(ER_PROF_A, 0);
-  er_profile(ER_PROF_B, 1);
+  er_profile_port(ER_PROF_B, 1, ER_B_INPORT);
   er_fill(ER_PROF_A, 20);
   er_fill(ER_PROF_B, 16);
   er_rule_in_row(ER_PROF_B, 2 + $urandom_range(1, 0), skip, b_sec, b_sec_pos);
@@ -237,8 +261,9 @@ task automatic er_pending_fill();
 
   // 1. one refused word
   er_hold_inject(ER_STAGE_ZERO_LO, held);
-  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ALL, 0),
-            er_check_bit(1), er_check_bit(1), 1, x);
+  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(
+            2, ER_PORT_STAGE + 1, er_port_word(ER_B_INPORT, ER_PORT_STAGE + 1)), er_check_bit(1),
+            er_check_bit(1), 1, x);
   er.refused(x, 1, 1);
   er_profiles.delete();
   er_profiles.push_back(ER_PROF_A);
@@ -283,12 +308,14 @@ task automatic er_pending_fill();
   $display("%s: before the second fill, log entries %0d, dropped %0d", name, data[LS_COUNT_LSB+:8],
            data[LS_DROPPED_LSB+:16]);
   er_hold_inject(ER_STAGE_ZERO_LO + 6, held);
-  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(2, ER_STAGE_ZERO_HI - 3, 0
-            ), er_check_bit(2), er_check_bit(2), 1, y);
+  er_inject("refused single-bit error in row 2", ET_ARRAY, er_array_addr(
+            2, ER_PORT_STAGE, er_port_word(ER_B_INPORT, ER_PORT_STAGE)), er_check_bit(2),
+            er_check_bit(2), 1, y);
   er.refused(y, 1, 1);
   refused.push_back(y);
-  er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(3, ER_STAGE_ZERO_HI - 2, 0
-            ), er_check_bit(0), er_check_bit(0), 1, z);
+  er_inject("refused single-bit error in row 3", ET_ARRAY, er_array_addr(
+            3, ER_PORT_STAGE + 2, er_port_word(ER_B_INPORT, ER_PORT_STAGE + 2)), er_check_bit(0),
+            er_check_bit(0), 1, z);
   er.refused(z, 1, 1);
   refused.push_back(z);
   er_inject($sformatf("refused single-bit error in the action word of rule %0d", b_sec.rid),

@@ -39,6 +39,8 @@ int er_quiet_rid = -1;
 // LOG_STATUS dropped count at the last check
 int unsigned er_drop_base;
 bit er_show_log;
+// ingress port carried by every lookup of a profile
+bit [7:0] er_inport[int];
 
 // ============================================================================
 // Messages of a swept round
@@ -387,6 +389,7 @@ task automatic er_begin(bit [31:0] scrub_ivl = ER_SCRUB_IVL);
   er_quiet_rid = -1;
   er_drop_base = 0;
   er_show_log = 1'b0;
+  er_inport.delete();
   er_read_pct = 50;
   er_rid_next = 16;
   rnd_fields_init();
@@ -508,6 +511,7 @@ task automatic er_lookups();
     if (r != null && int'(r.rid) == er_quiet_rid) r = null;
     if (r != null) d = rnd_beat_for(r, model.prof_ctrl(prof), $urandom_range(99, 0) < 5);
     else d = hdr_pack(hdr_random());
+    if (er_inport.exists(prof)) d[LK_INPORT_LSB+:8] = er_inport[prof];
     item = lk.send(d, lk_user(prof, $urandom_range(1518, 60)));
     if (er_keep) er_kept.push_back(item);
   end

@@ -1818,12 +1818,12 @@ task automatic hn_retire(string what, ref acl_err_event held[$]);
   end
 endtask
 
-// The scrubber is off. In each round eight double-bit errors that only
-// lookups of profile A read fill the pending table, and two single-bit errors
-// that every lookup of profile B reads find it full. Lookups of B alone then
-// run in every cycle, so the two refused words take the report in turn and
-// each read is counted and dropped again (datasheet 11.3), until the rebuilds
-// end and the table frees. Rounds go on until the dropped count of
+// The scrubber is off. In each round eight double-bit errors that lookups of
+// profile A read fill the pending table, and two single-bit errors in the
+// port stages of profile B, which every lookup of B reads and no lookup of A
+// reads, find it full. Lookups of B alone then run in every cycle, so the two
+// refused words take the report in turn and each read is counted and dropped
+// again (datasheet 11.3), until the rebuilds end and the table frees. Rounds go on until the dropped count of
 // LOG_STATUS has read 0xFFFF in three rounds.
 task automatic hunt_log_drop_saturation();
   string               name = "log_drop_saturation";
@@ -1845,7 +1845,7 @@ task automatic hunt_log_drop_saturation();
   er_begin();
   reg_wr(REG_CTRL, 32'd0);
   er_profile(ER_PROF_A, 0);
-  er_profile(ER_PROF_B, 1);
+  er_profile_port(ER_PROF_B, 1, ER_B_INPORT);
   er_fill(ER_PROF_A, 20);
   er_fill(ER_PROF_B, 16);
   er_restore_rest(name);
@@ -1860,11 +1860,12 @@ task automatic hunt_log_drop_saturation();
     er_hold_inject(ER_STAGE_ZERO_LO, held);
     refused.delete();
     er_inject($sformatf("round %0d: refused word in row 2", rounds), ET_ARRAY, er_array_addr(
-              2, ER_STAGE_ALL, 0), er_check_bit(rounds % 6), er_check_bit(rounds % 6), 1, e);
+              2, ER_PORT_STAGE + 1, er_port_word(ER_B_INPORT, ER_PORT_STAGE + 1)), er_check_bit(
+              rounds % 6), er_check_bit(rounds % 6), 1, e);
     refused.push_back(e);
     er_inject($sformatf("round %0d: refused word in row 3", rounds), ET_ARRAY, er_array_addr(
-              3, ER_STAGE_ALL2, 0), er_check_bit(5 - rounds % 6), er_check_bit(5 - rounds % 6), 1,
-              e);
+              3, ER_PORT_STAGE, er_port_word(ER_B_INPORT, ER_PORT_STAGE)), er_check_bit(
+              5 - rounds % 6), er_check_bit(5 - rounds % 6), 1, e);
     refused.push_back(e);
 
     er_read(reg_err_ded(ET_ARRAY), ded_base);
