@@ -658,9 +658,11 @@ pend_hold_upgrade      Proof build, one profile of 9 rules, lookups at 0.5 per
                        in the word counts as one single-bit error, and no
                        checker fires
 pending_table_fill     With the scrubber off, eight double-bit errors are
-                       injected into words of rows 0 and 1 that only lookups
-                       of profile A read, and refused words into words that
-                       only lookups of profile B read. Lookups of A start
+                       injected into words of rows 0 and 1 that every lookup
+                       of profile A reads. Profile B adds the ingress port to
+                       its key and its lookups carry one port, so the refused
+                       words go into words of the port stages that only
+                       lookups of profile B read. Lookups of A start
                        alone and fill the pending table, and lookups of B
                        join once ``ERR[0].DED`` reads 8, while the rebuilds
                        still hold every entry. In the first step one
@@ -675,8 +677,7 @@ pending_table_fill     With the scrubber off, eight double-bit errors are
                        is logged and counted once more, within the range the
                        reads allow, the double-bit action word is flagged and
                        rebuilt, and a second flip in each single-bit word
-                       counts as single-bit again. It fails on the current
-                       build and is listed as a known issue
+                       counts as single-bit again
 shadow_queue_fill      Three lost records, two rule ID map and two index
                        single-bit errors read by READs while a rebuild of
                        row 3 shares the shadow port, then single-bit errors
@@ -751,9 +752,10 @@ inj_race_map           As ``inj_race_delete`` with the injection into the
                        must remove it from lookups before the checks of a
                        deleted rule. Listed as a known issue
 log_drop_saturation    Rounds of the fill of ``pending_table_fill``: eight
-                       double-bit errors read only by lookups of profile A
-                       fill the table, then two single-bit words that every
-                       lookup of profile B reads are refused while lookups
+                       double-bit errors read by lookups of profile A fill
+                       the table, then two single-bit words of the port
+                       stages, which every lookup of profile B reads and no
+                       lookup of A reads, are refused while lookups
                        of B alone run in every cycle, until the rebuilds end
                        and both are logged. The rounds go on until the
                        dropped count of ``LOG_STATUS`` has read 0xFFFF in

@@ -175,49 +175,30 @@ each waiting for the one ahead and needing 27 to 56 moves. The same RTL gave
 809 cycles under the testbench of commit 5ff35bc, which offers the same load
 code with a different random stream.
 
-### pending_table_fill: a refused single-bit word counted as double-bit
+### pending_table_fill and log_drop_saturation: settled, a fault of the tests
 
-Rewritten. Lost records of valid rules no longer hold their rebuilds
-(datasheet 11.6, review B2), so the test now fills the table with errors
-found faster than rebuilds retire them. The scrubber is off. Eight
-double-bit errors are injected into word 0 of four stages of rows 0 and 1,
-which only lookups of profile A read, and the refused words into words that
-only lookups of profile B or hits of two rules of B read, all before any
-lookup runs. Lookups of A alone then find the eight within a few cycles,
-and lookups of B join once `ERR[0].DED` reads 8. An entry lives at least
-128 cycles after its rebuild ends, so the table stays full for well over
-the 60 cycles the checks need. `log_drop_saturation` repeats this fill in
-rounds.
+Stimulus: small build, seeds 632 and 771 to 773. With the scrubber off,
+eight double-bit errors in word 0 of four stages of rows 0 and 1 fill the
+pending table under lookups of profile A. The single-bit words to be refused
+were placed in word 0 of stages 30 and 36 to 38 of rows 2 and 3, for lookups
+of profile B to read once the table was full.
 
-Stimulus: small build, seed 632.
+Seen: `ERR[0].DED` read 9 where 8 were expected in `pending_table_fill`, and
+0x21e where 0x21d were expected in round 23 of `log_drop_saturation_1`.
 
-Expected: in the first step the single-bit word of row 2 is counted once in
-`ERR[0].SEC`, dropped once and not logged while the table is full, then
-logged and counted once more in `ERR[0].SEC` once an entry is free
-(datasheet 11.3). In the second step nothing reads the four refused words
-before lookups of B start.
-
-Seen: the first step's checks while the table is full all pass (cycles
-6,919 to 6,932). The word is later logged as a single-bit entry and written
-back, but `ERR[0].SEC` stays at 1 and `ERR[0].DED` reads 9 where 8 are
-expected, with every count matched by a log entry or a dropped entry. In
-the second step a log entry appears at cycle 29,097 with no count, and at
-29,113, before any lookup of B, `ERR[0].SEC` reads 2 and the two single-bit
-words of rows 2 and 3 are in the log. The step ends with `ERR[0].SEC` 2
-(at least 4 required) and `ERR[0].DED` 27 (8 expected). The test prints
-every popped log entry and a trace of the counts.
-
-Settled: a fault of the test. A lookup reads the word its key selects in
-every row, not only in the rows of its profile, and reports errors found
-there (now stated in datasheet 11.3). Key stages 26 to 39 are zero for
-profile A as for B, so lookups of A read the words of rows 2 and 3 that the
-test meant for B. In the first step the row 2 word took an entry among the
-eight double-bit words, a double-bit word was refused instead (so
-`ERR[0].DED` reached 8 by that refusal and 9 once the word was logged), and
-in the second step two double-bit words were refused in turn 19 times, each
-counted as section 11.3 says. The test must place the refused words where
-the keys of B differ from those of A, for example in an optional field that
-A leaves zero. Not rewritten yet, so the tests stay listed.
+Settled: a lookup reads the word its key selects in every row (datasheet
+11.3). Key stages 26 to 39 are zero for both profiles, so lookups of A read
+the words meant for B while the table filled. A single-bit word took an
+entry, a double-bit word was refused in its place, and every count followed
+section 11.3. Profile B now adds the ingress port to its key and its lookups
+carry port 0xB5, so they read words 0xA, 6 and 1 of stages 33 to 35, where
+lookups of A read word 0. The refused words are placed there. With that
+change `pending_table_fill` passes. Its first refused word was counted once
+and dropped once, the checks read the table full from cycle 7,104 to 7,115,
+and it was still full at 7,127. `log_drop_saturation_1` to `_3`, which
+before the move stopped at their first failure within a minute, ran for 25
+minutes on a loaded machine without ending, because their rounds now go on
+to a saturated dropped count. They stay listed until a run ends.
 
 ### stats_clear_race: settled, a fault of the test
 
