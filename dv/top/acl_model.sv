@@ -235,6 +235,10 @@ package acl_model_pkg;
     // damaged map entries whose scan may have met a lost record
     bit                             rid_stuck[int unsigned];
     bit                             rec_lost                    [ POSITIONS];
+    // A placement word of the pair over the lost record of a position that
+    // holds no valid rule, not yet past its rebuild bound. The test sets and
+    // clears it, because the bound is a time.
+    bit                             placement_wait              [     PAIRS];
     // A chain of moves in flight changes positions without a report, so a
     // double-bit injection at a position it passes through may take the
     // record of any rule the chain moves there, or a stale copy that the
@@ -326,6 +330,7 @@ package acl_model_pkg;
       rid_lost.delete();
       rid_stuck.delete();
       foreach (rec_lost[i]) rec_lost[i] = 1'b0;
+      foreach (placement_wait[i]) placement_wait[i] = 1'b0;
       chain_rids.delete();
       rid_loss_open.delete();
       rid_rec_lost.delete();
@@ -842,6 +847,23 @@ package acl_model_pkg;
       return rule_loss_of(prof);
     endfunction
 
+    function bit profile_waits(int prof);
+      for (int q = 0; q < PAIRS; q++)
+      if (placement_wait[q] && pair_bound[q] && int'(pair_prof[q]) == prof) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The shadow side rewrote the lost record of a position that holds no
+    // valid rule with the unknown state (datasheet 11.6).
+    function void record_unknown(int pos);
+      if (pos < 0 || pos >= POSITIONS) return;
+      foreach (rid_rule[rid]) begin
+        acl_rule r = rid_rule[rid];
+        if (r.pos == pos || (r.wide && r.pos + SLOTS == pos)) return;
+      end
+      rec_lost[pos] = 1'b0;
+    endfunction
+
     // DELETE and full MODIFY write the old slot's record afresh, which
     // removes its double-bit error.
     function void clear_lost(acl_rule r);
@@ -933,7 +955,9 @@ package acl_model_pkg;
       else if (keyed) begin
         // the block chooses the place, so these depend on positions
         if (profile_has_empty_pair(prof)) alt_st.push_back(ST_TABLE_FULL);
-        if (profile_has_lost(prof)) alt_st.push_back(ST_LOST_RECORD);
+        if (profile_has_lost(prof) || profile_waits(prof)) alt_st.push_back(ST_LOST_RECORD);
+      end else if (op == OP_BIND && placement_wait[pair] && pair_surely_empty(pair)) begin
+        alt_st.push_back(ST_PAIR_NOT_EMPTY);
       end else if (op == OP_BIND && pair_bound[pair] && !pair_surely_empty(pair)) begin
         if (pair_surely_held(pair)) st = ST_PAIR_NOT_EMPTY;
         else begin

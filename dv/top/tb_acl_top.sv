@@ -278,6 +278,7 @@ module tb_acl_top;
     `include "tests_bindlost.sv"
     `include "tests_lostplace.sv"
     `include "tests_lostmix.sv"
+    `include "tests_lostfree.sv"
 
     task automatic run_test(string name);
       bit known;
@@ -294,6 +295,7 @@ module tb_acl_top;
       if (!known) bind_lost_test(name, known);
       if (!known) lost_place_test(name, known);
       if (!known) lost_mix_test(name, known);
+      if (!known) lost_free_test(name, known);
       if (!known) env.fail($sformatf("unknown test %s", name));
     endtask
 

@@ -82,6 +82,8 @@ string f = m.position_order_fault(prof);     // empty when reported positions fo
 m.ktype_hold[prof] = 1;                      // a BIND of prof is between first beat and completion
 m.chain_through(pos, rids);                  // rules a chain in flight moves through pos
 bit [31:0] b = m.bind_value(pair);           // BIND[pair] after the completions given
+m.placement_wait[pair] = 1;                  // a placement word of the pair is not yet past its bound
+m.record_unknown(pos);                       // a lost record of a free position was rewritten
 bit b = m.irq_expected();                    // level of irq when settled
 
 // counters: every checked result, with the cycles it was accepted and valid
@@ -219,6 +221,15 @@ feature read zero.
   its reported position and clears a loss there, because a rebuild clears
   the lost record of a deleted rule's slot (datasheet 11.6). Lookups are not
   changed by either.
+- A free bitmap word, row bound or index entry whose rebuild reads the lost
+  record of a position that holds no valid rule is rebuilt within a bound
+  that is a time, so the test holds it. While the test keeps
+  `placement_wait[pair]` set, a BIND of that pair may answer PAIR_NOT_EMPTY
+  although the pair holds no rule, and INSERT and full MODIFY of its profile
+  may answer LOST_RECORD. Once the bound has passed the test clears it, and
+  calls `record_unknown(pos)` once a read of the shadow side has rewritten
+  the record with the unknown state, after which the position no longer
+  counts as lost. Both are cleared by `reset()`.
 - A move chain changes positions without a report, so a test that injects a
   double-bit error into the record at a position that a chain in flight
   passes through names the rules the chain can move there with
