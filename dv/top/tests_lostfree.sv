@@ -22,6 +22,7 @@ localparam int LF_META = 7;
 localparam int LF_RESTORE_SETTLE = 2_000;
 
 typedef enum int {
+  LF_WORD_NONE,
   LF_WORD_BITMAP,
   LF_WORD_BOUND,
   LF_WORD_INDEX
@@ -31,6 +32,7 @@ er_round_t lf_round;
 
 function automatic string lf_word_name(lf_word_e kind);
   case (kind)
+    LF_WORD_NONE:   return "no error";
     LF_WORD_BITMAP: return "free bitmap word";
     LF_WORD_BOUND:  return "row bound";
     default:        return "index entry";
@@ -104,29 +106,23 @@ function automatic bit [7:0] lf_status(acl_cmd_item item);
   return item.cpl_seen ? item.cpl_beats[0][CPL_STATUS_LSB+:8] : 8'hFF;
 endfunction
 
-// the status must be expected, or allowed while the bound has not passed
+// The status must be the expected one, or the waiting one while the bound
+// has not passed since the later injection.
 function automatic bit lf_check_status(string what, acl_cmd_item item, bit [7:0] expected,
                                        bit [7:0] waiting, longint later);
-  bit [7:0] status = lf_status(item);
-  bit       early;
+  bit    [7:0] status = lf_status(item);
+  bit          early;
+  string       allowed = status_name(expected);
+  string       when = "";
   if (!item.cpl_seen) return 1'b0;
-  early = (item.first_beat - later < longint'(LF_BOUND));
+  early = (waiting != expected) && (item.first_beat - later < longint'(LF_BOUND));
+  if (waiting != expected)
+    when = $sformatf(", first beat %0d cycles after the later injection,", item.first_beat - later);
+  if (early) allowed = {allowed, " or ", status_name(waiting)};
   checks++;
   if (status == expected || (early && status == waiting)) return 1'b1;
   er_round_fail(lf_round, $sformatf(
-                "%s, first beat %0d cycles after the later injection, answered %s, expected %s%s",
-                what,
-                item.first_beat - later,
-                status_name(
-                    status
-                ),
-                status_name(
-                    expected
-                ),
-                early ? {" or ", status_name(
-                    waiting
-                )} : ""
-                ));
+                "%s%s answered %s, expected %s", what, when, status_name(status), allowed));
   return 1'b0;
 endfunction
 
@@ -240,6 +236,19 @@ endtask
 // every BIND after it is accepted. With gap < 0 the round follows the report:
 // the record first, SCRUB_IVL 1, the word once the lost record is logged,
 // and the first BIND after six scrub passes.
+task automatic lf_bound_bind(longint later, output bit accepted);
+  acl_cmd_item item;
+  bit [31:0] data;
+  string what = $sformatf("BIND %0d cycles after the later injection", sys.cycle - later);
+  lf_command(what, bl_bind_cmd(LF_PROF_B), item);
+  accepted = lf_check_status(what, item, ST_OK, ST_OK, later);
+  if (accepted) bl_expect_binding(what, LF_PROF_B);
+  else begin
+    er_read(reg_bind(0), data);
+    $display("%s: BIND[0] reads %08h", what, data);
+  end
+endtask
+
 task automatic lf_bind_body(string name, int word, bit record_first, int gap, int bind_after,
                             bit long_wait, acl_rule target, int pos);
   acl_cmd_item  item;
@@ -248,7 +257,7 @@ task automatic lf_bind_body(string name, int word, bit record_first, int gap, in
   longint       later;
   int           row = pos / SLOTS;
   int           slot = pos % SLOTS;
-  string        what;
+  bit           accepted;
 
   model.placement_wait[0] = 1'b1;
   if (gap < 0) begin
@@ -274,19 +283,17 @@ task automatic lf_bind_body(string name, int word, bit record_first, int gap, in
   if (!lf_check_status("first BIND", item, ST_OK, ST_PAIR_NOT_EMPTY, later)) return;
   bl_expect_binding("after the first BIND", (lf_status(item) == ST_OK) ? LF_PROF_B : LF_PROF_A);
 
-  // past the bound every BIND is accepted
+  // Past the bound every BIND is accepted. A refused one leaves the pair
+  // empty, so the round goes on to the long wait before it stops.
   lf_pass_bound(later);
-  what = $sformatf("BIND %0d cycles after the later injection", sys.cycle - later);
-  lf_command(what, bl_bind_cmd(LF_PROF_B), item);
-  if (!lf_check_status(what, item, ST_OK, ST_OK, 0)) return;
-  bl_expect_binding(what, LF_PROF_B);
+  lf_bound_bind(later, accepted);
   if (long_wait) begin
+    bit again;
     env_idle(LF_LONG_WAIT);
-    what = $sformatf("BIND %0d cycles after the later injection", sys.cycle - later);
-    lf_command(what, bl_bind_cmd(LF_PROF_B), item);
-    if (!lf_check_status(what, item, ST_OK, ST_OK, 0)) return;
-    bl_expect_binding(what, LF_PROF_B);
+    lf_bound_bind(later, again);
+    accepted &= again;
   end
+  if (!accepted) return;
 
   lf_scrub_records(pos);
   lf_new_profile(name, target);
@@ -340,11 +347,12 @@ endtask
 // ============================================================================
 
 // Pair 0 holds R's deleted slot in row 0 and, with held set, a valid rule V
-// in row 1. The free bitmap word of row 0 is damaged first and the meta
-// word of R's record lost gap cycles later, with no scrub pass due, so the
-// word can only be rebuilt from the rule ID map. Past the bound a BIND
-// answers OK, or PAIR_NOT_EMPTY while V is held, and an INSERT of the
-// profile is placed in rule order.
+// in row 1. The free bitmap word of row 0 is damaged and the meta word of
+// R's record lost gap cycles apart, with no scrub pass due. A rebuild of the
+// word that meets the lost meta word can only take the word from the rule ID
+// map. Past the bound a BIND answers OK, or PAIR_NOT_EMPTY while V is held,
+// and once a scrub pass has read the record an INSERT of the profile is
+// placed in rule order.
 task automatic lf_held_layout(output acl_rule target, output int pos, output int held_pos);
   int rids[$];
   rv_command("INSERT of R", lf_insert_cmd(LF_RID, LF_PROF_A, 60000, 32'h0000_0C35), ST_OK);
@@ -372,8 +380,8 @@ task automatic lf_held_layout(output acl_rule target, output int pos, output int
     $display("lost_free_order: R and V share slot %0d of their rows", pos % SLOTS);
 endtask
 
-task automatic lf_order_body(string name, bit held, int gap, int bind_after, acl_rule target,
-                             int pos);
+task automatic lf_order_body(string name, bit held, bit record_first, int gap, int bind_after,
+                             acl_rule target, int pos);
   acl_cmd_item        item;
   acl_err_event       lost;
   acl_err_event       damage;
@@ -381,7 +389,8 @@ task automatic lf_order_body(string name, bit held, int gap, int bind_after, acl
   bit           [7:0] settled = held ? ST_PAIR_NOT_EMPTY : ST_OK;
   string              what;
 
-  lf_inject_both(LF_WORD_BITMAP, pos / SLOTS, pos % SLOTS, LF_META, 1'b0, gap, lost, damage, later);
+  lf_inject_both(LF_WORD_BITMAP, pos / SLOTS, pos % SLOTS, LF_META, record_first, gap, lost, damage,
+                 later);
   $display("%s: GO of the record %0d cycles after GO of the word", name, lost.from - damage.from);
 
   if (bind_after >= 0) begin
@@ -411,7 +420,7 @@ task automatic lf_order_body(string name, bit held, int gap, int bind_after, acl
   er_wait_counts("lost record and free bitmap word", LF_PASS_LIMIT);
 endtask
 
-task automatic lf_order_round(string name, bit held, int gap, int bind_after);
+task automatic lf_order_round(string name, bit held, bit record_first, int gap, int bind_after);
   acl_rule target;
   int      pos;
   int      held_pos = -1;
@@ -427,7 +436,7 @@ task automatic lf_order_round(string name, bit held, int gap, int bind_after);
   fork
     bl_lookups();
     begin
-      lf_order_body(name, held, gap, bind_after, target, pos);
+      lf_order_body(name, held, record_first, gap, bind_after, target, pos);
       bl_stop = 1'b1;
     end
   join
@@ -442,14 +451,23 @@ task automatic lf_order_round(string name, bit held, int gap, int bind_after);
   $display("%s: %0d errors", name, env.total_errors() - first_error);
 endtask
 
+// The word first as the report orders it, whose rebuild usually reads the
+// record before the loss lands, then the record first, whose loss the word's
+// rebuild meets with no scrub read in between.
 task automatic lf_order_sweep(string name);
-  int gaps[$] = '{0, 2, 5, 10, 20, 40};
+  int gaps[$] = '{0, 2, 5, 10, 40};
   int offsets[$] = '{-1, 0, 200};
-  for (int layout = 0; layout < 2; layout++) begin
-    bit held = (layout == 1);
+  for (int layout = 0; layout < 4; layout++) begin
+    bit held = (layout % 2 == 1);
+    bit record_first = (layout >= 2);
     foreach (gaps[g])
-    lf_order_round($sformatf("%s, %s, gap %0d", name, held ? "V held" : "pair empty", gaps[g]),
-                   held, gaps[g], offsets[g%offsets.size()]);
+    lf_order_round($sformatf(
+                   "%s, %s, %s first, gap %0d",
+                   name,
+                   held ? "V held" : "pair empty",
+                   record_first ? "record" : "word",
+                   gaps[g]
+                   ), held, record_first, gaps[g], offsets[g%offsets.size()]);
   end
 endtask
 
@@ -473,7 +491,9 @@ task automatic lf_insert_body(string name, lf_word_e kind, int word, bit record_
   int                  inserted = 0;
   string               what;
 
-  lf_inject_both(kind, pos / SLOTS, pos % SLOTS, word, record_first, gap, lost, damage, later);
+  // the round without errors shows that the INSERTs make restoration move
+  if (kind == LF_WORD_NONE) later = sys.cycle - longint'(LF_BOUND);
+  else lf_inject_both(kind, pos / SLOTS, pos % SLOTS, word, record_first, gap, lost, damage, later);
 
   if (cmd_offset >= 0) begin
     lf_idle_until(later + cmd_offset);
@@ -550,6 +570,7 @@ endtask
 task automatic lf_insert_sweep(string name);
   lf_word_e kinds[3] = '{LF_WORD_BITMAP, LF_WORD_BOUND, LF_WORD_INDEX};
   int       words[2] = '{LF_META, 0};
+  lf_insert_round({name, ", no error"}, LF_WORD_NONE, LF_META, 1'b1, 0, -1);
   foreach (words[w]) begin
     foreach (kinds[k]) begin
       bit record_first = ((w + k) % 2 == 0);
