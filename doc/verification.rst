@@ -414,6 +414,37 @@ bind_bitmap_mix       600 rounds of INSERT, DELETE, BIND and UNBIND on two
                       make the word read emptier, fuller or any two bits
                       wrong. Every BIND must answer as the pair's rules say
                       within 1,700 cycles. Three seeds
+lost_free_bind_meta   On the proof build, pair 0 held one rule R, which has
+                      been deleted. The meta word of R's record is lost and
+                      the free bitmap word of its row takes a double-bit
+                      error, in either order and 0 to 400 cycles apart, the
+                      first round with ``SCRUB_IVL`` 1 and the word damaged
+                      once the lost record is logged. A BIND of pair 0 to
+                      profile 9 may answer PAIR_NOT_EMPTY only within the
+                      rebuild bound (``LF_BOUND``) of the later injection.
+                      BINDs past the bound, and 100,000 cycles later in the
+                      first round, must answer OK and bind the pair. After
+                      two scrub passes an INSERT into profile 9 must answer
+                      OK and be hit by its lookups, and each error must be
+                      counted and logged once
+lost_free_bind_key    As lost_free_bind_meta with the error in key word 0
+                      of the record, whose meta word reads clean and not
+                      valid
+lost_free_order       The free bitmap word of row 0 and the meta word of the
+                      record of a deleted rule in that row take double-bit
+                      errors 0 to 40 cycles apart, in both orders, with no
+                      scrub pass due and the pair empty or holding a valid
+                      rule in row 1. Past the bound a BIND must answer OK,
+                      or PAIR_NOT_EMPTY while the rule is held, and after two
+                      scrub passes an INSERT must answer OK in rule order
+lost_free_insert      A profile of five rules with a deleted rule's slot
+                      among them whose record loses its meta word or key word
+                      0, with the free bitmap word, the row bound or the
+                      index entry over it damaged, in either order. Past the
+                      bound and two scrub passes, INSERTs at the highest
+                      priorities must answer OK in rule order until
+                      ``STAT_RESTORE`` changes, as it does in a first round
+                      without errors
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

@@ -148,7 +148,7 @@ function automatic bit [23:0] lf_word_addr(lf_word_e kind, int row, int slot);
   endcase
 endfunction
 
-// The bitmap word takes the bits of slots 0 and 1, as in the report.
+// A free bitmap word takes the bits of slots 0 and 1.
 task automatic lf_damage(lf_word_e kind, int row, int slot, output acl_err_event e);
   bit [23:0] addr = lf_word_addr(kind, row, slot);
   int        bit0 = 0;
@@ -229,13 +229,7 @@ endtask
 // BIND over a lost record of a deleted rule
 // ============================================================================
 
-// Pair 0 held R alone, and R has been deleted. R's record loses its meta
-// word (or key word 0 while the meta word reads clean) and the free bitmap
-// word of R's row takes the bits of slots 0 and 1. A BIND of the pair may be
-// refused only until the bound has passed since the later injection, and
-// every BIND after it is accepted. With gap < 0 the round follows the report:
-// the record first, SCRUB_IVL 1, the word once the lost record is logged,
-// and the first BIND after six scrub passes.
+// a BIND past the bound, with BIND[0] shown when it is refused
 task automatic lf_bound_bind(longint later, output bit accepted);
   acl_cmd_item item;
   bit [31:0] data;
@@ -249,6 +243,13 @@ task automatic lf_bound_bind(longint later, output bit accepted);
   end
 endtask
 
+// Pair 0 held R alone, and R has been deleted. R's record loses its meta
+// word (or key word 0 while the meta word reads clean) and the free bitmap
+// word of R's row takes the bits of slots 0 and 1. A BIND of the pair may be
+// refused only until the bound has passed since the later injection, and
+// every BIND after it is accepted. With gap < 0 the record goes first,
+// SCRUB_IVL is set to 1, the word is damaged once the lost record is logged,
+// and the first BIND comes after six scrub passes.
 task automatic lf_bind_body(string name, int word, bit record_first, int gap, int bind_after,
                             bit long_wait, acl_rule target, int pos);
   acl_cmd_item  item;
@@ -322,12 +323,12 @@ task automatic lf_bind_round(string name, int word, bit record_first, int gap, i
   $display("%s: %0d errors", name, env.total_errors() - first_error);
 endtask
 
-// The report first, then both orders with gaps between the injections and
+// The logged sequence first, then both orders with gaps between the injections and
 // BINDs at offsets from the later one
 task automatic lf_bind_sweep(string name, int word);
   int gaps[$] = '{0, 30, 400};
   int offsets[$] = '{0, 60, 1500};
-  lf_bind_round($sformatf("%s, report order", name), word, 1'b1, -1, -1, 1'b1);
+  lf_bind_round($sformatf("%s, logged sequence", name), word, 1'b1, -1, -1, 1'b1);
   for (int order = 0; order < 2; order++) begin
     foreach (gaps[g]) begin
       int offset = offsets[(order*3+g)%offsets.size()];
@@ -451,7 +452,7 @@ task automatic lf_order_round(string name, bit held, bit record_first, int gap, 
   $display("%s: %0d errors", name, env.total_errors() - first_error);
 endtask
 
-// The word first as the report orders it, whose rebuild usually reads the
+// The word first, whose rebuild usually reads the
 // record before the loss lands, then the record first, whose loss the word's
 // rebuild meets with no scrub read in between.
 task automatic lf_order_sweep(string name);

@@ -445,3 +445,73 @@ and the key type write refused in every round. Note that the time from the
 last completion to the next command moves with the testbench's own
 scheduling, so a change to the scoreboard can change which rounds the tests
 reach.
+
+### lost_free_bind_meta and lost_free_bind_key: a free bitmap word over a lost record is not rebuilt
+
+The rebuild bound of a placement word over lost records of positions that
+hold no valid rule is `LF_BOUND` in the tests (20,000 cycles in the proof
+build) until the datasheet gives its figure.
+
+Stimulus: proof build, seeds 941 and 942, lookups at 0.5 per cycle. Pair 0 is
+bound to profile 3, and one INSERT (POS 7) and its DELETE leave it empty. The
+meta word of the record of row 0 slot 7 (`INJ_ADDR` 0x00003F, bits 1 and 3,
+table 3) takes a double-bit error, `SCRUB_IVL` is set to 1, and once the lost
+record is logged the free bitmap word of row 0 (0x020000, bits 0 and 1,
+table 5) takes one too. A BIND of pair 0 to profile 9 follows six scrub
+passes later, again 20,000 cycles after the second injection, and again
+100,000 cycles after that. `lost_free_bind_key` puts the first error in key
+word 0 (0x000038) while the meta word reads clean and not valid.
+
+Expected: the word is rebuilt within the bound and every BIND after it
+answers OK, with `BIND[0]` reading 0x109 (datasheet 9.3 check 10 and 11.6).
+The first BIND may answer PAIR_NOT_EMPTY, because it comes within the bound.
+
+Seen: both later BINDs answered PAIR_NOT_EMPTY and `BIND[0]` read 0x103,
+with the meta word and with the key word. The same holds in the rounds that
+lose the record 0, 30 or 400 cycles before the word is damaged. Each error
+was counted and logged once, as expected.
+
+In the rounds that damage the word first, its rebuild reads the record before
+the loss lands, and the BIND answers OK. The lost record of the free slot is
+then left in place: after two further scrub passes at `SCRUB_IVL` 1 an INSERT
+into the rebound pair answered LOST_RECORD, where the record scrub should
+have rewritten the record with the unknown state, because its meta word
+reads clean and not valid, or its occupancy bit reads 0 in a clean word
+(datasheet 11.6).
+
+### lost_free_order: no rebuild from the rule ID map
+
+Stimulus: proof build, seed 943, no scrub pass due. Pair 0 holds the slot of
+a deleted rule R in row 0 and, in half of the rounds, a valid rule V in row 1
+(R at POS 6, V at POS 15). The free bitmap word of row 0 and the meta word of
+R's record take double-bit errors 0 to 40 cycles apart, in both orders.
+
+Expected: with the record lost first, the word's rebuild meets the lost meta
+word and takes the word from the rule ID map. Past the bound a BIND answers
+OK while the pair is empty and PAIR_NOT_EMPTY while V is held, and after two
+scrub passes an INSERT of the profile answers OK in rule order (datasheet 9.3
+and 11.6).
+
+Seen: with the record lost first and the pair empty, the BIND 20,000 cycles
+after the later injection answered PAIR_NOT_EMPTY. With V held, the BIND
+answered PAIR_NOT_EMPTY as it should, and the INSERT answered LOST_RECORD.
+With the word damaged first, the empty-pair rounds fail at the INSERT as in
+`lost_free_bind_meta`, and the rounds with V held pass.
+
+### lost_free_insert: INSERTs refused and restoration stopped over a lost record of a free position
+
+Stimulus: proof build, seed 944. Profile 3 on pair 0 holds five rules, and a
+rule placed among them has been deleted (row 1 slot 5). Its record loses the
+meta word or key word 0, and the free bitmap word, the row bound of its row
+or the index entry of its position is damaged, in either order. After the
+bound and two scrub passes, INSERTs of the highest priorities follow one at a
+time until `STAT_RESTORE` changes. The round without errors makes the same
+INSERTs and counts 4 restoration moves after 7 of them.
+
+Expected: every INSERT answers OK in rule order, and restoration moves rules
+once a block is full (datasheet 10.4, 9.3 and 11.6).
+
+Seen: with the meta word lost and the free bitmap word damaged, the first
+INSERT past the bound answered LOST_RECORD. In the other five rounds all 8
+INSERTs answered OK and `STAT_RESTORE` stayed 0. With the index entry damaged
+the entry was logged again while the log was being read at the end.
