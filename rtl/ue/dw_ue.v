@@ -183,10 +183,7 @@ module dw_ue (
   output wire [ROW_W-1:0] ue_sh_pi_ld_row;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   input wire [SLOTS-1:0] sh_pi_row_err;
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SLOTS-1:0] sh_pi_row_ded;
-  /* verilator lint_restore */
   output wire ue_sh_hold_req;
   input wire sh_hold_done;
 
@@ -198,10 +195,7 @@ module dw_ue (
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [ROWS-1:0] sh_pb_err;
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [ROWS-1:0] sh_pb_ded;
-  /* verilator lint_restore */
 
   output wire ue_sh_occ_wr_en;
   output wire [POS_W-1:0] ue_sh_occ_wr_pos;
@@ -245,6 +239,7 @@ module dw_ue (
   wire [SLOT_W-1:0] pl_up_slot;
   wire [POS_W-1:0] pl_up_moves;
   wire pl_err;
+  wire pl_lost;
 
   // token program
   wire tk_start;
@@ -443,6 +438,7 @@ module dw_ue (
       .pl_up_slot          (pl_up_slot),
       .pl_up_moves         (pl_up_moves),
       .pl_err              (pl_err),
+      .pl_lost             (pl_lost),
       .ue_sh_hold_req      (ue_sh_hold_req),
       .sh_hold_done        (sh_hold_done),
       .tk_start            (tk_start),
@@ -518,8 +514,6 @@ module dw_ue (
       .ex_busy             (ex_busy)
   );
 
-  assign ue_sh_pb_wr_unk = 1'b0;
-
   dw_ue_place u_place (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -544,19 +538,24 @@ module dw_ue (
       .pl_up_slot      (pl_up_slot),
       .pl_up_moves     (pl_up_moves),
       .pl_err          (pl_err),
+      .pl_lost         (pl_lost),
       .sh_occ_bits     (sh_occ_bits),
       .sh_pb_high      (sh_pb_high),
       .sh_pb_low       (sh_pb_low),
       .sh_pi_row_prio  (sh_pi_row_prio),
       .sh_pi_row_err   (sh_pi_row_err),
+      .sh_pi_row_ded   (sh_pi_row_ded),
       .sh_pb_err       (sh_pb_err),
+      .sh_pb_ded       (sh_pb_ded),
       .pl_occ_row_err  (ue_occ_row_err),
+      .pl_occ_row_ded  (ue_occ_row_ded),
       .ue_sh_pi_ld_en  (ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row (ue_sh_pi_ld_row),
       .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row (ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high(ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low (ue_sh_pb_wr_low)
+      .ue_sh_pb_wr_low (ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk (ue_sh_pb_wr_unk)
   );
 
   dw_ue_pred u_pred (

@@ -61,6 +61,7 @@ module dw_ue_exec (
     pl_up_slot,
     pl_up_moves,
     pl_err,
+    pl_lost,
     ue_sh_hold_req,
     sh_hold_done,
     tk_start,
@@ -224,6 +225,7 @@ module dw_ue_exec (
   input wire [SLOT_W-1:0] pl_up_slot;
   input wire [POS_W-1:0] pl_up_moves;
   input wire pl_err;
+  input wire pl_lost;
   output wire ue_sh_hold_req;
   input wire sh_hold_done;
 
@@ -522,6 +524,10 @@ module dw_ue_exec (
   wire [ROWS-1:0] ex_bnd_rows_q;
   wire ex_restore_q;
   wire ex_place_err;
+  wire ex_place_stop;
+
+  // The chain starts only from a placement that the command keeps
+  assign ex_place_stop = ex_place_err | pl_lost;
 
   // Predecessor of the new rule
   wire ex_predv_q;
@@ -547,7 +553,7 @@ module dw_ue_exec (
       .rs_src_slot    (rs_src_slot),
       .pl_done        (pl_done),
       .pl_status      (pl_status),
-      .pl_err         (ex_place_err),
+      .pl_err         (ex_place_stop),
       .pl_down_ok     (pl_down_ok),
       .pl_down_row    (pl_down_row),
       .pl_down_slot   (pl_down_slot),
@@ -664,6 +670,7 @@ module dw_ue_exec (
       .pl_down_ok     (pl_down_ok),
       .pl_up_ok       (pl_up_ok),
       .pl_err         (pl_err),
+      .pl_lost        (pl_lost),
       .pl_bnd_row     (pl_bnd_row),
       .ex_place_err   (ex_place_err),
       .ue_sh_hold_req (ue_sh_hold_req),

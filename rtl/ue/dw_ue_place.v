@@ -26,19 +26,24 @@ module dw_ue_place (
     pl_up_slot,
     pl_up_moves,
     pl_err,
+    pl_lost,
     sh_occ_bits,
     sh_pb_high,
     sh_pb_low,
     sh_pi_row_prio,
     sh_pi_row_err,
+    sh_pi_row_ded,
     sh_pb_err,
+    sh_pb_ded,
     pl_occ_row_err,
+    pl_occ_row_ded,
     ue_sh_pi_ld_en,
     ue_sh_pi_ld_row,
     ue_sh_pb_wr_en,
     ue_sh_pb_wr_row,
     ue_sh_pb_wr_high,
-    ue_sh_pb_wr_low
+    ue_sh_pb_wr_low,
+    ue_sh_pb_wr_unk
 );
 
   `include "dw_acl_defs.vh"
@@ -104,14 +109,18 @@ module dw_ue_place (
   output reg [SLOT_W-1:0] pl_up_slot;
   output reg [POS_W-1:0] pl_up_moves;
   output reg pl_err;
+  output reg pl_lost;
 
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   input wire [SLOTS-1:0] sh_pi_row_err;
+  input wire [SLOTS-1:0] sh_pi_row_ded;
   input wire [ROWS-1:0] sh_pb_err;
+  input wire [ROWS-1:0] sh_pb_ded;
   input wire [ROWS-1:0] pl_occ_row_err;
+  input wire [ROWS-1:0] pl_occ_row_ded;
 
   output wire ue_sh_pi_ld_en;
   output reg [ROW_W-1:0] ue_sh_pi_ld_row;
@@ -119,6 +128,7 @@ module dw_ue_place (
   output reg [ROW_W-1:0] ue_sh_pb_wr_row;
   output reg [PRIO_W-1:0] ue_sh_pb_wr_high;
   output reg [PRIO_W-1:0] ue_sh_pb_wr_low;
+  output reg ue_sh_pb_wr_unk;
 
   // ==========================================================================
   // Request and row ranks
@@ -132,6 +142,7 @@ module dw_ue_place (
   reg [SLOT_W-1:0] pl_excl_slot_q;
   reg [ROW_W-1:0] pl_bnd_row_q;
   reg pl_bnd_mode_q;
+  reg pl_unk_q;
 
   // Rank of each row among the profile rows, which is its place in the
   // profile position order
@@ -452,6 +463,27 @@ module dw_ue_place (
   assign pl_rd_err = pl_search & ((|(sh_pb_err & pl_rows_q)) | (|(pl_occ_row_err & pl_pair_rows)) |
                                   (pl_cmp & (|sh_pi_row_err)));
 
+  // A bound or index entry whose rebuild waits on a lost record cannot be
+  // read, so the command is refused. Only words whose values reach the
+  // result count: the bounds of profile rows that hold a valid rule, apart
+  // from the old copy's row, and the entries of valid rules in a compared
+  // row. Row A is compared only when it exists.
+  reg [ROWS-1:0] pl_bnd_used;
+  wire pl_cmp_used;
+  wire pl_rd_lost;
+  integer used_row;
+
+  always @(*) begin
+    for (used_row = 0; used_row < ROWS; used_row = used_row + 1)
+    pl_bnd_used[used_row] = pl_rows_q[used_row] & (|sh_occ_bits[used_row*SLOTS+:SLOTS]) &
+        ~(pl_excl_en_q & (pl_excl_row_q == used_row[ROW_W-1:0]));
+  end
+
+  assign pl_cmp_used = (pl_state_q == ST_X_CMP) | ((pl_state_q == ST_A_CMP) & pl_has_a_q) |
+      (pl_state_q == ST_K_CMP);
+  assign pl_rd_lost = pl_search & ((|(sh_pb_ded & ~sh_pb_err & pl_bnd_used)) |
+                                   (pl_cmp_used & (|(sh_pi_row_ded & ~sh_pi_row_err & pl_occ_q))));
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -480,6 +512,8 @@ module dw_ue_place (
       pl_bnd_row_q <= {ROW_W{1'b0}};
       pl_bnd_mode_q <= 1'b0;
       pl_err <= 1'b0;
+      pl_lost <= 1'b0;
+      pl_unk_q <= 1'b0;
       pl_occ_q <= {SLOTS{1'b0}};
       pl_occ_b_q <= {SLOTS{1'b0}};
       pl_gt_q <= {SLOTS{1'b0}};
@@ -527,10 +561,12 @@ module dw_ue_place (
       ue_sh_pb_wr_row <= {ROW_W{1'b0}};
       ue_sh_pb_wr_high <= {PRIO_W{1'b0}};
       ue_sh_pb_wr_low <= {PRIO_W{1'b0}};
+      ue_sh_pb_wr_unk <= 1'b0;
     end else begin
       pl_done <= 1'b0;
       ue_sh_pb_wr_en <= 1'b0;
       if (pl_rd_err) pl_err <= 1'b1;
+      if (pl_rd_lost) pl_lost <= 1'b1;
 
       case (pl_state_q)
         ST_IDLE: begin
@@ -543,6 +579,7 @@ module dw_ue_place (
             pl_bnd_row_q <= pl_bnd_row;
             pl_bnd_mode_q <= pl_bounds;
             pl_err <= 1'b0;
+            pl_lost <= 1'b0;
             if (pl_bounds) pl_state_q <= ST_B_LOAD;
             else if (pl_excl_en) pl_state_q <= ST_X_LOAD;
             else pl_state_q <= ST_ROWS;
@@ -699,8 +736,11 @@ module dw_ue_place (
         // Bounds refresh: first and last valid rule of one row. A bound
         // taken from a damaged free bitmap word would be written with valid
         // check bits and kept, so the refresh waits for the word's rebuild.
+        // A word whose rebuild waits on a lost record is not waited for, and
+        // the bound is written as unknown instead.
         ST_B_LOAD: begin
           pl_occ_q <= occ_row(pl_bnd_row_q, 1'b0, pl_bnd_row_q, pl_excl_slot_q);
+          pl_unk_q <= pl_occ_row_ded[pl_bnd_row_q];
           if (pl_occ_row_err[pl_bnd_row_q]) pl_state_q <= ST_B_WAIT;
           else pl_state_q <= ST_B_CMP;
         end
@@ -723,13 +763,17 @@ module dw_ue_place (
         end
 
         // A damaged index entry of the first or last rule is loaded again
-        // until its rebuild has made it whole
+        // until its rebuild has made it whole, unless the rebuild waits on a
+        // lost record
         ST_B_WRITE: begin
-          if (pl_has_a_q && (sh_pi_row_err[pl_a_slot_q] || sh_pi_row_err[pl_b_slot_q])) begin
+          if (!pl_unk_q && pl_has_a_q &&
+              (sh_pi_row_err[pl_a_slot_q] || sh_pi_row_err[pl_b_slot_q])) begin
             pl_state_q <= ST_B_LOAD;
           end else begin
             ue_sh_pb_wr_en <= 1'b1;
             ue_sh_pb_wr_row <= pl_bnd_row_q;
+            ue_sh_pb_wr_unk <= pl_unk_q |
+                (pl_has_a_q & (sh_pi_row_ded[pl_a_slot_q] | sh_pi_row_ded[pl_b_slot_q]));
             ue_sh_pb_wr_high <= pl_has_a_q ? sh_pi_row_prio[pl_b_slot_q*PRIO_W+:PRIO_W] :
                 {PRIO_W{1'b0}};
             ue_sh_pb_wr_low <= pl_has_a_q ? sh_pi_row_prio[pl_a_slot_q*PRIO_W+:PRIO_W] :

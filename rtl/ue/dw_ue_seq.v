@@ -42,6 +42,7 @@ module dw_ue_seq (
     pl_down_ok,
     pl_up_ok,
     pl_err,
+    pl_lost,
     pl_bnd_row,
     ex_place_err,
     ue_sh_hold_req,
@@ -178,6 +179,7 @@ module dw_ue_seq (
   input wire pl_down_ok;
   input wire pl_up_ok;
   input wire pl_err;
+  input wire pl_lost;
   input wire [ROW_W-1:0] pl_bnd_row;
   output wire ex_place_err;
   output wire ue_sh_hold_req;
@@ -624,6 +626,9 @@ module dw_ue_seq (
             ex_tgt_slot_q <= pl_slot;
             if (ex_place_err) begin
               ex_state_q <= EX_HOLD;
+            end else if (pl_lost) begin
+              ex_status_q <= ST_LOST_RECORD;
+              ex_state_q  <= EX_ISSUE;
             end else if (pl_status == PL_FULL) begin
               ex_status_q <= ST_TABLE_FULL;
               ex_state_q  <= EX_ISSUE;
