@@ -7,4 +7,6 @@ dv/checkers/ue/dw_ue_late_chk.sv
 dv/checkers/ue/dw_ue_quiet_chk.sv
 dv/checkers/ue/dw_ue_bound_chk.sv
 dv/checkers/ue/dw_ue_pair_chk.sv
+dv/checkers/ue/dw_ue_place_chk.sv
+dv/checkers/ue/dw_ue_hold_chk.sv
 dv/checkers/ue/dw_ue_bind.sv

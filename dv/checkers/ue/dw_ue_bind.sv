@@ -175,16 +175,17 @@ bind dw_ue_place dw_ue_bound_chk #(
     .WriteState(ST_B_WRITE),
     .WaitState (ST_B_WAIT)
 ) u_bound_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .pl_state_q    (pl_state_q),
-    .pl_bnd_row_q  (pl_bnd_row_q),
-    .pl_occ_row_err(pl_occ_row_err),
-    .sh_pi_row_err (sh_pi_row_err),
-    .pl_has_a_q    (pl_has_a_q),
-    .pl_a_slot_q   (pl_a_slot_q),
-    .pl_b_slot_q   (pl_b_slot_q),
-    .ue_sh_pb_wr_en(ue_sh_pb_wr_en)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pl_state_q     (pl_state_q),
+    .pl_bnd_row_q   (pl_bnd_row_q),
+    .sh_occ_bits    (sh_occ_bits),
+    .pl_occ_row_err (pl_occ_row_err),
+    .pl_occ_row_ded (pl_occ_row_ded),
+    .sh_pi_row_err  (sh_pi_row_err),
+    .sh_pi_row_ded  (sh_pi_row_ded),
+    .ue_sh_pb_wr_en (ue_sh_pb_wr_en),
+    .ue_sh_pb_wr_unk(ue_sh_pb_wr_unk)
 );
 
 bind dw_ue dw_ue_pair_chk #(
@@ -205,4 +206,56 @@ bind dw_ue dw_ue_pair_chk #(
     .ex_pair    (u_exec.ex_pair),
     .sh_occ_ded (sh_occ_ded),
     .sh_occ_err (sh_occ_err)
+);
+
+bind dw_ue_place dw_ue_place_chk #(
+    .Rows        (ROWS),
+    .Slots       (SLOTS),
+    .IdleState   (ST_IDLE),
+    .ExclCmpState(ST_X_CMP),
+    .ACmpState   (ST_A_CMP),
+    .BCmpState   (ST_K_CMP)
+) u_place_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pl_state_q     (pl_state_q),
+    .pl_bnd_mode_q  (pl_bnd_mode_q),
+    .pl_rows_q      (pl_rows_q),
+    .pl_excl_en_q   (pl_excl_en_q),
+    .pl_excl_row_q  (pl_excl_row_q),
+    .pl_excl_slot_q (pl_excl_slot_q),
+    .pl_has_a_q     (pl_has_a_q),
+    .pl_done        (pl_done),
+    .pl_lost        (pl_lost),
+    .sh_occ_bits    (sh_occ_bits),
+    .sh_pb_err      (sh_pb_err),
+    .sh_pb_ded      (sh_pb_ded),
+    .sh_pi_row_err  (sh_pi_row_err),
+    .sh_pi_row_ded  (sh_pi_row_ded),
+    .ue_sh_pi_ld_en (ue_sh_pi_ld_en),
+    .ue_sh_pi_ld_row(ue_sh_pi_ld_row)
+);
+
+bind dw_ue dw_ue_hold_chk #(
+    .Rows      (ROWS),
+    .Slots     (SLOTS),
+    .OccWords  (OCC_WORDS),
+    .PlaceState(EX_PLACE),
+    .IssueState(EX_ISSUE),
+    .HoldState (EX_HOLD),
+    .LostRecord(ST_LOST_RECORD)
+) u_hold_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cm_take      (cm_take),
+    .ex_state_q   (u_exec.ex_state_q),
+    .ex_status_q  (u_exec.ex_status_q),
+    .ex_place_err (u_exec.ex_place_err),
+    .pl_done      (pl_done),
+    .pl_lost      (pl_lost),
+    .sh_hold_done (sh_hold_done),
+    .sh_pb_err    (sh_pb_err),
+    .sh_pi_row_err(sh_pi_row_err),
+    .sh_occ_err   (sh_occ_err),
+    .sh_occ_ded   (sh_occ_ded)
 );

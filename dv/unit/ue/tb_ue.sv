@@ -3273,6 +3273,177 @@ module tb_ue;
     end
   endtask
 
+  // ==========================================================================
+  // Placement over index entries and row bounds of lost records
+  // ==========================================================================
+
+  // Row bound writes of the engine, and those marked unknown, by row
+  int bound_writes [ROWS];
+  int bound_unknown[ROWS];
+
+  always @(posedge clk) begin
+    if (rst_n && ue_sh_pb_wr_en) begin
+      bound_writes[ue_sh_pb_wr_row]++;
+      if (ue_sh_pb_wr_unk) bound_unknown[ue_sh_pb_wr_row]++;
+    end
+  end
+
+  // Two bits of the priority index entry at a position, or of a row's high
+  // bound
+  function automatic void flip_entry(int pos, int bit_a, int bit_b);
+    u_sh.u_prio.pi_mem_q[pos*LatePiW+bit_a] ^= 1'b1;
+    u_sh.u_prio.pi_mem_q[pos*LatePiW+bit_b] ^= 1'b1;
+  endfunction
+
+  function automatic void flip_high_bound(int row, int bit_a, int bit_b);
+    u_sh.u_prio.pb_mem_q[row*LatePbW+bit_a] ^= 1'b1;
+    u_sh.u_prio.pb_mem_q[row*LatePbW+bit_b] ^= 1'b1;
+  endfunction
+
+  // Rules L, H and X (rule IDs 10, 11 and 12) in an empty narrow profile on
+  // pair 0 lie in row 0, H first and L last (section 10.2), and the record
+  // of one of them is lost unless the rule ID is negative
+  task automatic lost_rule_setup(int prio_l, int prio_h, int prio_x, int lost_rid);
+    cmd_t c = new_cmd(OP_READ);
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 10, 0, prio_l), ST_OK, SLOTS - 1);
+    expect_status(rule_cmd(OP_INSERT, 11, 0, prio_h), ST_OK);
+    expect_status(rule_cmd(OP_INSERT, 12, 0, prio_x), ST_OK);
+    wait_idle();
+    if (!(rid_pos[11] < rid_pos[12] && rid_pos[12] < rid_pos[10] && rid_pos[10] < SLOTS)) begin
+      $display("ERROR: ", "lost rule set-up: rules at %0d, %0d and %0d", rid_pos[11], rid_pos[12],
+               rid_pos[10]);
+      errors++;
+    end
+    if (lost_rid < 0) return;
+    lose_rule(lost_rid);
+    c.rid = lost_rid;
+    expect_status(c, ST_LOST_RECORD);
+    wait_idle();
+  endtask
+
+  task automatic expect_last(int want, string what);
+    if (last_status != want) begin
+      $display("ERROR: ", "%0s: status %0d, expected %0d", what, last_status, want);
+      errors++;
+    end
+    $display("%0s: status %0d", what, last_status);
+  endtask
+
+  // Gap search over a damaged index entry or row bound whose record is lost:
+  // the insert is refused with LOST_RECORD and nothing changes. A damaged
+  // entry at a free position and the old copy's own entry are not read.
+  task automatic directed_index_lost();
+    int pos_x;
+    int pos_y;
+
+    // Entry of X reads 46 instead of 430, so N of 294 would go ahead of X
+    lost_rule_setup(126, 991, 430, 12);
+    pos_x = rid_pos[12];
+    flip_entry(pos_x, 7, 8);
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 294), ST_LOST_RECORD);
+    wait_idle();
+    expect_last(ST_LOST_RECORD, "insert over the damaged entry of a lost rule");
+    model_order_check(0);
+
+    // Once X is deleted its record is rewritten and the entry rebuilt
+    delete_rule(12);
+    wait_idle();
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 294), ST_OK);
+    wait_idle();
+    expect_last(ST_OK, "insert after the lost rule was deleted");
+
+    // High bound of row 0 reads 2 instead of 1090, so N of 917 would go
+    // ahead of H
+    lost_rule_setup(84, 1090, 508, 12);
+    flip_high_bound(0, 6, 10);
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 917), ST_LOST_RECORD);
+    wait_idle();
+    expect_last(ST_LOST_RECORD, "insert over the damaged bound of a row with a lost record");
+    model_order_check(0);
+    delete_rule(12);
+    wait_idle();
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 917), ST_OK);
+    wait_idle();
+    expect_last(ST_OK, "insert after the bound was refreshed");
+
+    // A full MODIFY of X itself ignores its old copy's entry
+    lost_rule_setup(126, 991, 430, 12);
+    flip_entry(rid_pos[12], 7, 8);
+    begin
+      cmd_t c = rule_cmd(OP_MODIFY, 12, 0, 300);
+      expect_status(c, ST_OK);
+    end
+    wait_idle();
+    expect_last(ST_OK, "full MODIFY of the lost rule over its own damaged entry");
+
+    // Y of 200 is placed between X and L and deleted, and its free slot's
+    // record and entry are then damaged. The compare masks the free slot,
+    // so N of 960 is placed between H and X.
+    lost_rule_setup(126, 991, 430, -1);
+    expect_status(rule_cmd(OP_INSERT, 14, 0, 200), ST_OK);
+    wait_idle();
+    pos_y = rid_pos[14];
+    delete_rule(14);
+    quiet_engine();
+    flip_record(pos_y);
+    flip_entry(pos_y, 7, 8);
+    lock_pause = 1'b0;
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 960), ST_OK);
+    wait_idle();
+    expect_last(ST_OK, "insert beside a damaged entry of a free slot");
+    if (rid_pos[13] >= rid_pos[12]) begin
+      $display("ERROR: ", "insert of 960 at %0d, not ahead of the rule of 430 at %0d", rid_pos[13],
+               rid_pos[12]);
+      errors++;
+    end
+  endtask
+
+  // Bound refresh of row 0 after a DELETE, when the entry of its last rule
+  // or its free bitmap word is damaged over a lost record: the bound is
+  // written once, marked unknown
+  task automatic directed_bound_unknown();
+    int writes;
+    int unknown;
+    for (int source = 0; source < 2; source++) begin
+      lost_rule_setup(126, 991, 430, 10);
+      if (source == 0) flip_entry(rid_pos[10], 7, 8);
+      else begin
+        // Free slots 0 and 1 of row 0 read as valid rules
+        u_sh.u_occ.occ_mem_q[0] ^= 1'b1;
+        u_sh.u_occ.occ_mem_q[1] ^= 1'b1;
+      end
+      repeat (4) @(negedge clk);
+      writes  = bound_writes[0];
+      unknown = bound_unknown[0];
+      delete_rule(12);
+      wait_idle();
+      expect_last(ST_OK,
+                  source ? "delete beside a damaged bitmap word" : "delete beside a damaged entry");
+      if (bound_writes[0] - writes != 1 || bound_unknown[0] - unknown != 1) begin
+        $display("ERROR: ", "%0s: %0d bound writes of row 0, %0d unknown, expected one unknown",
+                 source ? "bitmap word" : "index entry", bound_writes[0] - writes,
+                 bound_unknown[0] - unknown);
+        errors++;
+      end
+    end
+
+    // A lost record whose entry is whole leaves the bound known
+    lost_rule_setup(126, 991, 430, 11);
+    writes  = bound_writes[0];
+    unknown = bound_unknown[0];
+    delete_rule(12);
+    wait_idle();
+    if (bound_writes[0] == writes || bound_unknown[0] != unknown) begin
+      $display("ERROR: ", "whole entries: %0d bound writes, %0d unknown", bound_writes[0] - writes,
+               bound_unknown[0] - unknown);
+      errors++;
+    end
+    check_bounds(0, "bound refresh beside a lost record with a whole entry");
+    reset_dut();
+  endtask
+
   // Every directed case, with pair 0 narrow (profile 0) and pair 1 wide
   // (profile 1)
   task automatic full_sequence();
@@ -3382,6 +3553,8 @@ module tb_ue;
     lost_move(0, 3000, SLOTS + 4, 1'b1);
     lost_move(1, 3200, SLOTS / 2, 1'b1);
     directed_bind_bitmap();
+    directed_index_lost();
+    directed_bound_unknown();
   endtask
 
   // Update load alone, for share measurements, with every pair bound
@@ -3423,6 +3596,8 @@ module tb_ue;
     random_mix(RandomCmds / 2, 0);
     lock_run = 1'b0;
     directed_bind_bitmap();
+    directed_index_lost();
+    directed_bound_unknown();
   endtask
 
   int seed = 32'h5eed_0ace;
@@ -3486,6 +3661,15 @@ module tb_ue;
       $display("BIND ONLY: %0s", errors ? "TEST FAILED" : "no TEST PASSED line");
       $finish;
     end
+`ifdef UE_PLACE_LOST_ONLY
+    directed_index_lost();
+    directed_bound_unknown();
+    test_done = 1'b1;
+    $display("%0d commands, %0d completions, %0d errors", cmd_count, cpl_count, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+`endif
 `ifdef UE_OCC_LOST_ONLY
     directed_occ_lost();
     test_done = 1'b1;
