@@ -30,12 +30,14 @@ module m28 (
   wire [SLOT_W-1:0] mutant_pl_up_slot;
   wire [POS_W-1:0] mutant_pl_up_moves;
   wire mutant_pl_err;
+  wire mutant_pl_lost;
   wire mutant_ue_sh_pi_ld_en;
   wire [ROW_W-1:0] mutant_ue_sh_pi_ld_row;
   wire mutant_ue_sh_pb_wr_en;
   wire [ROW_W-1:0] mutant_ue_sh_pb_wr_row;
   wire [PRIO_W-1:0] mutant_ue_sh_pb_wr_high;
   wire [PRIO_W-1:0] mutant_ue_sh_pb_wr_low;
+  wire mutant_ue_sh_pb_wr_unk;
 
   dw_ue_place u_mutant (
       .clk             (clk),
@@ -61,19 +63,24 @@ module m28 (
       .pl_up_slot      (mutant_pl_up_slot),
       .pl_up_moves     (mutant_pl_up_moves),
       .pl_err          (mutant_pl_err),
+      .pl_lost         (mutant_pl_lost),
       .sh_occ_bits     (u_gold.sh_occ_bits),
       .sh_pb_high      (u_gold.sh_pb_high),
       .sh_pb_low       (u_gold.sh_pb_low),
       .sh_pi_row_prio  (u_gold.sh_pi_row_prio),
       .sh_pi_row_err   (u_gold.sh_pi_row_err),
+      .sh_pi_row_ded   (u_gold.sh_pi_row_ded),
       .sh_pb_err       (u_gold.sh_pb_err),
+      .sh_pb_ded       (u_gold.sh_pb_ded),
       .pl_occ_row_err  (u_gold.ue_occ_row_err),
+      .pl_occ_row_ded  (u_gold.ue_occ_row_ded),
       .ue_sh_pi_ld_en  (mutant_ue_sh_pi_ld_en),
       .ue_sh_pi_ld_row (mutant_ue_sh_pi_ld_row),
       .ue_sh_pb_wr_en  (mutant_ue_sh_pb_wr_en),
       .ue_sh_pb_wr_row (mutant_ue_sh_pb_wr_row),
       .ue_sh_pb_wr_high(mutant_ue_sh_pb_wr_high),
-      .ue_sh_pb_wr_low (mutant_ue_sh_pb_wr_low)
+      .ue_sh_pb_wr_low (mutant_ue_sh_pb_wr_low),
+      .ue_sh_pb_wr_unk (mutant_ue_sh_pb_wr_unk)
   );
 
   // Reset first
@@ -98,6 +105,7 @@ module m28 (
     if (u_gold.pl_done) assert (mutant_pl_row == u_gold.pl_row);
     if (u_gold.pl_done) assert (mutant_pl_slot == u_gold.pl_slot);
     if (u_gold.pl_done) assert (mutant_pl_err == u_gold.pl_err);
+    if (u_gold.pl_done) assert (mutant_pl_lost == u_gold.pl_lost);
     if (u_gold.pl_start) assert (mutant_pl_down_ok == u_gold.pl_down_ok);
     if (u_gold.pl_start) assert (mutant_pl_down_row == u_gold.pl_down_row);
     if (u_gold.pl_start) assert (mutant_pl_down_slot == u_gold.pl_down_slot);
@@ -112,6 +120,7 @@ module m28 (
     if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_row == u_gold.ue_sh_pb_wr_row);
     if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_high == u_gold.ue_sh_pb_wr_high);
     if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_low == u_gold.ue_sh_pb_wr_low);
+    if (u_gold.ue_sh_pb_wr_en) assert (mutant_ue_sh_pb_wr_unk == u_gold.ue_sh_pb_wr_unk);
   end
 
   // Induction lemmas. Only pl_excl_slot_q may differ, and only before its first load.
@@ -126,6 +135,8 @@ module m28 (
       assert (u_mutant.pl_bnd_row_q == u_gold.u_place.pl_bnd_row_q);
       assert (u_mutant.pl_bnd_mode_q == u_gold.u_place.pl_bnd_mode_q);
       assert (u_mutant.pl_err == u_gold.u_place.pl_err);
+      assert (u_mutant.pl_lost == u_gold.u_place.pl_lost);
+      assert (u_mutant.pl_unk_q == u_gold.u_place.pl_unk_q);
       assert (u_mutant.pl_occ_q == u_gold.u_place.pl_occ_q);
       assert (u_mutant.pl_occ_b_q == u_gold.u_place.pl_occ_b_q);
       assert (u_mutant.pl_gt_q == u_gold.u_place.pl_gt_q);
@@ -173,6 +184,7 @@ module m28 (
       assert (u_mutant.ue_sh_pb_wr_row == u_gold.u_place.ue_sh_pb_wr_row);
       assert (u_mutant.ue_sh_pb_wr_high == u_gold.u_place.ue_sh_pb_wr_high);
       assert (u_mutant.ue_sh_pb_wr_low == u_gold.u_place.ue_sh_pb_wr_low);
+      assert (u_mutant.ue_sh_pb_wr_unk == u_gold.u_place.ue_sh_pb_wr_unk);
     end
   end
 

@@ -152,6 +152,7 @@ module m29 (
       .pl_up_slot          (u_gold.pl_up_slot),
       .pl_up_moves         (u_gold.pl_up_moves),
       .pl_err              (u_gold.pl_err),
+      .pl_lost             (u_gold.pl_lost),
       .ue_sh_hold_req      (mutant_ue_sh_hold_req),
       .sh_hold_done        (u_gold.sh_hold_done),
       .tk_start            (mutant_tk_start),

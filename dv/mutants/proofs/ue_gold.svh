@@ -33,10 +33,12 @@
   input wire sh_map_rd_ded;
   input wire [SLOTS*PRIO_W-1:0] sh_pi_row_prio;
   input wire [SLOTS-1:0] sh_pi_row_err;
+  input wire [SLOTS-1:0] sh_pi_row_ded;
   input wire sh_hold_done;
   input wire [ROWS*PRIO_W-1:0] sh_pb_high;
   input wire [ROWS*PRIO_W-1:0] sh_pb_low;
   input wire [ROWS-1:0] sh_pb_err;
+  input wire [ROWS-1:0] sh_pb_ded;
   input wire [POSITIONS-1:0] sh_occ_bits;
   input wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_ded;
   input wire [POSITIONS/VAL_DATA_W-1:0] sh_occ_err;
@@ -113,15 +115,18 @@
       .ue_sh_pi_ld_row   (),
       .sh_pi_row_prio    (sh_pi_row_prio),
       .sh_pi_row_err     (sh_pi_row_err),
+      .sh_pi_row_ded     (sh_pi_row_ded),
       .ue_sh_hold_req    (),
       .sh_hold_done      (sh_hold_done),
       .ue_sh_pb_wr_en    (),
       .ue_sh_pb_wr_row   (),
       .ue_sh_pb_wr_high  (),
       .ue_sh_pb_wr_low   (),
+      .ue_sh_pb_wr_unk   (),
       .sh_pb_high        (sh_pb_high),
       .sh_pb_low         (sh_pb_low),
       .sh_pb_err         (sh_pb_err),
+      .sh_pb_ded         (sh_pb_ded),
       .ue_sh_occ_wr_en   (),
       .ue_sh_occ_wr_pos  (),
       .ue_sh_occ_wr_value(),

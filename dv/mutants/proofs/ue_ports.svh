@@ -33,10 +33,12 @@
     sh_map_rd_ded,
     sh_pi_row_prio,
     sh_pi_row_err,
+    sh_pi_row_ded,
     sh_hold_done,
     sh_pb_high,
     sh_pb_low,
     sh_pb_err,
+    sh_pb_ded,
     sh_occ_bits,
     sh_occ_ded,
     sh_occ_err
