@@ -3337,6 +3337,7 @@ module tb_ue;
   task automatic directed_index_lost();
     int pos_x;
     int pos_y;
+    int holds;
 
     // Entry of X reads 46 instead of 430, so N of 294 would go ahead of X
     lost_rule_setup(126, 991, 430, 12);
@@ -3346,6 +3347,30 @@ module tb_ue;
     wait_idle();
     expect_last(ST_LOST_RECORD, "insert over the damaged entry of a lost rule");
     model_order_check(0);
+
+    // The entry of H is damaged as well after the map answer, over a whole
+    // record. The insert holds once for its rebuild and is then refused.
+    lost_rule_setup(126, 991, 430, 12);
+    flip_entry(rid_pos[12], 7, 8);
+    holds = hold_reqs;
+    fork
+      begin
+        int spins = 0;
+        do begin
+          @(negedge clk);
+          spins++;
+        end while (!sh_map_rd_valid && spins < 10000);
+        flip_entry(rid_pos[11], 7, 8);
+      end
+    join_none
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 294), ST_LOST_RECORD);
+    wait_idle();
+    expect_last(ST_LOST_RECORD, "insert over a rebuildable entry and an entry of a lost rule");
+    if (hold_reqs - holds != 1) begin
+      $display("ERROR: ", "insert over a rebuildable entry: %0d holds, expected 1",
+               hold_reqs - holds);
+      errors++;
+    end
 
     // Once X is deleted its record is rewritten and the entry rebuilt
     delete_rule(12);
