@@ -2964,6 +2964,82 @@ module tb_ue;
   endtask
 
   // ==========================================================================
+  // Late free bitmap error beside a word that waits on a lost record
+  // ==========================================================================
+
+  // The rules of directed_late, with the record of the rule of 200 lost and
+  // the free bitmap word of row 0 damaged over it, so that word waits on the
+  // lost record. The word of row 1 is damaged once the map answer of an
+  // insert has come back, and placement meets that error. The engine must
+  // wait for the rebuild of row 1 and then refuse the insert with LOST_RECORD
+  // because its free positions cannot be read, with no token or shadow write.
+  task automatic directed_late_lost();
+    int   n = 2 * SLOTS;
+    int   pos_a = (n - 1) / 2;
+    int   pos_b = ((n - 1) / 2 - 1) / 2;
+    int   pos_c = ((n - 1) / 2 + n) / 2;
+    int   word_a = pos_a / VAL_DATA_W;
+    int   word_c = pos_c / VAL_DATA_W;
+    int   waited = 0;
+    bit   flipped = 1'b0;
+    cmd_t c;
+    reset_dut();
+    bind_pair(0, 0);
+    expect_status(rule_cmd(OP_INSERT, 10, 0, 100), ST_OK, pos_a);
+    expect_status(rule_cmd(OP_INSERT, 11, 0, 200), ST_OK, pos_b);
+    expect_status(rule_cmd(OP_INSERT, 12, 0, 50), ST_OK, pos_c);
+    wait_idle();
+    lose_rule(11);
+    c = new_cmd(OP_READ);
+    c.rid = 11;
+    expect_status(c, ST_LOST_RECORD);
+    wait_idle();
+
+    // The bit of the rule of 100 and the first check bit of its word
+    u_sh.u_occ.occ_mem_q[word_a*LateOccW+pos_a%VAL_DATA_W] ^= 1'b1;
+    u_sh.u_occ.occ_mem_q[word_a*LateOccW+VAL_DATA_W] ^= 1'b1;
+    while (!(sh_occ_ded[word_a] && !sh_occ_err[word_a])) begin
+      @(negedge clk);
+      wait_check(++waited, "a free bitmap word waiting on a lost record");
+    end
+
+    fork
+      begin
+        int spins = 0;
+        do begin
+          @(negedge clk);
+          spins++;
+        end while (!sh_map_rd_valid && spins < 10000);
+        late_flip(2, pos_c, pos_c + 1, 0);
+        flipped = 1'b1;
+      end
+    join_none
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 150), ST_LOST_RECORD);
+    wait_idle();
+    wait_bitmap(1'b1);
+    if (!flipped || sh_occ_ded[word_c] || !sh_occ_ded[word_a]) begin
+      $display("ERROR: ", "late lost: flipped %0d, word of row 1 damaged %0d, of row 0 %0d",
+               flipped, sh_occ_ded[word_c], sh_occ_ded[word_a]);
+      errors++;
+    end
+    model_order_check(0);
+    for (int rid = 10; rid <= 12; rid += 2) begin
+      c = new_cmd(OP_READ);
+      c.rid = rid;
+      expect_status(c, ST_OK);
+    end
+
+    // Deleting the lost rule rewrites its record and the word of row 0 is
+    // rebuilt, so the insert is placed
+    delete_rule(11);
+    wait_idle();
+    wait_bitmap(1'b0);
+    expect_status(rule_cmd(OP_INSERT, 13, 0, 150), ST_OK);
+    wait_idle();
+    model_order_check(0);
+  endtask
+
+  // ==========================================================================
   // Bound refresh from a damaged free bitmap word
   // ==========================================================================
 
@@ -3500,6 +3576,7 @@ module tb_ue;
     lose_binding(0);
     directed_gap(1, 300);
     directed_late();
+    directed_late_lost();
     directed_bound_bitmap(0, 0, BoundOffsets);
     directed_bound_bitmap(1, 1, 2);
 
@@ -3604,6 +3681,7 @@ module tb_ue;
     directed_sec();
     directed_lost();
     directed_late();
+    directed_late_lost();
     directed_bound_bitmap(0, 0, BoundOffsets);
 
     reset_dut();
