@@ -116,6 +116,7 @@ bind dw_ue dw_ue_late_chk #(
     .Slots         (SLOTS),
     .OccWords      (OCC_WORDS),
     .MovesW        (CPL_MOVES_W),
+    .IdleState     (EX_IDLE),
     .PlaceState    (EX_PLACE),
     .TargetState   (EX_TARGET),
     .ScanState     (EX_SCAN),
@@ -123,7 +124,8 @@ bind dw_ue dw_ue_late_chk #(
     .MoveIssueState(EX_MV_ISSUE),
     .MoveOldState  (EX_MV_OLD),
     .PredState     (EX_PRED),
-    .PredRecState  (EX_PRED_REC)
+    .PredRecState  (EX_PRED_REC),
+    .NoProgram     (PRG_NONE)
 ) u_late_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -145,6 +147,7 @@ bind dw_ue dw_ue_late_chk #(
     .rs_state_q       (u_rst.rs_state_q),
     .rs_take          (rs_take),
     .tk_start         (tk_start),
+    .tk_prog          (tk_prog),
     .ue_sh_rec_en     (ue_sh_rec_en),
     .ue_sh_rec_key_we (ue_sh_rec_key_we),
     .ue_sh_rec_meta_we(ue_sh_rec_meta_we),

@@ -7,6 +7,7 @@ module dw_ue_late_chk #(
     parameter int Slots = 16,
     parameter int OccWords = 2,
     parameter int MovesW = 8,
+    parameter logic [4:0] IdleState = 5'd0,
     parameter logic [4:0] PlaceState = 5'd4,
     parameter logic [4:0] TargetState = 5'd5,
     parameter logic [4:0] ScanState = 5'd11,
@@ -16,7 +17,8 @@ module dw_ue_late_chk #(
     parameter logic [4:0] PredState = 5'd16,
     parameter logic [4:0] PredRecState = 5'd17,
     parameter logic [2:0] RsPickState = 3'd0,
-    parameter logic [2:0] RsWaitState = 3'd7
+    parameter logic [2:0] RsWaitState = 3'd7,
+    parameter logic [2:0] NoProgram = 3'd0
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -42,6 +44,7 @@ module dw_ue_late_chk #(
     input logic                rs_take,
     // Writes of the command
     input logic                tk_start,
+    input logic [         2:0] tk_prog,
     input logic [         1:0] ue_sh_rec_en,
     input logic [         1:0] ue_sh_rec_key_we,
     input logic [         1:0] ue_sh_rec_meta_we,
@@ -99,18 +102,23 @@ module dw_ue_late_chk #(
       (pd_run_q & ~pd_done & (|(occ_row_err & rows_q))) |
       (chain_window & (|(occ_row_err & pair_rows)));
 
-  // Set from the first such read until placement starts again
+  // Set from the first such read until placement starts again or the
+  // command ends. A command refused after the wait, because a word of its
+  // pairs waits on a lost record, ends with a completion that starts no
+  // token program, so that completion is not a write.
   logic err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_q <= 1'b0;
     else if (pl_start && !pl_bounds) err_q <= 1'b0;
     else if (err_now) err_q <= 1'b1;
+    else if (ex_state_q == IdleState) err_q <= 1'b0;
   end
 
   logic write;
 
-  assign write = tk_start | (|(ue_sh_rec_en & (ue_sh_rec_key_we | ue_sh_rec_meta_we))) |
+  assign write = (tk_start & (tk_prog != NoProgram)) |
+      (|(ue_sh_rec_en & (ue_sh_rec_key_we | ue_sh_rec_meta_we))) |
       (ue_sh_map_en & ue_sh_map_we) | ue_sh_pi_wr_en | ue_sh_occ_wr_en;
 
   a_no_write_after_error :
