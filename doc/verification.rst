@@ -161,8 +161,11 @@ ue         small, proof, occ_lost   Update engine and rule shadow against a
                                     stopped by a record lost before the move
                                     of its rule, BINDs over damaged free
                                     bitmap words of either row of the pair,
-                                    and (occ_lost) an INSERT over a free
-                                    bitmap word that waits on a lost record
+                                    an INSERT that meets a late double-bit
+                                    error in one free bitmap word while the
+                                    other waits on a lost record, and
+                                    (occ_lost) an INSERT over a free bitmap
+                                    word that waits on a lost record
 =========  =======================  ==============================================
 
 4. Top-level tests
