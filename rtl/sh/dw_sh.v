@@ -149,10 +149,7 @@ module dw_sh (
   input wire [ROW_W-1:0] ue_sh_pb_wr_row;
   input wire [PRIO_W-1:0] ue_sh_pb_wr_high;
   input wire [PRIO_W-1:0] ue_sh_pb_wr_low;
-  /* verilator lint_save */
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire ue_sh_pb_wr_unk;
-  /* verilator lint_restore */
   output wire [ROWS*PRIO_W-1:0] sh_pb_high;
   output wire [ROWS*PRIO_W-1:0] sh_pb_low;
   output wire [ROWS-1:0] sh_pb_sec;
@@ -273,6 +270,8 @@ module dw_sh (
   wire [BANKS*SYN_W-1:0] rec_ev_syndrome;
   wire [BANKS-1:0] rec_ev_drop;
   wire [2*SH_BANK_DEPTH-1:0] rec_lost;
+  wire [2*SH_BANK_DEPTH-1:0] rec_lost_fall;
+  wire [SIDES-1:0] mt_rd_mark;
 
   assign pt_wr = pt_en & (pt_key_we | pt_meta_we | pt_raw_we);
 
@@ -307,6 +306,7 @@ module dw_sh (
       .pt_mt_gnt     (pt_mt_gnt),
       .pt_mt_rd_valid(pt_mt_rd_valid),
       .pt_mt_ret     (pt_mt_ret),
+      .mt_rd_mark    (mt_rd_mark),
 
       .pt_en      (pt_en),
       .pt_key_we  (pt_key_we),
@@ -379,7 +379,8 @@ module dw_sh (
       .rec_ev_word    (rec_ev_word),
       .rec_ev_syndrome(rec_ev_syndrome),
       .rec_ev_drop    (rec_ev_drop),
-      .rec_lost       (rec_lost)
+      .rec_lost       (rec_lost),
+      .rec_lost_fall  (rec_lost_fall)
   );
 
   // Engine reads by row parity
@@ -389,12 +390,13 @@ module dw_sh (
   wire [SIDES*ENG_VIEW_W-1:0] eng_view_out;
 
   // Maintenance reads by row parity
-  localparam integer MT_VIEW_W = SH_META_W + 1 + SH_KEY_W + META_CW;
+  localparam integer MT_VIEW_W = SH_META_W + 2 + SH_KEY_W + META_CW;
 
   wire [BANKS*MT_VIEW_W-1:0] mt_view_in;
   wire [SIDES*MT_VIEW_W-1:0] mt_view_out;
   wire [SIDES*SH_META_W-1:0] mt_rd_meta;
-  wire [SIDES-1:0] mt_rd_ded;
+  wire [SIDES-1:0] mt_rd_mded;
+  wire [SIDES-1:0] mt_rd_free;
   wire [SIDES*SH_KEY_W-1:0] mt_rd_raw_key;
   wire [SIDES*META_CW-1:0] mt_rd_raw_meta;
 
@@ -411,7 +413,8 @@ module dw_sh (
       assign mt_view_in[view*MT_VIEW_W+:MT_VIEW_W] = {
         rec_rd_raw_meta[view*META_CW+:META_CW],
         rec_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
-        rec_rd_ded[view],
+        rec_rd_free[view],
+        rec_rd_mded[view],
         rec_rd_meta[view*SH_META_W+:SH_META_W]
       };
     end
@@ -427,7 +430,8 @@ module dw_sh (
       assign {
         mt_rd_raw_meta[view*META_CW+:META_CW],
         mt_rd_raw_key[view*SH_KEY_W+:SH_KEY_W],
-        mt_rd_ded[view],
+        mt_rd_free[view],
+        mt_rd_mded[view],
         mt_rd_meta[view*SH_META_W+:SH_META_W]
       } = mt_view_out[view*MT_VIEW_W+:MT_VIEW_W];
     end
@@ -563,6 +567,8 @@ module dw_sh (
   wire [ROWS-1:0] pb_wb;
   wire [ROWS-1:0] pb_wb_take;
   wire [ROWS*PB_CHK_W-1:0] pb_syndrome;
+  wire [ROWS-1:0] pb_raw_ded;
+  reg [ROWS-1:0] pb_unk_q;
 
   dw_sh_prio u_prio (
       .clk            (clk),
@@ -582,7 +588,7 @@ module dw_sh (
       .pb_high        (sh_pb_high),
       .pb_low         (sh_pb_low),
       .pb_sec         (sh_pb_sec),
-      .pb_ded         (sh_pb_ded),
+      .pb_ded         (pb_raw_ded),
       .pi_fx_en       (pi_fx_en),
       .pi_fx_pos      (pi_fx_pos),
       .pi_fx_prio     (pi_fx_prio),
@@ -606,6 +612,21 @@ module dw_sh (
       .pb_wb_take     (pb_wb_take),
       .pb_syndrome    (pb_syndrome)
   );
+
+  // Unknown row bounds
+  // A bound the engine writes as unknown reads as damaged until it is
+  // written again, by the engine or by a rebuild. It is no error, so the
+  // reports and write-backs see only the stored word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pb_unk_q <= {ROWS{1'b0}};
+    end else begin
+      if (pb_fx_en) pb_unk_q[pb_fx_row] <= 1'b0;
+      if (ue_sh_pb_wr_en) pb_unk_q[ue_sh_pb_wr_row] <= ue_sh_pb_wr_unk;
+    end
+  end
+
+  assign sh_pb_ded = pb_raw_ded | pb_unk_q;
 
   wire occ_fx_en;
   wire [OCC_WORD_W-1:0] occ_fx_word;
@@ -649,119 +670,133 @@ module dw_sh (
   wire [PI_CHK_W-1:0] pi_ev_syndrome;
   wire [ROWS-1:0] pb_take;
   wire [OCC_WORDS-1:0] occ_take;
-  wire [ROWS-1:0] row_lost;
-  wire [OCC_WORDS-1:0] occ_lost;
+  wire [ROWS-1:0] row_fall;
+  wire [OCC_WORDS-1:0] occ_fall;
+  wire [ROWS-1:0] pb_wait;
+  wire [OCC_WORDS-1:0] occ_wait;
+  wire fs_pi_fail;
+  wire [POS_W-1:0] fs_pi_fail_pos;
   wire fs_place_busy;
   wire ld_ded_found;
   wire pi_ev_take;
 
   dw_sh_mnt u_mnt (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mt_active       (sh_init_done),
-      .sr_sh_scrub_go  (sr_sh_scrub_go),
-      .sh_scrub_done   (sh_scrub_done),
-      .sr_sh_inj_go    (sr_sh_inj_go),
-      .sr_sh_inj_table (sr_sh_inj_table),
-      .sr_sh_inj_addr  (sr_sh_inj_addr),
-      .sr_sh_inj_bit0  (sr_sh_inj_bit0),
-      .sr_sh_inj_bit1  (sr_sh_inj_bit1),
-      .sr_sh_inj_two   (sr_sh_inj_two),
-      .sh_inj_done     (sh_inj_done),
-      .mt_req          (mt_req),
-      .mt_raw_we       (mt_raw_we),
-      .mt_addr         (mt_addr),
-      .mt_raw_key      (mt_raw_key),
-      .mt_raw_meta     (mt_raw_meta),
-      .pt_mt_gnt       (pt_mt_gnt),
-      .pt_mt_rd_valid  (pt_mt_rd_valid),
-      .pt_wr           (pt_wr),
-      .pt_addr         (pt_addr),
-      .rec_rd_meta     (mt_rd_meta),
-      .rec_rd_ded      (mt_rd_ded),
-      .rec_rd_raw_key  (mt_rd_raw_key),
-      .rec_rd_raw_meta (mt_rd_raw_meta),
-      .mt_map_req      (mt_map_req),
-      .mt_map_we       (mt_map_we),
-      .mt_map_raw_we   (mt_map_raw_we),
-      .mt_map_rid      (mt_map_rid),
-      .mt_map_data     (mt_map_data),
-      .mt_map_raw      (mt_map_raw),
-      .map_mt_gnt      (map_mt_gnt),
-      .map_mt_rd_valid (map_mt_rd_valid),
-      .map_rd_raw      (map_rd_raw),
-      .map_ev_valid    (map_ev_valid),
-      .map_ev_ded      (map_ev_ded),
-      .map_ev_rid      (map_ev_rid),
-      .map_wr_any      (map_wr_any),
-      .map_wr_rid      (map_wr_rid),
-      .ue_sh_map_en    (ue_sh_map_en),
-      .ue_sh_map_we    (ue_sh_map_we),
-      .ue_sh_map_rid   (ue_sh_map_rid),
-      .pi_fx_en        (pi_fx_en),
-      .pi_fx_pos       (pi_fx_pos),
-      .pi_fx_prio      (pi_fx_prio),
-      .pi_inj_en       (pi_inj_en),
-      .pi_inj_pos      (pi_inj_pos),
-      .pi_inj_flip     (pi_inj_flip),
-      .pi_sc_pos       (pi_sc_pos),
-      .pi_sc_prio      (pi_sc_prio),
-      .pi_sc_sec       (pi_sc_sec),
-      .pi_sc_ded       (pi_sc_ded),
-      .pi_sc_syndrome  (pi_sc_syndrome),
-      .ue_sh_pi_ld_en  (hd_ld_en),
-      .ue_sh_pi_ld_row (hd_ld_row),
-      .pi_row_prio     (sh_pi_row_prio),
-      .pi_row_sec      (sh_pi_row_sec),
-      .pi_row_ded      (sh_pi_row_ded),
-      .pi_row_syndrome (pi_row_syndrome),
-      .ue_sh_pi_wr_en  (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos (ue_sh_pi_wr_pos),
-      .pb_fx_en        (pb_fx_en),
-      .pb_fx_row       (pb_fx_row),
-      .pb_fx_high      (pb_fx_high),
-      .pb_fx_low       (pb_fx_low),
-      .pb_inj_en       (pb_inj_en),
-      .pb_inj_row      (pb_inj_row),
-      .pb_inj_flip     (pb_inj_flip),
-      .pb_ded          (sh_pb_ded),
-      .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row (ue_sh_pb_wr_row),
-      .occ_fx_en       (occ_fx_en),
-      .occ_fx_word     (occ_fx_word),
-      .occ_fx_data     (occ_fx_data),
-      .occ_inj_en      (occ_inj_en),
-      .occ_inj_word    (occ_inj_word),
-      .occ_inj_flip    (occ_inj_flip),
-      .occ_ded         (sh_occ_ded),
-      .ue_sh_occ_wr_en (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos(ue_sh_occ_wr_pos),
-      .pb_new          (pb_new),
-      .occ_new         (occ_new),
-      .pb_take         (pb_take),
-      .occ_take        (occ_take),
-      .row_lost        (row_lost),
-      .occ_lost        (occ_lost),
-      .fs_place_busy   (fs_place_busy),
-      .ld_mask         (hd_ld_mask),
-      .ld_ded_found    (ld_ded_found),
-      .pi_ev_take      (pi_ev_take),
-      .pi_ev_valid     (pi_ev_valid),
-      .pi_ev_ded       (pi_ev_ded),
-      .pi_ev_pos       (pi_ev_pos),
-      .pi_ev_syndrome  (pi_ev_syndrome),
-      .ms_req          (ms_req),
-      .ms_addr         (ms_addr),
-      .ms_gnt          (ms_gnt),
-      .ms_ret          (ms_ret),
-      .ms_meta         (rec_rd_meta),
-      .ms_ded          (rec_rd_ded),
-      .hd_map_rid      (hd_map_rid),
-      .hd_map_want     (hd_map_want),
-      .fs_map_pend     (fs_map_pend),
-      .fs_map_wr       (fs_map_wr),
-      .fs_map_wr_rid   (fs_map_wr_rid),
-      .fs_map_wr_data  (fs_map_wr_data)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mt_active         (sh_init_done),
+      .sr_sh_scrub_go    (sr_sh_scrub_go),
+      .sh_scrub_done     (sh_scrub_done),
+      .sr_sh_inj_go      (sr_sh_inj_go),
+      .sr_sh_inj_table   (sr_sh_inj_table),
+      .sr_sh_inj_addr    (sr_sh_inj_addr),
+      .sr_sh_inj_bit0    (sr_sh_inj_bit0),
+      .sr_sh_inj_bit1    (sr_sh_inj_bit1),
+      .sr_sh_inj_two     (sr_sh_inj_two),
+      .sh_inj_done       (sh_inj_done),
+      .mt_req            (mt_req),
+      .mt_raw_we         (mt_raw_we),
+      .mt_addr           (mt_addr),
+      .mt_raw_key        (mt_raw_key),
+      .mt_raw_meta       (mt_raw_meta),
+      .pt_mt_gnt         (pt_mt_gnt),
+      .pt_mt_rd_valid    (pt_mt_rd_valid),
+      .pt_wr             (pt_wr),
+      .pt_addr           (pt_addr),
+      .rec_rd_meta       (mt_rd_meta),
+      .rec_rd_mded       (mt_rd_mded),
+      .rec_rd_free       (mt_rd_free),
+      .mt_rd_mark        (mt_rd_mark),
+      .rec_rd_raw_key    (mt_rd_raw_key),
+      .rec_rd_raw_meta   (mt_rd_raw_meta),
+      .mt_map_req        (mt_map_req),
+      .mt_map_we         (mt_map_we),
+      .mt_map_raw_we     (mt_map_raw_we),
+      .mt_map_rid        (mt_map_rid),
+      .mt_map_data       (mt_map_data),
+      .mt_map_raw        (mt_map_raw),
+      .map_mt_gnt        (map_mt_gnt),
+      .map_mt_rd_valid   (map_mt_rd_valid),
+      .map_rd_raw        (map_rd_raw),
+      .map_rd_data       (map_eng_rd_data),
+      .map_rd_ded        (map_eng_rd_ded),
+      .map_ev_valid      (map_ev_valid),
+      .map_ev_ded        (map_ev_ded),
+      .map_ev_rid        (map_ev_rid),
+      .map_wr_any        (map_wr_any),
+      .map_wr_rid        (map_wr_rid),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .pi_fx_en          (pi_fx_en),
+      .pi_fx_pos         (pi_fx_pos),
+      .pi_fx_prio        (pi_fx_prio),
+      .pi_inj_en         (pi_inj_en),
+      .pi_inj_pos        (pi_inj_pos),
+      .pi_inj_flip       (pi_inj_flip),
+      .pi_sc_pos         (pi_sc_pos),
+      .pi_sc_prio        (pi_sc_prio),
+      .pi_sc_sec         (pi_sc_sec),
+      .pi_sc_ded         (pi_sc_ded),
+      .pi_sc_syndrome    (pi_sc_syndrome),
+      .ue_sh_pi_ld_en    (hd_ld_en),
+      .ue_sh_pi_ld_row   (hd_ld_row),
+      .pi_row_prio       (sh_pi_row_prio),
+      .pi_row_sec        (sh_pi_row_sec),
+      .pi_row_ded        (sh_pi_row_ded),
+      .pi_row_syndrome   (pi_row_syndrome),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .pb_fx_en          (pb_fx_en),
+      .pb_fx_row         (pb_fx_row),
+      .pb_fx_high        (pb_fx_high),
+      .pb_fx_low         (pb_fx_low),
+      .pb_inj_en         (pb_inj_en),
+      .pb_inj_row        (pb_inj_row),
+      .pb_inj_flip       (pb_inj_flip),
+      .pb_ded            (pb_raw_ded),
+      .pb_unk            (pb_unk_q),
+      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
+      .occ_fx_en         (occ_fx_en),
+      .occ_fx_word       (occ_fx_word),
+      .occ_fx_data       (occ_fx_data),
+      .occ_inj_en        (occ_inj_en),
+      .occ_inj_word      (occ_inj_word),
+      .occ_inj_flip      (occ_inj_flip),
+      .occ_ded           (sh_occ_ded),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
+      .pb_new            (pb_new),
+      .occ_new           (occ_new),
+      .pb_take           (pb_take),
+      .occ_take          (occ_take),
+      .row_fall          (row_fall),
+      .occ_fall          (occ_fall),
+      .pb_wait           (pb_wait),
+      .occ_wait          (occ_wait),
+      .fs_pi_fail        (fs_pi_fail),
+      .fs_pi_fail_pos    (fs_pi_fail_pos),
+      .fs_place_busy     (fs_place_busy),
+      .ld_mask           (hd_ld_mask),
+      .ld_ded_found      (ld_ded_found),
+      .pi_ev_take        (pi_ev_take),
+      .pi_ev_valid       (pi_ev_valid),
+      .pi_ev_ded         (pi_ev_ded),
+      .pi_ev_pos         (pi_ev_pos),
+      .pi_ev_syndrome    (pi_ev_syndrome),
+      .ms_req            (ms_req),
+      .ms_addr           (ms_addr),
+      .ms_gnt            (ms_gnt),
+      .ms_ret            (ms_ret),
+      .ms_meta           (rec_rd_meta),
+      .ms_ded            (rec_rd_ded),
+      .hd_map_rid        (hd_map_rid),
+      .hd_map_want       (hd_map_want),
+      .fs_map_pend       (fs_map_pend),
+      .fs_map_wr         (fs_map_wr),
+      .fs_map_wr_rid     (fs_map_wr_rid),
+      .fs_map_wr_data    (fs_map_wr_data)
   );
 
   dw_sh_evt u_evt (
@@ -834,8 +869,16 @@ module dw_sh (
       .pb_ded         (sh_pb_ded),
       .occ_ded        (sh_occ_ded),
       .rec_lost       (rec_lost),
-      .row_lost       (row_lost),
-      .occ_lost       (occ_lost),
+      .rec_lost_fall  (rec_lost_fall),
+      .row_fall       (row_fall),
+      .occ_fall       (occ_fall),
+      .pb_wait        (pb_wait),
+      .occ_wait       (occ_wait),
+      .fs_pi_fail     (fs_pi_fail),
+      .fs_pi_fail_pos (fs_pi_fail_pos),
+      .ue_sh_pi_wr_en (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos(ue_sh_pi_wr_pos),
+      .occ_fx_en      (occ_fx_en),
       .hd_busy        (hd_busy),
       .map_rd_rid     (map_ev_rid),
       .hd_map_rid     (hd_map_rid),

@@ -7,13 +7,16 @@ module dw_sh_fix (
     rst_n,
     mt_active,
     pb_ded,
+    pb_unk,
     occ_ded,
     pb_new,
     occ_new,
     pb_take,
     occ_take,
-    row_lost,
-    occ_lost,
+    row_fall,
+    occ_fall,
+    pb_wait,
+    occ_wait,
     fs_place_busy,
     ld_ded_any,
     ld_ded_pos,
@@ -31,13 +34,15 @@ module dw_sh_fix (
     ue_sh_map_rid,
     ue_sh_occ_wr_en,
     ue_sh_occ_wr_pos,
+    ue_sh_occ_wr_value,
     fs_req,
     fs_addr,
     fs_gnt,
     fs_rd_valid,
     fs_bank_busy,
     rec_rd_meta,
-    rec_rd_ded,
+    rec_rd_mded,
+    rec_rd_free,
     fs_map_req,
     fs_map_rid,
     fs_map_data,
@@ -45,6 +50,7 @@ module dw_sh_fix (
     fs_pi_wr,
     fs_pi_pos,
     fs_pi_prio,
+    fs_pi_fail,
     pb_fx_en,
     pb_fx_row,
     pb_fx_high,
@@ -60,7 +66,13 @@ module dw_sh_fix (
     ms_ded,
     hd_map_rid,
     hd_map_want,
-    fs_map_pend
+    fs_map_pend,
+    sw_map_req,
+    sw_map_rid,
+    sw_map_gnt,
+    map_sw_valid,
+    map_sw_data,
+    map_sw_ded
 );
 
   `include "dw_acl_defs.vh"
@@ -95,6 +107,12 @@ module dw_sh_fix (
   localparam [2:0] FS_WRITE = 3'd2;
   localparam [2:0] FS_MAP_WRITE = 3'd3;
 
+  localparam [1:0] SW_IDLE = 2'd0;
+  localparam [1:0] SW_READ = 2'd1;
+  localparam [1:0] SW_WRITE = 2'd2;
+  localparam [1:0] SW_SETTLE = 2'd3;
+  localparam [RID_W:0] RID_END = RULE_IDS[RID_W:0];
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -104,13 +122,16 @@ module dw_sh_fix (
   input wire mt_active;
 
   input wire [ROWS-1:0] pb_ded;
+  input wire [ROWS-1:0] pb_unk;
   input wire [OCC_WORDS-1:0] occ_ded;
   output reg [ROWS-1:0] pb_new;
   output reg [OCC_WORDS-1:0] occ_new;
   input wire [ROWS-1:0] pb_take;
   input wire [OCC_WORDS-1:0] occ_take;
-  input wire [ROWS-1:0] row_lost;
-  input wire [OCC_WORDS-1:0] occ_lost;
+  input wire [ROWS-1:0] row_fall;
+  input wire [OCC_WORDS-1:0] occ_fall;
+  output wire [ROWS-1:0] pb_wait;
+  output wire [OCC_WORDS-1:0] occ_wait;
   output wire fs_place_busy;
   input wire ld_ded_any;
   input wire [POS_W-1:0] ld_ded_pos;
@@ -133,6 +154,7 @@ module dw_sh_fix (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [POS_W-1:0] ue_sh_occ_wr_pos;
   /* verilator lint_restore */
+  input wire ue_sh_occ_wr_value;
 
   output reg [BANKS-1:0] fs_req;
   output reg [BANKS*SH_ADDR_W-1:0] fs_addr;
@@ -140,7 +162,8 @@ module dw_sh_fix (
   input wire [BANKS-1:0] fs_rd_valid;
   output wire [BANKS-1:0] fs_bank_busy;
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
-  input wire [BANKS-1:0] rec_rd_ded;
+  input wire [BANKS-1:0] rec_rd_mded;
+  input wire [BANKS-1:0] rec_rd_free;
 
   output wire fs_map_req;
   output wire [RID_W-1:0] fs_map_rid;
@@ -150,6 +173,7 @@ module dw_sh_fix (
   output wire fs_pi_wr;
   output wire [POS_W-1:0] fs_pi_pos;
   output wire [PRIO_W-1:0] fs_pi_prio;
+  output wire fs_pi_fail;
   output reg pb_fx_en;
   output reg [ROW_W-1:0] pb_fx_row;
   output reg [PRIO_W-1:0] pb_fx_high;
@@ -172,6 +196,14 @@ module dw_sh_fix (
   input wire [RID_W-1:0] hd_map_rid;
   input wire hd_map_want;
   output reg fs_map_pend;
+
+  // Free bitmap sweep of the rule ID map
+  output wire sw_map_req;
+  output wire [RID_W-1:0] sw_map_rid;
+  input wire sw_map_gnt;
+  input wire map_sw_valid;
+  input wire [RM_DATA_W-1:0] map_sw_data;
+  input wire map_sw_ded;
 
   // ==========================================================================
   // Helpers
@@ -233,15 +265,22 @@ module dw_sh_fix (
   reg [FQ_IDX_W-1:0] fs_idx_q;
   integer i;
 
+  // Words whose last job could not be written, and words left to the map
+  // sweep
+  reg [ROWS-1:0] pb_wait_q;
+  reg [OCC_WORDS-1:0] occ_wait_q;
+  reg [OCC_WORDS-1:0] occ_swp_q;
+
   // A damaged word of the row bounds or the occupancy is reported once, and
-  // asks for a job while none is queued or running for it. A word whose
-  // slots hold a lost record waits for the record to be rewritten, because
-  // its rebuild could not be written.
+  // asks for a job while none is queued or running for it. A bound written
+  // as unknown asks for one too, but is not reported. A word whose last job
+  // failed on a lost record waits until something that could change the
+  // outcome happens.
   always @(*) begin
     pb_new = pb_ded & ~pb_seen_q;
     occ_new = occ_ded & ~occ_seen_q;
-    pb_job = (pb_ded | pb_redo_q) & ~pb_pend_q & ~row_lost;
-    occ_job = occ_ded & ~occ_pend_q & ~occ_lost;
+    pb_job = (pb_ded | pb_unk | pb_redo_q) & ~pb_pend_q & ~pb_wait_q;
+    occ_job = occ_ded & ~occ_pend_q & ~occ_wait_q & ~occ_swp_q;
     pb_new_any = 1'b0;
     occ_new_any = 1'b0;
     pb_new_idx = {FQ_IDX_W{1'b0}};
@@ -334,9 +373,45 @@ module dw_sh_fix (
     end
   end
 
-  // Jobs of the placement words; a map rebuild is not waited for
+  // Jobs of the placement words; a map rebuild and a map sweep are not
+  // waited for
   assign fs_place_busy = ((fs_q != FS_IDLE) & (fs_kind_q != FX_MAP)) | fq_head_any |
-      (|(pb_redo_q & ~row_lost));
+      (|(pb_redo_q & ~pb_wait_q));
+  assign pb_wait = pb_wait_q;
+  assign occ_wait = occ_wait_q | occ_swp_q;
+
+  // ==========================================================================
+  // Wait marks
+  // ==========================================================================
+
+  // Events that can change the outcome of a failed job: a lost mark of the
+  // word's slots falls, the engine writes the bound, a free bitmap word of
+  // the pair is rebuilt, or, for a sweep, any rule ID map entry is written
+  // whole
+  localparam integer PAIR_WORD_SHIFT = $clog2(2 * ROW_WORDS);
+
+  reg [ROWS-1:0] pb_wake;
+  reg [OCC_WORDS-1:0] occ_wake;
+  wire map_whole_wr;
+  // Word indices are widened for the pair compare
+  /* verilator lint_save */
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] fx_pair;
+  /* verilator lint_restore */
+  integer wake_row;
+
+  assign fx_pair = {{(32 - OCC_WORD_W) {1'b0}}, occ_fx_word} >> PAIR_WORD_SHIFT;
+
+  assign map_whole_wr = (ue_sh_map_en & ue_sh_map_we) | (fs_map_req & fs_map_gnt);
+
+  always @(*) begin
+    for (wake_row = 0; wake_row < ROWS; wake_row = wake_row + 1) begin
+      pb_wake[wake_row] = row_fall[wake_row] |
+          (ue_sh_pb_wr_en & (ue_sh_pb_wr_row == wake_row[ROW_W-1:0])) |
+          (occ_fx_en & (fx_pair == (wake_row / 2)));
+    end
+    occ_wake = occ_fall | {OCC_WORDS{map_whole_wr}};
+  end
 
   // ==========================================================================
   // Record reads of the job
@@ -346,6 +421,8 @@ module dw_sh_fix (
   reg [DEPTH_W-1:0] fs_issue_q[0:BANKS-1];
   reg [DEPTH_W-1:0] fs_ret_q[0:BANKS-1];
   reg fs_lost_q;
+  reg fs_sweep_q;
+  reg fs_woke_q;
   reg fs_drop_q;
   reg fs_redo_q;
   reg fs_first_q;
@@ -404,6 +481,8 @@ module dw_sh_fix (
   reg [BANKS-1:0] fs_ret;
   reg fs_read_end;
   reg [SH_META_W-1:0] ret_meta_b[0:BANKS-1];
+  reg [BANKS-1:0] ret_used;
+  reg [BANKS-1:0] ret_gone;
   reg [OCC_BIT_W-1:0] ret_slot_b[0:BANKS-1];
   integer b;
 
@@ -429,6 +508,10 @@ module dw_sh_fix (
       fs_req[b] = (fs_q == FS_READ) & fs_banks_q[b] & (fs_issue_q[b] != fs_need);
       if (fs_banks_q[b] && (fs_ret_q[b] != fs_need)) fs_read_end = 1'b0;
       ret_meta_b[b] = rec_rd_meta[b*SH_META_W+:SH_META_W];
+      // The meta word alone is used. A lost meta word counts as an empty
+      // record where the position holds no valid rule, and is gone otherwise.
+      ret_used[b]   = ~rec_rd_mded[b];
+      ret_gone[b]   = rec_rd_mded[b] & ~rec_rd_free[b];
       ret_slot_b[b] = fs_ret_q[b][OCC_BIT_W-1:0];
     end
   end
@@ -594,6 +677,76 @@ module dw_sh_fix (
   assign fs_pi_pos = fs_idx_q[POS_W-1:0];
   assign fs_pi_prio = fs_prio_q;
 
+  assign fs_pi_fail = (fs_q == FS_WRITE) & (fs_kind_q == FX_PI) & fs_lost_q & ~fs_drop_q &
+      ~fs_eng_wr & ~fs_woke_q;
+
+  // ==========================================================================
+  // Free bitmap sweep of the rule ID map
+  // ==========================================================================
+
+  // A free bitmap word over a lost meta word of a position that may hold a
+  // valid rule is rebuilt from the rule ID map. A bit is set where an in-use,
+  // clean entry names the position, which is the even row for a wide rule.
+  // Bits that the engine writes during the sweep win over the swept ones.
+  // Every map change of a rule is followed by the engine's write of the
+  // positions it leaves and takes, so the merged word is exact.
+  reg [1:0] sw_q;
+  reg [OCC_WORD_W-1:0] sw_word_q;
+  reg [RID_W:0] sw_issue_q;
+  reg [RID_W:0] sw_ret_q;
+  reg sw_s1_q;
+  reg sw_s2_q;
+  reg sw_bad_q;
+  reg sw_woke_q;
+  reg sw_settle_q;
+  reg [VAL_DATA_W-1:0] sw_bits_q;
+  reg [VAL_DATA_W-1:0] sw_mask_q;
+  reg [VAL_DATA_W-1:0] sw_value_q;
+  reg sw_pick_any;
+  reg [OCC_WORD_W-1:0] sw_pick;
+  reg [VAL_DATA_W-1:0] sw_data;
+  wire sw_eng_wr;
+  wire [OCC_BIT_W-1:0] sw_eng_bit;
+  wire sw_ret;
+  wire sw_hit;
+  wire [OCC_BIT_W-1:0] sw_hit_bit;
+  wire fs_occ_wr;
+  wire sw_wr;
+  integer sw_word;
+
+  always @(*) begin
+    sw_pick_any = 1'b0;
+    sw_pick = {OCC_WORD_W{1'b0}};
+    for (sw_word = OCC_WORDS - 1; sw_word >= 0; sw_word = sw_word - 1) begin
+      if (occ_swp_q[sw_word] && occ_ded[sw_word]) begin
+        sw_pick_any = 1'b1;
+        sw_pick = sw_word[OCC_WORD_W-1:0];
+      end
+    end
+  end
+
+  assign sw_map_req = (sw_q == SW_READ) & (sw_issue_q != RID_END) & mt_active;
+  assign sw_map_rid = sw_issue_q[RID_W-1:0];
+  assign sw_ret = sw_s2_q & map_sw_valid;
+  assign sw_hit = sw_ret & map_sw_data[RM_INUSE] & ~map_sw_ded &
+      (map_sw_data[POS_W-1:OCC_BIT_W] == sw_word_q);
+  assign sw_hit_bit = map_sw_data[OCC_BIT_W-1:0];
+  assign sw_eng_wr = (sw_q != SW_IDLE) & ue_sh_occ_wr_en &
+      (ue_sh_occ_wr_pos[POS_W-1:OCC_BIT_W] == sw_word_q);
+  assign sw_eng_bit = ue_sh_occ_wr_pos[OCC_BIT_W-1:0];
+
+  // The engine's write in the cycle of the sweep's write is merged too. One
+  // in the cycle after lands on top of it, which leaves the word damaged and
+  // sweeps it again.
+  always @(*) begin
+    sw_data = (sw_bits_q & ~sw_mask_q) | (sw_value_q & sw_mask_q);
+    if (sw_eng_wr) sw_data[sw_eng_bit] = ue_sh_occ_wr_value;
+  end
+
+  assign fs_occ_wr = (fs_q == FS_WRITE) & (fs_kind_q == FX_OCC) & ~fs_lost_q & ~fs_sweep_q &
+      ~fs_drop_q & ~fs_eng_wr;
+  assign sw_wr = (sw_q == SW_WRITE) & ~fs_occ_wr;
+
   // ==========================================================================
   // Sequencer
   // ==========================================================================
@@ -608,8 +761,25 @@ module dw_sh_fix (
       fs_idx_q <= {FQ_IDX_W{1'b0}};
       fs_banks_q <= {BANKS{1'b0}};
       fs_lost_q <= 1'b0;
+      fs_sweep_q <= 1'b0;
+      fs_woke_q <= 1'b0;
       fs_drop_q <= 1'b0;
       fs_redo_q <= 1'b0;
+      pb_wait_q <= {ROWS{1'b0}};
+      occ_wait_q <= {OCC_WORDS{1'b0}};
+      occ_swp_q <= {OCC_WORDS{1'b0}};
+      sw_q <= SW_IDLE;
+      sw_word_q <= {OCC_WORD_W{1'b0}};
+      sw_issue_q <= {(RID_W + 1) {1'b0}};
+      sw_ret_q <= {(RID_W + 1) {1'b0}};
+      sw_s1_q <= 1'b0;
+      sw_s2_q <= 1'b0;
+      sw_bad_q <= 1'b0;
+      sw_woke_q <= 1'b0;
+      sw_settle_q <= 1'b0;
+      sw_bits_q <= {VAL_DATA_W{1'b0}};
+      sw_mask_q <= {VAL_DATA_W{1'b0}};
+      sw_value_q <= {VAL_DATA_W{1'b0}};
       mw_v_q <= {MW_DEPTH{1'b0}};
       mw_run_q <= {MW_DEPTH{1'b0}};
       for (entry = 0; entry < MW_DEPTH; entry = entry + 1) mw_found_q[entry] <= 1'b0;
@@ -651,6 +821,8 @@ module dw_sh_fix (
             fs_kind_q  <= fq_q[fq_head][FQ_W-1-:2];
             fs_idx_q   <= fq_q[fq_head][FQ_IDX_W-1:0];
             fs_lost_q  <= 1'b0;
+            fs_sweep_q <= 1'b0;
+            fs_woke_q  <= 1'b0;
             fs_drop_q  <= 1'b0;
             fs_redo_q  <= 1'b0;
             fs_first_q <= 1'b1;
@@ -707,6 +879,7 @@ module dw_sh_fix (
             end
             fs_redo_q  <= 1'b0;
             fs_lost_q  <= 1'b0;
+            fs_sweep_q <= 1'b0;
             fs_first_q <= 1'b1;
             fs_occ_q   <= {VAL_DATA_W{1'b0}};
           end else if (fs_read_end && ((fs_kind_q != FX_MAP) || ms_end)) begin
@@ -714,18 +887,24 @@ module dw_sh_fix (
           end
           for (b = 0; b < BANKS; b = b + 1) begin
             if (fs_ret[b]) begin
-              if (rec_rd_ded[b]) fs_lost_q <= 1'b1;
               case (fs_kind_q)
-                FX_PI: fs_prio_q <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
+                FX_PI: begin
+                  if (ret_gone[b]) fs_lost_q <= 1'b1;
+                  fs_prio_q <= ret_used[b] ? ret_meta_b[b][SH_PRIO_LSB+:PRIO_W] : {PRIO_W{1'b0}};
+                end
                 FX_PB: begin
-                  if (occ_of(ret_meta_b[b], fs_row[0])) begin
+                  if (ret_gone[b]) fs_lost_q <= 1'b1;
+                  if (ret_used[b] && occ_of(ret_meta_b[b], fs_row[0])) begin
                     if (fs_first_q) fs_high_q <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
                     fs_first_q <= 1'b0;
                     fs_low_q   <= ret_meta_b[b][SH_PRIO_LSB+:PRIO_W];
                   end
                 end
                 FX_OCC: begin
-                  fs_occ_q[ret_slot_b[b]] <= occ_of(ret_meta_b[b], fs_row[0]);
+                  // The word under rebuild decides whether such a position
+                  // is free, so its bits are taken from the rule ID map
+                  if (ret_gone[b]) fs_sweep_q <= 1'b1;
+                  fs_occ_q[ret_slot_b[b]] <= ret_used[b] & occ_of(ret_meta_b[b], fs_row[0]);
                 end
                 default: begin
                 end
@@ -734,7 +913,7 @@ module dw_sh_fix (
           end
         end
         FS_WRITE: begin
-          if (!fs_lost_q && !fs_drop_q && !fs_eng_wr) begin
+          if (!fs_lost_q && !fs_sweep_q && !fs_drop_q && !fs_eng_wr) begin
             if (fs_kind_q == FX_PB) begin
               pb_fx_en   <= 1'b1;
               pb_fx_row  <= fs_idx_q[ROW_W-1:0];
@@ -752,6 +931,76 @@ module dw_sh_fix (
         end
         default: begin
           if (fs_lost_q || !mw_sel_any) fs_q <= FS_IDLE;
+        end
+      endcase
+
+      // Wait marks and sweep marks
+      pb_wait_q  <= pb_wait_q & ~pb_wake & (pb_ded | pb_unk);
+      occ_wait_q <= occ_wait_q & ~occ_wake & occ_ded;
+      occ_swp_q  <= occ_swp_q & occ_ded;
+      if (fs_q != FS_IDLE) begin
+        if ((fs_kind_q == FX_PB) && pb_wake[fs_idx_q[ROW_W-1:0]]) fs_woke_q <= 1'b1;
+        if ((fs_kind_q == FX_PI) && occ_fx_en) fs_woke_q <= 1'b1;
+      end
+      if ((fs_q == FS_WRITE) && (fs_kind_q == FX_PB) && fs_lost_q && !fs_drop_q && !fs_eng_wr &&
+          !fs_woke_q && !pb_wake[fs_idx_q[ROW_W-1:0]])
+        pb_wait_q[fs_idx_q[ROW_W-1:0]] <= 1'b1;
+      if ((fs_q == FS_WRITE) && (fs_kind_q == FX_OCC) && fs_sweep_q)
+        occ_swp_q[fs_idx_q[OCC_WORD_W-1:0]] <= 1'b1;
+
+      // Sweep
+      sw_s1_q <= sw_map_req & sw_map_gnt;
+      sw_s2_q <= sw_s1_q;
+      if ((sw_q != SW_IDLE) && occ_wake[sw_word_q]) sw_woke_q <= 1'b1;
+      if (sw_eng_wr) begin
+        sw_mask_q[sw_eng_bit]  <= 1'b1;
+        sw_value_q[sw_eng_bit] <= ue_sh_occ_wr_value;
+      end
+      case (sw_q)
+        SW_IDLE: begin
+          if (sw_pick_any && mt_active) begin
+            sw_word_q  <= sw_pick;
+            sw_issue_q <= {(RID_W + 1) {1'b0}};
+            sw_ret_q   <= {(RID_W + 1) {1'b0}};
+            sw_bad_q   <= 1'b0;
+            sw_woke_q  <= 1'b0;
+            sw_bits_q  <= {VAL_DATA_W{1'b0}};
+            sw_mask_q  <= {VAL_DATA_W{1'b0}};
+            sw_value_q <= {VAL_DATA_W{1'b0}};
+            sw_q       <= SW_READ;
+          end
+        end
+        SW_READ: begin
+          if (sw_map_req && sw_map_gnt) sw_issue_q <= sw_issue_q + 1'b1;
+          if (sw_ret) begin
+            sw_ret_q <= sw_ret_q + 1'b1;
+            if (map_sw_ded) sw_bad_q <= 1'b1;
+          end
+          if (sw_hit) sw_bits_q[sw_hit_bit] <= 1'b1;
+          // A damaged map entry leaves the word waiting, still damaged
+          if (sw_ret_q == RID_END) begin
+            if (sw_bad_q) begin
+              occ_swp_q[sw_word_q] <= 1'b0;
+              occ_wait_q[sw_word_q] <= ~sw_woke_q & ~occ_wake[sw_word_q];
+              sw_q <= SW_IDLE;
+            end else begin
+              sw_q <= SW_WRITE;
+            end
+          end
+        end
+        SW_WRITE: begin
+          sw_settle_q <= 1'b0;
+          if (sw_wr) begin
+            occ_fx_en   <= 1'b1;
+            occ_fx_word <= sw_word_q;
+            occ_fx_data <= sw_data;
+            sw_q        <= SW_SETTLE;
+          end
+        end
+        default: begin
+          // The written word reads whole two cycles on
+          sw_settle_q <= 1'b1;
+          if (sw_settle_q) sw_q <= SW_IDLE;
         end
       endcase
 

@@ -29,8 +29,16 @@ module dw_sh_hold (
     pb_ded,
     occ_ded,
     rec_lost,
-    row_lost,
-    occ_lost,
+    rec_lost_fall,
+    row_fall,
+    occ_fall,
+    pb_wait,
+    occ_wait,
+    fs_pi_fail,
+    fs_pi_fail_pos,
+    ue_sh_pi_wr_en,
+    ue_sh_pi_wr_pos,
+    occ_fx_en,
     hd_busy,
     map_rd_rid,
     hd_map_rid,
@@ -94,8 +102,16 @@ module dw_sh_hold (
   input wire [ROWS-1:0] pb_ded;
   input wire [OCC_WORDS-1:0] occ_ded;
   input wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost;
-  output reg [ROWS-1:0] row_lost;
-  output reg [OCC_WORDS-1:0] occ_lost;
+  input wire [BANKS*SH_BANK_DEPTH-1:0] rec_lost_fall;
+  output reg [ROWS-1:0] row_fall;
+  output reg [OCC_WORDS-1:0] occ_fall;
+  input wire [ROWS-1:0] pb_wait;
+  input wire [OCC_WORDS-1:0] occ_wait;
+  input wire fs_pi_fail;
+  input wire [POS_W-1:0] fs_pi_fail_pos;
+  input wire ue_sh_pi_wr_en;
+  input wire [POS_W-1:0] ue_sh_pi_wr_pos;
+  input wire occ_fx_en;
   output wire hd_busy;
 
   input wire [RID_W-1:0] map_rd_rid;
@@ -115,8 +131,9 @@ module dw_sh_hold (
   // ==========================================================================
 
   reg [POSITIONS-1:0] pos_lost;
-  reg [ROWS-1:0] row_lost_d;
-  reg [OCC_WORDS-1:0] occ_lost_d;
+  reg [POSITIONS-1:0] pos_fall;
+  reg [ROWS-1:0] row_fall_d;
+  reg [OCC_WORDS-1:0] occ_fall_d;
   integer row;
   integer slot;
   integer word;
@@ -125,24 +142,47 @@ module dw_sh_hold (
     for (row = 0; row < ROWS; row = row + 1) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         pos_lost[row*SLOTS+slot] = rec_lost[(row%2)*SH_BANK_DEPTH+(row/2)*SLOTS+slot];
+        pos_fall[row*SLOTS+slot] = rec_lost_fall[(row%2)*SH_BANK_DEPTH+(row/2)*SLOTS+slot];
       end
-      row_lost_d[row] = |pos_lost[row*SLOTS+:SLOTS];
+      row_fall_d[row] = |pos_fall[row*SLOTS+:SLOTS];
     end
     for (word = 0; word < OCC_WORDS; word = word + 1) begin
-      occ_lost_d[word] = |pos_lost[word*VAL_DATA_W+:VAL_DATA_W];
+      occ_fall_d[word] = |pos_fall[word*VAL_DATA_W+:VAL_DATA_W];
     end
   end
 
-  // The marks of all eight banks are gathered through a register, because
-  // the path from them through the rebuild choice and the bank grants back
-  // into the marks did not meet the clock. A mark is seen one cycle late.
+  // Lost marks that fell, gathered through a register because the path from
+  // the marks of all eight banks through the rebuild choice and the bank
+  // grants back into the marks did not meet the clock
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_lost <= {ROWS{1'b0}};
-      occ_lost <= {OCC_WORDS{1'b0}};
+      row_fall <= {ROWS{1'b0}};
+      occ_fall <= {OCC_WORDS{1'b0}};
     end else begin
-      row_lost <= row_lost_d;
-      occ_lost <= occ_lost_d;
+      row_fall <= row_fall_d;
+      occ_fall <= occ_fall_d;
+    end
+  end
+
+  // ==========================================================================
+  // Index entries that wait on a lost record
+  // ==========================================================================
+
+  // An entry whose rebuild failed on a lost meta word of a position that may
+  // hold a valid rule is not loaded into the rebuild queue again until the
+  // record is written, a free bitmap word is rebuilt or the engine writes
+  // the entry. The mark only lives under a lost mark.
+  reg [POSITIONS-1:0] pi_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pi_wait_q <= {POSITIONS{1'b0}};
+    end else begin
+      if (occ_fx_en) pi_wait_q <= {POSITIONS{1'b0}};
+      else pi_wait_q <= pi_wait_q & pos_lost;
+      if (ue_sh_pi_wr_en) pi_wait_q[ue_sh_pi_wr_pos] <= 1'b0;
+      if (fs_pi_fail && !occ_fx_en && !(ue_sh_pi_wr_en && (ue_sh_pi_wr_pos == fs_pi_fail_pos)))
+        pi_wait_q[fs_pi_fail_pos] <= pos_lost[fs_pi_fail_pos];
     end
   end
 
@@ -152,16 +192,16 @@ module dw_sh_hold (
 
   // A double-bit error that a rebuild will clear stops placement. A word
   // whose rebuild waits on a lost record is read as it is, as in the hold.
-  reg [SLOTS-1:0] hd_ld_lost_q;
+  reg [SLOTS-1:0] hd_ld_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hd_ld_lost_q <= {SLOTS{1'b0}};
-    else if (hd_ld_en) hd_ld_lost_q <= pos_lost[hd_ld_row*SLOTS+:SLOTS];
+    if (!rst_n) hd_ld_wait_q <= {SLOTS{1'b0}};
+    else if (hd_ld_en) hd_ld_wait_q <= pi_wait_q[hd_ld_row*SLOTS+:SLOTS];
   end
 
-  assign hd_pi_err  = pi_row_ded & ~hd_ld_lost_q;
-  assign hd_pb_err  = pb_ded & ~row_lost;
-  assign hd_occ_err = occ_ded & ~occ_lost;
+  assign hd_pi_err  = pi_row_ded & ~hd_ld_wait_q;
+  assign hd_pb_err  = pb_ded & ~pb_wait;
+  assign hd_occ_err = occ_ded & ~occ_wait;
 
   // ==========================================================================
   // Sweep and wait
@@ -217,8 +257,7 @@ module dw_sh_hold (
     end else begin
       hd_sweep_ld_q <= hd_sweep_ld & ~ue_sh_pi_ld_en;
       hd_sweep_err_q <= hd_sweep_ld_q;
-      hd_ld_mask <= (hd_sweep_ld & ~ue_sh_pi_ld_en) ? pos_lost[hd_row_q*SLOTS+:SLOTS] :
-          {SLOTS{1'b0}};
+      hd_ld_mask <= hd_ld_en ? pi_wait_q[hd_ld_row*SLOTS+:SLOTS] : {SLOTS{1'b0}};
       sh_map_rd_valid <= 1'b0;
       hd_hold_done <= 1'b0;
       if (hd_sweep_err_q && ld_ded_found) hd_found_q <= 1'b1;

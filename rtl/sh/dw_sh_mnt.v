@@ -25,7 +25,9 @@ module dw_sh_mnt (
     pt_wr,
     pt_addr,
     rec_rd_meta,
-    rec_rd_ded,
+    rec_rd_mded,
+    rec_rd_free,
+    mt_rd_mark,
     rec_rd_raw_key,
     rec_rd_raw_meta,
     mt_map_req,
@@ -37,6 +39,8 @@ module dw_sh_mnt (
     map_mt_gnt,
     map_mt_rd_valid,
     map_rd_raw,
+    map_rd_data,
+    map_rd_ded,
     map_ev_valid,
     map_ev_ded,
     map_ev_rid,
@@ -72,6 +76,7 @@ module dw_sh_mnt (
     pb_inj_row,
     pb_inj_flip,
     pb_ded,
+    pb_unk,
     ue_sh_pb_wr_en,
     ue_sh_pb_wr_row,
     occ_fx_en,
@@ -83,12 +88,17 @@ module dw_sh_mnt (
     occ_ded,
     ue_sh_occ_wr_en,
     ue_sh_occ_wr_pos,
+    ue_sh_occ_wr_value,
     pb_new,
     occ_new,
     pb_take,
     occ_take,
-    row_lost,
-    occ_lost,
+    row_fall,
+    occ_fall,
+    pb_wait,
+    occ_wait,
+    fs_pi_fail,
+    fs_pi_fail_pos,
     fs_place_busy,
     ld_mask,
     ld_ded_found,
@@ -162,7 +172,9 @@ module dw_sh_mnt (
   input wire [SH_PBANKS-1:0] pt_wr;
   input wire [SH_PBANKS*SH_ADDR_W-1:0] pt_addr;
   input wire [BANKS*SH_META_W-1:0] rec_rd_meta;
-  input wire [BANKS-1:0] rec_rd_ded;
+  input wire [BANKS-1:0] rec_rd_mded;
+  input wire [BANKS-1:0] rec_rd_free;
+  output wire [BANKS-1:0] mt_rd_mark;
   input wire [BANKS*SH_KEY_W-1:0] rec_rd_raw_key;
   input wire [BANKS*META_CW-1:0] rec_rd_raw_meta;
 
@@ -175,6 +187,8 @@ module dw_sh_mnt (
   input wire map_mt_gnt;
   input wire map_mt_rd_valid;
   input wire [MAP_W-1:0] map_rd_raw;
+  input wire [RM_DATA_W-1:0] map_rd_data;
+  input wire map_rd_ded;
   input wire map_ev_valid;
   input wire map_ev_ded;
   input wire [RID_W-1:0] map_ev_rid;
@@ -212,6 +226,7 @@ module dw_sh_mnt (
   output wire [ROW_W-1:0] pb_inj_row;
   output wire [PB_W-1:0] pb_inj_flip;
   input wire [ROWS-1:0] pb_ded;
+  input wire [ROWS-1:0] pb_unk;
   input wire ue_sh_pb_wr_en;
   input wire [ROW_W-1:0] ue_sh_pb_wr_row;
 
@@ -227,13 +242,18 @@ module dw_sh_mnt (
   /* verilator lint_save */
   input wire [POS_W-1:0] ue_sh_occ_wr_pos;
   /* verilator lint_restore */
+  input wire ue_sh_occ_wr_value;
 
   output wire [ROWS-1:0] pb_new;
   output wire [OCC_WORDS-1:0] occ_new;
   input wire [ROWS-1:0] pb_take;
   input wire [OCC_WORDS-1:0] occ_take;
-  input wire [ROWS-1:0] row_lost;
-  input wire [OCC_WORDS-1:0] occ_lost;
+  input wire [ROWS-1:0] row_fall;
+  input wire [OCC_WORDS-1:0] occ_fall;
+  output wire [ROWS-1:0] pb_wait;
+  output wire [OCC_WORDS-1:0] occ_wait;
+  output wire fs_pi_fail;
+  output wire [POS_W-1:0] fs_pi_fail_pos;
   output wire fs_place_busy;
   input wire [SLOTS-1:0] ld_mask;
   output wire ld_ded_found;
@@ -274,12 +294,14 @@ module dw_sh_mnt (
   reg [BANKS-1:0] sc_gnt;
   reg ij_rec_gnt;
   reg fs_map_gnt;
+  reg sw_map_gnt;
   reg sc_map_gnt;
   reg ij_map_gnt;
   reg [BANKS-1:0] sel_fs;
   reg [BANKS-1:0] sel_sc;
   reg [BANKS-1:0] sel_ij;
   reg sel_fs_map;
+  reg sel_sw_map;
   reg sel_sc_map;
   reg sel_ij_map;
   reg [2*BANKS-1:0] mo_s1_q;
@@ -470,66 +492,82 @@ module dw_sh_mnt (
   wire fs_pi_wr;
   wire [POS_W-1:0] fs_pi_pos;
   wire [PRIO_W-1:0] fs_pi_prio;
+  wire sw_map_req;
+  wire [RID_W-1:0] sw_map_rid;
+
+  assign fs_pi_fail_pos = fs_pi_pos;
 
   dw_sh_fix u_fix (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mt_active       (mt_active),
-      .pb_ded          (pb_ded),
-      .occ_ded         (occ_ded),
-      .pb_new          (pb_new),
-      .occ_new         (occ_new),
-      .pb_take         (pb_take),
-      .occ_take        (occ_take),
-      .row_lost        (row_lost),
-      .occ_lost        (occ_lost),
-      .fs_place_busy   (fs_place_busy),
-      .ld_ded_any      (ld_ded_any_q),
-      .ld_ded_pos      ({ld_row_q, ld_ded_slot_q}),
-      .sc_ded          (sc_pi_v_q & sc_pi_ded_q),
-      .sc_ded_pos      (sc_pi_pos_q),
-      .map_ev_valid    (map_ev_valid),
-      .map_ev_ded      (map_ev_ded),
-      .map_ev_rid      (map_ev_rid),
-      .ue_sh_pi_wr_en  (ue_sh_pi_wr_en),
-      .ue_sh_pi_wr_pos (ue_sh_pi_wr_pos),
-      .ue_sh_pb_wr_en  (ue_sh_pb_wr_en),
-      .ue_sh_pb_wr_row (ue_sh_pb_wr_row),
-      .ue_sh_map_en    (ue_sh_map_en),
-      .ue_sh_map_we    (ue_sh_map_we),
-      .ue_sh_map_rid   (ue_sh_map_rid),
-      .ue_sh_occ_wr_en (ue_sh_occ_wr_en),
-      .ue_sh_occ_wr_pos(ue_sh_occ_wr_pos),
-      .fs_req          (fs_req),
-      .fs_addr         (fs_addr),
-      .fs_gnt          (fs_gnt),
-      .fs_rd_valid     (fs_rd_valid),
-      .fs_bank_busy    (fs_bank_busy),
-      .rec_rd_meta     (rec_rd_meta),
-      .rec_rd_ded      (rec_rd_ded),
-      .fs_map_req      (fs_map_req),
-      .fs_map_rid      (fs_map_rid),
-      .fs_map_data     (fs_map_data),
-      .fs_map_gnt      (fs_map_gnt),
-      .fs_pi_wr        (fs_pi_wr),
-      .fs_pi_pos       (fs_pi_pos),
-      .fs_pi_prio      (fs_pi_prio),
-      .pb_fx_en        (pb_fx_en),
-      .pb_fx_row       (pb_fx_row),
-      .pb_fx_high      (pb_fx_high),
-      .pb_fx_low       (pb_fx_low),
-      .occ_fx_en       (occ_fx_en),
-      .occ_fx_word     (occ_fx_word),
-      .occ_fx_data     (occ_fx_data),
-      .ms_req          (ms_req),
-      .ms_addr         (ms_addr),
-      .ms_gnt          (ms_gnt),
-      .ms_ret          (ms_ret),
-      .ms_meta         (ms_meta),
-      .ms_ded          (ms_ded),
-      .hd_map_rid      (hd_map_rid),
-      .hd_map_want     (hd_map_want),
-      .fs_map_pend     (fs_map_pend)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mt_active         (mt_active),
+      .pb_ded            (pb_ded),
+      .pb_unk            (pb_unk),
+      .occ_ded           (occ_ded),
+      .pb_new            (pb_new),
+      .occ_new           (occ_new),
+      .pb_take           (pb_take),
+      .occ_take          (occ_take),
+      .row_fall          (row_fall),
+      .occ_fall          (occ_fall),
+      .pb_wait           (pb_wait),
+      .occ_wait          (occ_wait),
+      .fs_place_busy     (fs_place_busy),
+      .ld_ded_any        (ld_ded_any_q),
+      .ld_ded_pos        ({ld_row_q, ld_ded_slot_q}),
+      .sc_ded            (sc_pi_v_q & sc_pi_ded_q),
+      .sc_ded_pos        (sc_pi_pos_q),
+      .map_ev_valid      (map_ev_valid),
+      .map_ev_ded        (map_ev_ded),
+      .map_ev_rid        (map_ev_rid),
+      .ue_sh_pi_wr_en    (ue_sh_pi_wr_en),
+      .ue_sh_pi_wr_pos   (ue_sh_pi_wr_pos),
+      .ue_sh_pb_wr_en    (ue_sh_pb_wr_en),
+      .ue_sh_pb_wr_row   (ue_sh_pb_wr_row),
+      .ue_sh_map_en      (ue_sh_map_en),
+      .ue_sh_map_we      (ue_sh_map_we),
+      .ue_sh_map_rid     (ue_sh_map_rid),
+      .ue_sh_occ_wr_en   (ue_sh_occ_wr_en),
+      .ue_sh_occ_wr_pos  (ue_sh_occ_wr_pos),
+      .ue_sh_occ_wr_value(ue_sh_occ_wr_value),
+      .fs_req            (fs_req),
+      .fs_addr           (fs_addr),
+      .fs_gnt            (fs_gnt),
+      .fs_rd_valid       (fs_rd_valid),
+      .fs_bank_busy      (fs_bank_busy),
+      .rec_rd_meta       (rec_rd_meta),
+      .rec_rd_mded       (rec_rd_mded),
+      .rec_rd_free       (rec_rd_free),
+      .fs_map_req        (fs_map_req),
+      .fs_map_rid        (fs_map_rid),
+      .fs_map_data       (fs_map_data),
+      .fs_map_gnt        (fs_map_gnt),
+      .fs_pi_wr          (fs_pi_wr),
+      .fs_pi_pos         (fs_pi_pos),
+      .fs_pi_prio        (fs_pi_prio),
+      .fs_pi_fail        (fs_pi_fail),
+      .pb_fx_en          (pb_fx_en),
+      .pb_fx_row         (pb_fx_row),
+      .pb_fx_high        (pb_fx_high),
+      .pb_fx_low         (pb_fx_low),
+      .occ_fx_en         (occ_fx_en),
+      .occ_fx_word       (occ_fx_word),
+      .occ_fx_data       (occ_fx_data),
+      .ms_req            (ms_req),
+      .ms_addr           (ms_addr),
+      .ms_gnt            (ms_gnt),
+      .ms_ret            (ms_ret),
+      .ms_meta           (ms_meta),
+      .ms_ded            (ms_ded),
+      .hd_map_rid        (hd_map_rid),
+      .hd_map_want       (hd_map_want),
+      .fs_map_pend       (fs_map_pend),
+      .sw_map_req        (sw_map_req),
+      .sw_map_rid        (sw_map_rid),
+      .sw_map_gnt        (sw_map_gnt),
+      .map_sw_valid      (map_mt_rd_valid),
+      .map_sw_data       (map_rd_data),
+      .map_sw_ded        (map_rd_ded)
   );
 
   assign fs_map_wr = fs_map_req & fs_map_gnt;
@@ -644,6 +682,7 @@ module dw_sh_mnt (
     mt_map_rid = sc_map_q[RID_W-1:0];
     mt_map_data = fs_map_data;
     sel_fs_map = 1'b0;
+    sel_sw_map = 1'b0;
     sel_sc_map = 1'b0;
     sel_ij_map = 1'b0;
     if (ij_map_own) begin
@@ -656,6 +695,10 @@ module dw_sh_mnt (
       mt_map_we  = 1'b1;
       mt_map_rid = fs_map_rid;
       sel_fs_map = 1'b1;
+    end else if (sw_map_req && !ij_map_wait) begin
+      mt_map_req = 1'b1;
+      mt_map_rid = sw_map_rid;
+      sel_sw_map = 1'b1;
     end else if (sc_map_req && !ij_map_wait) begin
       mt_map_req = 1'b1;
       sel_sc_map = 1'b1;
@@ -668,6 +711,7 @@ module dw_sh_mnt (
     sc_gnt = pt_mt_gnt & sel_sc;
     ij_rec_gnt = |(pt_mt_gnt & sel_ij);
     fs_map_gnt = map_mt_gnt & sel_fs_map;
+    sw_map_gnt = map_mt_gnt & sel_sw_map;
     sc_map_gnt = map_mt_gnt & sel_sc_map;
     ij_map_gnt = map_mt_gnt & sel_ij_map;
   end
@@ -700,6 +744,15 @@ module dw_sh_mnt (
   endgenerate
 
   assign ij_rec_ret = pt_mt_rd_valid[ij_rec_bank] & (mo_s2_q[ij_rec_bank*2+:2] == MO_INJ);
+
+  // Rebuild and scrub reads mark a lost record of a free position unknown.
+  // An injection read does not, so an injection changes only the bits it
+  // names.
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_mark
+      assign mt_rd_mark[bank] = (mo_s2_q[bank*2+:2] == MO_FIX) | (mo_s2_q[bank*2+:2] == MO_SCRUB);
+    end
+  endgenerate
 
   // ==========================================================================
   // Scrub walk and index write-backs

@@ -27,6 +27,7 @@ module dw_sh_port (
     pt_mt_gnt,
     pt_mt_rd_valid,
     pt_mt_ret,
+    mt_rd_mark,
     pt_en,
     pt_key_we,
     pt_meta_we,
@@ -110,6 +111,7 @@ module dw_sh_port (
   output reg [SIDES-1:0] pt_mt_gnt;
   output reg [SIDES-1:0] pt_mt_rd_valid;
   output wire [BANKS-1:0] pt_mt_ret;
+  input wire [SIDES-1:0] mt_rd_mark;
 
 
   output reg [BANKS-1:0] pt_en;
@@ -380,9 +382,10 @@ module dw_sh_port (
     end
   end
 
-  // A rebuild read that finds a lost record at a position that holds no
-  // valid rule marks the record unknown in a later cycle. The row is held by
-  // the rebuild meanwhile, so no engine write can reach the record.
+  // A rebuild, placement-word rebuild or scrub read that finds a lost record
+  // at a position that holds no valid rule marks the record unknown in a
+  // later cycle. Any write of the record after the read drops the mark, so
+  // the mark never lands on a record newer than the lost one it read.
   always @(posedge clk) begin
     for (b = 0; b < BANKS; b = b + 1) begin
       if (uk_new[b]) uk_addr_q[b*SH_ADDR_W+:SH_ADDR_W] <= rec_rd_addr[b*SH_ADDR_W+:SH_ADDR_W];
@@ -408,7 +411,13 @@ module dw_sh_port (
   endgenerate
 
   assign pt_wb_hold = pt_rb_rd_valid & rb_rd_req & ~rec_rd_ded;
-  assign uk_new = pt_rb_rd_valid & rec_rd_ded & rec_rd_free & ~kill_q & ~uk_late;
+  reg [BANKS-1:0] mt_mark_ret;
+
+  always @(*) begin
+    for (b = 0; b < BANKS; b = b + 1) mt_mark_ret[b] = pt_mt_ret[b] & mt_rd_mark[b%SIDES];
+  end
+
+  assign uk_new = (pt_rb_rd_valid | mt_mark_ret) & rec_rd_ded & rec_rd_free & ~kill_q & ~uk_late;
 
   always @(*) begin
     pt_mt_rd_valid = {SIDES{1'b0}};

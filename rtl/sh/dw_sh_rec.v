@@ -32,7 +32,8 @@ module dw_sh_rec (
     rec_ev_word,
     rec_ev_syndrome,
     rec_ev_drop,
-    rec_lost
+    rec_lost,
+    rec_lost_fall
 );
 
   `include "dw_acl_defs.vh"
@@ -84,6 +85,7 @@ module dw_sh_rec (
   output reg [BANKS*SYN_W-1:0] rec_ev_syndrome;
   input wire [BANKS-1:0] rec_ev_drop;
   output wire [2*SH_BANK_DEPTH-1:0] rec_lost;
+  output wire [2*SH_BANK_DEPTH-1:0] rec_lost_fall;
 
   // ==========================================================================
   // Banks
@@ -106,6 +108,7 @@ module dw_sh_rec (
   reg [BANKS*SYN_W-1:0] rec_ev_syn_s1;
   wire [BANKS-1:0] rec_known_s1;
   wire [BANKS*SH_PDEPTH-1:0] rec_lost_bank;
+  wire [BANKS*SH_PDEPTH-1:0] rec_fall_bank;
 
   genvar bank;
   genvar kword;
@@ -243,6 +246,7 @@ module dw_sh_rec (
       // silent. Any write of the record ends the mark, and a report that the
       // event stage drops ends it too, so the next read reports again.
       reg [SH_PDEPTH-1:0] lost_q;
+      reg [SH_PDEPTH-1:0] lost_d;
       wire [SH_PADDR_W-1:0] addr_s1;
       wire [SH_PADDR_W-1:0] addr_s2;
       wire lost_s1;
@@ -262,16 +266,19 @@ module dw_sh_rec (
       assign mark_undo = rec_ev_valid[bank] & rec_ev_ded[bank] & rec_ev_drop[bank];
       assign rec_known_s1[bank] = rec_ded_s1[bank] & lost_s1;
       assign rec_lost_bank[bank*SH_PDEPTH+:SH_PDEPTH] = lost_q;
+      assign rec_fall_bank[bank*SH_PDEPTH+:SH_PDEPTH] = lost_q & ~lost_d;
+
+      always @(*) begin
+        lost_d = lost_q;
+        if (mark_set) lost_d[addr_s1] = 1'b1;
+        if (mark_heal) lost_d[addr_s1] = 1'b0;
+        if (mark_undo) lost_d[addr_s2] = 1'b0;
+        if (write_now) lost_d[ram_addr] = 1'b0;
+      end
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          lost_q <= {SH_PDEPTH{1'b0}};
-        end else begin
-          if (mark_set) lost_q[addr_s1] <= 1'b1;
-          if (mark_heal) lost_q[addr_s1] <= 1'b0;
-          if (mark_undo) lost_q[addr_s2] <= 1'b0;
-          if (write_now) lost_q[ram_addr] <= 1'b0;
-        end
+        if (!rst_n) lost_q <= {SH_PDEPTH{1'b0}};
+        else lost_q <= lost_d;
       end
 
       // One report per record read: its first uncorrectable word, else its
@@ -327,6 +334,8 @@ module dw_sh_rec (
         localparam [SH_PADDR_W-1:0] LOST_ADDR = sh_paddr(PAIR_ADDR);
         localparam [SH_PBANK_W+SH_PADDR_W-1:0] LOST_INDEX = {LOST_BANK, LOST_ADDR};
         assign rec_lost[parity*SH_BANK_DEPTH+pair*SLOTS+:SLOTS] = rec_lost_bank[LOST_INDEX+:SLOTS];
+        assign rec_lost_fall[parity*SH_BANK_DEPTH+pair*SLOTS+:SLOTS] =
+            rec_fall_bank[LOST_INDEX+:SLOTS];
       end
     end
   endgenerate

@@ -250,8 +250,36 @@ module tb_sh_port;
     return r;
   endfunction
 
+  // Placement-word rebuilds and scrub reads also rewrite such a record, at
+  // times the testbench does not follow, so a read that returns the unknown
+  // record of a lost record at a free position takes the model along
+  int maint_marks = 0;
+
+  function automatic bit marked_unknown(int side, int a, logic [KEY_BITS-1:0] value,
+                                        logic [KEY_BITS-1:0] mask, logic [SH_META_W-1:0] meta);
+    record_t u;
+    u = unknown_record();
+    if (!lost_m[side][a] || !free_model(side, a)) return 1'b0;
+    if (value !== u.value || mask !== u.mask || meta !== u.meta) return 1'b0;
+    rec_old[side][a] = rec[side][a];
+    rec_written[side][a] = cycle;
+    rec[side][a] = u;
+    lost_m[side][a] = 1'b0;
+    meta_lost_m[side][a] = 1'b0;
+    maint_marks++;
+    return 1'b1;
+  endfunction
+
   function automatic bit repair_read_ok(int b, int a);
     int side = b % 2;
+    if (marked_unknown(
+            side,
+            a,
+            sh_sr_rd_value[b*KEY_BITS+:KEY_BITS],
+            sh_sr_rd_mask[b*KEY_BITS+:KEY_BITS],
+            sh_sr_rd_meta[b*SH_META_W+:SH_META_W]
+        ))
+      return 1'b1;
     if (sh_sr_rd_value[b*KEY_BITS+:KEY_BITS] === rec[side][a].value &&
         sh_sr_rd_meta[b*SH_META_W+:SH_META_W] === rec[side][a].meta)
       return 1'b1;
@@ -368,6 +396,14 @@ module tb_sh_port;
     if (waited > engine_wait_max) engine_wait_max = waited;
     ded = sh_rec_rd_ded;
     for (int b = 0; b < BANKS; b++) begin
+      if (!sh_rec_rd_ded[b] && marked_unknown(
+              b,
+              addr,
+              sh_rec_rd_value[b*KEY_BITS+:KEY_BITS],
+              sh_rec_rd_mask[b*KEY_BITS+:KEY_BITS],
+              sh_rec_rd_meta[b*SH_META_W+:SH_META_W]
+          ))
+        continue;
       if (!sh_rec_rd_ded[b] && (sh_rec_rd_value[b*KEY_BITS+:KEY_BITS] !== rec[b][addr].value ||
           sh_rec_rd_mask[b*KEY_BITS+:KEY_BITS] !== rec[b][addr].mask ||
           sh_rec_rd_meta[b*SH_META_W+:SH_META_W] !== rec[b][addr].meta))
@@ -570,6 +606,103 @@ module tb_sh_port;
     eng_write((to_row / 2) * SLOTS + to_slot, 2'(1 << (to_row % 2)), r, r);
     stale_rule(rid, from_row, from_slot);
     map_write(rid, {1'b1, POS_W'(to_row * SLOTS + to_slot)});
+  endtask
+
+  // Occupancy and row bound writes of the engine
+  task automatic occ_write(int pos, bit value);
+    @(negedge clk);
+    ue_sh_occ_wr_en = 1'b1;
+    ue_sh_occ_wr_pos = POS_W'(pos);
+    ue_sh_occ_wr_value = value;
+    @(negedge clk);
+    ue_sh_occ_wr_en = 1'b0;
+  endtask
+
+  task automatic pb_write(int row, int high, int low, bit unknown);
+    @(negedge clk);
+    ue_sh_pb_wr_en   = 1'b1;
+    ue_sh_pb_wr_row  = ROW_W'(row);
+    ue_sh_pb_wr_high = PRIO_W'(high);
+    ue_sh_pb_wr_low  = PRIO_W'(low);
+    ue_sh_pb_wr_unk  = unknown;
+    @(negedge clk);
+    ue_sh_pb_wr_en  = 1'b0;
+    ue_sh_pb_wr_unk = 1'b0;
+  endtask
+
+  // One engine cycle of an insert or delete: record, map entry and
+  // occupancy bit together. A wide rule sits at the even row, with a record
+  // in both rows and the occupancy bit of the even row only.
+  task automatic eng_commit(int rid, int row, int slot, bit place, bit wide);
+    record_t r;
+    int a;
+    bit [1:0] banks;
+    a = (row / 2) * SLOTS + slot;
+    banks = wide ? 2'b11 : 2'(1 << (row % 2));
+    if (place) begin
+      r = valid_record(rid, row);
+      r.meta[SH_WIDE] = wide;
+    end else begin
+      r = rec[row%2][a];
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      if (banks[b]) begin
+        rec_old[b][a] = rec[b][a];
+        rec_written[b][a] = cycle;
+        lost_m[b][a] = 1'b0;
+        meta_lost_m[b][a] = 1'b0;
+        rec[b][a] = r;
+      end
+    end
+    map_m[rid] = place ? {1'b1, POS_W'(row * SLOTS + slot)} : '0;
+    @(negedge clk);
+    ue_sh_rec_en = banks;
+    ue_sh_rec_key_we = banks;
+    ue_sh_rec_meta_we = banks;
+    ue_sh_rec_addr = SH_ADDR_W'(a);
+    ue_sh_rec_value = {r.value, r.value};
+    ue_sh_rec_mask = {r.mask, r.mask};
+    ue_sh_rec_meta = {r.meta, r.meta};
+    ue_sh_map_en = 1'b1;
+    ue_sh_map_we = 1'b1;
+    ue_sh_map_rid = RID_W'(rid);
+    ue_sh_map_data = map_m[rid];
+    ue_sh_occ_wr_en = 1'b1;
+    ue_sh_occ_wr_pos = POS_W'(row * SLOTS + slot);
+    ue_sh_occ_wr_value = place;
+    @(negedge clk);
+    ue_sh_rec_en = '0;
+    ue_sh_rec_key_we = '0;
+    ue_sh_rec_meta_we = '0;
+    ue_sh_map_en = 1'b0;
+    ue_sh_map_we = 1'b0;
+    ue_sh_occ_wr_en = 1'b0;
+  endtask
+
+  // A free bitmap bit from the rule ID map model: set where an in-use entry
+  // names the position
+  function automatic bit occ_map_model(int pos);
+    for (int rid = 0; rid < RULE_IDS; rid++)
+    if (map_m[rid][RM_INUSE] && int'(map_m[rid][RM_POS_LSB+:POS_W]) == pos) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Cycles until a word reads whole, or the limit
+  task automatic wait_occ_whole(int word, int limit, output int cycles);
+    cycles = 0;
+    while (sh_occ_ded[word] && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+  endtask
+
+  task automatic wait_pb_whole(int row, int limit, output int cycles);
+    cycles = 0;
+    while (sh_pb_ded[row] && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
   endtask
 
   function automatic bit map_listed(int rid);
@@ -872,14 +1005,23 @@ module tb_sh_port;
       if (pb_fix_cycle[row] == 0 || pb_fix_cycle[row] >= answer_cycle)
         fail("map read answered before the row bound was rebuilt");
 
-      // A lost record in the row keeps the bound damaged, and the hold lets
-      // the engine go so it can rewrite the record
+      // A lost meta word at a position whose occupancy bit shows a valid
+      // rule keeps the bound damaged, and the hold lets the engine go so it
+      // can rewrite the record
+      occ_write(row * SLOTS + 9, 1'b1);
       inject(ET_SHADOW, shadow_addr(1, (row / 2) * SLOTS + 9, 7), 1, 2, 1'b1);
       inject(ET_PRIO, bounds_addr(row), 0, 5, 1'b1);
       map_read_held(21, 20 * SLOTS + 400, ded1, waited);
       $display("map read with a bound blocked by a lost record answered after %0d cycles", waited);
-      if (!sh_pb_ded[row]) fail("bound rebuilt over a lost record");
-      eng_write((row / 2) * SLOTS + 9, 2'b10, rec[0][(row/2)*SLOTS+9], random_record(1'b1));
+      if (!sh_pb_ded[row]) fail("bound rebuilt over the lost meta word of a valid rule");
+      if (sh_pb_err[row]) fail("bound over the lost meta word of a valid rule still waited for");
+      wait_cycles(4 * SLOTS);
+      if (u_sh.u_mnt.u_fix.pb_pend_q[row] || u_sh.u_mnt.u_fix.fs_q != 0)
+        fail("bound over the lost meta word of a valid rule still given rebuild jobs");
+      r = random_record(1'b1);
+      r.meta[SH_STATE_LSB+:SH_STATE_W] = SH_STALE;
+      eng_write((row / 2) * SLOTS + 9, 2'b10, rec[0][(row/2)*SLOTS+9], r);
+      occ_write(row * SLOTS + 9, 1'b0);
       wait_cycles(20 * SLOTS + 200);
       if (sh_pb_ded[row]) fail("bound not rebuilt after the lost record was rewritten");
       a = bounds_addr(row);
@@ -1407,9 +1549,9 @@ module tb_sh_port;
       $display("map scan against a move: five orders checked");
     end
 
-    // A lost record keeps the free bitmap word over its slot from a rebuild,
-    // and the hold lets the engine go so that it can rewrite the record. The
-    // word is rebuilt once the record has been written.
+    // A lost key word leaves the meta word of its record readable, so the
+    // free bitmap word over it is rebuilt from the records at once, with the
+    // bit of the valid rule set. The record of a valid rule stays lost.
     begin
       int row;
       int slot;
@@ -1426,19 +1568,256 @@ module tb_sh_port;
       inject(ET_SHADOW, shadow_addr(row % 2, addr, 1), 2, 30, 1'b1);
       inject(ET_PRIO, bitmap_addr(row), 4, 9, 1'b1);
       map_read_held(21, 20 * SLOTS + 400, ded1, waited);
-      $display(
-          "map read with a free bitmap word blocked by a lost record answered after %0d cycles",
-          waited);
-      if (!sh_occ_ded[row*VWORDS]) fail("free bitmap word rebuilt over a lost record");
-      wait_cycles(4 * SLOTS);
-      if (u_sh.u_mnt.u_fix.occ_pend_q[row*VWORDS] || u_sh.u_mnt.u_fix.fs_q != 0)
-        fail("free bitmap word over a lost record still given rebuild jobs");
+      $display("map read with a free bitmap word over a lost key word answered after %0d cycles",
+               waited);
+      if (sh_occ_ded[row*VWORDS]) fail("free bitmap word over a lost key word not rebuilt");
+      if (sh_occ_bits[row*SLOTS+slot] !== 1'b1)
+        fail("free bitmap bit of a valid rule with a lost key word not set");
+      eng_read(addr, ded2);
+      if (!ded2[row%2]) fail("lost record of a valid rule rewritten by the free bitmap rebuild");
       eng_write(addr, 2'(1 << (row % 2)), r, r);
       wait_cycles(20 * SLOTS + 200);
       if (sh_occ_ded[row*VWORDS])
         fail("free bitmap word not rebuilt after the lost record was rewritten");
       if (sh_occ_bits[row*SLOTS+slot] !== occ_model(row, slot))
         fail("free bitmap bit of the rewritten record differs from the record");
+    end
+
+    // Lost records of free positions and the placement words over them.
+    // Pair 0 starts empty, with clear occupancy and no map entry naming it.
+    repair_pct = 0;
+    wait_cycles(50);
+    begin
+      record_t e;
+      int cycles;
+      int high;
+      int low;
+      int slot;
+      int base;
+      logic [1:0] ded;
+      e.value = '0;
+      e.mask  = '0;
+      e.meta  = '0;
+      for (int rid = 0; rid < RULE_IDS; rid++) begin
+        if (map_m[rid][RM_INUSE] && int'(map_m[rid][RM_POS_LSB+:POS_W]) < 2 * SLOTS)
+          map_m[rid] = '0;
+        map_write(rid, map_m[rid]);
+      end
+      for (int s = 0; s < SLOTS; s++) eng_write(s, 2'b11, e, e);
+      for (int s = 0; s < VAL_DATA_W; s++) begin
+        occ_write(s, 1'b0);
+        occ_write(SLOTS + s, 1'b0);
+      end
+      pb_write(0, 0, 0, 1'b0);
+      pb_write(1, 0, 0, 1'b0);
+      wait_cycles(10);
+      if (sh_occ_ded[0] || sh_occ_ded[VWORDS] || sh_pb_ded[0] || sh_pb_ded[1])
+        fail("placement words of pair 0 damaged before the lost-record cases");
+      base = VAL_DATA_W / 2;
+      eng_commit(3001, 0, base + 2, 1'b1, 1'b0);
+      eng_commit(3002, 0, base + 9, 1'b1, 1'b0);
+      wait_cycles(10);
+      events.delete();
+
+      // A bound written as unknown reads as damaged and is rebuilt from the
+      // records like one, but is never reported
+      pb_write(0, 7, 7, 1'b1);
+      if (!sh_pb_ded[0]) fail("bound written as unknown not read as damaged");
+      if (!sh_pb_err[0]) fail("bound written as unknown not waited for");
+      wait_pb_whole(0, 4 * SLOTS + 100, cycles);
+      $display("bound written as unknown rebuilt after %0d cycles", cycles);
+      bounds_model(0, high, low);
+      if (sh_pb_ded[0]) fail("bound written as unknown not rebuilt");
+      if (int'(sh_pb_high[0+:PRIO_W]) != high || int'(sh_pb_low[0+:PRIO_W]) != low)
+        fail("bound rebuilt after an unknown write differs from the records");
+
+      // An engine write without the flag ends it at once, and the rebuild
+      // already running is dropped
+      pb_write(0, 7, 7, 1'b1);
+      pb_write(0, high, low, 1'b0);
+      if (sh_pb_ded[0]) fail("bound written whole after an unknown write still read as damaged");
+      wait_cycles(2 * SLOTS + 50);
+      if (int'(sh_pb_high[0+:PRIO_W]) != high || int'(sh_pb_low[0+:PRIO_W]) != low)
+        fail("bound written by the engine overwritten by a dropped rebuild");
+
+      // A double-bit error of a bound marked unknown is reported once
+      pb_write(0, 7, 7, 1'b1);
+      inject(ET_PRIO, bounds_addr(0), 2, 8, 1'b1);
+      wait_pb_whole(0, 8 * SLOTS + 100, cycles);
+      if (sh_pb_ded[0]) fail("damaged bound marked unknown not rebuilt");
+      wait_cycles(4);
+      if (count_events(
+              1'b1, ET_PRIO, bounds_addr(0)
+          ) != 1 || count_events(
+              1'b0, ET_PRIO, bounds_addr(0)
+          ) != 0)
+        fail($sformatf(
+             "bound error under an unknown mark reported %0d times, expected once",
+             count_events(
+                 1'b1, ET_PRIO, bounds_addr(0)
+             )
+             ));
+
+      // A deleted rule's record with a lost key word keeps a clean meta
+      // word, so the free bitmap word over it is rebuilt from the records
+      // and the record is rewritten as unknown. Order 0 loses the record
+      // before the word's error, order 1 after it.
+      for (int order = 0; order < 2; order++) begin
+        slot = base + 4 + order;
+        eng_commit(3003 + order, 0, slot, 1'b1, 1'b0);
+        eng_commit(3003 + order, 0, slot, 1'b0, 1'b0);
+        if (order == 0) begin
+          inject(ET_SHADOW, shadow_addr(0, slot, 2), 3, 40, 1'b1);
+          eng_read(slot, ded);
+        end
+        inject(ET_PRIO, bitmap_addr(0), 1, 8, 1'b1);
+        if (order == 1) inject(ET_SHADOW, shadow_addr(0, slot, 2), 3, 40, 1'b1);
+        wait_occ_whole(0, 4 * VAL_DATA_W + 100, cycles);
+        $display("free bitmap word over a lost key word of a deleted rule, order %0d: %0d cycles",
+                 order, cycles);
+        if (sh_occ_ded[0])
+          fail($sformatf("free bitmap word over a lost key word not rebuilt, order %0d", order));
+        for (int s = 0; s < VAL_DATA_W; s++)
+        if (sh_occ_bits[s] !== occ_model(0, s))
+          fail($sformatf("free bitmap bit %0d differs from the records, order %0d", s, order));
+        if (order == 1) scrub_pass(scrub_cycles);
+        eng_read(slot, ded);
+        if (ded[0] || rec[0][slot].meta[SH_STATE_LSB+:SH_STATE_W] !== SH_UNKNOWN)
+          fail($sformatf("lost record of a deleted rule not rewritten as unknown, order %0d", order
+               ));
+      end
+
+      // A row bound and an index entry over a lost meta word of a free
+      // position count the record as empty, and its rebuild read rewrites it
+      slot = base + 6;
+      eng_commit(3005, 0, slot, 1'b1, 1'b0);
+      eng_commit(3005, 0, slot, 1'b0, 1'b0);
+      inject(ET_SHADOW, shadow_addr(0, slot, 7), 1, 60, 1'b1);
+      inject(ET_PRIO, bounds_addr(0), 0, 9, 1'b1);
+      wait_pb_whole(0, 4 * SLOTS + 100, cycles);
+      $display("row bound over a lost meta word of a free position: %0d cycles", cycles);
+      bounds_model(0, high, low);
+      if (sh_pb_ded[0]) fail("row bound over a lost meta word of a free position not rebuilt");
+      if (int'(sh_pb_high[0+:PRIO_W]) != high || int'(sh_pb_low[0+:PRIO_W]) != low)
+        fail("row bound over a lost meta word of a free position differs from the records");
+      eng_read(slot, ded);
+      if (ded[0]) fail("lost meta word of a free position not rewritten by the bound rebuild");
+      eng_commit(3005, 0, slot, 1'b1, 1'b0);
+      eng_commit(3005, 0, slot, 1'b0, 1'b0);
+      inject(ET_SHADOW, shadow_addr(0, slot, 7), 1, 60, 1'b1);
+      inject(ET_PRIO, 24'(slot), 0, 9, 1'b1);
+      load_index_row(0);
+      cycles = 0;
+      do begin
+        wait_cycles(8);
+        cycles += 8;
+        load_index_row(0);
+        @(negedge clk);
+      end while (sh_pi_row_ded[slot] && cycles < 400);
+      $display("index entry over a lost meta word of a free position: %0d cycles", cycles);
+      if (sh_pi_row_ded[slot])
+        fail("index entry over a lost meta word of a free position not rebuilt");
+      eng_read(slot, ded);
+      if (ded[0]) fail("lost meta word of a free position not rewritten by the index rebuild");
+
+      // A deleted rule's record with a lost meta word: the damaged word
+      // decides whether its position is free, so the word is swept from the
+      // rule ID map. The record is rewritten by a later scrub read.
+      for (int order = 0; order < 2; order++) begin
+        int start;
+        slot = base + 7 + order;
+        eng_commit(3006, 0, slot, 1'b1, 1'b0);
+        eng_commit(3006, 0, slot, 1'b0, 1'b0);
+        if (order == 0) inject(ET_SHADOW, shadow_addr(0, slot, 7), 2, 50, 1'b1);
+        inject(ET_PRIO, bitmap_addr(0), 3, 10, 1'b1);
+        if (order == 1) inject(ET_SHADOW, shadow_addr(0, slot, 7), 2, 50, 1'b1);
+        start = cycle;
+        wait_occ_whole(0, RULE_IDS + 8 * VAL_DATA_W + 400, cycles);
+        $display("free bitmap word over a lost meta word of a deleted rule, order %0d: %0d cycles",
+                 order, cycles);
+        if (sh_occ_ded[0])
+          fail($sformatf("free bitmap word over a lost meta word not rebuilt, order %0d", order));
+        for (int s = 0; s < VAL_DATA_W; s++)
+        if (sh_occ_bits[s] !== occ_map_model(s))
+          fail($sformatf("swept free bitmap bit %0d differs from the map, order %0d", s, order));
+        scrub_pass(scrub_cycles);
+        eng_read(slot, ded);
+        if (ded[0] || rec[0][slot].meta[SH_STATE_LSB+:SH_STATE_W] !== SH_UNKNOWN)
+          fail($sformatf(
+               "lost meta word of a deleted rule not rewritten after the sweep, order %0d", order));
+      end
+
+      // A wide rule with a lost meta word in its odd row and then in its even
+      // row. The map names the even row, whose bit alone is set, and the
+      // record stays lost because the position holds a valid rule.
+      slot = base + 12;
+      eng_commit(3007, 0, slot, 1'b1, 1'b1);
+      for (int row = 1; row >= 0; row--) begin
+        inject(ET_SHADOW, shadow_addr(row, slot, 7), 4, 30, 1'b1);
+        inject(ET_PRIO, bitmap_addr(row), 2, 12, 1'b1);
+        wait_occ_whole(row * VWORDS, RULE_IDS + 8 * VAL_DATA_W + 400, cycles);
+        $display("free bitmap word of row %0d over a lost meta word of a wide rule: %0d cycles",
+                 row, cycles);
+        if (sh_occ_ded[row*VWORDS]) fail($sformatf("free bitmap word of row %0d not swept", row));
+        for (int s = 0; s < VAL_DATA_W; s++)
+        if (sh_occ_bits[row*SLOTS+s] !== occ_map_model(row * SLOTS + s))
+          fail($sformatf("swept bit %0d of row %0d differs from the map", s, row));
+        if (sh_occ_bits[row*SLOTS+slot] !== (row == 0))
+          fail($sformatf("wide rule's bit in row %0d swept wrong", row));
+        eng_read(slot, ded);
+        if (!ded[row])
+          fail($sformatf("lost record of a valid wide rule in row %0d rewritten", row));
+      end
+
+      // Engine inserts and deletes in the word while it is swept win over the
+      // swept bits. The even record of the wide rule is still lost.
+      inject(ET_PRIO, bitmap_addr(0), 5, 11, 1'b1);
+      cycles = 0;
+      while (u_sh.u_mnt.u_fix.sw_q != 2'd1 && cycles < 8 * VAL_DATA_W) begin
+        @(negedge clk);
+        cycles++;
+      end
+      if (u_sh.u_mnt.u_fix.sw_q != 2'd1) fail("no sweep started for the engine-write case");
+      wait_cycles(RULE_IDS / 4);
+      eng_commit(3008, 0, base + 14, 1'b1, 1'b0);
+      eng_commit(3001, 0, base + 2, 1'b0, 1'b0);
+      wait_cycles(RULE_IDS / 4);
+      eng_commit(3009, 0, base + 15, 1'b1, 1'b0);
+      wait_occ_whole(0, RULE_IDS + 400, cycles);
+      if (sh_occ_ded[0])
+        fail("free bitmap word written by the engine during its sweep not rebuilt");
+      for (int s = 0; s < VAL_DATA_W; s++)
+      if (sh_occ_bits[s] !== occ_map_model(s))
+        fail($sformatf("bit %0d of a word written during its sweep differs from the map", s));
+
+      // A damaged map entry ends the sweep without a write. The word waits
+      // until the entry is written whole, here by the engine.
+      map_write(3002, map_m[3002]);
+      inject(ET_RIDMAP, 24'(3002), 1, 5, 1'b1);
+      inject(ET_PRIO, bitmap_addr(0), 6, 13, 1'b1);
+      cycles = 0;
+      while (!u_sh.u_mnt.u_fix.occ_wait_q[0] && cycles < RULE_IDS + 8 * VAL_DATA_W + 400) begin
+        @(negedge clk);
+        cycles++;
+      end
+      if (!u_sh.u_mnt.u_fix.occ_wait_q[0] && sh_occ_ded[0])
+        fail("sweep over a damaged map entry did not wait");
+      if (u_sh.u_mnt.u_fix.occ_wait_q[0]) begin
+        wait_cycles(2 * RULE_IDS);
+        if (u_sh.u_mnt.u_fix.sw_q != 2'd0) fail("sweep over a damaged map entry tried again");
+        if (!sh_occ_ded[0]) fail("word swept over a damaged map entry written");
+        if (sh_occ_err[0]) fail("word waiting for a damaged map entry still waited for");
+      end
+      map_write(3002, map_m[3002]);
+      wait_occ_whole(0, RULE_IDS + 8 * VAL_DATA_W + 400, cycles);
+      if (sh_occ_ded[0]) fail("word not swept again after the map entry was written");
+      for (int s = 0; s < VAL_DATA_W; s++)
+      if (sh_occ_bits[s] !== occ_map_model(s))
+        fail($sformatf("bit %0d swept after the map entry was written differs from the map", s));
+
+      // Leave pair 0 without lost records
+      eng_commit(3007, 0, slot, 1'b0, 1'b1);
+      wait_cycles(20);
     end
 
     // A single-bit injection into a record or map entry that meets an engine
