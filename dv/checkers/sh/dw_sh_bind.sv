@@ -111,3 +111,37 @@ bind dw_sh_fix dw_sh_bound_chk #(
     .ue_sh_pb_wr_row(ue_sh_pb_wr_row),
     .pb_redo_q      (pb_redo_q)
 );
+
+bind dw_sh dw_sh_lost_chk u_lost_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .uk_new      (u_port.uk_new),
+    .rd_addr     (rec_rd_addr),
+    .rd_mded     (rec_rd_mded),
+    .rd_meta     (rec_rd_meta),
+    .mt_ret      (pt_mt_ret),
+    .mt_owner    (u_mnt.mo_s2_q),
+    .fix_idle    (u_mnt.u_fix.fs_q == 3'd0),
+    .fix_restart (u_mnt.u_fix.fs_read_end & (u_mnt.u_fix.fs_redo_q | u_mnt.u_fix.fs_restart)),
+    .occ_bits    (sh_occ_bits),
+    .occ_ded     (sh_occ_ded),
+    .pb_wr_en    (ue_sh_pb_wr_en),
+    .pb_wr_row   (ue_sh_pb_wr_row),
+    .pb_wr_unk   (ue_sh_pb_wr_unk),
+    .pb_fx_en    (pb_fx_en),
+    .pb_fx_row   (pb_fx_row),
+    .pb_ded      (sh_pb_ded),
+    .pi_fx_wr    (u_mnt.u_fix.fs_pi_wr),
+    .occ_fx_en   (occ_fx_en),
+    .occ_fx_word (occ_fx_word),
+    .occ_fx_data (occ_fx_data),
+    .occ_wr_en   (ue_sh_occ_wr_en),
+    .occ_wr_pos  (ue_sh_occ_wr_pos),
+    .occ_wr_value(ue_sh_occ_wr_value),
+    .sweep_state (u_mnt.u_fix.sw_q),
+    .sweep_word  (u_mnt.u_fix.sw_word_q),
+    .map_wr_en   (u_map.map_wr_en),
+    .map_wr_raw  (u_map.mt_go & u_map.mt_map_raw_we),
+    .map_wr_rid  (u_map.map_addr),
+    .map_wr_entry(u_map.map_wr_entry)
+);

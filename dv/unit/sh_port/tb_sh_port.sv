@@ -1770,7 +1770,9 @@ module tb_sh_port;
       end
 
       // Engine inserts and deletes in the word while it is swept win over the
-      // swept bits. The even record of the wide rule is still lost.
+      // swept bits, for rule IDs that the sweep has read already and for
+      // ones it reads later. The even record of the wide rule is still lost.
+      eng_commit(40, 0, base + 3, 1'b1, 1'b0);
       inject(ET_PRIO, bitmap_addr(0), 5, 11, 1'b1);
       cycles = 0;
       while (u_sh.u_mnt.u_fix.sw_q != 2'd1 && cycles < 8 * VAL_DATA_W) begin
@@ -1781,6 +1783,8 @@ module tb_sh_port;
       wait_cycles(RULE_IDS / 4);
       eng_commit(3008, 0, base + 14, 1'b1, 1'b0);
       eng_commit(3001, 0, base + 2, 1'b0, 1'b0);
+      eng_commit(40, 0, base + 3, 1'b0, 1'b0);
+      eng_commit(41, 0, base + 13, 1'b1, 1'b0);
       wait_cycles(RULE_IDS / 4);
       eng_commit(3009, 0, base + 15, 1'b1, 1'b0);
       wait_occ_whole(0, RULE_IDS + 400, cycles);
