@@ -277,13 +277,16 @@ module dw_sh_fix (
   // failed on a lost record waits until something that could change the
   // outcome happens.
   always @(*) begin
-    pb_new = pb_ded & ~pb_seen_q;
+    pb_new  = pb_ded & ~pb_seen_q;
     occ_new = occ_ded & ~occ_seen_q;
-    pb_job = (pb_ded | pb_unk | pb_redo_q) & ~pb_pend_q & ~pb_wait_q;
+    pb_job  = (pb_ded | pb_unk | pb_redo_q) & ~pb_pend_q & ~pb_wait_q;
     occ_job = occ_ded & ~occ_pend_q & ~occ_wait_q & ~occ_swp_q;
-    pb_new_any = 1'b0;
+    // A word whose rebuild is being written reads damaged for one more cycle
+    if (pb_fx_en) pb_job[pb_fx_row] = 1'b0;
+    if (occ_fx_en) occ_job[occ_fx_word] = 1'b0;
+    pb_new_any  = 1'b0;
     occ_new_any = 1'b0;
-    pb_new_idx = {FQ_IDX_W{1'b0}};
+    pb_new_idx  = {FQ_IDX_W{1'b0}};
     occ_new_idx = {FQ_IDX_W{1'b0}};
     for (i = ROWS - 1; i >= 0; i = i - 1) begin
       if (pb_job[i]) begin
