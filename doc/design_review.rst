@@ -400,4 +400,19 @@ F9     A BIND takes its empty-pair check from a      High      The BIND waits fo
        profile, or an empty pair is refused.                   on a lost record refuses it.           ``bind_bitmap_lost``,
                                                                                                       ``bind_bitmap_mix_*``, ``ue`` unit
                                                                                                       test (``a_bind_waits_rebuild``)
+F10    An INSERT's gap search reads a priority       High      Placement that would read such a word  ``lost_place_index``,
+       index entry or row bound whose double-bit               refuses the command with LOST_RECORD.  ``lost_place_bound``,
+       error waits on the lost record of a valid               A bound refresh writes the bound as    ``lost_place_*_sweep``,
+       rule, as it is. The rule is placed out of               unknown, which reads as damaged until  ``lost_place_refresh``, ``ue`` unit test
+       rule order, and lookups of the lost rule's              it is rebuilt.                         (``a_place_lost_refused``,
+       key return the new rule unflagged. A bound                                                     ``a_bound_unknown``)
+       refresh writes such a value with valid check
+       bits.
+F11    A free bitmap word is damaged over the lost   High      Placement-word rebuilds use only the   ``lost_free_bind_meta``,
+       record of a deleted rule. Only a row rebuild            meta word, rebuild and scrub reads     ``lost_free_bind_key``,
+       rewrote such a record, and no rebuild of the            rewrite lost records of free           ``lost_free_order``, ``lost_free_insert``,
+       word started while a record of its slots was            positions, and a word over a lost      ``lost_mix_*``, ``sh_port`` unit test
+       lost, so the word stays damaged. BIND of the            meta word is rebuilt from the rule ID  (``a_mark_free``, ``a_sweep_exact``)
+       empty pair is refused for good, INSERTs                 map.
+       answer LOST_RECORD and restoration stops.
 =====  ============================================  ========  =====================================  ==========================================

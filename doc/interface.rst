@@ -489,9 +489,14 @@ checks are made in this order, and the first that fails gives the status:
    valid state.
 6. WRONG_WIDTH for INSERT and full MODIFY: WIDE must be 1 exactly when the
    profile's key type is IPv6.
-7. LOST_RECORD for INSERT and full MODIFY when a free bitmap word of the
-   profile's pairs holds a double-bit error whose rebuild waits on a lost
-   record (section 11.6), because the free positions cannot be read.
+7. LOST_RECORD for INSERT and full MODIFY when placement would read a word
+   whose double-bit error waits on a lost record (section 11.6): a free
+   bitmap word of the profile's pairs, the row bound of a profile row that
+   holds a valid rule, or the priority index entry of a valid rule in a row
+   that placement compares. The compared rows are the row of the last rule of
+   higher priority, the row of the first rule of lower priority and the row
+   of the old copy of a full MODIFY, whose own entry and row bound are not
+   read. A double-bit error that a rebuild will clear is waited for first.
 8. TABLE_FULL for INSERT and full MODIFY: no position of the profile is free,
    or placement needs moves and the nearest free position on each side lies
    in a row pair that holds no valid rule (section 10.3).
@@ -501,8 +506,8 @@ checks are made in this order, and the first that fails gives the status:
    shadow record of the rule that PRED would name holds a double-bit error.
 10. PAIR_NOT_EMPTY for BIND when a free bitmap word of the pair shows a
     valid rule. A word with a double-bit error whose rebuild waits on a lost
-    record is taken as showing one until the record has been rewritten and
-    the word rebuilt (section 11.6). A BIND that finds a double-bit error
+    record is taken as showing one until the word has been rebuilt, from the
+    records or from the rule ID map (section 11.6). A BIND that finds a double-bit error
     that a rebuild will clear waits until the rebuild has ended and is then
     checked on the rebuilt word.
 
@@ -510,10 +515,11 @@ A lost shadow record of the rule itself does not refuse DELETE, nor a full
 MODIFY unless check 7 applies. Both remove the rule and then rewrite its
 record (section 11.6).
 
-The second case of check 8 and every case of check 9 depend on positions
-that the block chose, so a profile that has a free position can answer OK or
-TABLE_FULL while one of its bound pairs holds no valid rule, and OK or
-LOST_RECORD while a shadow record of the profile is lost.
+The row bound and index entry cases of check 7, the second case of check 8
+and every case of check 9 depend on positions that the block chose, so a
+profile that has a free position can answer OK or TABLE_FULL while one of its
+bound pairs holds no valid rule, and OK or LOST_RECORD while a shadow record
+of the profile is lost.
 
 10. Rule order and placement
 ============================
@@ -1213,21 +1219,18 @@ not written and keeps its error.
 
 A lost record at a position that holds no valid rule, such as the slot of a
 deleted rule, does not keep its row marked. The rebuild writes the bits of the
-slot as 0 and clears its reason as usual. The shadow side rewrites the record
-in a later cycle of its bank, while the rebuild still holds the row, with the
-unknown state, every other field 0 and valid check bits. A position holds no
-valid rule when the record's meta word reads clean with a state other than
-valid, or, when the meta word is lost too, when the occupancy bits of the
-position and of the even row of its pair are 0 and their words clean. The even
-row is read as well because the odd row of a wide pair keeps no occupancy bit.
-Only the reads of a rebuild that holds the row rewrite such a record, and no
-rebuild is started for a lost record alone. A free bitmap word over the record
-that holds a double-bit error is therefore not rebuilt until such a rebuild
-reads the record. Until then a BIND of its pair is refused, INSERT and full
-MODIFY commands of its profile are refused with LOST_RECORD (section 9.3), and
-restoration is stopped. When the meta word is lost too, the damaged word keeps
-the position from reading as free, so the record is not rewritten before the
-block is reset. The free bitmaps, the occupancy, the priority index and every
+slot as 0 and clears its reason as usual. The first read of such a record by
+a rebuild of a row, by a rebuild of a placement word (below) or by the shadow
+scrub rewrites it in a later cycle of its bank with the unknown state, every
+other field 0 and valid check bits. Reads for error injection and for a rule
+ID map scan do not, and any write of the record after the read cancels the
+rewrite. A position holds no valid rule when the record's meta word reads
+clean with a state other than valid, or, when the meta word is lost too, when
+the occupancy bits of the position and of the even row of its pair are 0 and
+their words clean. The even row is read as well because the odd row of a wide
+pair keeps no occupancy bit. No rebuild is started for a lost record alone,
+so a lost record that no rebuild reads is rewritten by the next scrub pass.
+The free bitmaps, the occupancy, the priority index and every
 rebuild treat an unknown record as free and not valid. Its array bits are 0 in
 the words that were rebuilt and unknown in the others, so the update engine
 writes the columns of such a slot only with read-verified column writes.
@@ -1291,12 +1294,51 @@ position of the valid record that holds the rule ID (the even row for a wide
 rule), or as unused when there is none. A rebuild of an index entry, a row
 bound or a map entry is dropped when the update engine writes that word
 first, and the sweep of a free bitmap word starts again when the engine
-writes a bit of it. No rebuild is written while a record it reads is lost, so
-the word keeps its error. A row bound or free bitmap word whose slots hold a
-lost record is not rebuilt again until that record has been written. An index
-entry or map entry that stays damaged for more than 128 cycles, because its
-rebuild meets a lost record or a map rebuild takes longer, is logged again by
-a read after its pending entry has been freed.
+writes a bit of it. An index entry or map entry that stays damaged for more
+than 128 cycles, because its rebuild meets a lost record or a map rebuild
+takes longer, is logged again by a read after its pending entry has been
+freed.
+
+The rebuilds of index entries, row bounds and free bitmap words need only the
+meta word of each record. A record whose key words are lost and whose meta
+word reads clean is used as read, and a record whose meta word is lost at a
+position that holds no valid rule counts as empty. A lost meta word at a
+position that may hold a valid rule leaves a row bound or index entry
+unwritten, because the rule's priority is then known nowhere, and the word
+keeps its error. Its rebuild is not tried again until a lost mark of its
+slots is cleared, the engine writes the word, or a free bitmap word of its
+pair is rebuilt. A free bitmap word over such a record is rebuilt from the
+rule ID map instead. Every map entry is read, one in each cycle that the map
+port has free, and bit *p* of the word is set when an in-use entry without
+error holds position *p* (the even row for a wide rule). Bits that the engine
+writes from the start of the sweep to its write keep the engine's value,
+because every map change is followed by the engine's occupancy write of the
+positions it moves. A map entry with a double-bit error ends the sweep
+without a write, and the word waits until a map entry is written whole or a
+lost mark of its slots is cleared. While the sweep runs, the word counts as
+waiting on a lost record.
+
+A placement word over lost records of positions that hold no valid rule is
+therefore rebuilt within a bounded time. The times from the later of the
+word's error and the record's loss to the rebuilt word were measured in the
+``sh_port`` unit test (``make test TESTS='sh_port sh_port_small'``) with the
+map port free, and are listed below. The
+sweep reads 4,096 map entries at full size and in the small build and 16 in
+the proof build. Each engine access of the map port delays it by one cycle,
+about 3 accesses per command, so at the update load of section 16 it ends
+within 4,400 cycles at full size.
+
+==============================================  =========  ==========
+Word and lost record                            Small      Full size
+                                                (cycles)   (cycles)
+==============================================  =========  ==========
+Free bitmap word, key word lost                 40         72
+Row bound, meta word lost, free position        40         264
+Row bound written as unknown                    39         263
+Index entry, meta word lost, free position      8          8
+Free bitmap word, meta word lost, free or       4,140      4,172
+valid position (map sweep)
+==============================================  =========  ==========
 
 Damaged map entries wait for their scan in a list of four rule IDs. The list
 is kept apart from the queue of four rebuilds of index entries, row bounds and
@@ -1343,13 +1385,13 @@ Reads running beside the scan                     Answer after (cycles)
 None                                              521
 Rebuilds of two rows in two banks                 772
 Rebuilds of rows *r* and *r* + 8 of one bank      1,028
-Rebuilds of rows *r* and *r* + 8 of one bank,     1,368
+Rebuilds of rows *r* and *r* + 8 of one bank,     1,369
 engine reads of that bank
 ================================================  ==========================
 
 In the same test a damaged entry found while the queue held four row bound
 rebuilds behind a fifth was listed at once. Rebuild reads held every bank for
-its first 60 cycles, and its command was answered after 2,925 cycles, once
+its first 60 cycles, and its command was answered after 1,881 cycles, once
 the five rebuilds of 256 reads and the scan had ended. A fifth damaged entry, found by a scrub read while four others were
 listed, was listed by its command once the first scan had ended, and the
 command was answered after 1,094 cycles.
@@ -1364,15 +1406,20 @@ bound or a free bitmap word is queued or running, and repeats the row loads if
 they found a damaged entry. With no damage the answer comes later than the
 read itself would by the number of rows plus 4 cycles (8 cycles in the small
 build, 20 at full size). Words whose rebuild waits on a lost record are not
-waited for, so that the command that rewrites the record can run, and
-placement reads them as they are. The rebuilds of these words read the records
+waited for, so that the command that rewrites the record can run, and a
+command whose placement would read one is refused (section 9.3, check 7).
+The rebuilds of these words read the records
 through the shadow port and never wait for the update engine, so the hold
 always ends. A row bound that the update engine writes after moves, from an
 index row whose load found a damaged entry, is rebuilt from the records, and
 the next answer waits for that rebuild. The engine computes a row bound from
 the row's free bitmap word and index entries only once they read whole, which
 adds at most one rebuild time, and a bound written while a free bitmap word of
-its row is damaged is rebuilt from the records as well.
+its row is damaged is rebuilt from the records as well. When the row's free
+bitmap word, or the index entry of the row's first or last rule, waits on a
+lost record, the engine writes the bound as unknown instead. An unknown bound
+reads as damaged, and is neither reported nor logged, until its rebuild or
+the engine writes it again.
 
 An error can also arise after the hold and before placement or the move chain
 reads the word. Every read of the priority index, the row bounds and the free
@@ -1397,12 +1444,13 @@ loaded again and the engine waits for every damaged placement word that a
 rebuild will clear. A free bitmap word of the profile's pairs whose rebuild
 waits on a lost record cannot be read, so an INSERT or full MODIFY that finds
 one is refused with LOST_RECORD after the wait, and a BIND that finds one in
-its pair is refused with PAIR_NOT_EMPTY (section 9.3). A row bound or index
-entry whose rebuild waits on a lost record does not stop the command and is
-read as it is. A restoration move is not started while any free bitmap word
+its pair is refused with PAIR_NOT_EMPTY (section 9.3). An INSERT or full
+MODIFY whose gap search reads a row bound or index entry that waits on a lost
+record is refused with LOST_RECORD in the same way. A restoration move is not started while any free bitmap word
 holds a double-bit error, including one whose rebuild waits on a lost record,
 and commands are not held back for it meanwhile. Restoration therefore stays
-stopped until that record has been rewritten. Its choice of blocks starts
+stopped until the word has been rebuilt, from the records or from the rule
+ID map. Its choice of blocks starts
 again after the rebuild.
 
 A scrub pass reads every shadow record, every rule ID map entry
@@ -1885,6 +1933,8 @@ Rebuild of a double-bit error, up to four    850 cycles
 rows at a time
 Rebuild of a fifth row's double-bit error    1,700 cycles
 Rebuild of a rule ID map entry               Section 11.6
+Rebuild of a placement word over lost        Section 11.6
+records of positions without a valid rule
 Scrub of every word                          1 ms
 Initialization                               16,384 cycles
 Update in the proof build                    392 cycles

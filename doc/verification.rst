@@ -448,6 +448,39 @@ lost_free_insert      A profile of five rules with a deleted rule's slot
                       priorities must answer OK in rule order until
                       ``STAT_RESTORE`` changes, as it does in a first round
                       without errors
+lost_place_index      On the proof build, rules L, H and X of priorities 126,
+                      991 and 430 sit at positions 7, 3 and 5. The meta word
+                      of X's record is lost and the index entry of position 5
+                      is damaged to read 46. An INSERT of N at priority 294
+                      with X's key, 170 cycles later and again 3,000 cycles
+                      later, must answer LOST_RECORD or be placed after X,
+                      and lookups of X's key must hit X throughout. After a
+                      DELETE of X the INSERT must answer OK in rule order
+lost_place_bound      As lost_place_index with priorities 84, 1,090 and 508
+                      and the high bound of row 0 damaged to read 2. An
+                      INSERT at priority 917 with H's key must answer
+                      LOST_RECORD or be placed between H and X, and lookups
+                      of H's key must hit H
+lost_place_*_sweep    Both cases in 42 rounds from reset: the damaged word
+                      before or after the loss, and the INSERT 0 to 400
+                      cycles after the later injection in steps of 20
+lost_place_refresh    16 rounds: nine random rules, the first or last rule of
+                      row 0 lost with its index entry damaged, then twelve
+                      INSERTs around it that move rules across row 0, so its
+                      bound is refreshed. Every answer must be OK in rule
+                      order or LOST_RECORD, and lookups of the lost rule's
+                      key must hit it
+lost_mix_*            Ten rounds (three on the small build) of random
+                      INSERT, DELETE, MODIFY and READ on two narrow profiles
+                      and a wide one at 40 to 90% fill, lookups at 0.5 to 1
+                      per cycle, and double-bit errors in shadow records of
+                      valid and deleted rules, index entries, row bounds and
+                      free bitmap words around the commands. Every lookup
+                      and completion is checked by the model. Each round
+                      ends by rewriting the lost rules, waiting the rebuild
+                      bound, and requiring every empty pair to accept a BIND
+                      and every profile with a free position to accept an
+                      INSERT. Three proof seeds and one small seed
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests

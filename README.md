@@ -286,8 +286,8 @@ column. They fall in two groups by the RTL they ran on.
 | Fifth row behind four rows with lost records and failed array words, full size | 311 cycles | 850 cycles | `make test-full TESTS=b2_lost_fifth_full` (commit dc3e7b3) |
 | Four rows at once with a fifth waiting for a place, full size | 431 cycles for the four, 581 for the fifth, every lookup of a waiting row flagged | 850 and 1,700 cycles | `make test-full TESTS=b3_waiting_flag_full` |
 | The same on the small build                     | fifth row 90 cycles (B2); fifth row 242 cycles, waited in 11 of 11 rounds (B3) | 850 and 1,700 cycles | `make test TESTS='b2_lost_fifth_small b3_waiting_flag_small'` |
-| Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,368 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
-| The same with the rebuild queue full, and on a fifth listed entry | 2,925 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
+| Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,369 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
+| The same with the rebuild queue full, and on a fifth listed entry | 1,881 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
 | Pair binding rebuilt from the shadow, full-size unit | 710 cycles | 850 cycles | `make test TESTS=sr_rbd` |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 65,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,892 cycles | 65,000 cycles | `make test TESTS=sr` |
@@ -396,7 +396,7 @@ column. They fall in two groups by the RTL they ran on.
 - A rebuild of a rule ID map entry is answered within 1,500 cycles only while
   no rebuild of the queue waits. With the queue of index, row bound and free
   bitmap rebuilds full, a command on a damaged map entry was answered after
-  2,925 cycles (`sh_port`). A move's map write takes a listed entry off the
+  1,881 cycles (`sh_port`). A move's map write takes a listed entry off the
   scan list instead of being held until the scan ends, as the plan had it.
   The final entry is the move's position in every order tested (datasheet
   11.6), and `dr19_map_scan` cannot see at the ports whether the race was
