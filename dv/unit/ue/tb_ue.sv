@@ -2968,8 +2968,8 @@ module tb_ue;
   // ==========================================================================
 
   // The rules of directed_late, with the record of the rule of 200 lost and
-  // the free bitmap word of row 0 damaged over it, so that word waits on the
-  // lost record. The word of row 1 is damaged once the map answer of an
+  // the free bitmap word of row 0 damaged over it, so that word waits for its
+  // rebuild from the rule ID map. The word of row 1 is damaged once the map answer of an
   // insert has come back, and placement meets that error. The engine must
   // wait for the rebuild of row 1 and then refuse the insert with LOST_RECORD
   // because its free positions cannot be read, with no token or shadow write.
@@ -3017,9 +3017,9 @@ module tb_ue;
     expect_status(rule_cmd(OP_INSERT, 13, 0, 150), ST_LOST_RECORD);
     wait_idle();
     wait_bitmap(1'b1);
-    if (!flipped || sh_occ_ded[word_c] || !sh_occ_ded[word_a]) begin
-      $display("ERROR: ", "late lost: flipped %0d, word of row 1 damaged %0d, of row 0 %0d",
-               flipped, sh_occ_ded[word_c], sh_occ_ded[word_a]);
+    if (!flipped || sh_occ_ded[word_c]) begin
+      $display("ERROR: ", "late lost: flipped %0d, word of row 1 damaged %0d", flipped,
+               sh_occ_ded[word_c]);
       errors++;
     end
     model_order_check(0);
@@ -3029,8 +3029,7 @@ module tb_ue;
       expect_status(c, ST_OK);
     end
 
-    // Deleting the lost rule rewrites its record and the word of row 0 is
-    // rebuilt, so the insert is placed
+    // Deleting the lost rule rewrites its record, so the insert is placed
     delete_rule(11);
     wait_idle();
     wait_bitmap(1'b0);

@@ -21,7 +21,8 @@ the following are still open:
 - `make synth` misses 2,353 ps at the slow corner by 1,244.4 ps, on a path
   from the repair engine's rebuild row register through the shadow port's
   bank selection to the chip enable of a shadow bank. It ran on the RTL of
-  commit 25f913f and has not been rerun on this version.
+  commit 8aa3ab4, before this version's mends to the shadow side and the
+  update engine, which leave that path as it was.
 - The update limit (850 cycles at 1 M updates per second on a table 90%
   full) holds at full size in every update measured, but no single run
   has reached 10,000 updates. The full-size figures come from 5,000 narrow
@@ -247,8 +248,9 @@ column. They fall in two groups by the RTL they ran on.
 - RTL before the mends of this version to the BIND check, the chain's rows
   and placement and restoration over damaged free bitmap words. The other
   full-size update-rate figures ran on commits c342bc5, f8e1140 and f27ea49,
-  and the block synthesis (`make synth`) on the RTL of commit 25f913f, the
-  same as that of f8e1140. `b2_lost_fifth_full` ran on commit dc3e7b3,
+  and the block synthesis (`make synth`) on the RTL of commit 8aa3ab4,
+  before the mends of this version to placement over lost records and the
+  rebuilds of placement words. `b2_lost_fifth_full` ran on commit dc3e7b3,
   whose array, engine and shadow are those of c342bc5 apart from later
   fixes to the map scan list and the engine's chain move. `make synth-row`
   and the proof-build netlist figures ran on the RTL of dc3e7b3 and
@@ -303,7 +305,7 @@ column. They fall in two groups by the RTL they ran on.
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
 | RTL mutants picked by hand, 20 rows (`dv/mutants/handpicked.tsv`) | 20 killed | all killed | `make mutants` |
 | One full-size row and encoder, ASAP7, after synthesis | 2,572,599 cells, no macros, 329,953 µm²; +702.3 ps setup and +67.2 ps hold (WC), +1,554.2 ps setup and +30.8 ps hold (BC) at 2,353 ps | 0 ps | `make synth-row` (RTL of dc3e7b3) |
-| Full-size block, ASAP7, after synthesis | 43,569,230 cells with 690 macros, 5,719,782 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
+| Full-size block, ASAP7, after synthesis | 43,566,698 cells with 690 macros, 5,719,681 µm²; −1,244.4 ps setup and +67.2 ps hold (WC), +759.2 ps setup and +15.1 ps hold (BC) at 2,353 ps; one row +753.0 ps setup (WC) and +34.3 ps hold (BC) | 0 ps | `make synth` (listed) |
 | Proof build, ASAP7, after synthesis             | 296,345 cells with 2 macros, 39,399.3 µm² | none | `make netlist` (RTL of 9b819e3) |
 | `netlist_ops` on the proof-build netlist        | passed, 1,662 results and 49 completions checked, as on the RTL | pass | `make netlist-sim` (build finished by hand after its time limit, which is now raised) |
 | Proof-build netlist started from X              | no X on a control output or register bit, initialization 17 cycles; without reset, 523 X found | no X | `make netlist-x` |
@@ -351,8 +353,10 @@ column. They fall in two groups by the RTL they ran on.
   which the synthesis timing does not buffer. The path has about 1,680 ps
   of logic before that net, so it needs a register between the rebuild's
   request and the bank selection, not only buffering. Hold is met at both
-  corners. The run took 94 minutes of synthesis at 6.8 GB on the RTL of
-  commit 25f913f, and has not been repeated on this version's mends.
+  corners. The run took 56 minutes of synthesis at 6.8 GB on the RTL of
+  commit 8aa3ab4, and has not been repeated on this version's mends to the
+  shadow side and the update engine, whose new state (4,096 wait marks
+  of index entries and the map sweep) it does not include.
 - The register storage of the array stages makes one row 329,953 µm² after
   synthesis (`make synth-row`), against 77,586 µm² with register-file
   macros, and the 768 stages about 5.1 mm² by scaling. The storage maps to
@@ -379,16 +383,14 @@ column. They fall in two groups by the RTL they ran on.
   before its valid set. Answers that see the new rule are proved only for
   the fixed programs of `update_program` and `update_chain`
   (`doc/verification.rst`, section 8.2).
-- `pending_table_fill` and `log_drop_saturation_1` to `_3` fail by a fault
-  of the tests and are listed in `dv/tests/known_issues.txt`. They fill the
-  pending-error table with double-bit words that lookups find faster than
-  rebuilds retire them, and place the word to be refused where they expect
-  only lookups of a second profile to read it. A lookup reads its word in
-  every row, so lookups of the first profile find that word early, a
-  double-bit word is refused in its place, and the counts differ from the
-  tests' expectations by the datasheet's own rules (`dv/tests/FAILURES.md`).
-  The tests must place the refused words where the keys of the two profiles
-  differ.
+- `log_drop_saturation_1` to `_3` are listed in `dv/tests/known_issues.txt`
+  because they have not been run to their end. Their words to be refused
+  now sit in the ingress-port stages of the second profile, which lookups of
+  the first profile never read, as in `pending_table_fill`, which now
+  passes. Each run goes on until the dropped count of `LOG_STATUS` has
+  saturated in three rounds, and a run was stopped by the 2,400 s run limit
+  of `make test` before its 4,000,000-cycle watchdog (`dv/tests/FAILURES.md`).
+  The three runs take up to that limit in every `make test`.
 - `STATUS.REPAIR` reads 0 while a row is held only by a waiting or lost
   reason, because no rebuild is open. The datasheet defines the bit as "a
   rebuild is open", and `stall_saturation_1` to `_3` now check that reading
@@ -438,13 +440,6 @@ column. They fall in two groups by the RTL they ran on.
 - The update-limit assertion of `dv/checkers/top` is checked only in the
   tests that offer the datasheet's load (`update_rate_small`,
   `update_rate_wide`, `restore_spaced` and the full-size update-rate tests).
-- A free bitmap word with a double-bit error over the lost shadow record
-  of a deleted rule is not rebuilt until a rebuild of its row reads the
-  record, or until reset when the record's meta word is lost too (datasheet
-  11.6). Until then a `BIND` of its pair is refused, every INSERT and full
-  MODIFY of its profile is refused with LOST_RECORD, and restoration is
-  stopped for every profile. This was found by reading the shadow side and
-  has no test.
 - A full-size scrub pass stays within 65,000 cycles at the stated load
   (datasheet 11.3), which the reset value of `SCRUB_IVL` needs to keep two
   scrub reads of a word within 1 ms. Many extra array walks or hundreds of
@@ -453,17 +448,20 @@ column. They fall in two groups by the RTL they ran on.
 - The `lost_move_chain` tests accept OK or LOST_RECORD for the INSERT, so
   they check rule order and answers but not the datasheet's statement that
   a chain stopped by a lost record answers LOST_RECORD with MOVES 0, which
-  only the `ue` unit test checks. No test damages an index entry during a
-  bound refresh, and the rebuild writes of the shadow side that drop on an
-  engine write of their word in the same cycle have no directed test.
+  only the `ue` unit test checks. The rebuild writes of the shadow side that
+  drop on an engine write of their word in the same cycle have no directed
+  test.
 - A command's chain keeps the rows of its first move until its last, and
   restoration waits for every damaged free bitmap word. Both cases need
   three pairs of one profile, so only the full-size build reaches them, and
   no test makes the error that they guard against. The assertions
   `a_chain_rows` and `a_no_restore_after_error` check them in every test.
-- A row bound or priority index entry whose double-bit error waits on a
-  lost record is read by placement as it is (datasheet 11.6), so an INSERT
-  or full MODIFY can be placed from a wrong bound or priority while the
-  record is lost. This was found by reading the update engine and has no
-  test.
+- A free bitmap word whose double-bit error leaves the state of a position
+  with a lost meta word unknown is rebuilt from the rule ID map. The sweep
+  took up to 4,172 cycles at full size with the map port free (`sh_port`),
+  and the datasheet bounds it at 4,400 cycles under the stated update load,
+  longer than the 850-cycle rebuild limit of the words that lookups read.
+  Lookups do not read the word, but until it is rebuilt INSERT and full
+  MODIFY of its profile answer LOST_RECORD, a `BIND` of its pair answers
+  PAIR_NOT_EMPTY and restoration waits (datasheet 11.6).
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
