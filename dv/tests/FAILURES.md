@@ -479,6 +479,12 @@ have rewritten the record with the unknown state, because its meta word
 reads clean and not valid, or its occupancy bit reads 0 in a clean word
 (datasheet 11.6).
 
+Settled in the RTL: rebuilds of placement words use only the meta word, the
+first rebuild or scrub read of a lost record of a free position rewrites it
+with the unknown state, and a free bitmap word over a lost meta word is
+rebuilt from the rule ID map (datasheet 11.6). Both tests pass, with
+`LF_BOUND` still at 20,000 cycles, well above the times the datasheet gives.
+
 ### lost_free_order: no rebuild from the rule ID map
 
 Stimulus: proof build, seed 943, no scrub pass due. Pair 0 holds the slot of
@@ -497,6 +503,8 @@ after the later injection answered PAIR_NOT_EMPTY. With V held, the BIND
 answered PAIR_NOT_EMPTY as it should, and the INSERT answered LOST_RECORD.
 With the word damaged first, the empty-pair rounds fail at the INSERT as in
 `lost_free_bind_meta`, and the rounds with V held pass.
+
+Settled in the RTL with `lost_free_bind_meta`: the test passes.
 
 ### lost_free_insert: INSERTs refused and restoration stopped over a lost record of a free position
 
