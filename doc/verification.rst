@@ -1552,7 +1552,11 @@ actions. No fault is made, and the SECDED decoder is replaced by a model
 that passes the data through and reports no error
 (``dv/formal/update_env/dw_secded_dec.v``). Decoding words of free data
 through the real parity trees made each step of the proofs several times
-slower, and section 7 covers the code.
+slower, and section 7 covers the code. Because no read reports an error,
+the update proofs never reach a lost record or a damaged placement word, so
+the placement refusals over them, bounds written as unknown and rebuilds
+over lost records are left to the tests and bound checkers of the shadow
+and the engine.
 
 The command source binds pair 0 to profile 0 and then sends commands of that
 profile, one at a time. Each command is offered a fixed number of cycles
@@ -1825,66 +1829,52 @@ the top-level tests and the checker below.
 8.3 Run times
 -------------
 
-The jobs of ``make formal`` were run on the present RTL one at a time
-through ``make formal-<job>``, two jobs at once, on the shared eight-core
-machine at a load average of about 20 to 23. ``make formal`` itself was not
-run as one target. The 14 fault jobs that existed before the ``_column``
-jobs ran with the default timeout of 1,800 seconds, and the other jobs with
-``FORMAL_TIMEOUT=3600``. The results and wall times are listed below. A job
-marked Undecided ran out of time, or was stopped, before its last step was
-answered, and it counts as failed. A job marked Not run was left out for
-lack of time.
+The jobs of ``make formal`` were run on the present RTL through their
+``make formal-<job>`` targets, three at once (as ``make formal JOBS=3``
+runs them, in another order) with the default timeout of 1,800 seconds, on
+the shared eight-core machine at a load average of about 14 to 20. The
+results and wall times are listed below. A job that runs out of time before
+its last step is answered counts as failed.
 
 ==========================  ===============  =====  =========  ========
 Job                         Engine           Depth  Result     Time (s)
 ==========================  ===============  =====  =========  ========
-fault_single_code           smtbmc bitwuzla  1      PASS       114
-fault_single_array          smtbmc bitwuzla  14     PASS       356
-fault_single_column         smtbmc bitwuzla  14     PASS       976
-fault_single_action         smtbmc bitwuzla  6      PASS       230
-fault_single_cfg            smtbmc yices     4      PASS       110
-fault_double_code           smtbmc bitwuzla  1      PASS       142
-fault_double_array          smtbmc bitwuzla  14     PASS       1,027
-fault_double_column         smtbmc bitwuzla  13     PASS       926
-fault_double_action         smtbmc yices     6      PASS       224
-fault_double_cfg            smtbmc bitwuzla  4      PASS       381
-fault_single_array_reach    smtbmc yices     8      PASS       74
-fault_single_column_reach   smtbmc yices     14     PASS       380
-fault_single_action_reach   smtbmc yices     6      PASS       160
-fault_single_cfg_reach      smtbmc yices     6      PASS       82
-fault_double_array_reach    smtbmc yices     12     PASS       128
-fault_double_column_reach   smtbmc yices     14     PASS       185
-fault_double_action_reach   smtbmc yices     6      PASS       88
-fault_double_cfg_reach      smtbmc yices     6      PASS       102
-update_atomic               abc bmc3         90     PASS       315
-update_program              abc bmc3         1,215  PASS       1,129
-update_program_reach        abc bmc3         1,215  PASS       430
-update_chain                abc bmc3         1,480  PASS       1,234
-update_chain_reach          abc bmc3         1,480  PASS       315
-update_bound                abc bmc3         120    PASS       382
-update_bound_moves          abc bmc3         410    PASS       822
-update_bound_full_insert    abc bmc3         1,158  PASS       126
-update_bound_full_delete    abc bmc3         1,158  PASS       141
-update_bound_full_action    abc bmc3         1,158  PASS       121
-update_bound_full_modify14  abc bmc3         1,158  PASS       173
-update_token                abc pdr          any    PASS       213
+fault_single_code           smtbmc bitwuzla  1      PASS       144
+fault_single_array          smtbmc bitwuzla  14     PASS       156
+fault_single_column         smtbmc bitwuzla  14     PASS       364
+fault_single_action         smtbmc bitwuzla  6      PASS       195
+fault_single_cfg            smtbmc yices     4      PASS       81
+fault_double_code           smtbmc bitwuzla  1      PASS       77
+fault_double_array          smtbmc bitwuzla  14     PASS       632
+fault_double_column         smtbmc bitwuzla  13     PASS       1,113
+fault_double_action         smtbmc yices     6      PASS       161
+fault_double_cfg            smtbmc bitwuzla  4      PASS       96
+fault_single_array_reach    smtbmc yices     8      PASS       58
+fault_single_column_reach   smtbmc yices     14     PASS       206
+fault_single_action_reach   smtbmc yices     6      PASS       148
+fault_single_cfg_reach      smtbmc yices     6      PASS       72
+fault_double_array_reach    smtbmc yices     12     PASS       77
+fault_double_column_reach   smtbmc yices     14     PASS       189
+fault_double_action_reach   smtbmc yices     6      PASS       54
+fault_double_cfg_reach      smtbmc yices     6      PASS       75
+update_atomic               abc bmc3         90     PASS       140
+update_program              abc bmc3         1,215  PASS       299
+update_program_reach        abc bmc3         1,215  PASS       139
+update_chain                abc bmc3         1,480  PASS       344
+update_chain_reach          abc bmc3         1,480  PASS       154
+update_bound                abc bmc3         120    PASS       107
+update_bound_moves          abc bmc3         410    PASS       747
+update_bound_full_insert    abc bmc3         1,158  PASS       417
+update_bound_full_delete    abc bmc3         1,158  PASS       211
+update_bound_full_action    abc bmc3         1,158  PASS       108
+update_bound_full_modify14  abc bmc3         1,158  PASS       138
+update_token                abc pdr          any    PASS       53
 ==========================  ===============  =====  =========  ========
 
-``fault_double_array``, ``fault_double_column``, ``update_atomic``,
-``update_bound_moves`` and the ``update_bound_full_*`` jobs were run again
-on the column storage and the engine with three-token moves. Those runs
-took place at a load
-average that fell from about 20 to between 2 and 11, so their times are
-lower than a fully loaded machine would give. ``fault_double_array`` passed
-depth 14 with bitwuzla, where ``abc bmc3`` had answered only to step 12
-in 1,800 seconds. The time of ``fault_double_column`` is that at which a
-run of depth 14 had answered every step up to 12, which is the whole of a
-run of depth 13. The same run passed depth 14 after 1,776 seconds,
-too close to the CI timeout of 1,800 seconds to be kept, and the job was not run again
-at depth 13 on its own. ``fault_double_array_reach`` ran on the harness
-before its ``COLUMN`` parameter was added, which builds the same model with
-``COLUMN`` at 0. The two double-bit jobs and ``update_atomic`` ran from
-copies of their ``.sby`` files that differ only in file paths and comments.
+``fault_double_array`` passed depth 14 with bitwuzla, where ``abc bmc3``
+had answered only to step 12 in 1,800 seconds. A run of
+``fault_double_column`` to depth 14 passed only after 1,776 seconds, too
+close to the CI timeout to be kept, so the job runs to depth 13.
 
 ``update_program_reach`` and ``update_chain_reach`` found their negated
 cases, as required, at steps 942 and 1,287. ``update_bound_moves`` and the
