@@ -428,7 +428,9 @@ column. They fall in two groups by the RTL they ran on.
   on this netlist.
 - The update proofs are bounded and do not reach the worst case of the
   update limit, replace the SECDED decoder by a clean pass-through model,
-  leave out the scrubber and repair, and use one narrow profile. The fault
+  leave out the scrubber and repair, and use one narrow profile, so they
+  never reach a lost record or a damaged placement word, whose handling is
+  checked only by tests and bound-checker assertions. The fault
   proofs are bounded (depth 1 to 14), cut the faulty copy's decoders free,
   and the column-write fault jobs assume that the fault-free copy reads
   clean words and send no injection or read-verified column tokens
