@@ -48,6 +48,8 @@ package acl_model_pkg;
     int unsigned            born;
     int unsigned            died;
     int                     pos;
+    // another rule has since been reported at pos
+    bit                     moved;
     int unsigned            epoch;
 
     function bit alive(int unsigned v);
@@ -71,6 +73,7 @@ package acl_model_pkg;
       r.born  = born;
       r.died  = died;
       r.pos   = pos;
+      r.moved = moved;
       r.epoch = epoch;
       return r;
     endfunction
@@ -816,7 +819,7 @@ package acl_model_pkg;
     endfunction
 
     function bit record_lost(acl_rule r);
-      return position_lost(r.pos, r.wide) || rid_rec_lost.exists(r.rid);
+      return (!r.moved && position_lost(r.pos, r.wide)) || rid_rec_lost.exists(r.rid);
     endfunction
 
     function bit any_record_lost();
@@ -859,9 +862,33 @@ package acl_model_pkg;
       if (pos < 0 || pos >= POSITIONS) return;
       foreach (rid_rule[rid]) begin
         acl_rule r = rid_rule[rid];
-        if (r.pos == pos || (r.wide && r.pos + SLOTS == pos)) return;
+        if (!r.moved && (r.pos == pos || (r.wide && r.pos + SLOTS == pos))) return;
       end
       rec_lost[pos] = 1'b0;
+    endfunction
+
+    // A position holds one valid rule, so a rule last reported where the
+    // block now reports another has moved away, and a loss found at that
+    // position is no longer taken as its loss.
+    function void position_reported(acl_rule r);
+      r.moved = 1'b0;
+      foreach (rid_rule[rid]) begin
+        acl_rule o = rid_rule[rid];
+        if (o.rid == r.rid || o.pos < 0) continue;
+        if (o.pos == r.pos || (o.wide && o.pos + SLOTS == r.pos) ||
+            (r.wide && r.pos + SLOTS == o.pos))
+          o.moved = 1'b1;
+      end
+    endfunction
+
+    // A READ or action-only MODIFY answers OK only while the rule's record
+    // is whole (datasheet 9.3 check 5). A move puts a rule only on a position
+    // whose record is whole and writes the record there (10.3, 10.4), so a
+    // rule seen at a new position also clears a loss left there.
+    function void record_seen(acl_rule r);
+      if (r.pos < 0 || r.pos >= POSITIONS) return;
+      rec_lost[r.pos] = 1'b0;
+      if (r.wide && r.pos + SLOTS < POSITIONS) rec_lost[r.pos+SLOTS] = 1'b0;
     endfunction
 
     // DELETE and full MODIFY write the old slot's record afresh, which
@@ -1146,8 +1173,10 @@ package acl_model_pkg;
       else if (have_seen) begin
         r.pos = s[CPL_POS_LSB+:16];
         c[CPL_POS_LSB+:16] = s[CPL_POS_LSB+:16];
-        // A slot whose lost record belonged to a deleted rule is cleared by
-        // its rebuild and may be taken again, with a new record.
+        // Placement never takes a position whose record is lost (datasheet
+        // 9.3 check 9) and writes the new record there, so the position is
+        // whole from now on.
+        position_reported(r);
         clear_lost(r);
       end
       return fault;
@@ -1162,6 +1191,8 @@ package acl_model_pkg;
       if (!position_of_profile(r.prof, pos))
         return $sformatf("POS %0d is not a position of profile %0d", pos, r.prof);
       r.pos = pos;
+      position_reported(r);
+      record_seen(r);
       c[CPL_POS_LSB+:16] = 16'(pos);
       return "";
     endfunction

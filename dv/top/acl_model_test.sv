@@ -1136,6 +1136,62 @@ module tb_acl_model;
     void'(answer_one("only pair of the rules", q, block_cpl(q[0], ST_OK), 1'b0));
   endtask
 
+  // READ answered OK by the block at pos, for a narrow rule with a zero key
+  function automatic void read_at(string what, int rid, int prio, bit [63:0] act, int pos,
+                                  bit accept = 1'b1);
+    cmd_beats_t q = one(OP_READ, rid);
+    cmd_beats_t seen;
+    cmd_beat_t  b = block_cpl(q[0], ST_OK);
+    b[79:64]   = 16'(pos);
+    b[95:80]   = 16'(prio);
+    b[99:96]   = 4'd1;
+    b[127:112] = '0;
+    b[191:128] = act;
+    seen.push_back(b);
+    seen.push_back('0);
+    seen.push_back('0);
+    void'(answer(what, q, seen, accept));
+  endfunction
+
+  // Positions that the block reports for one rule take over another rule's
+  // known position, and a rule seen on a whole record clears its loss.
+  task automatic case_lost_moved();
+    cmd_beats_t q;
+
+    m.reset();
+    g = 0;
+    c = 0;
+    m.inject_present[ET_SHADOW] = 1'b1;
+    void'(send("bind 0 to 1", one(OP_BIND, 0, 1, 0), ST_OK));
+    void'(send("insert 40", narrow_cmd(OP_INSERT, 40, 1, 30, 64'h40, 0, 0), ST_OK, 5));
+    void'(send("insert 41 moves 40", narrow_cmd(OP_INSERT, 41, 1, 20, 64'h41, 0, 0), ST_OK, 5, 1));
+    void'(send("delete 41", one(OP_DELETE, 41), ST_OK));
+
+    // loss of the deleted slot, where 40 was last reported
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 5)});
+    wr(16'h0908, 32'h0001_0000);
+    wr(16'h0900, 32'h8000_0013);
+    m.record_unknown(5);
+    q = narrow_cmd(OP_INSERT, 42, 1, 10, 64'h42, 0, 0);
+    void'(answer_one("slot rewritten past a moved rule", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    void'(send("delete 42", one(OP_DELETE, 42), ST_OK));
+    read_at("read 40 after its move", 40, 30, 64'h40, 4);
+
+    // a free record lost, then 40 seen moved onto it
+    wr(16'h0904, {8'd0, acl_model::shadow_addr(0, 6)});
+    wr(16'h0900, 32'h8000_0013);
+    read_at("read 40 moved onto the slot", 40, 30, 64'h40, 6);
+    q = narrow_cmd(OP_INSERT, 43, 1, 10, 64'h43, 0, 0);
+    void'(answer_one("move cleared the loss", q, block_cpl(q[0], ST_LOST_RECORD), 1'b0));
+    void'(send("delete 43", one(OP_DELETE, 43), ST_OK));
+
+    // a loss at the reported position is still the rule's
+    wr(16'h0900, 32'h8000_0013);
+    read_at("read 40 on its lost record", 40, 30, 64'h40, 6, 1'b0);
+    void'(send("read 40 lost", one(OP_READ, 40), ST_LOST_RECORD));
+    m.inject_present[ET_SHADOW] = 1'b0;
+  endtask
+
   // A lost record in the odd row of a wide pair counts for placement
   task automatic case_lost_wide();
     cmd_beats_t q;
@@ -1401,6 +1457,7 @@ module tb_acl_model;
     case_bind_hold();
     case_lost_records();
     case_lost_placement();
+    case_lost_moved();
     case_lost_wide();
     case_staging();
     case_counters();

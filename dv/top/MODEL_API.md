@@ -216,11 +216,16 @@ feature read zero.
   the rebuilt answer is taken until the block gives the rebuilt one. One
   into a shadow record gives LOST_RECORD to READ and action-only
   MODIFY of its rule (check 5) and to an INSERT or full MODIFY placed on that
-    slot (check 8). DELETE and full MODIFY of the rule are accepted and clear
+  slot (check 9). DELETE and full MODIFY of the rule are accepted and clear
   the loss. An INSERT or full MODIFY that answers OK writes a new record at
-  its reported position and clears a loss there, because a rebuild clears
-  the lost record of a deleted rule's slot (datasheet 11.6). Lookups are not
-  changed by either.
+  its reported position and clears a loss there, because placement never
+  takes a position whose record is lost (datasheet 9.3 check 9). A READ or
+  action-only MODIFY that answers OK clears a loss at its reported position
+  too, because it shows the rule's record whole (check 5), and a move puts a
+  rule only on a whole record and writes it (sections 10.3 and 10.4). A rule
+  whose known position the block has since reported for another rule has
+  moved, so a loss at that position is not taken as its loss until the block
+  reports the rule again. Lookups are not changed by any of these.
 - A free bitmap word, row bound or index entry whose rebuild reads the lost
   record of a position that holds no valid rule is rebuilt within a bound
   that is a time, so the test holds it. While the test keeps
