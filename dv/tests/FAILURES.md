@@ -506,7 +506,7 @@ With the word damaged first, the empty-pair rounds fail at the INSERT as in
 
 Settled in the RTL with `lost_free_bind_meta`: the test passes.
 
-### lost_free_insert: INSERTs refused and restoration stopped over a lost record of a free position
+### lost_free_insert: settled, a fault of the reference model
 
 Stimulus: proof build, seed 944. Profile 3 on pair 0 holds five rules, and a
 rule placed among them has been deleted (row 1 slot 5). Its record loses the
@@ -523,3 +523,22 @@ Seen: with the meta word lost and the free bitmap word damaged, the first
 INSERT past the bound answered LOST_RECORD. In the other five rounds all 8
 INSERTs answered OK and `STAT_RESTORE` stayed 0. With the index entry damaged
 the entry was logged again while the log was being read at the end.
+
+Once placement words over lost records were rebuilt, every INSERT answered
+OK and restoration made 4 or 6 moves in every round, but the READ of rule 3
+in the final read-back answered OK with POS 13, where the model expected LOST_RECORD. The model could expect
+that only because the last position reported for rule 3, by its own INSERT,
+was POS 13. The INSERT of R, reported at POS 13 and read there again before
+its DELETE, had since moved rule 3 away, so the loss injected there belonged
+to no valid rule. The model still charged the loss to rule 3, and for the
+same reason kept the record lost after the scrub passes had rewritten it.
+
+Settled: a position holds one valid rule, so the model now takes a rule's
+known position as moved once the block reports another rule there, and no
+longer charges a loss at that position to it. A READ or action-only MODIFY
+answered OK clears a loss at its reported position, because it shows the
+record whole (datasheet 9.3 check 5) and a move takes only a whole record
+and writes it (10.3 and 10.4). An INSERT answered OK already cleared the loss
+at its position (9.3 check 9). With that change `lost_free_insert` passes on
+seed 944, as do `lost_free_bind_meta`, `lost_free_bind_key` and
+`lost_free_order`, and the model's self-test has a case for each rule.
