@@ -526,12 +526,13 @@ the entry was logged again while the log was being read at the end.
 
 Once placement words over lost records were rebuilt, every INSERT answered
 OK and restoration made 4 or 6 moves in every round, but the READ of rule 3
-in the final read-back answered OK with POS 13, where the model expected LOST_RECORD. The model could expect
-that only because the last position reported for rule 3, by its own INSERT,
-was POS 13. The INSERT of R, reported at POS 13 and read there again before
-its DELETE, had since moved rule 3 away, so the loss injected there belonged
-to no valid rule. The model still charged the loss to rule 3, and for the
-same reason kept the record lost after the scrub passes had rewritten it.
+in the final read-back answered OK with POS 13, where the model expected
+LOST_RECORD. The model could expect that only because the last position
+reported for rule 3, by its own INSERT, was POS 13. The INSERT of R,
+reported at POS 13 and read there again before its DELETE, had since moved
+rule 3 away, so the loss injected there belonged to no valid rule. The model
+still charged the loss to rule 3, and for the same reason kept the record
+lost after the scrub passes had rewritten it.
 
 Settled: a position holds one valid rule, so the model now takes a rule's
 known position as moved once the block reports another rule there, and no
