@@ -290,6 +290,7 @@ column. They fall in two groups by the RTL they ran on.
 | The same on the small build                     | fifth row 90 cycles (B2); fifth row 242 cycles, waited in 11 of 11 rounds (B3) | 850 and 1,700 cycles | `make test TESTS='b2_lost_fifth_small b3_waiting_flag_small'` |
 | Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,369 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
 | The same with the rebuild queue full, and on a fifth listed entry | 1,881 and 1,094 cycles | none stated beyond one more scan | `make test TESTS=sh_port` |
+| Placement word over lost records of free positions rebuilt, full-size unit | free bitmap word over a lost key word 72 cycles, row bound 264, index entry 8, free bitmap word from the rule ID map 4,172 | 4,400 cycles for the map sweep (datasheet 11.6) | `make test TESTS=sh_port` |
 | Pair binding rebuilt from the shadow, full-size unit | 710 cycles | 850 cycles | `make test TESTS=sr_rbd` |
 | Scrub pass of every table, small build, 70% lookups and updates | 4,375 cycles | 65,000 cycles | `make test TESTS=full_scrub_pass` |
 | Scrub pass of the array and action table, full-size unit, one slot in eight empty | 32,892 cycles | 65,000 cycles | `make test TESTS=sr` |
