@@ -241,18 +241,15 @@ column. They fall in two groups by the RTL they ran on.
   unless a row names another run. The full-size rebuild and map scan figures
   come from the `sr_rbd` and `sh_port` unit tests, and the engine figures
   from the `ue` unit test and its full-size build. The full-size latency,
-  rate, initialization, scrub pass and `b3_waiting_flag_full` figures, and
-  the update-rate runs `update_rate_full_narrow_411` and
-  `update_rate_full_wide_424` named as such, come from one `make test-full`
-  run on commit 80e2c4e, whose RTL is that of this version.
-- RTL before the mends of this version to the BIND check, the chain's rows
-  and placement and restoration over damaged free bitmap words. The other
-  full-size update-rate figures ran on commits c342bc5, f8e1140 and f27ea49,
-  and the block synthesis (`make synth`) on the RTL of commit 8aa3ab4,
-  before the mends of this version to placement over lost records and the
-  rebuilds of placement words. `b2_lost_fifth_full` ran on commit dc3e7b3,
-  whose array, engine and shadow are those of c342bc5 apart from later
-  fixes to the map scan list and the engine's chain move. `make synth-row`
+  rate, initialization, scrub pass, `b2_lost_fifth_full` and
+  `b3_waiting_flag_full` figures, and the update-rate runs
+  `update_rate_full_narrow_411` and `update_rate_full_wide_424` named as
+  such, come from one `make test-full` run on commit c5724d6, whose RTL is
+  that of this version.
+- RTL before the mends of this version to placement over lost records and
+  the rebuilds of placement words. The other full-size update-rate figures
+  ran on commits c342bc5, f8e1140, f27ea49 and 80e2c4e, and the block
+  synthesis (`make synth`) on the RTL of commit 8aa3ab4. `make synth-row`
   and the proof-build netlist figures ran on the RTL of dc3e7b3 and
   9b819e3, and the unit layouts of `make pnr` on commits 757306f and
   c342bc5.
@@ -285,7 +282,7 @@ column. They fall in two groups by the RTL they ran on.
 | Rebuild of three and four rows spread over banks, full-size unit | 498 and 554 cycles worst | 850 cycles | `make test TESTS=sr_rbd` |
 | Rebuild of a fifth row, in its own bank and in a bank under rebuild, full-size unit | 809 and 769 cycles | 1,700 cycles | `make test TESTS=sr_rbd` |
 | Rebuild of a fifth row behind four rows with lost records, full-size unit | 390 cycles | 850 cycles | `make test TESTS=sr_rbd` |
-| Fifth row behind four rows with lost records and failed array words, full size | 311 cycles | 850 cycles | `make test-full TESTS=b2_lost_fifth_full` (commit dc3e7b3) |
+| Fifth row behind four rows with lost records and failed array words, full size | 311 cycles | 850 cycles | `make test-full TESTS=b2_lost_fifth_full` |
 | Four rows at once with a fifth waiting for a place, full size | 431 cycles for the four, 581 for the fifth, every lookup of a waiting row flagged | 850 and 1,700 cycles | `make test-full TESTS=b3_waiting_flag_full` |
 | The same on the small build                     | fifth row 90 cycles (B2); fifth row 242 cycles, waited in 11 of 11 rounds (B3) | 850 and 1,700 cycles | `make test TESTS='b2_lost_fifth_small b3_waiting_flag_small'` |
 | Rule ID map scan, command answered, full-size unit | 521 cycles alone, 772 behind two rows of two banks, 1,028 behind rows *r* and *r* + 8, 1,369 with the engine reading that bank | 1,500 cycles | `make test TESTS=sh_port` |
