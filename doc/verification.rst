@@ -2058,8 +2058,8 @@ of the mutant set is a one-line fault, which ``make mutants`` applies to a
 copy of the sources and runs against the row's unit test, or against its
 equivalence proof where the row is marked equivalent. A row is killed when
 its test fails on the copy while the unmutated build of the same test
-passes. The drawn table holds 43 rows, drawn with ``shuf`` across the units,
-half of them in control logic. A second table holds 14 faults picked by hand
+passes. The drawn table holds 42 rows, drawn with ``shuf`` across the units,
+half of them in control logic. A second table holds 32 faults picked by hand
 in logic that no drawn row reached. The tables, their operators, the rules
 for drawing and replacing rows, the equivalence proofs and the waivers are
 kept in ``dv/mutants``.
@@ -2071,17 +2071,20 @@ as a known issue. A row whose file or line is gone, or that cannot be copied
 or run, ends with its own outcome and fails the run without stopping the
 other rows.
 
-The results of the last run of ``make mutants JOBS=8``, from a fresh clone of
-``b87049b``, are listed below.
+The results of the last run of both tables, ``scripts/mutants.py run -j 3``
+at ``cbbea36``, are listed below. The baseline of ue_proof failed in that run
+in its late free bitmap case, so its seven simulated rows count as
+no-baseline, and row 79 is listed as a known issue.
 
-==============  ====  ======  ======  ======  =====================================
-Table           Rows  Killed  Proved  Waived  Waived rows
-==============  ====  ======  ======  ======  =====================================
-Drawn           43    35      6       2       3 (a reset pulse that meets no clock
-                                              edge), 61 (only the order of reads
-                                              of a rebuild changes)
-Picked by hand  14    14      0       0
-==============  ====  ======  ======  ======  =====================================
+==============  ====  ======  ======  ======  ===========  ======================
+Table           Rows  Killed  Proved  Waived  No baseline  Survived
+==============  ====  ======  ======  ======  ===========  ======================
+Drawn           42    27      6       2       7            0
+Picked by hand  32    31      0       0       0            1 (row 79, known)
+==============  ====  ======  ======  ======  ===========  ======================
+
+Row 3 is waived because it needs a reset pulse that meets no clock edge, and
+row 61 because only the order of the reads of a rebuild changes.
 
 11. Open points
 ===============
