@@ -249,6 +249,14 @@ package acl_model_pkg;
     int unsigned                    chain_rids[int]                                   [$];
     bit                             rid_loss_open[int unsigned];
     bit                             rid_rec_lost[int unsigned];
+    // Such an injection may also have lost the record of a position that
+    // held no valid rule. Placement can refuse over it until the block
+    // places a rule there or, for a lost key word, until the test has seen
+    // the scrub rewrite it. A record whose meta word is lost is rewritten
+    // only while the occupancy bits of its position and of the even row of
+    // its pair are clear, which moves make unknown here, so it stays open.
+    bit                             rec_free_lost[int];
+    bit                             rec_free_meta[int];
     bit              [IRQ_BITS-1:0] irq_unknown;
     bit                             log_unknown;
     // shadow errors injected but not yet known to be read (shadow_read())
@@ -337,6 +345,8 @@ package acl_model_pkg;
       chain_rids.delete();
       rid_loss_open.delete();
       rid_rec_lost.delete();
+      rec_free_lost.delete();
+      rec_free_meta.delete();
       irq_unknown = '0;
       log_unknown = 1'b0;
       shadow_unread = 0;
@@ -846,7 +856,12 @@ package acl_model_pkg;
     function bit profile_has_lost(int prof);
       int pl[$];
       profile_positions(prof, pl);
-      foreach (pl[i]) if (position_lost(pl[i], pair_wide[(pl[i]/SLOTS)/2])) return 1'b1;
+      foreach (pl[i]) begin
+        bit wide = pair_wide[(pl[i]/SLOTS)/2];
+        if (position_lost(pl[i], wide)) return 1'b1;
+        if (rec_free_lost.exists(pl[i]) || (wide && rec_free_lost.exists(pl[i] + SLOTS)))
+          return 1'b1;
+      end
       return rule_loss_of(prof);
     endfunction
 
@@ -860,6 +875,7 @@ package acl_model_pkg;
     // valid rule with the unknown state (datasheet 11.6).
     function void record_unknown(int pos);
       if (pos < 0 || pos >= POSITIONS) return;
+      if (!rec_free_meta.exists(pos)) rec_free_lost.delete(pos);
       foreach (rid_rule[rid]) begin
         acl_rule r = rid_rule[rid];
         if (!r.moved && (r.pos == pos || (r.wide && r.pos + SLOTS == pos))) return;
@@ -1178,6 +1194,12 @@ package acl_model_pkg;
         // whole from now on.
         position_reported(r);
         clear_lost(r);
+        rec_free_lost.delete(r.pos);
+        rec_free_meta.delete(r.pos);
+        if (r.wide) begin
+          rec_free_lost.delete(r.pos + SLOTS);
+          rec_free_meta.delete(r.pos + SLOTS);
+        end
       end
       return fault;
     endfunction
@@ -1438,6 +1460,8 @@ package acl_model_pkg;
             if (rid_rule.exists(rid)) rid_loss_open[rid] = 1'b1;
           end
           chain_rids.delete(row * SLOTS + slot);
+          rec_free_lost[row*SLOTS+slot] = 1'b1;
+          if (inj_addr[2:0] == 3'd7) rec_free_meta[row*SLOTS+slot] = 1'b1;
           // a stale copy written over is never reported
           irq_unknown[IRQ_SHADOW_LOST] = 1'b1;
           irq_unknown[IRQ_DED] = 1'b1;

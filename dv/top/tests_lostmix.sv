@@ -37,6 +37,13 @@ longint lx_longest;
 int lx_end_checks;
 int lx_resync[$];
 
+// injected records, with SCRUB_PASSES read after the injection
+typedef struct {
+  int        pos;
+  bit [31:0] passes;
+} lx_scrub_wait_t;
+lx_scrub_wait_t lx_scrub_waits[$];
+
 function automatic string lx_kind_name(lx_kind_e kind);
   case (kind)
     LX_RECORD_VALID:   return "record of a valid rule";
@@ -338,8 +345,33 @@ task automatic lx_inject_episode(int step);
         item.first_beat
     );
   else $display("lost_mix: %s, GO at %0d", what, e.from);
-  if (table_id == ET_SHADOW) lx_recent_row = row;
+  if (table_id == ET_SHADOW) begin
+    lx_scrub_wait_t w;
+    w.pos = row * SLOTS + pos % SLOTS;
+    er_read(REG_SCRUB_PASSES, w.passes);
+    lx_scrub_waits.push_back(w);
+    lx_recent_row = row;
+  end
   lx_count(lx_kind_name(kind));
+endtask
+
+// Two scrub passes after an injection read every record, so a lost record
+// of a position that held no valid rule has been rewritten with the unknown
+// state. Commands in flight may have read it before, so they are retired
+// before the model is told.
+task automatic lx_scrub_check();
+  bit [31:0] passes;
+  bit        due = 1'b0;
+  if (lx_scrub_waits.size() == 0) return;
+  er_read(REG_SCRUB_PASSES, passes);
+  foreach (lx_scrub_waits[i]) if (passes - lx_scrub_waits[i].passes >= 2) due = 1'b1;
+  if (!due) return;
+  lx_wait_commands();
+  for (int i = lx_scrub_waits.size() - 1; i >= 0; i--) begin
+    if (passes - lx_scrub_waits[i].passes < 2) continue;
+    model.record_unknown(lx_scrub_waits[i].pos);
+    lx_scrub_waits.delete(i);
+  end
 endtask
 
 // ============================================================================
@@ -424,6 +456,7 @@ task automatic lx_round_end();
   if ($urandom_range(99, 0) < 60) lx_empty_pair($urandom_range(PAIRS - 1, 0));
   lx_wait_commands();
   env_idle(lx_rebuild_bound);
+  lx_scrub_check();
 
   lx_read_all(again);
   foreach (again[i]) begin
@@ -467,7 +500,7 @@ task automatic lx_round_end();
     $display("lost_mix: round %0d: INSERT into profile %0d (%0d of %0d positions used) answered %s",
              lx_round, prof, model.rule_count(prof), model.position_count(prof),
              item.cpl_seen ? status_name(lx_status(item)) : "nothing");
-    if (item.cpl_seen && lx_status(item) == ST_LOST_RECORD)
+    if (item.cpl_seen && lx_status(item) == ST_LOST_RECORD && !model.profile_has_lost(prof))
       env_fail($sformatf(
                "round %0d: INSERT into profile %0d with free positions answered LOST_RECORD with no record lost",
                lx_round,
@@ -511,6 +544,7 @@ task automatic lost_mix(string name, int rounds, int steps);
   lx_rewrites   = 0;
   lx_longest    = 0;
   lx_end_checks = 0;
+  lx_scrub_waits.delete();
   bl_profiles.delete();
   foreach (LX_PROFILES[i]) begin
     rnd_setup_profile(LX_PROFILES[i],
@@ -543,6 +577,7 @@ task automatic lost_mix(string name, int rounds, int steps);
             if (beats.size() > 0) lx_issue(beats, item);
           end
           lx_flush_resync();
+          lx_scrub_check();
           bl_aim_all();
           env_idle($urandom_range(80, 0));
         end

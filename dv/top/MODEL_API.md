@@ -238,11 +238,19 @@ feature read zero.
 - A move chain changes positions without a report, so a test that injects a
   double-bit error into the record at a position that a chain in flight
   passes through names the rules the chain can move there with
-  `chain_through()` before the `INJ_CTRL` write. The injection then loses
-  no position. READ and action-only MODIFY of each rule named may answer
-  LOST_RECORD or OK, and the first answer decides whether that rule's record
-  is lost from then on. INSERT and full MODIFY of the profile may answer
-  LOST_RECORD while any of them is undecided or lost. The error's count, log
+  `chain_through()` before the `INJ_CTRL` write. READ and action-only
+  MODIFY of each rule named may answer LOST_RECORD or OK, and the first
+  answer decides whether that rule's record is lost from then on. The
+  position may also have held no valid rule, so its record may be lost
+  without any rule's. INSERT and full MODIFY of the profile may answer
+  LOST_RECORD while any rule named is undecided or lost, and while the
+  position is open. The position closes when the block reports a rule placed
+  on it, or, when the injection hit a key word, when the test calls
+  `record_unknown(pos)` after two scrub passes have ended since the
+  injection. A lost meta word is rewritten only while the occupancy bits of
+  the position and of the even row of its pair are clear (datasheet 11.6),
+  which unreported moves hide from the model, so such a position stays open
+  until a rule is placed on it. The error's count, log
   entry and interrupt bits are left open until reset, because a stale copy
   that the next move writes over is never reported.
 - Shadow record errors (table 3): shadow reports are never dropped between
