@@ -480,7 +480,9 @@ lost_mix_*            Ten rounds (three on the small build) of random
                       ends by rewriting the lost rules, waiting the rebuild
                       bound, and requiring every empty pair to accept a BIND
                       and every profile with a free position to accept an
-                      INSERT. Three proof seeds and one small seed
+                      INSERT, or to refuse it with LOST_RECORD while a record
+                      at a free position may still be lost. Three proof
+                      seeds and one small seed
 ====================  ==========================================================
 
 4.4 Restoration and full-size load tests
