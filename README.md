@@ -464,4 +464,14 @@ column. They fall in two groups by the RTL they ran on.
   Lookups do not read the word, but until it is rebuilt INSERT and full
   MODIFY of its profile answer LOST_RECORD, a `BIND` of its pair answers
   PAIR_NOT_EMPTY and restoration waits (datasheet 11.6).
+- A record whose meta word is lost counts as holding no valid rule only
+  while the occupancy bits of its position and of the even row of its pair
+  are 0 (datasheet 11.6), also in a narrow pair, whose odd row keeps bits of
+  its own. A lost meta word in the odd row of a narrow pair beside a valid
+  rule in the even row is therefore not rewritten, and a row bound or index
+  entry over it is not rebuilt, until that rule leaves the even-row
+  position. Meanwhile an INSERT that reads them, or takes that position,
+  answers LOST_RECORD, about 20,000 cycles long in `lost_mix_2`. A free
+  bitmap word over it is rebuilt from the rule ID map. The shadow side needs
+  the pair's width to tell the two cases apart.
 - Open questions on the datasheet are kept in `dv/tests/FAILURES.md`.
