@@ -145,6 +145,19 @@ module tb_sh_port;
     if (u_sh.u_prio.pb_fx_en) pb_fix_cycle[u_sh.u_prio.pb_fx_row] <= cycle;
   end
 
+  // Rebuild jobs of the index entries and row bounds, counted as they start
+  int pi_jobs[POSITIONS];
+  int pb_jobs[ROWS];
+  logic [2:0] fix_state_q = '0;
+
+  always @(posedge clk) begin
+    fix_state_q <= u_sh.u_mnt.u_fix.fs_q;
+    if (fix_state_q == 3'd0 && u_sh.u_mnt.u_fix.fs_q == 3'd1) begin
+      if (u_sh.u_mnt.u_fix.fs_kind_q == 2'd0) pi_jobs[int'(u_sh.u_mnt.u_fix.fs_idx_q)]++;
+      if (u_sh.u_mnt.u_fix.fs_kind_q == 2'd1) pb_jobs[int'(u_sh.u_mnt.u_fix.fs_idx_q)]++;
+    end
+  end
+
   // Raw reads of the shadow-side injection, which reads its word again when
   // a write has overtaken its copy
   int inj_reads = 0;
@@ -1688,16 +1701,24 @@ module tb_sh_port;
       end
 
       // A row bound and an index entry over a lost meta word of a free
-      // position count the record as empty, and its rebuild read rewrites it
+      // position count the record as empty, so the first job that reads it
+      // writes the word, and its rebuild read rewrites the record
       slot = base + 6;
       eng_commit(3005, 0, slot, 1'b1, 1'b0);
       eng_commit(3005, 0, slot, 1'b0, 1'b0);
       inject(ET_SHADOW, shadow_addr(0, slot, 7), 1, 60, 1'b1);
+      pb_jobs[0] = 0;
       inject(ET_PRIO, bounds_addr(0), 0, 9, 1'b1);
       wait_pb_whole(0, 4 * SLOTS + 100, cycles);
-      $display("row bound over a lost meta word of a free position: %0d cycles", cycles);
+      $display("row bound over a lost meta word of a free position: %0d cycles, %0d jobs", cycles,
+               pb_jobs[0]);
       bounds_model(0, high, low);
       if (sh_pb_ded[0]) fail("row bound over a lost meta word of a free position not rebuilt");
+      if (pb_jobs[0] != 1)
+        fail($sformatf(
+             "row bound over a lost meta word of a free position took %0d jobs, expected 1",
+             pb_jobs[0]
+             ));
       if (int'(sh_pb_high[0+:PRIO_W]) != high || int'(sh_pb_low[0+:PRIO_W]) != low)
         fail("row bound over a lost meta word of a free position differs from the records");
       eng_read(slot, ded);
@@ -1705,6 +1726,7 @@ module tb_sh_port;
       eng_commit(3005, 0, slot, 1'b1, 1'b0);
       eng_commit(3005, 0, slot, 1'b0, 1'b0);
       inject(ET_SHADOW, shadow_addr(0, slot, 7), 1, 60, 1'b1);
+      pi_jobs[slot] = 0;
       inject(ET_PRIO, 24'(slot), 0, 9, 1'b1);
       load_index_row(0);
       cycles = 0;
@@ -1714,9 +1736,15 @@ module tb_sh_port;
         load_index_row(0);
         @(negedge clk);
       end while (sh_pi_row_ded[slot] && cycles < 400);
-      $display("index entry over a lost meta word of a free position: %0d cycles", cycles);
+      $display("index entry over a lost meta word of a free position: %0d cycles, %0d jobs",
+               cycles, pi_jobs[slot]);
       if (sh_pi_row_ded[slot])
         fail("index entry over a lost meta word of a free position not rebuilt");
+      if (pi_jobs[slot] != 1)
+        fail($sformatf(
+             "index entry over a lost meta word of a free position took %0d jobs, expected 1",
+             pi_jobs[slot]
+             ));
       eng_read(slot, ded);
       if (ded[0]) fail("lost meta word of a free position not rewritten by the index rebuild");
 
