@@ -2076,7 +2076,7 @@ other rows.
 The results of the last run of both tables, ``scripts/mutants.py run -j 3``
 at ``cbbea36``, are listed below. The baseline of ue_proof failed in that run
 in its late free bitmap case, so its seven simulated rows count as
-no-baseline, and row 79 is listed as a known issue.
+no-baseline, and row 79 survived as a known issue.
 
 ==============  ====  ======  ======  ======  ===========  ======================
 Table           Rows  Killed  Proved  Waived  No baseline  Survived
@@ -2084,6 +2084,11 @@ Table           Rows  Killed  Proved  Waived  No baseline  Survived
 Drawn           42    27      6       2       7            0
 Picked by hand  32    31      0       0       0            1 (row 79, known)
 ==============  ====  ======  ======  ======  ===========  ======================
+
+Row 79 was then killed by sh_port_small when it was run again alone at
+``7baeea7``, after the shadow port test began to require that a row bound or
+index entry over a lost meta word of a free position is written by its first
+rebuild job.
 
 Row 3 is waived because it needs a reset pulse that meets no clock edge, and
 row 61 because only the order of the reads of a rebuild changes.
