@@ -263,8 +263,8 @@ column. They fall in two groups by the RTL they ran on.
 | Initialization after reset, small build         | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test TESTS=reset_only`         |
 | Update completion at 1 M updates/s, 90% full, narrow, small build | 416 cycles worst, 62.3 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_small` |
 | The same on wide profiles, small build          | 269 cycles worst, 63.7 mean, none over, 1,500 updates | 850 cycles | `make test TESTS=update_rate_wide` |
-| Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413` (commit c342bc5), and 268 worst (75.9 mean) again in `_411` on commit 80e2c4e; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
-| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140), and 229 worst again in `_424` on commits f27ea49 and 80e2c4e; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
+| Update completion at 1 M updates/s, 90% full, full size, narrow | 268 cycles worst, none over, 5,000 updates in four runs: 255 worst and 75.3 mean over the first 2,000 of `update_rate_full_narrow`, 268, 201 and 267 worst (75.9, 74.4 and 73.8 mean) over 1,000 each in `_411` to `_413` (commit c342bc5), and 268 worst (75.9 mean) again in `_411` on commits 80e2c4e and c5724d6; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_narrow*'` |
+| The same on wide pairs, full size               | 291 cycles worst, none over, 6,600 updates in six runs: 241 worst and 78.2 mean over the first 2,000 of `update_rate_full_wide`, 225, 212 and 291 worst (79.4, 75.7 and 76.6 mean) over 1,000 each in `_421` to `_423` (commit c342bc5), 229 and 248 worst (75.9 and 77.7 mean) over 800 each in `_424` and `_425` (commit f8e1140), and 229 worst again in `_424` on commits f27ea49, 80e2c4e and c5724d6; 300.00 Mpps, no lookup lost, no command refused | 850 cycles | `make test-full TESTS='update_rate_full_wide*'` |
 | Cycles between two moves of a chain, slot stream always ready | 4 cycles; chains of 63, 31 and 127 moves complete 393, 223 and 747 cycles after the first beat | 8 cycles | `make test TESTS=ue` |
 | Engine unit load, 400 commands at 90% fill, small build | 207 cycles worst narrow, 224 wide, none over | 850 cycles | `make test TESTS=ue` |
 | Two back-to-back inserts into neighbouring full blocks | 128 and 258 cycles (engine unit), 154 and 234 cycles (top level) | 850 cycles | `make test TESTS='ue back_to_back_blocks'` |
