@@ -191,7 +191,8 @@ module dw_sh_hold (
   // ==========================================================================
 
   // A double-bit error that a rebuild will clear stops placement. A word
-  // whose rebuild waits on a lost record is read as it is, as in the hold.
+  // whose rebuild waits on a lost record shows only in the raw flags, and
+  // the engine refuses a command that reads it.
   reg [SLOTS-1:0] hd_ld_wait_q;
 
   always @(posedge clk or negedge rst_n) begin
