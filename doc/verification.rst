@@ -2073,22 +2073,15 @@ as a known issue. A row whose file or line is gone, or that cannot be copied
 or run, ends with its own outcome and fails the run without stopping the
 other rows.
 
-The results of the last run of both tables, ``scripts/mutants.py run -j 3``
-at ``cbbea36``, are listed below. The baseline of ue_proof failed in that run
-in its late free bitmap case, so its seven simulated rows count as
-no-baseline, and row 79 survived as a known issue.
+The results of the last run of both tables, by ``make mutants JOBS=8`` in
+``.ci/run`` from a fresh clone of ``622456f``, are listed below.
 
-==============  ====  ======  ======  ======  ===========  ======================
-Table           Rows  Killed  Proved  Waived  No baseline  Survived
-==============  ====  ======  ======  ======  ===========  ======================
-Drawn           42    27      6       2       7            0
-Picked by hand  32    31      0       0       0            1 (row 79, known)
-==============  ====  ======  ======  ======  ===========  ======================
-
-Row 79 was then killed by sh_port_small when it was run again alone at
-``7baeea7``, after the shadow port test began to require that a row bound or
-index entry over a lost meta word of a free position is written by its first
-rebuild job.
+==============  ====  ======  ======  ======
+Table           Rows  Killed  Proved  Waived
+==============  ====  ======  ======  ======
+Drawn           42    34      6       2
+Picked by hand  32    32      0       0
+==============  ====  ======  ======  ======
 
 Row 3 is waived because it needs a reset pulse that meets no clock edge, and
 row 61 because only the order of the reads of a rebuild changes.

@@ -162,17 +162,19 @@ selects `DW_ACL_CFG_NAME`, which also needs its entry in
 `scripts/run_tests.py`, and a `netlist_*` line for that config in the test
 list.
 
-One run of `.ci/run` from a fresh clone of commit e76ae7d, with an empty
-home folder, on the shared eight-core machine took 2,193 seconds (36.6
-minutes, against an aim of 30) and passed. Lint passed on the small, proof,
-full and macro-mapped builds. `make test` gave 190 passes, the 4 listed
-known issues and 21 full-size tests skipped. `make coverage` passed (every
-unit at least 98.5% of lines and 96.0% of branches, 410 of 410 cover
-points), `make elab` passed on the small and proof builds, and all 30 proof
-jobs of `make formal` passed. `make mutants` gave 35 killed, 6 proved
-equivalent and 2 waived of the drawn rows, and 20 of 20 hand-picked rows
-killed. The commits after e76ae7d change only the README, which `make
-check` does not read.
+One run of `.ci/run` from a fresh clone of commit 622456f, with an empty
+home folder, on the shared eight-core machine took 4,278 seconds (71.3
+minutes, against an aim of 30) and passed. The three `log_drop_saturation`
+runs took 40 minutes of it, each stopped by the run limit (known issues).
+Lint passed on the small, proof, full and macro-mapped builds. `make test`
+gave 205 passes, the 3 listed known issues and 21 full-size tests skipped.
+`make coverage` passed (every unit at least 98.5% of lines and 96.0% of
+branches, 418 of 418 cover points), `make elab` passed on the small and
+proof builds, and all 30 proof jobs of `make formal` passed. `make mutants`
+gave 34 killed, 6 proved equivalent and 2 waived of the 42 drawn rows, and
+32 of 32 hand-picked rows killed. The commits after 622456f change the
+README and one comment of `rtl/sh/dw_sh_hold.v`, and were not run through
+`make check`.
 
 The top-level tests are methods of a class declared in the testbench
 module, so Verilator compiles each test helper once. As module tasks they
@@ -297,7 +299,7 @@ column. They fall in two groups by the RTL they ran on.
 | Sustained rate at 70% offered load, full size   | 300.02 Mpps, none dropped | 297.6 Mpps | `make test-full TESTS=rate_line_full` |
 | Initialization after reset, full size           | 4,098 cycles from `rst_n` rising, 4,096 from the cycle the logic leaves reset | 16,384 cycles  | `make test-full TESTS=reset_only_full` |
 | Line and branch coverage per RTL unit           | at least 98.5% of lines and 96.0% of branches in every unit | 90% | `make coverage` |
-| Cover points of the test plan                   | 410 of 410 hit               | all            | `make coverage`                      |
+| Cover points of the test plan                   | 418 of 418 hit               | all            | `make coverage`                      |
 | Proofs at the proof size                        | 30 of 30 jobs passed; fault jobs bounded at depth 1 (code), 4 and 6 (configuration), 6 (action), 8 to 14 (array), 13 and 14 (column) | all | `make formal` |
 | Full-profile update-time proofs at the proof size | not run on this RTL         | all            | `make formal-full`                   |
 | RTL mutants, 43 drawn rows | 35 killed, 6 proved equivalent, 2 waived | at most 2 waived | `make mutants` |
