@@ -907,17 +907,8 @@ task automatic race_go(string name, bit [2:0] table_id, bit [23:0] addr, int bit
 endtask
 
 task automatic race_scrub_passes(int passes);
-  bit     [31:0] first;
-  bit     [31:0] now;
-  longint        start = sys.cycle;
-  er_read(REG_SCRUB_PASSES, first);
-  do begin
-    env_idle(50);
-    er_read(REG_SCRUB_PASSES, now);
-  end while (now - first < passes && sys.cycle - start < 40000);
   checks++;
-  if (now - first < passes)
-    er_round_fail(race_log, $sformatf("%0d scrub passes not done within 40000 cycles", passes));
+  er_wait_passes(race_log, passes, 40000);
 endtask
 
 // Double-bit errors in the valid words of the rows and in one action word,

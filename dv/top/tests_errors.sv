@@ -62,6 +62,21 @@ function automatic void er_round_fail(ref er_round_t round, input string msg);
   env_fail({round.label, ": ", msg});
 endfunction
 
+// SCRUB_PASSES polled until the given number of passes has ended since the
+// call, or the limit has passed, which fails the round
+task automatic er_wait_passes(ref er_round_t round, input int passes, input int limit);
+  bit     [31:0] first;
+  bit     [31:0] now;
+  longint        start = sys.cycle;
+  er_read(REG_SCRUB_PASSES, first);
+  do begin
+    env_idle(50);
+    er_read(REG_SCRUB_PASSES, now);
+  end while (now - first < passes && sys.cycle - start < longint'(limit));
+  if (now - first < passes)
+    er_round_fail(round, $sformatf("%0d scrub passes not ended within %0d cycles", passes, limit));
+endtask
+
 function automatic void er_round_expect(ref er_round_t round, input string what, longint seen,
                                         longint expected);
   checks++;

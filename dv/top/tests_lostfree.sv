@@ -75,17 +75,7 @@ task automatic lf_idle_until(longint cycle);
 endtask
 
 task automatic lf_wait_passes(int passes);
-  bit     [31:0] first;
-  bit     [31:0] data;
-  longint        start = sys.cycle;
-  er_read(REG_SCRUB_PASSES, first);
-  do begin
-    env_idle(50);
-    er_read(REG_SCRUB_PASSES, data);
-  end while (data - first < passes && sys.cycle - start < longint'(LF_PASS_LIMIT));
-  if (data - first < passes)
-    er_round_fail(lf_round, $sformatf(
-                  "%0d scrub passes not ended within %0d cycles", passes, LF_PASS_LIMIT));
+  er_wait_passes(lf_round, passes, LF_PASS_LIMIT);
 endtask
 
 // Scrub passes read every record, so a lost record of a free position has
